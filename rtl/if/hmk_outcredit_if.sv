@@ -1,0 +1,39 @@
+// =============================================================================
+// hmk_outcredit_if.sv
+// Output credit state to the switch allocator
+// =============================================================================
+
+interface hmk_outcredit_if;
+  import hmk_pkg::*;
+
+  // A flit of VC v may be granted this cycle
+  logic [NUM_VCS-1:0] available;
+
+  // Port is dead: error end marks pass without a credit
+  logic               dead;
+
+  // Grant spends one credit in the same cycle
+  logic               spend;
+  logic [VC_W-1:0]    spend_vc;
+
+  // Output VC released by a tail grant
+  logic               release_valid;
+  logic [VC_W-1:0]    release_vc;
+
+  modport outq(
+      output available,
+      output dead,
+      input spend,
+      input spend_vc,
+      input release_valid,
+      input release_vc
+  );
+  modport alloc(
+      input available,
+      input dead,
+      output spend,
+      output spend_vc,
+      output release_valid,
+      output release_vc
+  );
+endinterface

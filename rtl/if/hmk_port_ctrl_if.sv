@@ -1,0 +1,43 @@
+// =============================================================================
+// hmk_port_ctrl_if.sv
+// Link state, restart and held counts of one link port
+// =============================================================================
+
+interface hmk_port_ctrl_if;
+  import hmk_pkg::*;
+
+  // Link to fault and buffer
+  logic                           link_up;
+  logic                           link_dead;
+  logic                           link_retrain;
+
+  // Fault to link and buffer: port restart in progress
+  logic                           restart;
+
+  // Buffer to fault: pointer or free-list double error
+  logic                           restart_req;
+
+  // Buffer to link: flits held per VC, for INIT
+  logic [NUM_VCS-1:0][HELD_W-1:0] held;
+
+  modport link(
+      output link_up,
+      output link_dead,
+      output link_retrain,
+      input restart,
+      input held
+  );
+  modport buffer(
+      input link_up,
+      input restart,
+      output restart_req,
+      output held
+  );
+  modport fault(
+      input link_up,
+      input link_dead,
+      input link_retrain,
+      output restart,
+      input restart_req
+  );
+endinterface
