@@ -1,0 +1,45 @@
+# =============================================================================
+# Makefile
+# Lint, elaboration, tests and mutants of Hummock-RTR
+# =============================================================================
+
+SHELL  := /bin/bash
+PYTHON ?= python3
+BUILD  ?= build
+TESTS  ?=
+
+export HMK_BUILD := $(abspath $(BUILD))
+export TMPDIR    := /tmp
+export TERM      ?= dumb
+
+.PHONY: ci lint elab test mutants model clean
+
+ci: lint elab test mutants
+
+# -----------------------------------------------------------------------------
+# Static checks
+# -----------------------------------------------------------------------------
+
+lint:
+	scripts/check_rtl.sh lint rtl/lint_targets.txt
+
+elab:
+	scripts/check_rtl.sh elab rtl/elab_targets.txt
+
+# -----------------------------------------------------------------------------
+# Simulation
+# -----------------------------------------------------------------------------
+
+test:
+	$(PYTHON) scripts/run_tests.py -j 2 $(if $(TESTS),-k $(TESTS))
+
+mutants:
+	$(PYTHON) scripts/mutants.py run -j 2
+
+# The Murphi models run outside CI
+model:
+	@test -f scripts/run_model.sh || { echo "scripts/run_model.sh is missing"; exit 1; }
+	bash scripts/run_model.sh
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,251 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_tests.py
+# Build and run the Verilator test manifests
+# =============================================================================
+
+import argparse
+import concurrent.futures
+import glob
+import os
+import shlex
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+
+VERILATOR_FLAGS = [
+    "--binary", "--timing", "--assert", "-Wno-fatal",
+    "--x-assign", "unique", "--x-initial", "unique", "-O2",
+]
+DEFAULT_SEED = 1
+DEFAULT_TIMEOUT = 300
+BUILD_TIMEOUT = 1200
+
+
+# -----------------------------------------------------------------------------
+# Manifests
+# -----------------------------------------------------------------------------
+
+class Test:
+    def __init__(self, name, top, filelist, plusargs, source):
+        self.name = name
+        self.top = top
+        self.filelist = filelist
+        self.plusargs = plusargs
+        self.source = source
+        self.status = "NOT RUN"
+        self.seconds = 0.0
+        self.detail = ""
+        self.figures = []
+
+
+def read_manifests(root):
+    paths = sorted(glob.glob(os.path.join(root, "dv", "unit", "*", "tests.txt")))
+    top = os.path.join(root, "dv", "top", "tests.txt")
+    if os.path.exists(top):
+        paths.append(top)
+    tests = []
+    for path in paths:
+        with open(path) as handle:
+            for number, line in enumerate(handle, 1):
+                fields = line.split("#", 1)[0].split()
+                if not fields:
+                    continue
+                source = f"{os.path.relpath(path, root)}:{number}"
+                if len(fields) < 3:
+                    sys.exit(f"{source}: expected <name> <top> <filelist> [plusargs]")
+                tests.append(Test(fields[0], fields[1], fields[2], fields[3:], source))
+    names = [test.name for test in tests]
+    duplicates = sorted({name for name in names if names.count(name) > 1})
+    if duplicates:
+        sys.exit("duplicate test names: " + " ".join(duplicates))
+    return tests
+
+
+def read_known_issues(root):
+    known = {}
+    path = os.path.join(root, "dv", "known_issues.txt")
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                fields = line.split("#", 1)[0].split(None, 1)
+                if fields:
+                    known[fields[0]] = fields[1].strip() if len(fields) > 1 else ""
+    return known
+
+
+# -----------------------------------------------------------------------------
+# Build and run
+# -----------------------------------------------------------------------------
+
+def clean_environment():
+    # gcc 12 miscompiles the models under -march=native
+    env = dict(os.environ)
+    for key in ("CFLAGS", "CXXFLAGS", "CPPFLAGS"):
+        flags = [flag for flag in env.get(key, "").split() if not flag.startswith("-march")]
+        env[key] = " ".join(flags) if flags else "-O1"
+    return env
+
+
+def build_root(root):
+    return os.path.abspath(os.environ.get("HMK_BUILD") or os.path.join(root, "build"))
+
+
+def build_dir(output, top, filelist):
+    stem = os.path.splitext(os.path.basename(filelist))[0]
+    return os.path.join(output, "tests", top, stem)
+
+
+def build(root, output, top, filelist, make_jobs):
+    directory = build_dir(output, top, filelist)
+    os.makedirs(directory, exist_ok=True)
+    command = ["verilator"] + VERILATOR_FLAGS + [
+        "-j", str(make_jobs), "-f", filelist, "--top-module", top,
+        "-Mdir", directory, "-o", "sim",
+    ]
+    log = os.path.join(directory, "build.log")
+    with open(log, "w") as handle:
+        handle.write(" ".join(shlex.quote(part) for part in command) + "\n")
+        handle.flush()
+        try:
+            result = subprocess.run(command, cwd=root, stdout=handle, stderr=subprocess.STDOUT,
+                                    env=clean_environment(), timeout=BUILD_TIMEOUT)
+            ok = result.returncode == 0
+        except subprocess.TimeoutExpired:
+            ok = False
+    return ok, log
+
+
+def seed_of(test):
+    for arg in test.plusargs:
+        if arg.startswith("+seed="):
+            return int(arg.split("=", 1)[1])
+    return DEFAULT_SEED
+
+
+def run(root, output, test, timeout):
+    directory = build_dir(output, test.top, test.filelist)
+    log_dir = os.path.join(output, "tests", "logs")
+    os.makedirs(log_dir, exist_ok=True)
+    log = os.path.join(log_dir, test.name + ".log")
+    seed = seed_of(test)
+    # A manifest line may name the testbench scenario itself with +test=
+    scenario = [arg.split("=", 1)[1] for arg in test.plusargs if arg.startswith("+test=")]
+    command = [os.path.join(directory, "sim"), "+verilator+rand+reset+2",
+               f"+verilator+seed+{seed}"]
+    if not scenario:
+        command.append(f"+test={test.name}")
+    if not any(arg.startswith("+seed=") for arg in test.plusargs):
+        command.append(f"+seed={seed}")
+    command += test.plusargs
+    start = time.time()
+    try:
+        result = subprocess.run(command, cwd=root, stdout=subprocess.PIPE,
+                                stderr=subprocess.STDOUT, timeout=timeout)
+        output = result.stdout.decode(errors="replace")
+        code = result.returncode
+    except subprocess.TimeoutExpired as expired:
+        output = (expired.stdout or b"").decode(errors="replace")
+        code = None
+    test.seconds = time.time() - start
+    with open(log, "w") as handle:
+        handle.write(" ".join(shlex.quote(part) for part in command) + "\n" + output)
+
+    lines = output.splitlines()
+    test.figures = [line for line in lines if line.startswith("FIGURE ")]
+    verdicts = [line.strip() for line in lines if line.startswith("TEST ")]
+    final = verdicts[-1] if verdicts else ""
+    if code is None:
+        test.status, test.detail = "TIMEOUT", f"no finish within {timeout} s"
+    elif code < 0:
+        test.status, test.detail = "CRASH", f"signal {-code}"
+    elif final in [f"TEST PASSED {name}" for name in [test.name] + scenario] and code == 0:
+        test.status, test.detail = "PASS", ""
+    elif final:
+        test.status, test.detail = "FAIL", final
+    else:
+        test.status, test.detail = "FAIL", f"exit {code}, no TEST line"
+    if test.status != "PASS":
+        test.detail += f" ({log})"
+
+
+def run_tests(root, tests, jobs=1, timeout=DEFAULT_TIMEOUT, output=None):
+    output = output or build_root(root)
+    targets = sorted({(test.top, test.filelist) for test in tests})
+    make_jobs = max(1, 2 // jobs)
+    built = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        futures = {pool.submit(build, root, output, top, filelist, make_jobs): (top, filelist)
+                   for top, filelist in targets}
+        for future in concurrent.futures.as_completed(futures):
+            built[futures[future]] = future.result()
+
+    runnable = []
+    for test in tests:
+        ok, log = built[(test.top, test.filelist)]
+        if ok:
+            runnable.append(test)
+        else:
+            test.status = "BUILD ERROR"
+            test.detail = log
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        list(pool.map(lambda test: run(root, output, test, timeout), runnable))
+    return tests
+
+
+# -----------------------------------------------------------------------------
+# Report
+# -----------------------------------------------------------------------------
+
+def main():
+    parser = argparse.ArgumentParser(description="Build and run the test manifests.")
+    parser.add_argument("-k", dest="filter", default="", help="run tests whose name contains this")
+    parser.add_argument("-j", dest="jobs", type=int, default=1, help="parallel builds and runs")
+    parser.add_argument("--timeout", type=int, default=DEFAULT_TIMEOUT, help="seconds per test")
+    args = parser.parse_args()
+
+    tests = [test for test in read_manifests(ROOT) if args.filter in test.name]
+    if not tests:
+        print("no tests selected")
+        return 1
+    known = read_known_issues(ROOT)
+    run_tests(ROOT, tests, max(1, args.jobs), args.timeout)
+
+    width = max(len(test.name) for test in tests)
+    print(f"{'test':<{width}}  {'result':<12}  {'seconds':>7}  detail")
+    passed, failed, known_failed, known_passed = [], [], [], []
+    for test in tests:
+        result = test.status
+        if test.name in known:
+            if test.status == "PASS":
+                known_passed.append(test)
+                result = "PASS (known)"
+            else:
+                known_failed.append(test)
+                result = "KNOWN FAIL"
+        if test.status == "PASS":
+            passed.append(test)
+        elif test.name not in known:
+            failed.append(test)
+        print(f"{test.name:<{width}}  {result:<12}  {test.seconds:7.1f}  {test.detail}")
+
+    figures = [(test.name, line) for test in tests for line in test.figures]
+    if figures:
+        print()
+        for name, line in figures:
+            print(f"{name}: {line}")
+    if known_failed:
+        print()
+        for test in known_failed:
+            print(f"known failure {test.name}: {known[test.name]}")
+    for test in known_passed:
+        print(f"listed as a known issue but passed: {test.name}")
+    print()
+    print(f"{len(passed)} passed, {len(failed)} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
