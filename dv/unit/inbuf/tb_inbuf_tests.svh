@@ -1,0 +1,470 @@
+// =============================================================================
+// tb_inbuf_tests.svh
+// Test sequences of the input buffer testbench
+// =============================================================================
+
+// -----------------------------------------------------------------------------
+// Random traffic
+// -----------------------------------------------------------------------------
+
+task automatic test_random();
+  longint start;
+  longint through;
+  real    rate;
+  send_enable = 1'b1;
+  pop_enable  = 1'b1;
+  start       = cycle;
+  for (int phase = 0; phase < 24; phase++) begin
+    send_rate  = $urandom_range(100, 30);
+    pop_rate   = $urandom_range(100, 20);
+    pop_mask   = (phase % 3 == 2) ? NUM_VCS'($urandom_range(15, 1)) : '1;
+    max_length = (phase % 4 == 0) ? 4 : 32;
+    wait_cycles(1000);
+  end
+  through = popped;
+  rate    = real'(through) / real'(cycle - start);
+  drain(20000);
+  check_events(1'b1);
+  check_aborts();
+  require(through > 5000, "too little traffic went through");
+  $display("FIGURE inbuf random traffic: %0d flits in %0d cycles, %.3f flits per cycle", through,
+           cycle - start, rate);
+endtask
+
+// -----------------------------------------------------------------------------
+// Full buffer and reservations
+// -----------------------------------------------------------------------------
+
+task automatic test_fill();
+  int waited;
+  pop_enable  = 1'b0;
+  send_enable = 1'b1;
+  send_rate   = 100;
+
+  // One VC takes its reservation and the whole pool
+  send_mask = 4'b0001;
+  waited    = 0;
+  while (charged[0] < LIMIT && waited < 5000) begin
+    step();
+    waited++;
+  end
+  require(charged[0] == LIMIT, $sformatf("VC 0 reached %0d flits, expected %0d", charged[0], LIMIT
+          ));
+
+  // The other three still get their reservations
+  send_mask = 4'b1110;
+  waited    = 0;
+  while (total_charged() < SLOTS && waited < 5000) begin
+    step();
+    waited++;
+  end
+  send_enable = 1'b0;
+  wait_cycles(20);
+  for (int v = 1; v < NUM_VCS; v++) begin
+    require(charged[v] == RESERVED, $sformatf(
+            "VC %0d holds %0d, expected %0d", v, charged[v], RESERVED));
+  end
+  require(total_charged() == SLOTS, "buffer not full");
+  require(expected[EV_VIOLATION] == 0 && observed[EV_VIOLATION] == 0, "violation while filling");
+  for (int v = 0; v < NUM_VCS; v++) begin
+    require(int'(ctrl_if.held[v]) == charged[v], $sformatf("held of VC %0d wrong", v));
+  end
+
+  // One flit beyond the credit of VC 1
+  send_direct(1, next_flit(1));
+  wait_cycles(4);
+  require(expected[EV_VIOLATION] == 1, "no violation sent");
+  require(observed[EV_VIOLATION] == 1, "violation not counted");
+
+  drain(20000);
+  check_events(1'b1);
+  check_aborts();
+  $display("FIGURE inbuf fill: %0d flits held, VC 0 alone %0d, others %0d each", SLOTS, LIMIT,
+           RESERVED);
+endtask
+
+// -----------------------------------------------------------------------------
+// Bypass latency
+// -----------------------------------------------------------------------------
+
+task automatic test_bypass();
+  int worst = 0;
+  pop_enable = 1'b0;
+  for (int round = 0; round < 16; round++) begin
+    int    v;
+    int    latency;
+    flit_t flit;
+    v    = round % NUM_VCS;
+    flit = make_flit(v, next_pid, 0, (round < 8) ? 1 : 2);
+    next_pid++;
+    send_direct(v, flit);
+    latency = 1;
+    while (!front_if.valid[v] && latency < 10) begin
+      step();
+      latency++;
+    end
+    require(front_if.valid[v] && front_if.word[v].flit == flit, $sformatf(
+            "flit on VC %0d not at the front", v));
+    worst = (latency > worst) ? latency : worst;
+    if (round >= 8) begin
+      send_direct(v, make_flit(v, flit_pid(flit), 1, 2));
+    end
+    pop_enable = 1'b1;
+    pop_rate   = 100;
+    wait_cycles(6);
+    pop_enable = 1'b0;
+  end
+  require(worst == 1, $sformatf("bypass took %0d cycles", worst));
+  drain(1000);
+  check_events(1'b1);
+  $display("FIGURE inbuf bypass latency: %0d cycle from input to front", worst);
+endtask
+
+// -----------------------------------------------------------------------------
+// One VC at full rate
+// -----------------------------------------------------------------------------
+
+task automatic test_stream();
+  longint first;
+  longint settled;
+  longint count;
+  longint start_pops;
+  longint settled_pops;
+  longint lost;
+  real    rate;
+  pop_enable  = 1'b0;
+  send_enable = 1'b1;
+  send_rate   = 100;
+  send_mask   = 4'b0100;
+  min_length  = 8;
+  max_length  = 32;
+  while (charged[2] < LIMIT - 16) begin
+    step();
+  end
+  send_enable = 1'b0;
+  wait_cycles(20);
+
+  // The pipelined switch grants again only on next_valid, and the stream
+  // must settle to one flit per cycle after the first three pops
+  pop_mask      = 4'b0100;
+  pipelined_pop = 1'b1;
+  pop_enable    = 1'b1;
+  start_pops    = popped;
+  while (popped == start_pops) begin
+    step();
+  end
+  first = cycle - 1;
+  while (popped < start_pops + 3) begin
+    step();
+  end
+  settled      = cycle;
+  settled_pops = popped;
+  while (queue_model[2].size() > 0) begin
+    step();
+  end
+  count = popped - start_pops;
+  rate  = real'(popped - settled_pops) / real'(cycle - settled);
+  lost  = (cycle - first) - count;
+  require((cycle - settled) == (popped - settled_pops), $sformatf(
+          "one VC streamed at %.3f flits per cycle once settled", rate));
+  require(lost <= 2, $sformatf("one VC lost %0d cycles at the start of a stream", lost));
+
+  // Streaming again through the bypass and RAM together
+  send_enable = 1'b1;
+  send_rate   = 100;
+  start_pops  = popped;
+  first       = cycle;
+  wait_cycles(2000);
+  require(popped - start_pops >= 1990, $sformatf(
+          "cut-through stream passed %0d of 2000", popped - start_pops));
+  drain(5000);
+  check_events(1'b1);
+  $display(
+      "FIGURE inbuf back-to-back reads of one VC: %0d flits, %.3f flits per cycle settled, %0d cycles lost at start",
+      count, rate, lost);
+endtask
+
+// -----------------------------------------------------------------------------
+// Route discard
+// -----------------------------------------------------------------------------
+
+task automatic test_discard();
+  send_enable  = 1'b1;
+  pop_enable   = 1'b1;
+  send_rate    = 40;
+  pop_rate     = 40;
+  discard_rate = 8;
+  wait_cycles(15000);
+  drain(20000);
+  check_events(1'b1);
+  check_aborts();
+endtask
+
+// -----------------------------------------------------------------------------
+// Upsets
+// -----------------------------------------------------------------------------
+
+// Queue up flits of one VC in RAM by holding its pops
+task automatic build_queue(input int v);
+  pop_mask[v] = 1'b0;
+  wait_cycles(150);
+endtask
+
+int vote_target = 0;
+
+task automatic inject_one(input int kind, input bit two, input int want);
+  bit done;
+  int v;
+  done = 1'b0;
+  for (int attempt = 0; attempt < 40 && !done; attempt++) begin
+    v = $urandom_range(NUM_VCS - 1);
+    unique case (kind)
+      0: begin
+        build_queue(v);
+        inject_data(v, two, want, done);
+        pop_mask = '1;
+      end
+      1: begin
+        build_queue(v);
+        inject_next(v, two, done);
+        pop_mask = '1;
+      end
+      2: begin
+        pop_hold = 4;
+        step();
+        for (int offset = 0; offset < 2 * NUM_VCS && !done; offset++) begin
+          inject_stage((v + offset / 2) % NUM_VCS, offset % 2, two, want, done);
+        end
+      end
+      3: begin
+        send_enable = 1'b0;
+        wait_cycles(60);
+        inject_free(two, done);
+        send_enable = 1'b1;
+      end
+      default: begin
+        inject_vote(vote_target % 6, two);
+        vote_target++;
+        done = 1'b1;
+      end
+    endcase
+    if (!done) begin
+      wait_cycles(100);
+    end
+  end
+  require(done, $sformatf("no place found for upset kind %0d", kind));
+endtask
+
+task automatic test_ecc(input bit two);
+  int kinds;
+  send_enable  = 1'b1;
+  pop_enable   = 1'b1;
+  send_rate    = 70;
+  pop_rate     = 60;
+  auto_restart = 1'b1;
+  kinds        = 5;
+  for (int round = 0; round < (two ? 30 : 40); round++) begin
+    pipelined_pop = round[0];
+    wait_cycles($urandom_range(400, 200));
+    inject_one(round % kinds, two, two ? (round / kinds) % 2 : -1);
+  end
+  wait_cycles(3000);
+  drain(20000);
+  check_events(1'b0);
+  check_aborts();
+  if (two) begin
+    require(
+        expected[EV_HEAD_DISCARD] > 0 && expected[EV_BODY_ERROR] > 0 && expected[EV_FLUSH] > 0 && vote_target >= 6,
+        "double errors did not reach every outcome");
+  end else begin
+    require(expected[EV_CORRECTED] >= 40 && vote_target >= 6, "too few single errors injected");
+  end
+endtask
+
+// -----------------------------------------------------------------------------
+// Credit violation and framing errors
+// -----------------------------------------------------------------------------
+
+task automatic test_protocol();
+  pop_enable = 1'b0;
+
+  // Body and tail with no packet open
+  send_direct(0, make_flit(0, 900, 1, 3));
+  send_direct(3, make_flit(3, 901, 2, 3));
+
+  // Head while a packet is open, then a single while open
+  send_direct(1, make_flit(1, 902, 0, 4));
+  send_direct(1, make_flit(1, 902, 1, 4));
+  send_direct(1, make_flit(1, 903, 0, 3));
+  send_direct(1, make_flit(1, 903, 1, 3));
+  send_direct(1, make_flit(1, 904, 0, 1));
+  send_direct(1, make_flit(1, 905, 0, 2));
+  send_direct(1, make_flit(1, 905, 1, 2));
+
+  // Fill VC 2 and the pool, then overrun VC 3 in the middle of a packet
+  send_enable = 1'b1;
+  send_rate   = 100;
+  send_mask   = 4'b0100;
+  while (charged[2] < LIMIT) begin
+    step();
+  end
+  send_mask = 4'b1000;
+  while (charged[3] < RESERVED) begin
+    step();
+  end
+  send_enable = 1'b0;
+  wait_cycles(4);
+  send_direct(3, make_flit(3, 906, 0, 5));
+  send_direct(3, make_flit(3, 906, 1, 5));
+  send_direct(3, make_flit(3, 907, 0, 3));
+  require(expected[EV_VIOLATION] >= 2, "credit violations not reached");
+  require(expected[EV_PROTOCOL] >= 4, "framing errors not reached");
+
+  drain(20000);
+  send_direct(3, make_flit(3, 907, 1, 3));
+  send_direct(3, make_flit(3, 907, 2, 3));
+  send_direct(3, make_flit(3, 908, 0, 1));
+  drain(2000);
+  check_events(1'b1);
+  check_aborts();
+endtask
+
+// -----------------------------------------------------------------------------
+// Timeout truncation
+// -----------------------------------------------------------------------------
+
+task automatic truncate_vc(input int v);
+  pop_hold        = 6;
+  truncate_now[v] = 1'b1;
+  wait_cycles(6);
+endtask
+
+task automatic test_truncate();
+  int v;
+  pop_enable = 1'b0;
+
+  // Head already left, rest of the packet still arriving
+  send_direct(1, make_flit(1, 910, 0, 6));
+  send_direct(1, make_flit(1, 910, 1, 6));
+  send_direct(1, make_flit(1, 910, 2, 6));
+  send_direct(1, make_flit(1, 910, 3, 6));
+  pop_enable = 1'b1;
+  pop_rate   = 100;
+  wait_cycles(1);
+  pop_enable = 1'b0;
+  wait_cycles(4);
+  truncate_vc(1);
+  send_direct(1, make_flit(1, 910, 4, 6));
+  send_direct(1, make_flit(1, 910, 5, 6));
+  send_direct(1, make_flit(1, 911, 0, 1));
+
+  // Head still waiting at the front
+  send_direct(2, make_flit(2, 912, 0, 4));
+  send_direct(2, make_flit(2, 912, 1, 4));
+  wait_cycles(3);
+  truncate_vc(2);
+  send_direct(2, make_flit(2, 912, 2, 4));
+  send_direct(2, make_flit(2, 912, 3, 4));
+  send_direct(2, make_flit(2, 913, 0, 2));
+  send_direct(2, make_flit(2, 913, 1, 2));
+  require(expect_aborts[2] == 1, "head-waiting truncation not reached");
+  drain(2000);
+
+  // Random truncations under traffic
+  send_enable = 1'b1;
+  pop_enable  = 1'b1;
+  send_rate   = 60;
+  pop_rate    = 50;
+  for (int round = 0; round < 60; round++) begin
+    wait_cycles($urandom_range(200, 50));
+    v           = $urandom_range(NUM_VCS - 1);
+    pop_mask[v] = 1'b0;
+    wait_cycles(24);
+
+    // Like the packet timer, only a busy VC that has stopped moving
+    if (timeout_if.busy[v] && cycle - last_forward[v] > 16) begin
+      truncate_vc(v);
+    end
+    pop_mask = '1;
+  end
+  drain(20000);
+  check_events(1'b1);
+  check_aborts();
+  require(expected[EV_TRUNCATION] > 20, "too few truncations");
+endtask
+
+// -----------------------------------------------------------------------------
+// Link death
+// -----------------------------------------------------------------------------
+
+task automatic test_link_down();
+  send_enable = 1'b1;
+  pop_enable  = 1'b1;
+  send_rate   = 80;
+  pop_rate    = 50;
+  for (int round = 0; round < 20; round++) begin
+    wait_cycles($urandom_range(600, 100));
+    send_enable = 1'b0;
+    link_up     = 1'b0;
+    abandon_packets();
+    wait_cycles($urandom_range(40, 5));
+    link_up = 1'b1;
+    wait_cycles(2);
+    send_enable = 1'b1;
+  end
+  drain(20000);
+  check_events(1'b1);
+  check_aborts();
+  require(expected[EV_LINK_CLOSE] > 5, "too few packets cut by link death");
+endtask
+
+// -----------------------------------------------------------------------------
+// Port restart
+// -----------------------------------------------------------------------------
+
+task automatic test_restart();
+  int v;
+  send_enable = 1'b1;
+  pop_enable  = 1'b1;
+  send_rate   = 80;
+  pop_rate    = 40;
+  for (int round = 0; round < 20; round++) begin
+    wait_cycles($urandom_range(800, 200));
+    send_enable = 1'b0;
+    restart     = 1'b1;
+    abandon_packets();
+    wait_cycles($urandom_range(20, 1));
+
+    // A flit in the first cycle after the restart
+    restart = 1'b0;
+    v       = $urandom_range(NUM_VCS - 1);
+    send_direct(v, make_flit(v, next_pid, 0, 1));
+    next_pid++;
+    require(observed[EV_FLIT_IN] == expected[EV_FLIT_IN], "first flit after restart not taken");
+    send_enable = 1'b1;
+  end
+  drain(20000);
+  check_events(1'b1);
+  check_aborts();
+endtask
+
+// -----------------------------------------------------------------------------
+// Selection
+// -----------------------------------------------------------------------------
+
+task automatic run_test();
+  unique case (test_name)
+    "inbuf_random":     test_random();
+    "inbuf_fill":       test_fill();
+    "inbuf_bypass":     test_bypass();
+    "inbuf_stream":     test_stream();
+    "inbuf_discard":    test_discard();
+    "inbuf_ecc_single": test_ecc(1'b0);
+    "inbuf_ecc_double": test_ecc(1'b1);
+    "inbuf_protocol":   test_protocol();
+    "inbuf_truncate":   test_truncate();
+    "inbuf_link_down":  test_link_down();
+    "inbuf_restart":    test_restart();
+    default:            fail($sformatf("unknown test %s", test_name));
+  endcase
+endtask

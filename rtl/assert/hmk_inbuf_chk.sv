@@ -1,0 +1,164 @@
+// =============================================================================
+// hmk_inbuf_chk.sv
+// Input buffer ownership, limit and credit checks
+// =============================================================================
+
+module hmk_inbuf_chk #(
+    parameter  int unsigned SLOTS    = hmk_pkg::INBUF_SLOTS,
+    parameter  int unsigned RESERVED = hmk_pkg::VC_RESERVED,
+    parameter  int unsigned SHARED   = hmk_pkg::SHARED_POOL,
+    localparam int unsigned ADDR_W   = $clog2(SLOTS),
+    localparam int unsigned COUNT_W  = $clog2(SLOTS + 2)
+) (
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic                                     clear,
+    input logic [hmk_pkg::NUM_VCS-1:0]              to_ram,
+    input logic [          ADDR_W-1:0]              write_slot,
+    input logic                                     slot_ready,
+    input logic [hmk_pkg::NUM_VCS-1:0]              accept,
+    input logic [          ADDR_W-1:0]              release_slot,
+    input logic [hmk_pkg::NUM_VCS-1:0]              choose,
+    input logic [hmk_pkg::NUM_VCS-1:0]              charge,
+    input logic [hmk_pkg::NUM_VCS-1:0][COUNT_W-1:0] charged,
+    input logic [         COUNT_W-1:0]              shared_used,
+    input logic [hmk_pkg::NUM_VCS-1:0][COUNT_W-1:0] held,
+    input logic                                     restart,
+    input logic                                     credit_valid,
+    input logic [   hmk_pkg::VC_W-1:0]              credit_vc,
+    input logic [hmk_pkg::NUM_VCS-1:0]              pop,
+    input logic [hmk_pkg::NUM_VCS-1:0]              front_valid
+);
+
+  import hmk_pkg::*;
+
+  localparam int unsigned LIMIT = RESERVED + SHARED;
+
+  // ---------------------------------------------------------------------------
+  // Slot ownership shadow
+  // ---------------------------------------------------------------------------
+
+  logic [SLOTS-1:0] owned;
+  logic [ VC_W-1:0] owner      [SLOTS];
+  logic [ VC_W-1:0] write_vc;
+  logic [ VC_W-1:0] release_vc;
+
+  always_comb begin
+    write_vc   = '0;
+    release_vc = '0;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      if (to_ram[v]) begin
+        write_vc = VC_W'(v);
+      end
+      if (accept[v]) begin
+        release_vc = VC_W'(v);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      owned <= '0;
+    end else begin
+      if (|accept) begin
+        owned[release_slot] <= 1'b0;
+      end
+      if (|to_ram) begin
+        owned[write_slot] <= 1'b1;
+        owner[write_slot] <= write_vc;
+      end
+    end
+  end
+
+  write_to_free_slot :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) (|to_ram) |-> !owned[write_slot])
+  else $error("slot %0d written while still owned", write_slot);
+
+  write_needs_slot :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) (|to_ram) |-> slot_ready)
+  else $error("RAM write without an allocated slot");
+
+  release_by_owner :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      (|accept) |-> owner[release_slot] == release_vc)
+  else
+    $error("slot %0d of VC %0d released by VC %0d", release_slot, owner[release_slot], release_vc);
+
+  release_owned_slot :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) (|accept) |-> owned[release_slot])
+  else $error("slot %0d released but not owned", release_slot);
+
+  // ---------------------------------------------------------------------------
+  // One read and one write
+  // ---------------------------------------------------------------------------
+
+  one_write :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(to_ram))
+  else $error("more than one buffer write in a cycle");
+
+  one_read :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(choose))
+  else $error("more than one buffer read in a cycle");
+
+  one_landing :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(accept))
+  else $error("more than one landing in a cycle");
+
+  pop_needs_front :
+  assert property (@(posedge clk) disable iff (!rst_n) (pop & ~front_valid) == '0)
+  else $error("pop of a VC whose front is not valid");
+
+  // ---------------------------------------------------------------------------
+  // Limits
+  // ---------------------------------------------------------------------------
+
+  for (genvar v = 0; v < NUM_VCS; v++) begin : g_limit
+    charged_in_limit :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(charged[v]) <= LIMIT)
+    else $error("VC %0d charged %0d above its limit", v, charged[v]);
+
+    held_within_charged :
+    assert property (@(posedge clk) disable iff (!rst_n) held[v] <= charged[v])
+    else $error("VC %0d holds %0d flits but only %0d are charged", v, held[v], charged[v]);
+  end
+
+  shared_in_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(shared_used) <= SHARED)
+  else $error("shared pool use %0d above its size", shared_used);
+
+  // ---------------------------------------------------------------------------
+  // Credit balance
+  // ---------------------------------------------------------------------------
+
+  // Credits returned plus credits still owed equal the flits charged
+  int unsigned charges [NUM_VCS];
+  int unsigned returned[NUM_VCS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || restart) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        charges[v]  <= 0;
+        returned[v] <= 0;
+      end
+    end else begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        charges[v] <= charges[v] + 32'(charge[v]);
+        if (credit_valid && (credit_vc == VC_W'(v))) begin
+          returned[v] <= returned[v] + 1;
+        end
+      end
+    end
+  end
+
+  for (genvar v = 0; v < NUM_VCS; v++) begin : g_balance
+    logic on_wire;
+
+    assign on_wire = credit_valid && (credit_vc == VC_W'(v));
+
+    credit_balance :
+    assert property (@(posedge clk) disable iff (!rst_n || restart)
+        32'(charged[v]) + returned[v] + 32'(on_wire) == charges[v])
+    else $error("VC %0d credit balance broken", v);
+  end
+
+endmodule

@@ -1,0 +1,3 @@
+rtl/inbuf/hmk_inbuf_alloc.sv
+rtl/inbuf/hmk_inbuf_vc.sv
+rtl/inbuf/hmk_inbuf.sv
