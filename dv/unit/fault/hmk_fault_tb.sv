@@ -1,0 +1,570 @@
+// =============================================================================
+// hmk_fault_tb.sv
+// Unit testbench for hmk_fault
+// =============================================================================
+
+module hmk_fault_tb;
+  import hmk_pkg::*;
+
+  localparam int unsigned P = NUM_PORTS;
+  localparam int unsigned WATCHDOG_CYCLES = 400000;
+  localparam int unsigned MASK_LIMIT = 16;
+  localparam int unsigned RESTART_CYCLES = 16;
+  localparam int unsigned TIMEOUT_SLACK = 62;
+
+  // Reset values as listed in the register map
+  localparam int unsigned SPEC_PACKET_TIMEOUT = 2048;
+  localparam int unsigned SPEC_HEARTBEAT_PERIOD = 64;
+  localparam int unsigned SPEC_ESCAPE_WAIT = 64;
+  localparam int unsigned SPEC_COST_SHIFT = 1;
+  localparam int unsigned SPEC_NONMINIMAL_BIAS = 8;
+  localparam int unsigned SPEC_SCRUB_INTERVAL = 1024;
+  localparam int unsigned SPEC_MAINT_WAIT = 16;
+
+  logic                      clk;
+  logic                      rst_n;
+  logic                      cfg_we;
+  cfg_t                      cfg_wmask;
+  cfg_t                      cfg_wdata;
+  logic [P-1:0]              port_restart;
+  logic [P-1:0]              port_reenable;
+  logic [P-1:0]              port_masked;
+  logic [P-1:0]              port_dead;
+  logic [P-1:0]              port_up;
+  logic [P-1:0]              port_restarting;
+  logic                      vote_corrected;
+
+  logic [P-1:0]              link_up;
+  logic [P-1:0]              link_dead;
+  logic [P-1:0]              restart_req;
+  logic [P-1:0]              restart_seen;
+  logic [P-1:0][NUM_VCS-1:0] busy;
+  logic [P-1:0][NUM_VCS-1:0] forward;
+  logic [P-1:0][NUM_VCS-1:0] hold;
+  logic [P-1:0][NUM_VCS-1:0] truncate;
+
+  hmk_cfg_if cfg_bus ();
+  hmk_port_ctrl_if port_bus[P] ();
+  hmk_timeout_if timeout_bus[P] ();
+
+  int unsigned errors;
+  int unsigned cycle;
+  string       test_name;
+  int unsigned seed;
+
+  // ---------------------------------------------------------------------------
+  // Design
+  // ---------------------------------------------------------------------------
+
+  for (genvar p = 0; p < P; p++) begin : g_bus
+    assign port_bus[p].link_up      = link_up[p];
+    assign port_bus[p].link_dead    = link_dead[p];
+    assign port_bus[p].link_retrain = 1'b0;
+    assign port_bus[p].restart_req  = restart_req[p];
+    assign port_bus[p].held         = '0;
+    assign restart_seen[p]          = port_bus[p].restart;
+    assign timeout_bus[p].busy      = busy[p];
+    assign timeout_bus[p].forward   = forward[p];
+    assign timeout_bus[p].hold      = hold[p];
+    assign truncate[p]              = timeout_bus[p].truncate;
+  end
+
+  hmk_fault u_fault (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg            (cfg_bus),
+      .port           (port_bus),
+      .timeout        (timeout_bus),
+      .cfg_we         (cfg_we),
+      .cfg_wmask      (cfg_wmask),
+      .cfg_wdata      (cfg_wdata),
+      .port_restart   (port_restart),
+      .port_reenable  (port_reenable),
+      .port_masked    (port_masked),
+      .port_dead      (port_dead),
+      .port_up        (port_up),
+      .port_restarting(port_restarting),
+      .vote_corrected (vote_corrected)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Clock, watchdog and helpers
+  // ---------------------------------------------------------------------------
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("TEST FAILED %s: watchdog expired", test_name);
+      $fatal(1);
+    end
+  end
+
+  task automatic fail(input string why);
+    errors++;
+    $display("ERROR at cycle %0d: %s", cycle, why);
+  endtask
+
+  task automatic step(input int unsigned n = 1);
+    repeat (n) @(negedge clk);
+  endtask
+
+  function automatic cfg_t spec_reset();
+    cfg_t value;
+    value             = '0;
+    value.port_enable = '1;
+    for (int p = 0; p < P; p++) value.link_group[p] = PORT_W'(p);
+    value.packet_timeout   = TIMEOUT_W'(SPEC_PACKET_TIMEOUT);
+    value.heartbeat_period = 8'(SPEC_HEARTBEAT_PERIOD);
+    value.escape_wait      = TIMEOUT_W'(SPEC_ESCAPE_WAIT);
+    value.cost_shift       = 3'(SPEC_COST_SHIFT);
+    value.nonminimal_bias  = COST_W'(SPEC_NONMINIMAL_BIAS);
+    value.scrub_interval   = TIMEOUT_W'(SPEC_SCRUB_INTERVAL);
+    value.maint_wait       = 8'(SPEC_MAINT_WAIT);
+    return value;
+  endfunction
+
+  task automatic write_config(input cfg_t mask, input cfg_t data);
+    cfg_we    = 1'b1;
+    cfg_wmask = mask;
+    cfg_wdata = data;
+    step();
+    cfg_we    = 1'b0;
+    cfg_wmask = '0;
+    cfg_wdata = '0;
+  endtask
+
+  task automatic set_timeout(input int unsigned value);
+    cfg_t mask;
+    cfg_t data;
+    mask                = '0;
+    data                = '0;
+    mask.packet_timeout = '1;
+    data.packet_timeout = TIMEOUT_W'(value);
+    write_config(mask, data);
+    step(2);
+  endtask
+
+  task automatic reset_all();
+    rst_n         = 1'b0;
+    cfg_we        = 1'b0;
+    cfg_wmask     = '0;
+    cfg_wdata     = '0;
+    port_restart  = '0;
+    port_reenable = '0;
+    link_up       = '0;
+    link_dead     = '0;
+    restart_req   = '0;
+    busy          = '0;
+    forward       = '0;
+    hold          = '0;
+    step(4);
+    rst_n = 1'b1;
+    step(2);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Field list of cfg_t, offsets from the least significant bit
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned FIELDS = 13;
+
+  function automatic cfg_t field_mask(input int unsigned field);
+    cfg_t mask;
+    mask = '0;
+    unique case (field)
+      0: mask.port_enable = '1;
+      1: mask.edge_port = '1;
+      2: mask.link_group[0] = '1;
+      3: mask.link_group[P-1] = '1;
+      4: mask.packet_timeout = '1;
+      5: mask.heartbeat_period = '1;
+      6: mask.escape_wait = '1;
+      7: mask.cost_shift = '1;
+      8: mask.nonminimal_bias = '1;
+      9: mask.scrub_interval = '1;
+      10: mask.maint_wait = '1;
+      11: mask.active_epoch = 1'b1;
+      default: mask.vc0_hold = 1'b1;
+    endcase
+    return mask;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Configuration: reset values, field writes, forced copy flips
+  // ---------------------------------------------------------------------------
+
+  task automatic force_copy(input int unsigned copy, input cfg_t value);
+    unique case (copy)
+      0: force u_fault.u_config.copy_q[0] = value;
+      1: force u_fault.u_config.copy_q[1] = value;
+      default: force u_fault.u_config.copy_q[2] = value;
+    endcase
+  endtask
+
+  task automatic release_copy(input int unsigned copy);
+    unique case (copy)
+      0: release u_fault.u_config.copy_q[0];
+      1: release u_fault.u_config.copy_q[1];
+      default: release u_fault.u_config.copy_q[2];
+    endcase
+  endtask
+
+  task automatic test_config();
+    cfg_t expected;
+    cfg_t mask;
+    cfg_t data;
+    cfg_t flipped;
+    int   bit_index;
+    int   seen;
+
+    expected = spec_reset();
+    if (cfg_bus.cfg !== expected)
+      fail($sformatf("reset config %h, expected %h", cfg_bus.cfg, expected));
+
+    // One field per write, the rest unchanged
+    for (int f = 0; f < FIELDS; f++) begin
+      mask = field_mask(f);
+      for (int w = 0; w < $bits(cfg_t); w += 32) data[w+:32] = $urandom();
+      write_config(mask, data);
+      expected = (expected & ~mask) | (data & mask);
+      if (cfg_bus.cfg !== expected)
+        fail($sformatf("field %0d write, cfg %h expected %h", f, cfg_bus.cfg, expected));
+    end
+
+    // Flip one bit of each field in each copy
+    for (int f = 0; f < FIELDS; f++) begin
+      mask = field_mask(f);
+      for (int copy = 0; copy < 3; copy++) begin
+        do bit_index = $urandom_range($bits(cfg_t) - 1); while (!mask[bit_index]);
+        flipped = cfg_bus.cfg;
+        flipped[bit_index] = ~flipped[bit_index];
+        // A half-cycle force looks like an upset, caught by exactly one edge
+        force_copy(copy, flipped);
+        #1;
+        if (cfg_bus.cfg !== expected)
+          fail($sformatf("field %0d copy %0d: flip seen at output", f, copy));
+        #3;
+        release_copy(copy);
+        seen = 0;
+        step();
+        for (int c = 0; c < 3; c++) begin
+          if (cfg_bus.cfg !== expected)
+            fail($sformatf("field %0d copy %0d: output changed", f, copy));
+          if (vote_corrected) seen++;
+          step();
+        end
+        if (seen != 1)
+          fail($sformatf("field %0d copy %0d: vote_corrected pulsed %0d times", f, copy, seen));
+        for (int c = 0; c < 3; c++) begin
+          if (u_fault.u_config.copy_q[c] !== expected) begin
+            fail($sformatf("field %0d copy %0d: copy %0d not repaired", f, copy, c));
+          end
+        end
+        if (vote_corrected) fail("vote_corrected still high after repair");
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Link state: death, mask, re-enable, restart, forced flips
+  // ---------------------------------------------------------------------------
+
+  task automatic expect_live(input logic [P-1:0] expected, input string where);
+    if (cfg_bus.port_live !== expected) begin
+      fail($sformatf("%s: port_live %b expected %b", where, cfg_bus.port_live, expected));
+    end
+  endtask
+
+  task automatic test_link();
+    logic [P-1:0] live;
+    int           latency;
+    int           length;
+    int           p;
+    int           seen;
+
+    // Links come up, every enabled port is live
+    link_up = '1;
+    step(3);
+    live = '1;
+    expect_live(live, "all up");
+    if (port_masked !== '0 || port_dead !== '0) fail("masked or dead after bring-up");
+
+    for (int round = 0; round < 2 * P; round++) begin
+      p = 1 + (round % (P - 1));
+
+      // Death decision
+      link_dead[p] = 1'b1;
+      step();
+      link_dead[p] = 1'b0;
+      link_up[p]   = 1'b0;
+      latency      = 1;
+      while (cfg_bus.port_live[p] && latency <= MASK_LIMIT + 4) begin
+        step();
+        latency++;
+      end
+      if (latency > MASK_LIMIT) fail($sformatf("port %0d masked after %0d cycles", p, latency));
+      live[p] = 1'b0;
+      step(2);
+      expect_live(live, "after death");
+      if (!port_masked[p] || !port_dead[p]) fail($sformatf("port %0d not masked and dead", p));
+
+      // Re-enable while the link is down has no effect
+      port_reenable[p] = 1'b1;
+      step();
+      port_reenable[p] = 1'b0;
+      step(2);
+      if (!port_masked[p]) fail($sformatf("port %0d unmasked while link down", p));
+
+      // Link back up: no longer dead, still masked
+      link_up[p] = 1'b1;
+      step(4);
+      if (port_dead[p]) fail($sformatf("port %0d still dead with link up", p));
+      if (!port_masked[p]) fail($sformatf("port %0d unmasked without re-enable", p));
+      expect_live(live, "link up, masked");
+
+      // Re-enable
+      port_reenable[p] = 1'b1;
+      step();
+      port_reenable[p] = 1'b0;
+      step(3);
+      if (port_masked[p]) fail($sformatf("port %0d still masked after re-enable", p));
+      live[p] = 1'b1;
+      expect_live(live, "after re-enable");
+
+      // Restart from management or from the buffer
+      if (round % 2 == 0) port_restart[p] = 1'b1;
+      else restart_req[p] = 1'b1;
+      step();
+      port_restart[p] = 1'b0;
+      restart_req[p]  = 1'b0;
+      length          = 0;
+      while (restart_seen[p] && length < 4 * RESTART_CYCLES) begin
+        if (cfg_bus.port_live[p] && length > 1) fail($sformatf("port %0d live during restart", p));
+        if (!port_restarting[p]) fail("port_restarting low during restart");
+        length++;
+        step();
+      end
+      if (length != RESTART_CYCLES) begin
+        fail($sformatf("port %0d restart lasted %0d cycles, expected %0d", p, length, RESTART_CYCLES
+             ));
+      end
+      step(2);
+      expect_live(live, "after restart");
+    end
+
+    // Disabled port is not live
+    begin
+      cfg_t mask;
+      cfg_t data;
+      mask             = '0;
+      data             = '0;
+      mask.port_enable = '1;
+      data.port_enable = ~P'(2);
+      write_config(mask, data);
+      step(2);
+      live[1] = 1'b0;
+      expect_live(live, "port 1 disabled");
+      data.port_enable = '1;
+      write_config(mask, data);
+      step(2);
+      live[1] = 1'b1;
+      expect_live(live, "port 1 enabled");
+    end
+
+    // Flip the mask bit of port 1 in each copy
+    for (int copy = 0; copy < 3; copy++) begin
+      // State layout: masked, dead, five-bit restart count
+      logic [6:0] value;
+      value    = u_fault.g_port[1].state_q;
+      value[6] = ~value[6];
+      unique case (copy)
+        0: force u_fault.g_port[1].u_state.copy_q[0] = value;
+        1: force u_fault.g_port[1].u_state.copy_q[1] = value;
+        default: force u_fault.g_port[1].u_state.copy_q[2] = value;
+      endcase
+      #1;
+      if (port_masked[1]) fail($sformatf("state copy %0d flip seen at port_masked", copy));
+      #3;
+      unique case (copy)
+        0: release u_fault.g_port[1].u_state.copy_q[0];
+        1: release u_fault.g_port[1].u_state.copy_q[1];
+        default: release u_fault.g_port[1].u_state.copy_q[2];
+      endcase
+      seen = 0;
+      step();
+      for (int c = 0; c < 3; c++) begin
+        if (port_masked[1]) fail($sformatf("state copy %0d flip masked the port", copy));
+        if (vote_corrected) seen++;
+        step();
+      end
+      if (seen != 1)
+        fail($sformatf("state copy %0d flip: vote_corrected pulsed %0d times", copy, seen));
+      expect_live(live, "after state flip");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Packet timeout
+  // ---------------------------------------------------------------------------
+
+  // Idle the VC, then keep it busy from a random phase and measure the cycles
+  // from the last restarting cycle to the truncate pulse
+  task automatic measure_timeout(input int unsigned p, input int unsigned v,
+                                 input int unsigned limit, input int unsigned idle,
+                                 input bit use_hold, output int elapsed);
+    int unsigned waited;
+    busy[p][v] = 1'b0;
+    step(idle);
+    busy[p][v]    = 1'b1;
+    forward[p][v] = 1'b1;
+    if (use_hold) begin
+      hold[p][v] = 1'b1;
+      forward[p][v] = 1'b0;
+      waited = 0;
+      while (waited < 3 * limit + 100) begin
+        if (truncate[p][v]) fail($sformatf("port %0d vc %0d truncated under hold", p, v));
+        step();
+        waited++;
+      end
+      hold[p][v] = 1'b1;
+    end
+    step();
+    forward[p][v] = 1'b0;
+    hold[p][v]    = 1'b0;
+    elapsed       = 1;
+    while (!truncate[p][v] && elapsed < int'(limit) + 10 * int'(TIMEOUT_SLACK)) begin
+      if (truncate != '0) fail("truncate on another VC");
+      step();
+      elapsed++;
+    end
+    if (!truncate[p][v]) elapsed = -1;
+    busy[p][v] = 1'b0;
+    step(2);
+  endtask
+
+  task automatic test_timeout();
+    int          elapsed;
+    int unsigned limits  [6];
+    int unsigned p;
+    int unsigned v;
+    limits = '{2048, 1, 33, 100, 2051, 4000};
+
+    // Every prescaler phase is tried for each limit
+    for (int i = 0; i < 6; i++) begin
+      int shortest;
+      int longest;
+      shortest = 1 << 30;
+      longest  = 0;
+      set_timeout(limits[i]);
+      for (int trial = 0; trial < 34; trial++) begin
+        p = $urandom_range(P - 1);
+        v = $urandom_range(NUM_VCS - 1);
+        measure_timeout(p, v, limits[i], 1 + trial, 1'b0, elapsed);
+        if (elapsed < int'(limits[i]) || elapsed > int'(limits[i] + TIMEOUT_SLACK)) begin
+          fail($sformatf("timeout %0d: truncated after %0d cycles", limits[i], elapsed));
+        end
+        if (elapsed < shortest) shortest = elapsed;
+        if (elapsed > longest) longest = elapsed;
+      end
+      $display("timeout %0d: truncated after %0d to %0d cycles", limits[i], shortest, longest);
+    end
+
+    // Held packets are never truncated, and get a full timeout once released
+    set_timeout(SPEC_PACKET_TIMEOUT);
+    for (int trial = 0; trial < 3; trial++) begin
+      p = $urandom_range(P - 1);
+      v = $urandom_range(NUM_VCS - 1);
+      measure_timeout(p, v, SPEC_PACKET_TIMEOUT, $urandom_range(1, 40), 1'b1, elapsed);
+      if (elapsed < int'(SPEC_PACKET_TIMEOUT) || elapsed > int'(SPEC_PACKET_TIMEOUT + TIMEOUT_SLACK)) begin
+        fail($sformatf("after hold: truncated after %0d cycles", elapsed));
+      end
+    end
+
+    // Forwarded flits keep restarting the timer
+    set_timeout(200);
+    busy[2][1] = 1'b1;
+    for (int c = 0; c < 3000; c++) begin
+      forward[2][1] = (c % 150 == 0);
+      if (truncate != '0) fail("truncated while flits are forwarded");
+      step();
+    end
+    forward[2][1] = 1'b0;
+    busy[2][1]    = 1'b0;
+
+    // Zero disables the timeout
+    set_timeout(0);
+    busy = '1;
+    for (int c = 0; c < 5000; c++) begin
+      if (truncate != '0) fail("truncated with timeout disabled");
+      step();
+    end
+    busy = '0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Core reset in mid-operation
+  // ---------------------------------------------------------------------------
+
+  task automatic test_reset();
+    cfg_t mask;
+    cfg_t data;
+    link_up = '1;
+    step(3);
+    mask                  = '0;
+    data                  = '0;
+    mask.heartbeat_period = '1;
+    data.heartbeat_period = 8'd9;
+    write_config(mask, data);
+    link_dead[1] = 1'b1;
+    port_restart[2] = 1'b1;
+    busy = '1;
+    step();
+    link_dead[1] = 1'b0;
+    port_restart[2] = 1'b0;
+    step(3);
+    rst_n = 1'b0;
+    step(3);
+    rst_n = 1'b1;
+    if (cfg_bus.cfg !== spec_reset()) fail("config not back to reset values");
+    if (port_masked != '0 || port_restarting != '0 || port_dead != '0)
+      fail("link state not cleared");
+    if (restart_seen != '0) fail("restart still driven after reset");
+    step(2);
+    expect_live('1, "after core reset");
+    busy = '0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    errors = 0;
+    cycle  = 0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "fault_config";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    reset_all();
+
+    unique case (test_name)
+      "fault_config":  test_config();
+      "fault_link":    test_link();
+      "fault_timeout": test_timeout();
+      "fault_reset":   test_reset();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    step(5);
+    if (errors == 0) begin
+      $display("TEST PASSED %s", test_name);
+      $finish;
+    end else begin
+      $display("TEST FAILED %s: %0d errors", test_name, errors);
+      $fatal(1);
+    end
+  end
+
+endmodule
