@@ -1,0 +1,130 @@
+// =============================================================================
+// hmk_link_chk.sv
+// Link invariants and handshake checks
+// =============================================================================
+
+module hmk_link_chk
+  import hmk_pkg::*;
+(
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            restart,
+    input logic                            link_up,
+    input logic  [  SEQ_W-1:0]             next_seq,
+    input logic  [  SEQ_W-1:0]             ack_seq,
+    input logic  [  SEQ_W-1:0]             send_seq,
+    input logic  [NUM_VCS-1:0][HELD_W-1:0] pending,
+    input logic                            credit_attach,
+    input logic  [NUM_VCS-1:0]             credit_grant,
+    input logic                            return_valid,
+    input logic  [   VC_W-1:0]             return_vc,
+    input logic                            slot_send,
+    input logic                            send_replay,
+    input logic                            send_flit,
+    input logic                            send_null,
+    input logic                            replay_block,
+    input logic                            present_valid,
+    input logic                            ram_write,
+    input logic  [  SEQ_W-2:0]             ram_write_addr,
+    input logic                            ram_read,
+    input logic  [  SEQ_W-2:0]             ram_read_addr,
+    input logic                            flit_valid,
+    input logic                            flit_ready,
+    input kind_e                           flit_kind,
+    input logic                            rx_flit_valid,
+    input kind_e                           rx_flit_kind,
+    input logic                            rx_credit_valid,
+    input logic                            mirror_load,
+    input logic                            tx_valid,
+    input kind_e                           tx_kind,
+    input logic                            tx_credit_valid
+);
+
+  localparam logic [HELD_W-1:0] PENDING_MAX = '1;
+
+  // ---------------------------------------------------------------------------
+  // Window and sequencing
+  // ---------------------------------------------------------------------------
+
+  a_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      SEQ_W'(next_seq - ack_seq) <= SEQ_W'(REPLAY_DEPTH));
+
+  a_send_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      SEQ_W'(send_seq - ack_seq) <= SEQ_W'(next_seq - ack_seq));
+
+  a_one_word :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {slot_send, send_replay, send_flit, send_null}
+  ));
+
+  a_new_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (send_flit || send_null) |-> (send_seq == next_seq) && !replay_block);
+
+  a_replay_after_control :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      send_replay |-> !replay_block && present_valid);
+
+  a_sequenced_only_up :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (send_flit || send_null || send_replay) |-> link_up && !restart);
+
+  a_no_reserved_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_valid |-> tx_kind != KIND_RESERVED);
+
+  a_control_without_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (tx_valid && (tx_kind == KIND_CONTROL)) |-> !tx_credit_valid);
+
+  // The last word sent is written a cycle late, and a replay read must never meet it
+  a_no_read_write_collision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ram_read && ram_write) |-> ram_read_addr != ram_write_addr);
+
+  // ---------------------------------------------------------------------------
+  // Credits
+  // ---------------------------------------------------------------------------
+
+  a_grant_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(credit_grant));
+
+  a_credit_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) credit_attach |-> $onehot(credit_grant));
+
+  for (genvar v = 0; v < NUM_VCS; v++) begin : g_pending
+    a_credit_not_negative :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (credit_attach && credit_grant[v]) |-> pending[v] != '0);
+
+    a_pending_no_overflow :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (return_valid && !restart && (return_vc == VC_W'(v))) |-> pending[v] != PENDING_MAX);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Port handshakes
+  // ---------------------------------------------------------------------------
+
+  a_txq_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (flit_valid && flit_ready && link_up) |-> flit_kind inside {KIND_BODY, KIND_HEAD, KIND_TAIL,
+      KIND_SINGLE, KIND_ERROR});
+
+  a_rx_flit_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_flit_valid |-> rx_flit_kind inside {KIND_BODY, KIND_HEAD, KIND_TAIL, KIND_SINGLE,
+      KIND_ERROR});
+
+  a_quiet_in_restart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      restart |-> !rx_flit_valid && !rx_credit_valid && !flit_ready && !mirror_load);
+
+  a_mirror_load_training :
+  assert property (@(posedge clk) disable iff (!rst_n) mirror_load |-> !link_up);
+
+  a_deliver_only_up :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_flit_valid |-> link_up);
+
+endmodule

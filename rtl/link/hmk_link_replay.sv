@@ -1,0 +1,243 @@
+// =============================================================================
+// hmk_link_replay.sv
+// Replay buffer with corrected read and discard walk
+// =============================================================================
+
+module hmk_link_replay
+  import hmk_pkg::*;
+(
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic                   write_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The buffer is addressed by the low sequence bits
+    input  logic [      SEQ_W-1:0] write_seq,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic [LINK_BODY_W-1:0] write_body,
+    input  logic                   rewind_valid,
+    input  logic [      SEQ_W-1:0] rewind_seq,
+    input  logic [      SEQ_W-1:0] end_seq,
+    input  logic                   take,
+    output logic                   present_valid,
+    output logic [LINK_BODY_W-1:0] present_body,
+    output logic                   present_cancel,
+    output logic                   lost,
+    input  logic [      SEQ_W-1:0] ack_seq,
+    input  logic                   discard_mode,
+    input  logic                   rebase_valid,
+    input  logic [      SEQ_W-1:0] rebase_seq,
+    output logic                   walk_idle,
+    output logic                   truncated,
+    output logic                   ecc_corrected,
+    output logic                   ecc_uncorrectable
+);
+
+  localparam int unsigned ADDR_W = $clog2(REPLAY_DEPTH);
+  localparam int unsigned BODY_CHECK_W = secded_check_w(LINK_BODY_W);
+  localparam int unsigned RAM_W = BODY_CHECK_W + LINK_BODY_W;
+
+  typedef struct packed {
+    logic               read_valid;
+    logic               fix_valid;
+    logic               broken;
+    logic [SEQ_W-1:0]   read_seq;
+    logic               walk_valid;
+    logic [SEQ_W-1:0]   walk_seq;
+    logic [NUM_VCS-1:0] seen;
+  } replay_state_t;
+
+  localparam int unsigned STATE_W = $bits(replay_state_t);
+
+  replay_state_t state_q;
+  replay_state_t state_d;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The copies repair themselves, and link_events_t has no field for a repair
+  logic          state_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  hmk_tmr_reg #(
+      .WIDTH      (STATE_W),
+      .RESET_VALUE('0)
+  ) u_state (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .d       (state_d),
+      .q       (state_q),
+      .mismatch(state_mismatch)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Buffer
+  // ---------------------------------------------------------------------------
+
+  logic [BODY_CHECK_W-1:0] write_check;
+  logic                    read_enable;
+  logic [      ADDR_W-1:0] read_addr;
+  logic [       RAM_W-1:0] read_data;
+  logic [BODY_CHECK_W-1:0] read_syndrome;
+  logic                    read_single;
+  logic                    read_double;
+  logic [ LINK_BODY_W-1:0] read_corrected;
+
+  hmk_secded_enc #(
+      .DATA_W (LINK_BODY_W),
+      .CHECK_W(BODY_CHECK_W)
+  ) u_enc (
+      .data (write_body),
+      .check(write_check)
+  );
+
+  hmk_ram_1r1w #(
+      .WIDTH(RAM_W),
+      .DEPTH(REPLAY_DEPTH)
+  ) u_ram (
+      .clk  (clk),
+      .we   (write_valid),
+      .waddr(write_seq[ADDR_W-1:0]),
+      .wdata({write_check, write_body}),
+      .re   (read_enable),
+      .raddr(read_addr),
+      .rdata(read_data)
+  );
+
+  hmk_secded_dec #(
+      .DATA_W (LINK_BODY_W),
+      .CHECK_W(BODY_CHECK_W)
+  ) u_dec (
+      .data          (read_data[LINK_BODY_W-1:0]),
+      .check         (read_data[LINK_BODY_W+:BODY_CHECK_W]),
+      .syndrome      (read_syndrome),
+      .single_error  (read_single),
+      .double_error  (read_double),
+      .data_corrected(read_corrected)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Replay read
+  // ---------------------------------------------------------------------------
+
+  logic                   restart_read;
+  logic                   ram_consumed;
+  logic                   replay_enable;
+  logic [LINK_BODY_W-1:0] fix_body_q;
+
+  assign restart_read = rewind_valid || rebase_valid || discard_mode;
+  assign ram_consumed = take && !state_q.fix_valid;
+
+  logic write_hazard;
+
+  // The last word sent is written one cycle after it leaves. A read of that
+  // word waits a cycle, because the RAM returns old data on a collision.
+  assign write_hazard = write_valid && (write_seq[ADDR_W-1:0] == state_q.read_seq[ADDR_W-1:0]);
+
+  // The next word is fetched as soon as the current one is taken. A word that
+  // needs correction is sent later from the fix register, ahead of the word
+  // already fetched behind it. A rewind only moves the read pointer, and the
+  // first read follows a cycle later, to keep the acknowledge compare off the
+  // RAM address.
+  assign replay_enable = !restart_read && (state_q.read_seq != end_seq)
+      && (!state_q.read_valid || ram_consumed) && !write_hazard;
+
+  assign present_valid = (state_q.fix_valid || state_q.read_valid) && !state_q.broken;
+  assign present_body = state_q.fix_valid ? fix_body_q : read_data[LINK_BODY_W-1:0];
+  assign present_cancel = !state_q.fix_valid && (|read_syndrome);
+
+  always_ff @(posedge clk) begin
+    if (ram_consumed && read_single) begin
+      fix_body_q <= read_corrected;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Discard walk
+  // ---------------------------------------------------------------------------
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only kind and VC are needed to count packets
+  link_word_t walk_word;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       walk_enable;
+  logic       walk_data;
+  logic       walk_opens;
+  logic       walk_counted;
+
+  // Words from the acknowledge point on are read once to count the packets
+  // they belong to. The read port is free, because nothing is replayed then.
+  assign walk_enable = discard_mode && !rebase_valid && (state_q.walk_seq != end_seq);
+  assign walk_idle = (state_q.walk_seq == end_seq) && !state_q.walk_valid;
+
+  assign read_enable = replay_enable || walk_enable;
+  assign read_addr = ADDR_W'(discard_mode ? state_q.walk_seq : state_q.read_seq);
+
+  assign walk_word = link_word_t'({CRC_W'(0), read_corrected});
+  assign walk_data    = (walk_word.kind != KIND_NULL) && (walk_word.kind != KIND_CONTROL)
+      && (walk_word.kind != KIND_RESERVED);
+  assign walk_opens   = (walk_word.kind == KIND_HEAD) || (walk_word.kind == KIND_SINGLE)
+      || !state_q.seen[walk_word.vc];
+  assign walk_counted = state_q.walk_valid && !read_double && walk_data;
+
+  // ---------------------------------------------------------------------------
+  // Next state
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    state_d = state_q;
+
+    // Replay pipeline
+    if (restart_read) begin
+      state_d.read_valid = 1'b0;
+      state_d.fix_valid  = 1'b0;
+      state_d.broken     = 1'b0;
+      state_d.read_seq   = rebase_valid ? rebase_seq : rewind_seq;
+    end else begin
+      state_d.read_valid = replay_enable || (state_q.read_valid && !ram_consumed);
+      state_d.read_seq   = state_q.read_seq + SEQ_W'(replay_enable);
+      if (take && state_q.fix_valid) begin
+        state_d.fix_valid = 1'b0;
+      end else if (ram_consumed && read_double) begin
+        state_d.broken = 1'b1;
+      end else if (ram_consumed && read_single) begin
+        state_d.fix_valid = 1'b1;
+      end
+    end
+
+    // Walk
+    if (!discard_mode || rebase_valid) begin
+      state_d.walk_valid = 1'b0;
+      state_d.walk_seq   = rebase_valid ? rebase_seq : ack_seq;
+      state_d.seen       = '0;
+    end else begin
+      state_d.walk_valid = walk_enable;
+      state_d.walk_seq   = state_q.walk_seq + SEQ_W'(walk_enable);
+      if (walk_counted) begin
+        state_d.seen[walk_word.vc] = 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Events
+  // ---------------------------------------------------------------------------
+
+  logic replay_single;
+  logic replay_double;
+
+  assign replay_single = ram_consumed && read_single && !state_q.broken;
+  assign replay_double = ram_consumed && read_double && !state_q.broken;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lost              <= 1'b0;
+      truncated         <= 1'b0;
+      ecc_corrected     <= 1'b0;
+      ecc_uncorrectable <= 1'b0;
+    end else begin
+      lost              <= replay_double;
+      truncated         <= walk_counted && walk_opens;
+      ecc_corrected     <= replay_single || (state_q.walk_valid && read_single);
+      ecc_uncorrectable <= replay_double || (state_q.walk_valid && read_double);
+    end
+  end
+
+endmodule

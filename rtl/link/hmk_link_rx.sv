@@ -1,0 +1,306 @@
+// =============================================================================
+// hmk_link_rx.sv
+// Link receiver checks, sequence state and control decode
+// =============================================================================
+
+module hmk_link_rx
+  import hmk_pkg::*;
+#(
+    parameter int unsigned NAK_TIMEOUT = 128
+) (
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic                    restart,
+    input  logic                    link_up,
+    input  logic                    rx_valid,
+    input  link_word_t              rx_word,
+    input  logic       [       7:0] heartbeat_period,
+    output logic                    flit_valid,
+    output logic       [  VC_W-1:0] flit_vc,
+    output flit_t                   flit,
+    output logic                    credit_valid,
+    output logic       [  VC_W-1:0] credit_vc,
+    output logic       [ SEQ_W-1:0] expected,
+    output logic                    seq_accepted,
+    output logic                    peer_seen,
+    output logic                    nak_request,
+    output logic                    peer_ack_valid,
+    output logic       [ SEQ_W-1:0] peer_ack,
+    output logic                    peer_nak_valid,
+    output logic       [ SEQ_W-1:0] peer_nak_seq,
+    output logic                    peer_init_valid,
+    output logic                    peer_init_is_ack,
+    output logic       [  VC_W-1:0] peer_init_token,
+    output logic       [  VC_W-1:0] peer_init_echo,
+    output init_msg_t               peer_init,
+    output logic                    link_dead,
+    output logic       [HINT_W-1:0] hint_rx,
+    output logic                    crc_error,
+    output logic                    protocol_error,
+    output logic                    link_death
+);
+
+  localparam int unsigned NAK_TIMER_W = $clog2(NAK_TIMEOUT);
+  localparam int unsigned WATCHDOG_W = 10;
+  localparam logic [NAK_TIMER_W-1:0] NAK_LAST = NAK_TIMER_W'(NAK_TIMEOUT - 1);
+
+  typedef struct packed {
+    logic                   discard;
+    logic                   dead;
+    logic                   was_up;
+    logic [SEQ_W-1:0]       expected;
+    logic [NAK_TIMER_W-1:0] nak_timer;
+    logic [WATCHDOG_W-1:0]  watchdog;
+  } rx_state_t;
+
+  localparam int unsigned STATE_W = $bits(rx_state_t);
+
+  // ---------------------------------------------------------------------------
+  // Input register
+  // ---------------------------------------------------------------------------
+
+  logic       word_valid_q;
+  link_word_t word_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      word_valid_q <= 1'b0;
+    end else begin
+      word_valid_q <= rx_valid && !restart;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rx_valid) begin
+      word_q <= rx_word;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Voted state
+  // ---------------------------------------------------------------------------
+
+  rx_state_t state_q;
+  rx_state_t state_d;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The copies repair themselves, and link_events_t has no field for a repair
+  logic      state_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  hmk_tmr_reg #(
+      .WIDTH      (STATE_W),
+      .RESET_VALUE('0)
+  ) u_state (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .d       (state_d),
+      .q       (state_q),
+      .mismatch(state_mismatch)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+
+  logic      [  CRC_W-1:0] crc_expected;
+  logic      [  CRC_W-1:0] crc_zero;
+  logic      [CRC16_W-1:0] crc16;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Reserved bits are covered by CRC-16 and otherwise ignored
+  ctrl_msg_t               ctrl_view;
+  /* verilator lint_on UNUSEDSIGNAL */
+  init_msg_t               init_view;
+
+  assign ctrl_view = ctrl_msg_t'(word_q.payload);
+  assign init_view = init_msg_t'(word_q.payload);
+
+  hmk_crc8 u_crc_expected (
+      .seq_context(state_q.expected),
+      .body       (word_q[LINK_BODY_W-1:0]),
+      .crc        (crc_expected)
+  );
+
+  hmk_crc8 u_crc_zero (
+      .seq_context('0),
+      .body       (word_q[LINK_BODY_W-1:0]),
+      .crc        (crc_zero)
+  );
+
+  hmk_crc16 u_crc16 (
+      .data(word_q.payload[CTRL_BODY_W-1:0]),
+      .crc (crc16)
+  );
+
+  logic crc8_expected_ok;
+  logic crc8_zero_ok;
+  logic crc16_ok;
+  logic is_data;
+  logic is_control;
+  logic link_ctype;
+  logic init_ctype;
+
+  assign crc8_expected_ok = (crc_expected == word_q.crc);
+  assign crc8_zero_ok     = (crc_zero == word_q.crc);
+  assign crc16_ok         = (crc16 == ctrl_view.crc16);
+  assign is_control       = (word_q.kind == KIND_CONTROL);
+  assign is_data          = !is_control && (word_q.kind != KIND_RESERVED);
+  assign link_ctype       = ctrl_view.ctype inside {CTRL_ACK, CTRL_NAK, CTRL_REPLAY};
+  assign init_ctype       = ctrl_view.ctype inside {CTRL_INIT, CTRL_INIT_ACK};
+
+  // ---------------------------------------------------------------------------
+  // Decisions
+  // ---------------------------------------------------------------------------
+
+  logic active;
+  logic up_active;
+  logic discard_active;
+  logic good_init;
+  logic data_accept;
+  logic ctrl_accept;
+  logic up_fail;
+  logic discard_ctrl;
+  logic replay_resume;
+  logic good_control;
+  logic replay_seq_ok;
+
+  assign active = word_valid_q && !restart;
+  assign up_active = active && link_up && !state_q.discard;
+  assign discard_active = active && link_up && state_q.discard;
+
+  assign good_init = active && is_control && crc16_ok && crc8_zero_ok && init_ctype;
+
+  // A REPLAY seen while up must name the expected word, or it is a failure
+  assign replay_seq_ok = (ctrl_view.ctype != CTRL_REPLAY) || (ctrl_view.seq == state_q.expected);
+
+  assign data_accept = up_active && is_data && crc8_expected_ok;
+  assign ctrl_accept = up_active && is_control && crc8_expected_ok && crc16_ok && link_ctype
+      && replay_seq_ok;
+  assign up_fail = up_active && !data_accept && !ctrl_accept && !good_init;
+
+  // While discarding the context is unknown, so CRC-16 alone admits a control word
+  assign discard_ctrl = discard_active && is_control && crc16_ok && link_ctype;
+  assign replay_resume = discard_ctrl && (ctrl_view.ctype == CTRL_REPLAY)
+      && (ctrl_view.seq == state_q.expected) && crc8_expected_ok;
+
+  assign good_control = ctrl_accept || discard_ctrl || good_init;
+
+  // ---------------------------------------------------------------------------
+  // Next state
+  // ---------------------------------------------------------------------------
+
+  logic                  nak_expired;
+  logic [WATCHDOG_W-1:0] watchdog_limit;
+  logic                  watchdog_expired;
+  logic                  death_now;
+
+  assign nak_expired = state_q.discard && (state_q.nak_timer == NAK_LAST);
+  assign watchdog_limit = {heartbeat_period, 2'b00};
+  assign watchdog_expired = (state_q.watchdog >= watchdog_limit);
+  assign death_now        = !restart && link_up && !good_control && !watchdog_expired
+      && (state_q.watchdog + WATCHDOG_W'(1) >= watchdog_limit);
+
+  always_comb begin
+    state_d = state_q;
+
+    if (restart || !link_up) begin
+      state_d.discard = 1'b0;
+    end else if (up_fail) begin
+      state_d.discard = 1'b1;
+    end else if (replay_resume) begin
+      state_d.discard = 1'b0;
+    end
+
+    if (restart) begin
+      state_d.expected = '0;
+    end else if (data_accept) begin
+      state_d.expected = state_q.expected + SEQ_W'(1);
+    end
+
+    if (up_fail || !state_q.discard || nak_expired) begin
+      state_d.nak_timer = '0;
+    end else begin
+      state_d.nak_timer = state_q.nak_timer + NAK_TIMER_W'(1);
+    end
+
+    // Dead is held from the watchdog decision until the link is up again
+    state_d.was_up = link_up;
+    if (restart || (link_up && !state_q.was_up)) begin
+      state_d.dead = 1'b0;
+    end else if (death_now) begin
+      state_d.dead = 1'b1;
+    end
+
+    if (restart || !link_up || good_control) begin
+      state_d.watchdog = '0;
+    end else if (!watchdog_expired) begin
+      state_d.watchdog = state_q.watchdog + WATCHDOG_W'(1);
+    end
+  end
+
+  assign expected   = state_q.expected;
+  assign link_dead  = state_q.dead;
+
+  // ---------------------------------------------------------------------------
+  // Flit output
+  // ---------------------------------------------------------------------------
+
+  assign flit_valid = data_accept && (word_q.kind != KIND_NULL);
+  assign flit_vc    = word_q.vc;
+  assign flit.data  = word_q.payload;
+  assign flit.kind  = word_q.kind;
+
+  // ---------------------------------------------------------------------------
+  // Registered results
+  // ---------------------------------------------------------------------------
+
+  logic protocol_fault;
+  logic credit_q;
+
+  assign credit_valid = credit_q && !restart && rst_n;
+
+  // Checks passed but the content is illegal
+  assign protocol_fault = up_fail && crc8_expected_ok
+      && ((word_q.kind == KIND_RESERVED) || (is_control && crc16_ok));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      credit_q        <= 1'b0;
+      seq_accepted    <= 1'b0;
+      peer_seen       <= 1'b0;
+      nak_request     <= 1'b0;
+      peer_ack_valid  <= 1'b0;
+      peer_nak_valid  <= 1'b0;
+      peer_init_valid <= 1'b0;
+      crc_error       <= 1'b0;
+      protocol_error  <= 1'b0;
+      link_death      <= 1'b0;
+      hint_rx         <= '0;
+    end else begin
+      credit_q        <= data_accept && word_q.credit_valid;
+      seq_accepted    <= data_accept;
+      peer_seen       <= data_accept || ctrl_accept || discard_ctrl;
+      nak_request     <= up_fail || (link_up && !restart && nak_expired && !replay_resume);
+      peer_ack_valid  <= ctrl_accept || discard_ctrl;
+      peer_nak_valid  <= (ctrl_accept || discard_ctrl) && (ctrl_view.ctype == CTRL_NAK);
+      peer_init_valid <= good_init;
+      crc_error       <= up_fail && !protocol_fault;
+      protocol_error  <= protocol_fault;
+      link_death      <= death_now;
+      if (ctrl_accept || discard_ctrl) begin
+        hint_rx <= ctrl_view.hint;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    credit_vc        <= word_q.credit_vc;
+    peer_ack         <= ctrl_view.ack;
+    peer_nak_seq     <= ctrl_view.seq;
+    peer_init_is_ack <= (ctrl_view.ctype == CTRL_INIT_ACK);
+    peer_init_token  <= word_q.vc;
+    peer_init_echo   <= word_q.credit_vc;
+    peer_init        <= init_view;
+  end
+
+endmodule

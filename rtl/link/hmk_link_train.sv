@@ -1,0 +1,262 @@
+// =============================================================================
+// hmk_link_train.sv
+// Link bring-up, retrain and lost-state handling
+// =============================================================================
+
+module hmk_link_train
+  import hmk_pkg::*;
+(
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic                                restart,
+    input  logic      [        7:0]             heartbeat_period,
+    input  logic                                peer_init_valid,
+    input  logic                                peer_init_is_ack,
+    input  logic      [   VC_W-1:0]             peer_init_token,
+    input  logic      [   VC_W-1:0]             peer_init_echo,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Type and CRC-16 were checked by the receiver
+    input  init_msg_t                           peer_init,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                seq_accepted,
+    input  logic                                peer_seen,
+    input  logic                                link_death,
+    input  logic                                replay_lost,
+    input  logic                                resume_error,
+    input  logic                                walk_idle,
+    output logic                                link_up,
+    output logic                                lost_state,
+    output logic      [   VC_W-1:0]             token,
+    output logic      [   VC_W-1:0]             echo_token,
+    output logic                                init_request,
+    output logic                                answer_request,
+    output logic                                apply_valid,
+    output logic                                apply_discard,
+    output logic                                apply_peer_lost,
+    output logic      [  SEQ_W-1:0]             apply_seq,
+    output logic                                discard_mode,
+    output logic                                rebase_valid,
+    output logic      [  SEQ_W-1:0]             rebase_seq,
+    output logic                                mirror_load,
+    output logic      [NUM_VCS-1:0][HELD_W-1:0] mirror_count,
+    output logic                                retrain
+);
+
+  // Contents of the peer's INIT, compared to spot a repeated one
+  typedef struct packed {
+    logic [VC_W-1:0]                token;
+    logic [SEQ_W-1:0]               expected;
+    logic                           lost_state;
+    logic [NUM_VCS-1:0][HELD_W-1:0] held;
+  } peer_info_t;
+
+  typedef struct packed {
+    logic            up;
+    logic            lost;
+    logic            restarting;
+    logic [VC_W-1:0] token;
+    logic            have_peer;
+    logic            have_ack;
+    logic            peer_accepted;
+    logic            peer_seen;
+    logic            apply_pending;
+    logic            discard_pending;
+    logic [7:0]      init_timer;
+    peer_info_t      info;
+  } train_state_t;
+
+  localparam int unsigned STATE_W = $bits(train_state_t);
+
+  // Out of reset the link has lost its state
+  localparam train_state_t RESET_STATE = '{
+      up: 1'b0,
+      lost: 1'b1,
+      restarting: 1'b0,
+      token: '0,
+      have_peer: 1'b0,
+      have_ack: 1'b0,
+      peer_accepted: 1'b0,
+      peer_seen: 1'b0,
+      apply_pending: 1'b0,
+      discard_pending: 1'b0,
+      init_timer: 8'd0,
+      info: '0
+  };
+
+  train_state_t state_q;
+  train_state_t state_d;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The copies repair themselves, and link_events_t has no field for a repair
+  logic         state_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  hmk_tmr_reg #(
+      .WIDTH      (STATE_W),
+      .RESET_VALUE(RESET_STATE)
+  ) u_state (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .d       (state_d),
+      .q       (state_q),
+      .mismatch(state_mismatch)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Peer INIT
+  // ---------------------------------------------------------------------------
+
+  peer_info_t received;
+  logic       acknowledges;
+  logic       repeated;
+  logic       fault_lost;
+  logic       retrain_now;
+  logic       take_info;
+  logic       apply_now;
+  logic       discard_now;
+  logic       go_up;
+  logic       init_due;
+
+  assign received.token = peer_init_token;
+  assign received.expected = peer_init.expected;
+  assign received.lost_state = peer_init.lost_state;
+  assign received.held = peer_init.held;
+
+  // An INIT_ACK that answers an older INIT of this side counts as an INIT
+  assign acknowledges = peer_init_is_ack && (peer_init_echo == state_q.token);
+
+  assign repeated = (received == state_q.info);
+  // A link that died keeps its state, so a cut that heals loses nothing
+  assign fault_lost = replay_lost || resume_error;
+
+  // While up, a new INIT or INIT_ACK retrains at once. A repeat of the one the
+  // link came up on is a retry, unless it is an INIT arriving after the peer
+  // has already sent a good word, which means the peer restarted.
+  assign retrain_now = state_q.up && (fault_lost || link_death || (peer_init_valid && (!repeated
+      || (!peer_init_is_ack && state_q.peer_seen))));
+
+  assign take_info = peer_init_valid && !restart && (!state_q.up || retrain_now);
+
+  // The INIT is applied a cycle after it is taken, from registered state only,
+  // so the mirror is never reloaded in a cycle in which the link still sends
+  // and the INIT compare stays out of the rewind path. An INIT taken in the
+  // same cycle is applied again in the next one.
+  assign apply_now = state_q.apply_pending && !state_q.up && !restart;
+  assign discard_now = state_q.info.lost_state || state_q.lost || fault_lost;
+
+  assign go_up = !state_q.up && !restart && state_q.have_peer && state_q.have_ack
+      && !state_q.apply_pending && !state_q.discard_pending && !take_info && !fault_lost;
+
+  // ---------------------------------------------------------------------------
+  // Next state
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    state_d = state_q;
+
+    if (restart) begin
+      // The token moves once per restart, however long it is held
+      state_d            = RESET_STATE;
+      state_d.restarting = 1'b1;
+      state_d.token      = state_q.token + VC_W'(!state_q.restarting);
+    end else begin
+      state_d.restarting = 1'b0;
+
+      if (fault_lost) begin
+        state_d.lost      = 1'b1;
+        state_d.have_peer = 1'b0;
+        state_d.have_ack  = 1'b0;
+      end
+
+      if (retrain_now || (fault_lost && !state_q.up)) begin
+        state_d.up        = 1'b0;
+        state_d.token     = state_q.token + VC_W'(1);
+        state_d.have_peer = 1'b0;
+        state_d.have_ack  = 1'b0;
+      end
+
+      if (apply_now) begin
+        state_d.apply_pending = 1'b0;
+        if (discard_now) begin
+          state_d.discard_pending = 1'b1;
+        end
+      end
+
+      if (take_info) begin
+        state_d.info          = received;
+        state_d.have_peer     = 1'b1;
+        state_d.apply_pending = 1'b1;
+        if (acknowledges && !retrain_now && !fault_lost) begin
+          state_d.have_ack = 1'b1;
+        end
+      end
+
+      if (state_q.discard_pending && walk_idle && !apply_now) begin
+        state_d.discard_pending = 1'b0;
+      end
+
+      if (go_up) begin
+        state_d.up            = 1'b1;
+        state_d.peer_accepted = 1'b0;
+        state_d.peer_seen     = 1'b0;
+      end
+
+      if (state_q.up && seq_accepted) begin
+        state_d.peer_accepted = 1'b1;
+      end
+      // Lost state is reported until the peer is seen up, because a drop
+      // before that would otherwise let the peer resume with stale credits.
+      if (state_q.up && peer_seen) begin
+        state_d.peer_seen = 1'b1;
+        state_d.lost      = 1'b0;
+      end
+
+      if ((state_q.up && state_q.peer_accepted) || (state_q.init_timer == '0) || go_up) begin
+        state_d.init_timer = heartbeat_period - 8'd1;
+      end else begin
+        state_d.init_timer = state_q.init_timer - 8'd1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+
+  // No transfer is taken in the first cycle of a reset, before the flops clear
+  assign link_up = state_q.up && !restart && rst_n;
+  assign lost_state = state_q.lost;
+  assign token = state_q.token;
+  assign echo_token = state_q.info.token;
+  assign discard_mode = state_q.discard_pending;
+
+  // Once the peer's INIT is known, the periodic word is an INIT_ACK. It is
+  // repeated after going up until the peer's first data word arrives, because
+  // the INIT_ACK sent on going up can be lost and the peer then only sends
+  // INIT_ACKs itself.
+  assign init_due = !restart && !(state_q.up && state_q.peer_accepted)
+      && (state_q.init_timer == '0);
+  assign init_request = init_due && !state_q.up && !state_q.have_peer;
+  assign answer_request = (peer_init_valid && !acknowledges && !restart) || go_up
+      || (init_due && (state_q.up || state_q.have_peer));
+
+  assign apply_valid = apply_now;
+  assign apply_discard = discard_now;
+  assign apply_peer_lost = state_q.info.lost_state;
+  assign apply_seq = state_q.info.expected;
+
+  assign rebase_valid = state_q.discard_pending && walk_idle && !apply_now && !restart;
+  assign rebase_seq = state_q.info.expected;
+
+  assign mirror_load = apply_now && discard_now && rst_n;
+  assign mirror_count = state_q.info.held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      retrain <= 1'b0;
+    end else begin
+      retrain <= retrain_now && !restart;
+    end
+  end
+
+endmodule

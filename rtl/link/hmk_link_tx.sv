@@ -1,0 +1,518 @@
+// =============================================================================
+// hmk_link_tx.sv
+// Link transmitter word selection, sequencing and credits
+// =============================================================================
+
+module hmk_link_tx
+  import hmk_pkg::*;
+#(
+    parameter int unsigned ACK_BATCH = 32,
+    parameter int unsigned ACK_DELAY = 32
+) (
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic                                     restart,
+    input  logic                                     link_up,
+    input  logic       [            7:0]             heartbeat_period,
+    input  logic       [     HINT_W-1:0]             hint_tx,
+    input  logic                                     flit_valid,
+    input  logic       [       VC_W-1:0]             flit_vc,
+    input  flit_t                                    flit,
+    output logic                                     flit_ready,
+    input  logic                                     return_valid,
+    input  logic       [       VC_W-1:0]             return_vc,
+    input  logic       [    NUM_VCS-1:0][HELD_W-1:0] buffer_held,
+    input  logic       [      SEQ_W-1:0]             rx_expected,
+    input  logic                                     nak_request,
+    input  logic                                     init_request,
+    input  logic                                     answer_request,
+    input  logic                                     lost_state,
+    input  logic       [       VC_W-1:0]             token,
+    input  logic       [       VC_W-1:0]             echo_token,
+    input  logic                                     peer_ack_valid,
+    input  logic       [      SEQ_W-1:0]             peer_ack,
+    input  logic                                     peer_nak_valid,
+    input  logic       [      SEQ_W-1:0]             peer_nak_seq,
+    input  logic                                     apply_valid,
+    input  logic                                     apply_discard,
+    input  logic                                     apply_peer_lost,
+    input  logic       [      SEQ_W-1:0]             apply_seq,
+    output logic                                     resume_error,
+    input  logic                                     rebase_valid,
+    input  logic       [      SEQ_W-1:0]             rebase_seq,
+    output logic                                     rewind_valid,
+    output logic       [      SEQ_W-1:0]             rewind_seq,
+    output logic       [      SEQ_W-1:0]             next_seq,
+    output logic       [      SEQ_W-1:0]             ack_seq,
+    input  logic                                     replay_valid,
+    input  logic       [LINK_BODY_W-1:0]             replay_body,
+    input  logic                                     replay_cancel,
+    output logic                                     replay_take,
+    output logic                                     tx_valid,
+    output link_word_t                               tx_word,
+    output logic                                     write_valid,
+    output logic       [      SEQ_W-1:0]             write_seq,
+    output logic                                     replay_event,
+    output logic                                     protocol_error
+);
+
+  localparam int unsigned HEARTBEAT_W = 9;
+
+  typedef enum logic [1:0] {
+    SLOT_LINK,
+    SLOT_REPLAY,
+    SLOT_INIT
+  } slot_e;
+
+  typedef struct packed {
+    logic [SEQ_W-1:0]               next_seq;
+    logic [SEQ_W-1:0]               send_seq;
+    logic [SEQ_W-1:0]               ack;
+    logic [SEQ_W-1:0]               last_ack_sent;
+    logic                           nak_pending;
+    logic                           replay_request;
+    logic                           replay_block;
+    logic                           answer_pending;
+    logic                           init_pending;
+    logic                           slot_valid;
+    logic                           rewind_pending;
+    logic [SEQ_W-1:0]               rewind_seq;
+    logic                           data_since_control;
+    slot_e                          slot_type;
+    logic [HEARTBEAT_W-1:0]         since_control;
+    logic [NUM_VCS-1:0][HELD_W-1:0] pending;
+  } tx_state_t;
+
+  localparam int unsigned STATE_W = $bits(tx_state_t);
+
+  tx_state_t state_q;
+  tx_state_t state_d;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The copies repair themselves, and link_events_t has no field for a repair
+  logic      state_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  hmk_tmr_reg #(
+      .WIDTH      (STATE_W),
+      .RESET_VALUE('0)
+  ) u_state (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .d       (state_d),
+      .q       (state_q),
+      .mismatch(state_mismatch)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Word selection
+  // ---------------------------------------------------------------------------
+
+  logic               slot_send;
+  logic               replay_active;
+  logic               window_open;
+  logic               new_allowed;
+  logic               send_flit;
+  logic               send_null;
+  logic               send_replay;
+  logic [NUM_VCS-1:0] credit_request;
+  logic [NUM_VCS-1:0] credit_grant;
+  logic               credit_attach;
+  logic [   VC_W-1:0] credit_grant_vc;
+  logic [  SEQ_W-1:0] occupancy;
+
+  assign occupancy = state_q.next_seq - state_q.ack;
+  assign window_open = (occupancy < SEQ_W'(REPLAY_DEPTH));
+  assign slot_send = state_q.slot_valid && !restart;
+  assign replay_active = (state_q.send_seq != state_q.next_seq);
+
+  assign new_allowed = link_up && !restart && !slot_send && !replay_active
+      && !state_q.replay_block && window_open;
+  assign send_flit = new_allowed && flit_valid;
+  assign send_replay = link_up && !restart && !slot_send && replay_active
+      && !state_q.replay_block && !state_q.rewind_pending && replay_valid;
+  assign replay_take = send_replay;
+
+  assign flit_ready = new_allowed;
+
+  for (genvar v = 0; v < NUM_VCS; v++) begin : g_credit_request
+    assign credit_request[v] = (state_q.pending[v] != '0);
+  end
+
+  hmk_rr_arb #(
+      .N(NUM_VCS)
+  ) u_credit_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (credit_request),
+      .advance(credit_attach),
+      .gnt    (credit_grant)
+  );
+
+  always_comb begin
+    credit_grant_vc = '0;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      if (credit_grant[v]) begin
+        credit_grant_vc = VC_W'(v);
+      end
+    end
+  end
+
+  assign send_null     = new_allowed && !flit_valid && (|credit_request);
+  assign credit_attach = (send_flit || send_null) && (|credit_request);
+
+  // ---------------------------------------------------------------------------
+  // Word assembly and CRC
+  // ---------------------------------------------------------------------------
+
+  logic       [CTRL_BODY_W+CRC16_W-1:0] slot_payload_q;
+  logic       [               VC_W-1:0] slot_token_q;
+  logic       [               VC_W-1:0] slot_echo_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The CRC field is filled in after the CRC is computed over the body
+  link_word_t                           body_word;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       [              SEQ_W-1:0] crc_context;
+  logic       [              CRC_W-1:0] crc;
+
+  always_comb begin
+    body_word = '0;
+    if (slot_send) begin
+      body_word.kind      = KIND_CONTROL;
+      body_word.vc        = slot_token_q;
+      body_word.credit_vc = slot_echo_q;
+      body_word.payload   = slot_payload_q;
+    end else if (send_replay) begin
+      body_word[LINK_BODY_W-1:0] = replay_body;
+    end else begin
+      body_word.kind         = send_flit ? flit.kind : KIND_NULL;
+      body_word.vc           = send_flit ? flit_vc : '0;
+      body_word.payload      = send_flit ? flit.data : '0;
+      body_word.credit_valid = credit_attach;
+      body_word.credit_vc    = credit_grant_vc;
+    end
+  end
+
+  assign crc_context = (slot_send && (state_q.slot_type == SLOT_INIT)) ? '0 : state_q.send_seq;
+
+  hmk_crc8 u_crc (
+      .seq_context(crc_context),
+      .body       (body_word[LINK_BODY_W-1:0]),
+      .crc        (crc)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Transmit register
+  // ---------------------------------------------------------------------------
+
+  logic tx_valid_d;
+  logic write_valid_d;
+
+  // A replayed word with a non-zero syndrome is cancelled here and sent
+  // corrected from the fix register in a later cycle.
+  assign tx_valid_d    = slot_send || (send_replay && !replay_cancel) || send_flit || send_null;
+  assign write_valid_d = send_flit || send_null;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tx_valid    <= 1'b0;
+      write_valid <= 1'b0;
+    end else begin
+      tx_valid    <= tx_valid_d;
+      write_valid <= write_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tx_valid_d) begin
+      tx_word <= {crc, body_word[LINK_BODY_W-1:0]};
+    end
+    write_seq <= state_q.next_seq;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Control slot
+  // ---------------------------------------------------------------------------
+
+  logic                        slot_free;
+  logic                        load_nak;
+  logic                        load_replay;
+  logic                        load_answer;
+  logic                        load_init;
+  logic                        load_ack;
+  logic                        load_any;
+  logic      [      SEQ_W-1:0] ack_lag;
+  logic                        heartbeat_due;
+  logic                        ack_due;
+  logic                        tail_due;
+  init_msg_t                   init_snapshot_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The CRC-16 field is computed from the chosen body below
+  ctrl_msg_t                   link_msg;
+  init_msg_t                   init_msg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [CTRL_BODY_W-1:0] slot_body;
+  logic      [    CRC16_W-1:0] slot_crc16;
+
+  assign slot_free = !state_q.slot_valid || slot_send;
+  assign ack_lag = rx_expected - state_q.last_ack_sent;
+  assign heartbeat_due = (state_q.since_control + HEARTBEAT_W'(1) >= {1'b0, heartbeat_period});
+  assign ack_due       = (ack_lag != '0)
+      && ((ack_lag >= SEQ_W'(ACK_BATCH)) || (state_q.since_control >= HEARTBEAT_W'(ACK_DELAY)));
+
+  // After a burst of data words an ACK follows in the first free cycle. Its
+  // context reveals a lost last word without waiting for the heartbeat.
+  assign tail_due = state_q.data_since_control && !flit_valid && !replay_active
+      && !(|credit_request);
+
+  always_comb begin
+    load_nak    = 1'b0;
+    load_replay = 1'b0;
+    load_answer = 1'b0;
+    load_init   = 1'b0;
+    load_ack    = 1'b0;
+    if (slot_free && !restart) begin
+      if (link_up) begin
+        if (state_q.nak_pending) begin
+          load_nak = 1'b1;
+        end else if (state_q.replay_request) begin
+          load_replay = 1'b1;
+        end else if (state_q.answer_pending) begin
+          load_answer = 1'b1;
+        end else if (ack_due || heartbeat_due || tail_due) begin
+          load_ack = 1'b1;
+        end
+      end else if (state_q.answer_pending) begin
+        load_answer = 1'b1;
+      end else if (state_q.init_pending) begin
+        load_init = 1'b1;
+      end
+    end
+  end
+
+  assign load_any = load_nak || load_replay || load_answer || load_init || load_ack;
+
+  always_comb begin
+    link_msg       = '0;
+    link_msg.ack   = rx_expected;
+    link_msg.seq   = load_nak ? rx_expected : (load_replay ? state_q.send_seq : '0);
+    link_msg.hint  = hint_tx;
+    link_msg.ctype = load_nak ? CTRL_NAK : (load_replay ? CTRL_REPLAY : CTRL_ACK);
+
+    // Once up, answers repeat the contents the link came up with
+    if (link_up) begin
+      init_msg = init_snapshot_q;
+    end else begin
+      init_msg            = '0;
+      init_msg.expected   = rx_expected;
+      init_msg.lost_state = lost_state;
+      // A credit presented this cycle has left the buffer count but is not
+      // pending yet, so it is added here.
+      for (int v = 0; v < NUM_VCS; v++) begin
+        init_msg.held[v] = buffer_held[v] + state_q.pending[v]
+            + HELD_W'(return_valid && !restart && (return_vc == VC_W'(v)));
+      end
+    end
+    init_msg.ctype = load_answer ? CTRL_INIT_ACK : CTRL_INIT;
+
+    if (load_answer || load_init) begin
+      slot_body = init_msg[CTRL_BODY_W-1:0];
+    end else begin
+      slot_body = link_msg[CTRL_BODY_W-1:0];
+    end
+  end
+
+  hmk_crc16 u_crc16 (
+      .data(slot_body),
+      .crc (slot_crc16)
+  );
+
+  // INIT and INIT_ACK carry the training token in vc and the token of the
+  // answered INIT in credit_vc. Both are covered by the CRC-8 with context 0.
+  always_ff @(posedge clk) begin
+    if (load_any) begin
+      slot_payload_q <= {slot_crc16, slot_body};
+      slot_token_q   <= (load_answer || load_init) ? token : '0;
+      slot_echo_q    <= load_answer ? echo_token : '0;
+    end
+    if (!link_up) begin
+      init_snapshot_q <= init_msg;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Acknowledge, NAK and retrain handling
+  // ---------------------------------------------------------------------------
+
+  logic             ack_in_window;
+  logic             nak_in_window;
+  logic             apply_in_window;
+  logic             nak_accept;
+  logic             resume_accept;
+  logic             ack_skip;
+  logic             rewind_now;
+  logic [SEQ_W-1:0] rewind_target;
+  logic [SEQ_W-1:0] send_distance;
+  logic [SEQ_W-1:0] window_size;
+
+  assign window_size = state_q.next_seq - state_q.ack;
+  assign ack_in_window = (SEQ_W'(peer_ack - state_q.ack) <= window_size);
+  assign nak_in_window = (SEQ_W'(peer_nak_seq - state_q.ack) <= window_size);
+  assign apply_in_window = (SEQ_W'(apply_seq - state_q.ack) <= window_size);
+
+  assign nak_accept = link_up && peer_nak_valid && nak_in_window;
+  assign resume_accept = apply_valid && !apply_discard && apply_in_window;
+
+  // An acknowledgement past the replay point skips words the peer already has
+  assign send_distance = state_q.next_seq - state_q.send_seq;
+  assign ack_skip      = link_up && peer_ack_valid && ack_in_window
+      && (SEQ_W'(peer_ack - state_q.send_seq) != '0)
+      && (SEQ_W'(peer_ack - state_q.send_seq) <= send_distance);
+
+  // The replay buffer sees a rewind a cycle later, and no replayed word is
+  // taken in between, to keep the window compare off the RAM read path.
+  assign rewind_now = nak_accept || resume_accept || ack_skip;
+  assign rewind_target = resume_accept ? apply_seq : (nak_accept ? peer_nak_seq : peer_ack);
+  assign rewind_valid = state_q.rewind_pending;
+  assign rewind_seq = state_q.rewind_seq;
+  assign next_seq = state_q.next_seq;
+  assign ack_seq = state_q.ack;
+
+  // ---------------------------------------------------------------------------
+  // Next state
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    state_d = state_q;
+
+    // Sequence pointers
+    if (write_valid_d) begin
+      state_d.next_seq = state_q.next_seq + SEQ_W'(1);
+    end
+    if (write_valid_d || (send_replay && !replay_cancel)) begin
+      state_d.send_seq = state_q.send_seq + SEQ_W'(1);
+    end
+    if (link_up && peer_ack_valid && ack_in_window) begin
+      state_d.ack = peer_ack;
+    end
+    state_d.rewind_pending = rewind_now;
+    state_d.rewind_seq     = rewind_target;
+    if (rewind_now) begin
+      state_d.send_seq = rewind_target;
+    end
+    // A peer that kept its state has every word before its expected number
+    if (apply_valid && !apply_peer_lost && apply_in_window) begin
+      state_d.ack      = apply_seq;
+      state_d.send_seq = apply_seq;
+    end
+    if (rebase_valid) begin
+      state_d.next_seq = rebase_seq;
+      state_d.send_seq = rebase_seq;
+      state_d.ack      = rebase_seq;
+    end
+
+    // Control requests
+    if (load_nak) begin
+      state_d.nak_pending = 1'b0;
+    end
+    if (nak_request) begin
+      state_d.nak_pending = 1'b1;
+    end
+
+    if (load_replay) begin
+      state_d.replay_request = 1'b0;
+    end
+    if (slot_send && (state_q.slot_type == SLOT_REPLAY) && !state_q.replay_request) begin
+      state_d.replay_block = 1'b0;
+    end
+    if (nak_accept) begin
+      state_d.replay_request = 1'b1;
+      state_d.replay_block   = 1'b1;
+    end
+
+    if (load_answer) begin
+      state_d.answer_pending = 1'b0;
+    end
+    if (answer_request) begin
+      state_d.answer_pending = 1'b1;
+    end
+
+    if (load_init) begin
+      state_d.init_pending = 1'b0;
+    end
+    if (init_request) begin
+      state_d.init_pending = 1'b1;
+    end
+
+    if (!link_up) begin
+      state_d.nak_pending    = 1'b0;
+      state_d.replay_request = 1'b0;
+      state_d.replay_block   = 1'b0;
+    end
+
+    // Slot
+    if (load_any) begin
+      state_d.slot_valid = 1'b1;
+      if (load_answer || load_init) begin
+        state_d.slot_type = SLOT_INIT;
+      end else if (load_replay) begin
+        state_d.slot_type = SLOT_REPLAY;
+      end else begin
+        state_d.slot_type = SLOT_LINK;
+      end
+    end else if (slot_send) begin
+      state_d.slot_valid = 1'b0;
+    end
+
+    if (load_nak || load_replay || load_ack) begin
+      state_d.last_ack_sent = rx_expected;
+    end
+
+    if (load_any) begin
+      state_d.data_since_control = 1'b0;
+    end else if (write_valid_d || send_replay) begin
+      state_d.data_since_control = 1'b1;
+    end
+
+    if (load_any) begin
+      state_d.since_control = '0;
+    end else if (state_q.since_control != '1) begin
+      state_d.since_control = state_q.since_control + HEARTBEAT_W'(1);
+    end
+
+    // Pending credits
+    for (int v = 0; v < NUM_VCS; v++) begin
+      state_d.pending[v] = state_q.pending[v]
+          + HELD_W'(return_valid && !restart && (return_vc == VC_W'(v)))
+          - HELD_W'(credit_attach && credit_grant[v]);
+    end
+
+    if (restart) begin
+      state_d.slot_valid     = 1'b0;
+      state_d.answer_pending = 1'b0;
+      state_d.init_pending   = 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Events
+  // ---------------------------------------------------------------------------
+
+  logic resume_error_d;
+
+  assign resume_error_d = apply_valid && !apply_discard && !apply_in_window;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      replay_event   <= 1'b0;
+      protocol_error <= 1'b0;
+      resume_error   <= 1'b0;
+    end else begin
+      replay_event <= nak_accept;
+      protocol_error <= (link_up && peer_nak_valid && !nak_in_window)
+          || (link_up && peer_ack_valid && !ack_in_window) || resume_error_d;
+      resume_error <= resume_error_d;
+    end
+  end
+
+endmodule
