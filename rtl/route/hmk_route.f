@@ -1,0 +1,3 @@
+rtl/route/hmk_costorder.sv
+rtl/route/hmk_table.sv
+rtl/route/hmk_route.sv
