@@ -11,8 +11,14 @@ module hmk_rst_sync (
 
   logic [1:0] stage_q;
 
-  always_ff @(posedge clk) begin
-    stage_q <= {stage_q[0], rst_in_n};
+  // Assertion is asynchronous so the core is held from power-up while the
+  // pin is low; release is synchronous to clk through both flops.
+  always_ff @(posedge clk or negedge rst_in_n) begin
+    if (!rst_in_n) begin
+      stage_q <= '0;
+    end else begin
+      stage_q <= {stage_q[0], 1'b1};
+    end
   end
 
   assign rst_n = stage_q[1];

@@ -35,13 +35,14 @@ module hmk_tmr_reg #(
   // one copy lasts one cycle at most.
   assign next     = we ? d : q;
 
+  // The copies are written as one array and the process is kept, because
+  // synthesis otherwise infers a memory and merges the three identical flops.
+  (* keep *)
   always_ff @(posedge clk) begin
-    for (int k = 0; k < COPIES; k++) begin
-      if (!rst_n) begin
-        copy_q[k] <= RESET_VALUE;
-      end else begin
-        copy_q[k] <= next;
-      end
+    if (!rst_n) begin
+      copy_q <= '{default: RESET_VALUE};
+    end else begin
+      copy_q <= '{default: next};
     end
   end
 

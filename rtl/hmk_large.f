@@ -1,0 +1,2 @@
++define+HMK_LARGE
+-f rtl/hmk_rtl.f

@@ -1,0 +1,2 @@
+-f rtl/hmk_rtl.f
+-f rtl/hmk_assert.f

@@ -1,0 +1,1 @@
+-f rtl/hmk_rtl.f
