@@ -1,0 +1,627 @@
+// =============================================================================
+// hmk_outq_tb.sv
+// Output queue against a downstream buffer model
+// =============================================================================
+
+module hmk_outq_tb;
+  import hmk_pkg::*;
+  import hmk_switch_tb_pkg::*;
+
+  localparam int unsigned PORT = 3;
+  localparam int unsigned MAX_PACKETS = 8192;
+  localparam int unsigned FLIGHT = 2;
+  localparam int unsigned WATCHDOG = 400000;
+
+  typedef enum int {
+    CLEAN,
+    FLIP_ONE,
+    FLIP_CHECK,
+    FLIP_TWO,
+    WRONG_PORT,
+    SKIP_INDEX
+  } damage_e;
+
+  typedef struct {
+    int      packet;
+    int      index;
+    kind_e   kind;
+    damage_e damage;
+    bit      spend;
+  } item_t;
+
+  // ---------------------------------------------------------------------------
+  // Design under test
+  // ---------------------------------------------------------------------------
+
+  logic clk;
+  logic rst_n;
+
+  hmk_xbar_if in ();
+  hmk_outcredit_if credit ();
+  hmk_credit_if rx_credit ();
+  hmk_mirror_if mirror ();
+  hmk_txq_if tx ();
+  hmk_cfg_if cfg ();
+
+  logic         [ESTIMATE_W-1:0] estimate;
+  logic         [    HINT_W-1:0] hint;
+  outq_events_t                  events;
+
+  hmk_outq #(
+      .PORT(PORT)
+  ) dut (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in       (in),
+      .credit   (credit),
+      .rx_credit(rx_credit),
+      .mirror   (mirror),
+      .tx       (tx),
+      .cfg      (cfg),
+      .estimate (estimate),
+      .hint     (hint),
+      .events   (events)
+  );
+
+  logic live;
+
+  always_comb begin
+    cfg.cfg                 = '0;
+    cfg.cfg.port_enable     = '1;
+    cfg.cfg.edge_port       = '0;
+    cfg.cfg.edge_port[PORT] = 1'b1;
+    cfg.port_live           = '1;
+    cfg.port_live[PORT]     = live;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Models
+  // ---------------------------------------------------------------------------
+
+  int                 packet_count;
+  int                 packet_vc         [MAX_PACKETS];
+  int                 packet_length     [MAX_PACKETS];
+  rewrite_t           packet_rewrite    [MAX_PACKETS];
+  logic        [63:0] packet_head       [MAX_PACKETS];
+  int                 packet_received   [MAX_PACKETS];
+  int                 packet_expect     [MAX_PACKETS];
+  bit                 packet_done       [MAX_PACKETS];
+  bit                 packet_cut        [MAX_PACKETS];
+  bit                 packet_loose      [MAX_PACKETS];
+
+  item_t              stream            [    NUM_VCS] [$];
+  item_t              flight            [          $];
+  bit                 flight_valid      [          $];
+
+  int                 down_count        [    NUM_VCS];
+  int                 down_open         [    NUM_VCS];
+  int                 credit_rate;
+  int                 ready_rate;
+  int                 stall_left;
+  bit                 allow_stalls;
+  bit                 granting;
+  bit                 quiet;
+  bit                 last_tx;
+  int                 last_tx_packet;
+  bit                 last_in_control;
+
+  int unsigned        errors;
+  int unsigned        in_reset;
+  int unsigned        cycle;
+  int unsigned        corrected_events;
+  int unsigned        xbar_error_events;
+  int unsigned        sent_flits;
+  int unsigned        leave_events;
+  string              test_name;
+  int unsigned        seed;
+
+  task automatic fail(input string message);
+    errors++;
+    if (errors < 12) $display("ERROR @%0d: %s", cycle, message);
+  endtask
+
+  function automatic int add_packet(input int vc, input int length);
+    int id;
+    id                  = packet_count++;
+    packet_vc[id]       = vc;
+    packet_length[id]   = length;
+    packet_rewrite[id]  = rewrite_t'($urandom_range(0, 15));
+    packet_head[id]     = {1'b0, $urandom_range(0, 1) == 1, 30'($urandom()), 16'(id), 16'h0000};
+    packet_received[id] = 0;
+    packet_expect[id]   = length;
+    packet_done[id]     = 0;
+    packet_cut[id]      = 0;
+    packet_loose[id]    = 0;
+    for (int i = 0; i < length; i++) begin
+      stream[vc].push_back('{packet: id, index: i, kind: kind_of(i, length), damage: CLEAN,
+                           spend: 1});
+    end
+    return id;
+  endfunction
+
+  function automatic xbar_word_t word_of(input item_t item);
+    xbar_flit_t fields;
+    xbar_word_t word;
+    fields.rewrite = is_start(item.kind) ? packet_rewrite[item.packet] : '0;
+    fields.vc = VC_W'(packet_vc[item.packet]);
+    fields.port = PORT_W'(PORT);
+    fields.index = INDEX_W'(item.index);
+    fields.flit.kind = item.kind;
+    fields.flit.data = (item.index == 0 && item.kind != KIND_ERROR) ? packet_head[item.packet]
+                                                                   : body_data(item.packet,
+                                                                               item.index);
+    if (item.damage == WRONG_PORT) fields.port = PORT_W'(PORT + 1);
+    if (item.damage == SKIP_INDEX) fields.index = INDEX_W'(item.index + 1);
+    word = make_xbar_word(fields);
+    case (item.damage)
+      FLIP_ONE:   word.flit.flit.data[33] ^= 1'b1;
+      FLIP_CHECK: word.check[2] ^= 1'b1;
+      FLIP_TWO: begin
+        word.flit.flit.data[12] ^= 1'b1;
+        word.flit.index[1] ^= 1'b1;
+      end
+      default:    ;
+    endcase
+    return word;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Allocator and crossbar stand-in
+  // ---------------------------------------------------------------------------
+
+  // One grant per cycle to a VC with a credit, spent at the grant; the flit
+  // reaches the queue two cycles later, as through the crossbar.
+  task automatic drive();
+    item_t item;
+    bit    granted;
+    item                 = '{packet: 0, index: 0, kind: KIND_NULL, damage: CLEAN, spend: 0};
+    credit.spend         = 1'b0;
+    credit.spend_vc      = '0;
+    credit.release_valid = 1'b0;
+    credit.release_vc    = '0;
+    granted              = 0;
+    if (granting) begin
+      int start;
+      start = $urandom_range(0, NUM_VCS - 1);
+      for (int k = 0; k < NUM_VCS && !granted; k++) begin
+        int v;
+        v = (k == 0 && stream[VC_CONTROL].size() > 0) ? VC_CONTROL : (start + k) % NUM_VCS;
+        if (stream[v].size() > 0) begin
+          item = stream[v][0];
+          if (credit.available[v] || (!item.spend && credit.dead)) begin
+            void'(stream[v].pop_front());
+            credit.spend         = item.spend;
+            credit.spend_vc      = VC_W'(v);
+            credit.release_valid = is_end(item.kind);
+            credit.release_vc    = VC_W'(v);
+            granted              = 1;
+          end
+        end
+      end
+    end
+    flight.push_back(item);
+    flight_valid.push_back(granted);
+
+    in.valid = flight_valid[0] && rst_n;
+    in.word  = flight_valid[0] ? word_of(flight[0]) : '0;
+
+    if (allow_stalls && stall_left == 0 && $urandom_range(0, 999) < 8) begin
+      stall_left = $urandom_range(1, 40);
+    end
+    tx.ready = (stall_left == 0) && ($urandom_range(0, 99) < ready_rate) && !quiet;
+    if (stall_left > 0) stall_left--;
+
+    rx_credit.valid = 1'b0;
+    rx_credit.vc    = '0;
+    if (!quiet && $urandom_range(0, 99) < credit_rate) begin
+      int start;
+      start = $urandom_range(0, NUM_VCS - 1);
+      for (int k = 0; k < NUM_VCS; k++) begin
+        int v;
+        v = (start + k) % NUM_VCS;
+        if (!rx_credit.valid && down_count[v] > 0) begin
+          rx_credit.valid = 1'b1;
+          rx_credit.vc    = VC_W'(v);
+        end
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Downstream buffer and scoreboard
+  // ---------------------------------------------------------------------------
+
+  task automatic receive(input int w, input flit_t flit);
+    int shared;
+    int id;
+    int index;
+    shared = 0;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      if (down_count[v] > VC_RESERVED) shared += down_count[v] - VC_RESERVED;
+    end
+    if (!(down_count[w] < VC_RESERVED || shared < SHARED_POOL)) begin
+      fail($sformatf("credit violation on VC %0d", w));
+    end
+    down_count[w]++;
+    sent_flits++;
+
+    if (flit.kind == KIND_ERROR) begin
+      id = down_open[w];
+      if (id < 0) begin
+        fail($sformatf("error end mark on VC %0d with no packet open", w));
+        return;
+      end
+      if (packet_received[id] != packet_expect[id]) begin
+        fail($sformatf(
+             "packet %0d cut after %0d flits, expected %0d",
+             id,
+             packet_received[id],
+             packet_expect[id]
+             ));
+      end
+      if (flit.data !== '0) fail("error end mark carries data");
+      packet_cut[id]  = 1;
+      packet_done[id] = 1;
+      down_open[w]    = -1;
+      return;
+    end
+    id    = int'(flit.data[31:16]);
+    index = int'(flit.data[15:0]);
+    if (id >= packet_count || packet_vc[id] != w) begin
+      fail($sformatf("unknown flit on VC %0d: %h", w, flit.data));
+      return;
+    end
+    if (packet_received[id] >= packet_expect[id] && !packet_loose[id]) begin
+      fail($sformatf("packet %0d flit %0d passed a cut", id, packet_received[id]));
+    end
+    if (is_start(flit.kind)) begin
+      logic [63:0] expected;
+      expected = rewrite_head(packet_head[id], packet_rewrite[id]);
+      if (down_open[w] >= 0) fail($sformatf("packet %0d interleaves on VC %0d", id, w));
+      if (flit.data !== expected)
+        fail($sformatf("packet %0d head %h expected %h", id, flit.data, expected));
+    end else begin
+      if (down_open[w] != id) fail($sformatf("packet %0d flit out of place on VC %0d", id, w));
+      if (index != packet_received[id])
+        fail($sformatf("packet %0d index %0d expected %0d", id, index, packet_received[id]));
+      if (flit.data !== body_data(id, index)) fail($sformatf("packet %0d body corrupted", id));
+    end
+    if (flit.kind != kind_of(packet_received[id], packet_length[id])) begin
+      fail($sformatf("packet %0d flit %0d kind %s", id, packet_received[id], flit.kind.name()));
+    end
+    packet_received[id]++;
+    down_open[w] = is_end(flit.kind) ? -1 : id;
+    if (is_end(flit.kind)) packet_done[id] = 1;
+  endtask
+
+  task automatic sample ();
+    corrected_events += events.ecc_corrected;
+    xbar_error_events += events.xbar_error;
+    leave_events += events.leave;
+    if (credit.spend && !credit.available[credit.spend_vc]) fail("spend without a credit");
+    if (tx.valid && !live) fail("flit sent on a dead port");
+    if (!rst_n && in_reset > 0 && (tx.valid || credit.dead)) fail("output active during reset");
+    last_tx         = tx.valid && tx.ready;
+    last_tx_packet  = last_tx ? int'(tx.flit.data[31:16]) : -1;
+    last_in_control = in.valid && (in.word.flit.vc == VC_W'(VC_CONTROL));
+    if (last_tx && tx.vc == VC_W'(VC_CONTROL)) last_tx_packet = int'(tx.flit.data[31:16]);
+    if (tx.valid && tx.ready) receive(int'(tx.vc), tx.flit);
+    if (rx_credit.valid) down_count[int'(rx_credit.vc)]--;
+    void'(flight.pop_front());
+    void'(flight_valid.pop_front());
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset, watchdog
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  initial begin
+    #(WATCHDOG * 10);
+    $display("TEST FAILED %s: watchdog", test_name);
+    $fatal(1);
+  end
+
+  // One process drives and samples every cycle, so the tests only wait
+  bit running;
+
+  initial begin
+    wait (running);
+    forever begin
+      @(negedge clk);
+      drive();
+      #2 sample ();
+      @(posedge clk);
+      #1 mirror.load = 1'b0;
+      quiet    = 0;
+      in_reset = rst_n ? 0 : in_reset + 1;
+      cycle++;
+    end
+  end
+
+  task automatic step();
+    int unsigned now;
+    now = cycle;
+    wait (cycle != now);
+  endtask
+
+  function automatic bit streams_empty();
+    for (int v = 0; v < NUM_VCS; v++) if (stream[v].size() > 0) return 0;
+    return 1;
+  endfunction
+
+  // Runs until every stream is sent, the queue is empty and every credit is
+  // back, then checks that the mirror has returned to zero
+  task automatic settle(input int limit);
+    int quiet;
+    quiet = 0;
+    allow_stalls = 0;
+    ready_rate = 100;
+    credit_rate = 100;
+    while (quiet < 40 && cycle < limit) begin
+      bit idle;
+      idle = streams_empty() && !last_tx && (&dut.queue_empty) && !(|dut.fix_valid_q);
+      foreach (flight_valid[k]) if (flight_valid[k]) idle = 0;
+      for (int v = 0; v < NUM_VCS; v++) if (down_count[v] != 0) idle = 0;
+      quiet = idle ? quiet + 1 : 0;
+      step();
+    end
+    if (quiet < 40) fail("queue did not settle");
+    for (int v = 0; v < NUM_VCS; v++) begin
+      if (dut.mirror_q.count[v] != '0)
+        fail($sformatf("mirror VC %0d holds %0d after settling", v, dut.mirror_q.count[v]));
+      if (!credit.available[v]) fail($sformatf("VC %0d not available after settling", v));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+
+  // Random traffic and credits, replay stalls and peer restarts
+  task automatic test_credit();
+    allow_stalls = 1;
+    for (int round = 0; round < 6; round++) begin
+      for (int n = 0; n < 150; n++) void'(add_packet($urandom_range(0, 3), $urandom_range(1, 32)));
+      credit_rate = $urandom_range(10, 100);
+      ready_rate  = $urandom_range(60, 100);
+      repeat ($urandom_range(300, 1500)) step();
+
+      // Peer restarts with its buffer held. Open packets lose their rest.
+      granting = 0;
+      repeat (FLIGHT + 1) step();
+      quiet       = 1;
+      mirror.load = 1'b1;
+      for (int v = 0; v < NUM_VCS; v++) begin
+        mirror.count[v] = HELD_W'(down_count[v]);
+        if (down_open[v] >= 0) begin
+          packet_expect[down_open[v]] = packet_received[down_open[v]];
+          packet_done[down_open[v]]   = 1;
+          down_open[v]                = -1;
+        end
+      end
+      step();
+      granting = 1;
+    end
+    settle(cycle + 60000);
+  endtask
+
+  // Codeword damage at the queue input, and head rewrite
+  task automatic test_check();
+    int id;
+    id = add_packet(VC_ADAPTIVE_A, 6);
+    stream[VC_ADAPTIVE_A][1].damage = FLIP_ONE;
+    stream[VC_ADAPTIVE_A][4].damage = FLIP_CHECK;
+    id = add_packet(VC_ADAPTIVE_A, 6);
+    stream[VC_ADAPTIVE_A][8].damage = FLIP_TWO;
+    packet_expect[id] = 2;
+    id = add_packet(VC_ADAPTIVE_B, 6);
+    stream[VC_ADAPTIVE_B][3].damage = WRONG_PORT;
+    packet_expect[id] = 3;
+    id = add_packet(VC_ESCAPE, 6);
+    stream[VC_ESCAPE][2].damage = SKIP_INDEX;
+    packet_expect[id] = 2;
+    id = add_packet(VC_CONTROL, 4);
+    stream[VC_CONTROL][0].damage = FLIP_TWO;
+    packet_expect[id] = 0;
+    packet_done[id] = 1;
+    for (int n = 0; n < 40; n++) void'(add_packet($urandom_range(0, 3), $urandom_range(1, 6)));
+    settle(cycle + 20000);
+    if (corrected_events != 2)
+      fail($sformatf("%0d corrections counted, expected 2", corrected_events));
+    if (xbar_error_events != 4)
+      fail($sformatf("%0d crossbar errors counted, expected 4", xbar_error_events));
+    begin
+      int ended;
+      ended = 0;
+      for (int k = 0; k < packet_count; k++) if (packet_expect[k] > 0) ended++;
+      if (leave_events != ended)
+        fail($sformatf("%0d leave events, expected %0d", leave_events, ended));
+    end
+  endtask
+
+  // A VC0 flit never waits behind a full bulk FIFO
+  task automatic test_lane();
+    int control;
+    allow_stalls = 0;
+    ready_rate   = 0;
+    for (int n = 0; n < 12; n++) void'(add_packet(VC_ADAPTIVE_A, 1));
+    repeat (20) step();
+    if (dut.fifo_count < 6) fail($sformatf("bulk FIFO holds only %0d", dut.fifo_count));
+    control = add_packet(VC_CONTROL, 1);
+    repeat (4) step();
+    ready_rate = 100;
+    step();
+    if (last_tx_packet != control) begin
+      fail($sformatf("packet %0d left before the VC0 packet", last_tx_packet));
+    end
+
+    // Bypass: a VC0 flit arriving while the FIFO is backed up leaves at once
+    ready_rate = 0;
+    for (int n = 0; n < 12; n++) void'(add_packet(VC_ADAPTIVE_B, 1));
+    repeat (20) step();
+    ready_rate = 100;
+    control = add_packet(VC_CONTROL, 1);
+    begin
+      int guard;
+      guard = 0;
+      while (!last_in_control && guard < 50) begin
+        step();
+        guard++;
+      end
+      if (!last_in_control) fail("VC0 flit never arrived");
+      else if (last_tx_packet != control || dut.fifo_count == 0) begin
+        fail("VC0 flit did not bypass the backed-up FIFO");
+      end
+    end
+    settle(cycle + 5000);
+  endtask
+
+  // A dead port discards, refunds spent credits and never sends
+  task automatic test_dead();
+    int id;
+    id = add_packet(VC_ESCAPE, 8);
+    repeat (3) step();
+    live = 1'b0;
+    repeat (2) step();
+    if (!credit.dead) fail("dead not reported");
+    packet_expect[id] = packet_received[id];
+    packet_loose[id]  = 0;
+    packet_done[id]   = 1;
+    stream[VC_ESCAPE].delete();
+    stream[VC_ESCAPE].push_back('{packet: id, index: 7, kind: KIND_ERROR, damage: CLEAN,
+                                spend: 0});
+    for (int n = 0; n < 30; n++) begin
+      int lost;
+      lost = add_packet($urandom_range(0, 3), $urandom_range(1, 8));
+      packet_expect[lost] = 0;
+      packet_done[lost] = 1;
+    end
+    ready_rate  = 100;
+    credit_rate = 100;
+    repeat (400) step();
+    if (!streams_empty()) fail("dead port did not take every flit");
+    live = 1'b1;
+    down_open[VC_ESCAPE] = -1;
+    repeat (5) step();
+    for (int n = 0; n < 30; n++) void'(add_packet($urandom_range(0, 3), $urandom_range(1, 8)));
+    settle(cycle + 10000);
+  endtask
+
+  // Reset in mid-traffic, then traffic from the first cycle after it
+  task automatic test_reset();
+    int fresh;
+    allow_stalls = 1;
+    credit_rate  = 30;
+    for (int n = 0; n < 100; n++) void'(add_packet($urandom_range(0, 3), $urandom_range(1, 16)));
+    repeat (400) step();
+    granting = 0;
+    rst_n    = 1'b0;
+    repeat (4) step();
+    for (int id = 0; id < packet_count; id++) begin
+      packet_expect[id] = packet_received[id];
+      packet_done[id]   = 1;
+    end
+    for (int v = 0; v < NUM_VCS; v++) begin
+      stream[v].delete();
+      down_count[v] = 0;
+      down_open[v]  = -1;
+    end
+    foreach (flight_valid[k]) flight_valid[k] = 0;
+    fresh = packet_count;
+    for (int n = 0; n < 100; n++) void'(add_packet($urandom_range(0, 3), $urandom_range(1, 16)));
+    granting = 1;
+    rst_n    = 1'b1;
+    settle(cycle + 30000);
+    for (int id = fresh; id < packet_count; id++) begin
+      if (packet_received[id] != packet_length[id])
+        fail($sformatf("packet %0d lost after reset", id));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "outq_credit";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    errors            = 0;
+    cycle             = 0;
+    in_reset          = 0;
+    corrected_events  = 0;
+    xbar_error_events = 0;
+    leave_events      = 0;
+    sent_flits        = 0;
+    packet_count      = 0;
+    credit_rate       = 100;
+    ready_rate        = 100;
+    stall_left        = 0;
+    allow_stalls      = 0;
+    granting          = 1;
+    live              = 1'b1;
+    mirror.load       = 1'b0;
+    mirror.count      = '0;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      down_count[v] = 0;
+      down_open[v]  = -1;
+    end
+    for (int k = 0; k < FLIGHT; k++) begin
+      item_t none;
+      none = '{packet: 0, index: 0, kind: KIND_NULL, damage: CLEAN, spend: 0};
+      flight.push_back(none);
+      flight_valid.push_back(0);
+    end
+    in.valid             = 1'b0;
+    in.word              = '0;
+    credit.spend         = 1'b0;
+    credit.spend_vc      = '0;
+    credit.release_valid = 1'b0;
+    credit.release_vc    = '0;
+    tx.ready             = 1'b0;
+    rx_credit.valid      = 1'b0;
+    rx_credit.vc         = '0;
+    quiet                = 0;
+    rst_n                = 1'b0;
+    repeat (5) @(posedge clk);
+    #1 rst_n = 1'b1;
+    running = 1;
+
+    case (test_name)
+      "outq_credit": test_credit();
+      "outq_check": test_check();
+      "outq_lane": test_lane();
+      "outq_dead": test_dead();
+      "outq_reset": test_reset();
+      default: fail({"unknown test ", test_name});
+    endcase
+    for (int id = 0; id < packet_count; id++) begin
+      if (!packet_done[id])
+        fail($sformatf(
+             "packet %0d incomplete (%0d of %0d)", id, packet_received[id], packet_length[id]));
+      if (packet_received[id] != packet_expect[id]) begin
+        fail($sformatf(
+             "packet %0d delivered %0d flits, expected %0d",
+             id,
+             packet_received[id],
+             packet_expect[id]
+             ));
+      end
+    end
+    $display("%s: %0d packets, %0d flits sent, %0d cycles", test_name, packet_count, sent_flits,
+             cycle);
+    if (errors == 0) begin
+      $display("TEST PASSED %s", test_name);
+      $finish;
+    end else begin
+      $display("TEST FAILED %s: %0d errors", test_name, errors);
+      $fatal(1);
+    end
+  end
+
+endmodule

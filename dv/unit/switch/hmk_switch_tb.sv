@@ -1,0 +1,865 @@
+// =============================================================================
+// hmk_switch_tb.sv
+// Switch core and output queues against packet and buffer models
+// =============================================================================
+
+module hmk_switch_tb;
+  import hmk_pkg::*;
+  import hmk_switch_tb_pkg::*;
+
+  localparam int unsigned NP = NUM_PORTS;
+  localparam int unsigned MAX_PACKETS = 4096;
+  localparam int unsigned ROUTE_DELAY = 2;
+  localparam int unsigned LATENCY_LIMIT = 4000;
+  localparam int unsigned WATCHDOG = 200000;
+
+  typedef struct {
+    int    packet;
+    int    index;
+    kind_e kind;
+  } queued_t;
+
+  typedef enum int {
+    ROUTE_NONE,
+    ROUTE_WAIT,
+    ROUTE_VALID,
+    ROUTE_ACKED
+  } route_phase_e;
+
+  // ---------------------------------------------------------------------------
+  // Design under test
+  // ---------------------------------------------------------------------------
+
+  logic clk;
+  logic rst_n;
+
+  hmk_front_if front[NP] ();
+  hmk_route_if route[NP] ();
+  hmk_outcredit_if credit[NP] ();
+  hmk_xbar_if xbar[NP] ();
+  hmk_credit_if rx_credit[NP] ();
+  hmk_mirror_if mirror[NP] ();
+  hmk_txq_if tx[NP] ();
+  hmk_cfg_if cfg ();
+
+  logic         [NP-1:0][ESTIMATE_W-1:0] estimate;
+  logic         [NP-1:0][    HINT_W-1:0] hint;
+  outq_events_t [NP-1:0]                 events;
+
+  hmk_switch u_switch (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .front (front),
+      .route (route),
+      .credit(credit),
+      .out   (xbar),
+      .cfg   (cfg)
+  );
+
+  for (genvar p = 0; p < NP; p++) begin : g_outq
+    hmk_outq #(
+        .PORT(p)
+    ) u_outq (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in       (xbar[p]),
+        .credit   (credit[p]),
+        .rx_credit(rx_credit[p]),
+        .mirror   (mirror[p]),
+        .tx       (tx[p]),
+        .cfg      (cfg),
+        .estimate (estimate[p]),
+        .hint     (hint[p]),
+        .events   (events[p])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Interface connections
+  // ---------------------------------------------------------------------------
+
+  logic       [NP-1:0][NUM_VCS-1:0]              front_valid;
+  flit_word_t [NP-1:0][NUM_VCS-1:0]              front_word;
+  logic       [NP-1:0][NUM_VCS-1:0][INDEX_W-1:0] front_index;
+  logic       [NP-1:0][NUM_VCS-1:0]              front_abort;
+  logic       [NP-1:0]                           pop;
+  logic       [NP-1:0][   VC_W-1:0]              pop_vc;
+  logic       [NP-1:0][NUM_VCS-1:0]              route_valid;
+  logic       [NP-1:0][NUM_VCS-1:0][ PORT_W-1:0] route_port;
+  logic       [NP-1:0][NUM_VCS-1:0][NUM_VCS-1:0] route_mask;
+  rewrite_t   [NP-1:0][NUM_VCS-1:0]              route_rewrite;
+  logic       [NP-1:0][NUM_VCS-1:0]              route_ack;
+  logic       [NP-1:0][NUM_VCS-1:0]              available;
+  logic       [NP-1:0]                           spend;
+  logic       [NP-1:0][   VC_W-1:0]              spend_vc;
+  logic       [NP-1:0]                           tx_valid;
+  logic       [NP-1:0]                           tx_ready;
+  logic       [NP-1:0][   VC_W-1:0]              tx_vc;
+  flit_t      [NP-1:0]                           tx_flit;
+  logic       [NP-1:0]                           credit_valid;
+  logic       [NP-1:0][   VC_W-1:0]              credit_vc;
+  logic       [NP-1:0]                           load;
+  logic       [NP-1:0][NUM_VCS-1:0][ HELD_W-1:0] load_count;
+  logic       [NP-1:0]                           live;
+
+  for (genvar p = 0; p < NP; p++) begin : g_port
+    assign front[p].valid      = front_valid[p];
+    assign front[p].next_valid = '0;
+    assign front[p].word       = front_word[p];
+    assign front[p].index      = front_index[p];
+    assign front[p].abort      = front_abort[p];
+    assign front[p].discard    = 1'b0;
+    assign front[p].discard_vc = '0;
+    assign pop[p]              = front[p].pop;
+    assign pop_vc[p]           = front[p].pop_vc;
+
+    assign route[p].valid      = route_valid[p];
+    assign route[p].port       = route_port[p];
+    assign route[p].vc_mask    = route_mask[p];
+    assign route[p].rewrite    = route_rewrite[p];
+    assign route_ack[p]        = route[p].ack;
+
+    assign available[p]        = credit[p].available;
+    assign spend[p]            = credit[p].spend;
+    assign spend_vc[p]         = credit[p].spend_vc;
+
+    assign tx_valid[p]         = tx[p].valid;
+    assign tx_vc[p]            = tx[p].vc;
+    assign tx_flit[p]          = tx[p].flit;
+    assign tx[p].ready         = tx_ready[p];
+    assign rx_credit[p].valid  = credit_valid[p];
+    assign rx_credit[p].vc     = credit_vc[p];
+    assign mirror[p].load      = load[p];
+    assign mirror[p].count     = load_count[p];
+  end
+
+  always_comb begin
+    cfg.cfg                  = '0;
+    cfg.cfg.port_enable      = '1;
+    cfg.cfg.edge_port        = NP'(8'b1000_0110);
+    cfg.cfg.packet_timeout   = DEFAULT_PACKET_TIMEOUT;
+    cfg.cfg.heartbeat_period = DEFAULT_HEARTBEAT_PERIOD;
+    cfg.port_live            = live;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Models
+  // ---------------------------------------------------------------------------
+
+  // Packets
+  int                  packet_count;
+  int                  packet_source     [MAX_PACKETS];
+  int                  packet_vc         [MAX_PACKETS];
+  int                  packet_dest       [MAX_PACKETS];
+  logic         [ 3:0] packet_mask       [MAX_PACKETS];
+  int                  packet_length     [MAX_PACKETS];
+  rewrite_t            packet_rewrite    [MAX_PACKETS];
+  logic         [63:0] packet_head       [MAX_PACKETS];
+  int                  packet_received   [MAX_PACKETS];
+  bit                  packet_done       [MAX_PACKETS];
+  bit                  packet_cut        [MAX_PACKETS];
+  bit                  packet_may_cut    [MAX_PACKETS];
+  longint              packet_start      [MAX_PACKETS];
+  longint              packet_routed     [MAX_PACKETS];
+
+  // Input buffers and route units
+  queued_t             queue             [         NP] [NUM_VCS] [$];
+  route_phase_e        route_phase       [         NP] [NUM_VCS];
+  int                  route_timer       [         NP] [NUM_VCS];
+  bit                  hold_front        [         NP] [NUM_VCS];
+
+  // Output VC0 ownership seen at the interfaces
+  int                  control_owner     [         NP];
+
+  // Downstream buffers
+  int                  down_count        [         NP] [NUM_VCS];
+  int                  down_open         [         NP] [NUM_VCS];
+  int                  credit_rate       [         NP];
+  int                  ready_rate        [         NP];
+
+  int unsigned         errors;
+  int unsigned         in_reset;
+  int unsigned         cycle;
+  int unsigned         corrected_events;
+  int unsigned         xbar_error_events;
+  int unsigned         max_latency;
+  string               test_name;
+  int unsigned         seed;
+
+  // Rate measurement on one output
+  int                  rate_port;
+  longint              rate_first;
+  longint              rate_last;
+  int                  rate_flits;
+  int                  order_port;
+  longint              head_latency;
+  int                  order_log         [          $];
+
+  task automatic fail(input string message);
+    errors++;
+    if (errors < 12) $display("ERROR @%0d: %s", cycle, message);
+  endtask
+
+  function automatic int reserved_of(input int port);
+    return (port == MGMT_PORT) ? MGMT_VC_RESERVED : VC_RESERVED;
+  endfunction
+
+  function automatic int shared_of(input int port);
+    return (port == MGMT_PORT) ? MGMT_SHARED_POOL : SHARED_POOL;
+  endfunction
+
+  function automatic flit_t flit_of(input queued_t entry);
+    flit_t flit;
+    flit.kind = entry.kind;
+    if (entry.kind == KIND_ERROR) flit.data = body_data(entry.packet, entry.index);
+    else if (entry.index == 0) flit.data = packet_head[entry.packet];
+    else flit.data = body_data(entry.packet, entry.index);
+    return flit;
+  endfunction
+
+  function automatic int add_packet(input int source, input int vc, input int dest,
+                                    input logic [3:0] mask, input int length);
+    int id;
+    id                  = packet_count++;
+    packet_source[id]   = source;
+    packet_vc[id]       = vc;
+    packet_dest[id]     = dest;
+    packet_mask[id]     = mask;
+    packet_length[id]   = length;
+    packet_rewrite[id]  = rewrite_t'($urandom_range(0, 15));
+    packet_head[id]     = {$urandom(), 16'(id), 16'h0000};
+    packet_received[id] = 0;
+    packet_done[id]     = 0;
+    packet_cut[id]      = 0;
+    packet_may_cut[id]  = 0;
+    packet_start[id]    = -1;
+    for (int i = 0; i < length; i++) begin
+      queue[source][vc].push_back('{packet: id, index: i, kind: kind_of(i, length)});
+    end
+    return id;
+  endfunction
+
+  function automatic logic [3:0] class_mask(input int vc);
+    case (vc)
+      0: return 4'b0001;
+      1: return 4'b0010;
+      default: return ($urandom_range(0, 3) == 0) ? 4'b0010 : 4'b1100;
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Drive, just after the falling edge
+  // ---------------------------------------------------------------------------
+
+  task automatic drive();
+    for (int p = 0; p < NP; p++) begin
+      tx_ready[p]     = ($urandom_range(0, 99) < ready_rate[p]);
+      credit_valid[p] = 1'b0;
+      credit_vc[p]    = '0;
+      if ($urandom_range(0, 99) < credit_rate[p]) begin
+        int start;
+        start = $urandom_range(0, NUM_VCS - 1);
+        for (int k = 0; k < NUM_VCS; k++) begin
+          int v;
+          v = (start + k) % NUM_VCS;
+          if (!credit_valid[p] && down_count[p][v] > 0) begin
+            credit_valid[p] = 1'b1;
+            credit_vc[p]    = VC_W'(v);
+          end
+        end
+      end
+      for (int v = 0; v < NUM_VCS; v++) begin
+        front_valid[p][v] = (queue[p][v].size() > 0) && !hold_front[p][v];
+        front_word[p][v]  = '0;
+        front_index[p][v] = '0;
+        if (queue[p][v].size() > 0) begin
+          front_word[p][v]  = make_front_word(flit_of(queue[p][v][0]));
+          front_index[p][v] = INDEX_W'(queue[p][v][0].index);
+        end
+        route_valid[p][v]   = (route_phase[p][v] == ROUTE_VALID);
+        route_port[p][v]    = '0;
+        route_mask[p][v]    = '0;
+        route_rewrite[p][v] = '0;
+        if (queue[p][v].size() > 0) begin
+          route_port[p][v]    = PORT_W'(packet_dest[queue[p][v][0].packet]);
+          route_mask[p][v]    = packet_mask[queue[p][v][0].packet];
+          route_rewrite[p][v] = packet_rewrite[queue[p][v][0].packet];
+        end
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sample and check, once the inputs have settled
+  // ---------------------------------------------------------------------------
+
+  task automatic sample ();
+    int toward[NP];
+    bit control_toward[NP];
+
+    // Nothing moves once the first reset edge has passed
+    if (!rst_n && in_reset > 0 && (|pop || |tx_valid || |route_ack)) fail("transfer during reset");
+
+    for (int o = 0; o < NP; o++) begin
+      toward[o]         = 0;
+      control_toward[o] = 0;
+      corrected_events += events[o].ecc_corrected;
+      xbar_error_events += events[o].xbar_error;
+    end
+
+    // Grants
+    for (int p = 0; p < NP; p++) begin
+      if (pop[p]) begin
+        queued_t entry;
+        int      v;
+        v = int'(pop_vc[p]);
+        if (queue[p][v].size() == 0 || !front_valid[p][v]) begin
+          fail($sformatf("input %0d popped VC %0d with no valid front", p, v));
+          continue;
+        end
+        entry = queue[p][v][0];
+        toward[packet_dest[entry.packet]]++;
+        if (v == VC_CONTROL) control_toward[packet_dest[entry.packet]] = 1;
+        if (is_start(entry.kind)) begin
+          if (!(route_phase[p][v] == ROUTE_ACKED
+                || (route_phase[p][v] == ROUTE_VALID && route_ack[p][v]))) begin
+            fail($sformatf("head of packet %0d left without a VC", entry.packet));
+          end
+          if (v == VC_CONTROL && control_owner[packet_dest[entry.packet]] >= 0
+              && control_owner[packet_dest[entry.packet]] != entry.packet) begin
+            fail($sformatf(
+                 "packet %0d took output VC0 held by %0d",
+                 entry.packet,
+                 control_owner[packet_dest[entry.packet]]
+                 ));
+          end
+        end
+      end
+    end
+    for (int o = 0; o < NP; o++) begin
+      if (toward[o] > 1) fail($sformatf("output %0d granted %0d flits", o, toward[o]));
+    end
+
+    // VC0 strictly first: an allocated VC0 flit with a credit always moves
+    for (int o = 0; o < NP; o++) begin
+      int owner;
+      owner = control_owner[o];
+      if (owner >= 0 && !packet_done[owner]) begin
+        int p;
+        p = packet_source[owner];
+        if (front_valid[p][VC_CONTROL] && queue[p][VC_CONTROL][0].packet == owner
+            && available[o][VC_CONTROL] && !control_toward[o]) begin
+          fail($sformatf("output %0d passed over an allocated VC0 flit", o));
+        end
+      end
+    end
+
+    // Acknowledged routes
+    for (int p = 0; p < NP; p++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        if (route_ack[p][v]) begin
+          if (route_phase[p][v] != ROUTE_VALID) fail($sformatf("ack without route %0d/%0d", p, v));
+          route_phase[p][v] = ROUTE_ACKED;
+          if (v == VC_CONTROL) begin
+            int o;
+            o = packet_dest[queue[p][v][0].packet];
+            if (control_owner[o] >= 0) fail($sformatf("output %0d VC0 given twice", o));
+            control_owner[o] = queue[p][v][0].packet;
+          end
+        end
+      end
+    end
+
+    // Queue updates
+    for (int p = 0; p < NP; p++) begin
+      if (pop[p] && queue[p][int'(pop_vc[p])].size() > 0) begin
+        queued_t entry;
+        int      v;
+        v     = int'(pop_vc[p]);
+        entry = queue[p][v].pop_front();
+        if (is_start(entry.kind)) route_phase[p][v] = ROUTE_NONE;
+        if (is_end(
+                entry.kind
+            ) && v == VC_CONTROL && control_owner[packet_dest[entry.packet]] == entry.packet) begin
+          control_owner[packet_dest[entry.packet]] = -1;
+        end
+      end
+    end
+
+    // Transmitted flits
+    for (int o = 0; o < NP; o++) begin
+      if (tx_valid[o] && tx_ready[o]) receive(o, int'(tx_vc[o]), tx_flit[o]);
+      if (credit_valid[o]) down_count[o][int'(credit_vc[o])]--;
+    end
+
+    // Route units
+    for (int p = 0; p < NP; p++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        case (route_phase[p][v])
+          ROUTE_NONE: begin
+            if (queue[p][v].size() > 0 && is_start(queue[p][v][0].kind)) begin
+              route_phase[p][v] = ROUTE_WAIT;
+              route_timer[p][v] = ROUTE_DELAY;
+              if (packet_start[queue[p][v][0].packet] < 0)
+                packet_start[queue[p][v][0].packet] = cycle;
+            end
+          end
+          ROUTE_WAIT: begin
+            route_timer[p][v]--;
+            if (route_timer[p][v] <= 0) begin
+              route_phase[p][v] = ROUTE_VALID;
+              packet_routed[queue[p][v][0].packet] = cycle + 1;
+            end
+          end
+          default: ;
+        endcase
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Downstream buffer and scoreboard
+  // ---------------------------------------------------------------------------
+
+  task automatic receive(input int o, input int w, input flit_t flit);
+    int shared;
+    int id;
+    int index;
+
+    shared = 0;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      if (down_count[o][v] > reserved_of(o)) shared += down_count[o][v] - reserved_of(o);
+    end
+    if (!(down_count[o][w] < reserved_of(o) || shared < shared_of(o))) begin
+      fail($sformatf("credit violation on output %0d VC %0d", o, w));
+    end
+    down_count[o][w]++;
+
+    if (o == rate_port) begin
+      if (rate_first < 0) rate_first = cycle;
+      rate_last = cycle;
+      rate_flits++;
+    end
+
+    id    = int'(flit.data[31:16]);
+    index = int'(flit.data[15:0]);
+    if (o == order_port) order_log.push_back(id);
+    if (flit.kind == KIND_ERROR) begin
+      id = down_open[o][w];
+      if (id < 0) begin
+        fail($sformatf("error end mark on output %0d VC %0d with no packet open", o, w));
+        return;
+      end
+      if (!packet_may_cut[id]) fail($sformatf("packet %0d cut unexpectedly", id));
+      packet_cut[id]  = 1;
+      packet_done[id] = 1;
+      down_open[o][w] = -1;
+      return;
+    end
+    if (id >= packet_count) begin
+      fail($sformatf("unknown flit on output %0d: %h", o, flit.data));
+      return;
+    end
+    if (is_start(flit.kind)) begin
+      logic [63:0] expected;
+      expected = rewrite_head(packet_head[id], packet_rewrite[id]);
+      if (down_open[o][w] >= 0) fail($sformatf("packet %0d interleaves on %0d/%0d", id, o, w));
+      if (packet_dest[id] != o) fail($sformatf("packet %0d on output %0d", id, o));
+      if (!packet_mask[id][w]) fail($sformatf("packet %0d on VC %0d outside its mask", id, w));
+      if (flit.data !== expected)
+        fail($sformatf("packet %0d head %h expected %h", id, flit.data, expected));
+      if (packet_received[id] != 0) fail($sformatf("packet %0d head twice", id));
+      head_latency = cycle - packet_routed[id];
+    end else begin
+      if (down_open[o][w] != id)
+        fail($sformatf("packet %0d flit out of place on %0d/%0d", id, o, w));
+      if (index != packet_received[id])
+        fail($sformatf("packet %0d index %0d expected %0d", id, index, packet_received[id]));
+      if (flit.data !== body_data(id, index)) fail($sformatf("packet %0d body corrupted", id));
+    end
+    if (flit.kind != kind_of(packet_received[id], packet_length[id])) begin
+      fail($sformatf("packet %0d flit %0d kind %s", id, packet_received[id], flit.kind.name()));
+    end
+    packet_received[id]++;
+    down_open[o][w] = is_end(flit.kind) ? -1 : id;
+    if (is_end(flit.kind)) begin
+      packet_done[id] = 1;
+      if (cycle - packet_start[id] > max_latency) max_latency = cycle - packet_start[id];
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset, watchdog
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  initial begin
+    #(WATCHDOG * 10);
+    $display("TEST FAILED %s: watchdog", test_name);
+    $fatal(1);
+  end
+
+  // One process drives and samples every cycle, so the tests only wait
+  bit running;
+
+  initial begin
+    wait (running);
+    forever begin
+      @(negedge clk);
+      drive();
+      #2 sample ();
+      @(posedge clk);
+      #1 load = '0;
+      front_abort = '0;
+      in_reset    = rst_n ? 0 : in_reset + 1;
+      cycle++;
+    end
+  end
+
+  task automatic step();
+    int unsigned now;
+    now = cycle;
+    wait (cycle != now);
+  endtask
+
+  task automatic drain(input int limit);
+    int idle;
+    idle = 0;
+    while (idle < 200) begin
+      bit busy;
+      busy = 0;
+      for (int p = 0; p < NP; p++) begin
+        for (int v = 0; v < NUM_VCS; v++) if (queue[p][v].size() > 0) busy = 1;
+      end
+      idle = busy ? 0 : idle + 1;
+      step();
+      if (cycle > limit) begin
+        fail("traffic did not drain");
+        break;
+      end
+    end
+  endtask
+
+  task automatic finish_checks();
+    for (int id = 0; id < packet_count; id++) begin
+      if (!packet_done[id] && !packet_may_cut[id]) begin
+        fail($sformatf(
+             "packet %0d lost (%0d of %0d flits)", id, packet_received[id], packet_length[id]));
+      end
+    end
+    if (max_latency > LATENCY_LIMIT) fail($sformatf("latency %0d over the bound", max_latency));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+
+  task automatic test_random();
+    for (int n = 0; n < 800; n++) begin
+      int p;
+      int v;
+      p = $urandom_range(0, NP - 1);
+      v = $urandom_range(0, NUM_VCS - 1);
+      void'(add_packet(p, v, $urandom_range(0, NP - 1), class_mask(v), $urandom_range(1, 8)));
+    end
+    for (int o = 0; o < NP; o++) begin
+      credit_rate[o] = $urandom_range(20, 100);
+      ready_rate[o]  = $urandom_range(70, 100);
+    end
+    drain(60000);
+  endtask
+
+  // Back-to-back packets on one output VC from two inputs
+  task automatic test_rate();
+    real rate;
+    rate_port = 3;
+    for (int n = 0; n < 40; n++) begin
+      void'(add_packet(1, VC_CONTROL, 3, 4'b0001, 8));
+      void'(add_packet(2, VC_CONTROL, 3, 4'b0001, 8));
+    end
+    drain(20000);
+    rate = real'(rate_flits) / real'(rate_last - rate_first + 1);
+    $display("FIGURE back_to_back_one_output_vc %.3f flits/cycle", rate);
+    if (rate < 0.97) fail($sformatf("back-to-back rate %.3f", rate));
+  endtask
+
+  // Every input sends VC0 to one output, with bulk competing
+  task automatic test_conflict();
+    for (int n = 0; n < 20; n++) begin
+      for (int p = 0; p < NP; p++) begin
+        if (p != 3) begin
+          void'(add_packet(p, VC_CONTROL, 3, 4'b0001, $urandom_range(1, 8)));
+          void'(add_packet(p, VC_ADAPTIVE_A, 3, 4'b1100, $urandom_range(1, 8)));
+        end
+      end
+    end
+    credit_rate[3] = 60;
+    drain(40000);
+  endtask
+
+  // The packet that reached the front first goes first, whatever its port
+  task automatic test_age();
+    for (int round = 0; round < 2; round++) begin
+      int first;
+      int second;
+      int early;
+      int late;
+      early      = (round == 0) ? 2 : 1;
+      late       = (round == 0) ? 1 : 2;
+      order_port = 3;
+      order_log.delete();
+      first = add_packet(early, VC_ADAPTIVE_A, 3, 4'b1100, 8);
+      step();
+      second = add_packet(late, VC_ADAPTIVE_A, 3, 4'b1100, 8);
+      drain(cycle + 2000);
+      // Every flit of the older packet leaves before any of the younger
+      if (order_log.size() != 16)
+        fail($sformatf("round %0d: %0d flits seen", round, order_log.size()));
+      for (int k = 0; k < order_log.size(); k++) begin
+        if (order_log[k] != ((k < 8) ? first : second)) begin
+          fail($sformatf(
+               "round %0d: flit %0d of packet %0d out of age order", round, k, order_log[k]));
+          break;
+        end
+      end
+    end
+  endtask
+
+  // Flip bits of the crossbar output register by force
+  task automatic flip_at(input int id, input int index, input int bits);
+    xbar_word_t [NP-1:0] words;
+    int guard;
+    guard = 0;
+    while (guard < 2000) begin
+      @(negedge clk);
+      if (u_switch.u_xbar.out_valid[3] && u_switch.u_xbar.out_word_q[3].flit.index == INDEX_W'(index)
+          && u_switch.u_xbar.out_word_q[3].flit.flit.data[31:16] == 16'(id)) begin
+        // The register output is forced until just after the edge, which
+        // is what an upset of the register looks like to the output queue
+        words = u_switch.u_xbar.out_word_q;
+        words[3].flit.flit.data[40] ^= 1'b1;
+        if (bits > 1) words[3].flit.flit.data[7] ^= 1'b1;
+        force u_switch.u_xbar.out_word = words;
+        @(posedge clk);
+        #1 release u_switch.u_xbar.out_word;
+        return;
+      end
+      guard++;
+    end
+    fail("flip target never seen");
+  endtask
+
+  task automatic test_flip();
+    int clean;
+    int cut;
+    int after;
+    clean = add_packet(1, VC_CONTROL, 3, 4'b0001, 8);
+    cut = add_packet(1, VC_CONTROL, 3, 4'b0001, 8);
+    after = add_packet(1, VC_CONTROL, 3, 4'b0001, 8);
+    packet_may_cut[cut] = 1;
+    fork
+      begin
+        flip_at(clean, 3, 1);
+        flip_at(cut, 2, 2);
+      end
+      drain(5000);
+    join
+    if (corrected_events != 1) fail($sformatf("%0d corrections counted", corrected_events));
+    if (xbar_error_events != 1) fail($sformatf("%0d crossbar errors counted", xbar_error_events));
+    if (!packet_cut[cut] || packet_received[cut] != 2) fail("double flip did not cut the packet");
+    if (packet_cut[clean] || packet_received[clean] != 8) fail("single flip altered the packet");
+    if (!packet_done[after]) fail("packet after the cut lost");
+  endtask
+
+  // A dead output takes an error end mark without a credit and frees its VC
+  task automatic test_dead();
+    int first;
+    int second;
+    int start;
+    credit_rate[5] = 0;
+    load[5] = 1'b1;
+    load_count[5] = '0;
+    load_count[5][VC_ESCAPE] = HELD_W'(VC_RESERVED + SHARED_POOL - 1);
+    down_count[5][VC_ESCAPE] = VC_RESERVED + SHARED_POOL - 1;
+    step();
+    first = add_packet(1, VC_ESCAPE, 5, 4'b0010, 6);
+    packet_may_cut[first] = 1;
+    repeat (60) step();
+    if (packet_received[first] != 1) fail("head did not pass on the last credit");
+    if (queue[1][VC_ESCAPE].size() != 5) fail("bodies moved without credit");
+
+    // Link dies, the input truncates the packet
+    live[5] = 1'b0;
+    repeat (4) step();
+    queue[1][VC_ESCAPE].delete();
+    queue[1][VC_ESCAPE].push_back('{packet: first, index: 1, kind: KIND_ERROR});
+    start = cycle;
+    while (queue[1][VC_ESCAPE].size() > 0 && cycle < start + 100) step();
+    if (queue[1][VC_ESCAPE].size() > 0) fail("error end mark not granted to the dead output");
+    repeat (10) step();
+
+    // Link returns with a fresh peer
+    live[5] = 1'b1;
+    load[5] = 1'b1;
+    load_count[5] = '0;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      down_count[5][v] = 0;
+      down_open[5][v]  = -1;
+    end
+    credit_rate[5] = 100;
+    step();
+    second = add_packet(2, VC_ESCAPE, 5, 4'b0010, 6);
+    drain(cycle + 2000);
+    if (!packet_done[second]) fail("escape VC not released by the error end mark");
+  endtask
+
+  // An abort frees a VC whose head never left
+  task automatic test_abort();
+    int first;
+    int second;
+    first = add_packet(1, VC_CONTROL, 3, 4'b0001, 4);
+    packet_may_cut[first] = 1;
+    hold_front[1][VC_CONTROL] = 1;
+    repeat (10) step();
+    if (route_phase[1][VC_CONTROL] != ROUTE_ACKED) fail("held head was not given a VC");
+    second = add_packet(2, VC_CONTROL, 3, 4'b0001, 4);
+    repeat (10) step();
+    if (packet_received[second] != 0) fail("second packet passed while VC0 was held");
+    front_abort[1][VC_CONTROL] = 1'b1;
+    queue[1][VC_CONTROL].delete();
+    hold_front[1][VC_CONTROL]  = 0;
+    route_phase[1][VC_CONTROL] = ROUTE_NONE;
+    control_owner[3]           = -1;
+    step();
+    drain(cycle + 2000);
+    if (!packet_done[second]) fail("abort did not release output VC0");
+  endtask
+
+  // Core reset in mid-traffic, then traffic from the first cycle after it
+  task automatic test_reset();
+    int fresh;
+    for (int n = 0; n < 300; n++) begin
+      int p;
+      int v;
+      p = $urandom_range(0, NP - 1);
+      v = $urandom_range(0, NUM_VCS - 1);
+      void'(add_packet(p, v, $urandom_range(0, NP - 1), class_mask(v), $urandom_range(1, 8)));
+    end
+    repeat (150) step();
+    rst_n = 1'b0;
+    repeat (4) step();
+    for (int id = 0; id < packet_count; id++) packet_may_cut[id] = 1;
+    for (int p = 0; p < NP; p++) begin
+      control_owner[p] = -1;
+      for (int v = 0; v < NUM_VCS; v++) begin
+        queue[p][v].delete();
+        route_phase[p][v] = ROUTE_NONE;
+        down_count[p][v]  = 0;
+        down_open[p][v]   = -1;
+      end
+    end
+    fresh = packet_count;
+    for (int n = 0; n < 200; n++) begin
+      int p;
+      int v;
+      p = $urandom_range(0, NP - 1);
+      v = $urandom_range(0, NUM_VCS - 1);
+      void'(add_packet(p, v, $urandom_range(0, NP - 1), class_mask(v), $urandom_range(1, 8)));
+    end
+    for (int p = 0; p < NP; p++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        if (queue[p][v].size() > 0) begin
+          route_phase[p][v] = ROUTE_VALID;
+          packet_start[queue[p][v][0].packet] = cycle;
+        end
+      end
+    end
+    rst_n = 1'b1;
+    drain(cycle + 20000);
+    for (int id = fresh; id < packet_count; id++) begin
+      if (!packet_done[id] || packet_cut[id]) fail($sformatf("packet %0d lost after reset", id));
+    end
+  endtask
+
+  // Route result to transmit queue output for a VC0 head in an idle core
+  task automatic test_latency();
+    int id;
+    repeat (5) step();
+    id = add_packet(4, VC_CONTROL, 6, 4'b0001, 1);
+    drain(cycle + 500);
+    $display("FIGURE switch_core_head_latency %0d cycles", head_latency);
+    if (head_latency != 2)
+      fail($sformatf("head took %0d cycles from route to transmit", head_latency));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "switch_random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    errors            = 0;
+    cycle             = 0;
+    in_reset          = 0;
+    corrected_events  = 0;
+    xbar_error_events = 0;
+    max_latency       = 0;
+    packet_count      = 0;
+    rate_port         = -1;
+    order_port        = -1;
+    rate_first        = -1;
+    rate_last         = 0;
+    rate_flits        = 0;
+    front_abort       = '0;
+    load              = '0;
+    load_count        = '0;
+    live              = '1;
+    for (int p = 0; p < NP; p++) begin
+      control_owner[p] = -1;
+      credit_rate[p]   = 100;
+      ready_rate[p]    = 100;
+      for (int v = 0; v < NUM_VCS; v++) begin
+        route_phase[p][v] = ROUTE_NONE;
+        hold_front[p][v]  = 0;
+        down_count[p][v]  = 0;
+        down_open[p][v]   = -1;
+      end
+    end
+    drive();
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    #1 rst_n = 1'b1;
+    running = 1;
+
+    case (test_name)
+      "switch_random":   test_random();
+      "switch_rate":     test_rate();
+      "switch_conflict": test_conflict();
+      "switch_age":      test_age();
+      "switch_flip":     test_flip();
+      "switch_dead":     test_dead();
+      "switch_abort":    test_abort();
+      "switch_reset":    test_reset();
+      "switch_latency":  test_latency();
+      default:           fail({"unknown test ", test_name});
+    endcase
+    finish_checks();
+    $display("%s: %0d packets, %0d cycles, longest packet %0d cycles", test_name, packet_count,
+             cycle, max_latency);
+
+    if (errors == 0) begin
+      $display("TEST PASSED %s", test_name);
+      $finish;
+    end else begin
+      $display("TEST FAILED %s: %0d errors", test_name, errors);
+      $fatal(1);
+    end
+  end
+
+endmodule

@@ -1,0 +1,62 @@
+// =============================================================================
+// hmk_outq_chk.sv
+// Output queue invariants
+// =============================================================================
+
+module hmk_outq_chk #(
+    parameter int unsigned RESERVED   = hmk_pkg::VC_RESERVED,
+    parameter int unsigned SHARED     = hmk_pkg::SHARED_POOL,
+    parameter int unsigned FIFO_DEPTH = 8,
+    parameter int unsigned LANE_DEPTH = 4,
+    parameter int unsigned TOTAL_W    = hmk_pkg::CREDIT_W + 2
+) (
+    input logic                                                   clk,
+    input logic                                                   rst_n,
+    input logic                                                   dead,
+    input logic                                                   tx_valid,
+    input logic                                                   spend,
+    input logic [       hmk_pkg::VC_W-1:0]                        spend_vc,
+    input logic [    hmk_pkg::NUM_VCS-1:0]                        available,
+    input logic [                     1:0]                        queue_push,
+    input logic [                     1:0]                        queue_pop,
+    input logic [$clog2(LANE_DEPTH+1)-1:0]                        lane_count,
+    input logic [$clog2(FIFO_DEPTH+1)-1:0]                        fifo_count,
+    input logic [    hmk_pkg::NUM_VCS-1:0][hmk_pkg::CREDIT_W-1:0] count,
+    input logic [             TOTAL_W-1:0]                        shared
+);
+
+  import hmk_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Staging
+  // ---------------------------------------------------------------------------
+
+  assert property (@(posedge clk) disable iff (!rst_n) queue_push[0] |-> (lane_count < ($bits(
+      lane_count
+  ))'(LANE_DEPTH)) || queue_pop[0])
+  else $error("hmk_outq_chk: push into a full VC0 lane");
+
+  assert property (@(posedge clk) disable iff (!rst_n) queue_push[1] |-> (fifo_count < ($bits(
+      fifo_count
+  ))'(FIFO_DEPTH)) || queue_pop[1])
+  else $error("hmk_outq_chk: push into a full bulk FIFO");
+
+  assert property (@(posedge clk) disable iff (!rst_n) tx_valid |-> !dead)
+  else $error("hmk_outq_chk: flit offered on a dead port");
+
+  // ---------------------------------------------------------------------------
+  // Credit mirror
+  // ---------------------------------------------------------------------------
+
+  assert property (@(posedge clk) disable iff (!rst_n) spend |-> available[spend_vc])
+  else $error("hmk_outq_chk: spend without a credit");
+
+  for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
+    assert property (@(posedge clk) disable iff (!rst_n) count[v] <= CREDIT_W'(RESERVED + SHARED))
+    else $error("hmk_outq_chk: VC %0d mirror beyond the buffer", v);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) shared <= TOTAL_W'(SHARED))
+  else $error("hmk_outq_chk: shared pool overdrawn");
+
+endmodule

@@ -1,0 +1,88 @@
+// =============================================================================
+// hmk_switch_chk.sv
+// Switch core invariants
+// =============================================================================
+
+module hmk_switch_chk #(
+    parameter  int unsigned NUM_PORTS   = hmk_pkg::NUM_PORTS,
+    localparam int unsigned REQUESTERS  = NUM_PORTS * hmk_pkg::NUM_VCS,
+    localparam int unsigned REQUESTER_W = $clog2(REQUESTERS)
+) (
+    input logic                                                         clk,
+    input logic                                                         rst_n,
+    input logic [ NUM_PORTS-1:0]                                        pop,
+    input logic [ NUM_PORTS-1:0][hmk_pkg::NUM_VCS-1:0]                  front_valid,
+    input logic [ NUM_PORTS-1:0][   hmk_pkg::VC_W-1:0]                  pop_vc,
+    input logic [ NUM_PORTS-1:0]                                        spend,
+    input logic [ NUM_PORTS-1:0][hmk_pkg::NUM_VCS-1:0]                  available,
+    input logic [ NUM_PORTS-1:0][   hmk_pkg::VC_W-1:0]                  grant_vc,
+    input logic [ NUM_PORTS-1:0][       NUM_PORTS-1:0]                  select,
+    input logic [REQUESTERS-1:0]                                        allocated,
+    input logic [REQUESTERS-1:0][ hmk_pkg::PORT_W-1:0]                  allocated_port,
+    input logic [REQUESTERS-1:0][   hmk_pkg::VC_W-1:0]                  allocated_vc,
+    input logic [ NUM_PORTS-1:0][hmk_pkg::NUM_VCS-1:0]                  va_busy,
+    input logic [ NUM_PORTS-1:0][hmk_pkg::NUM_VCS-1:0][REQUESTER_W-1:0] va_owner
+);
+
+  import hmk_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Output VC ownership
+  // ---------------------------------------------------------------------------
+
+  // Every allocation record must match the owner held by its output, which
+  // also rules out two records on one output VC.
+  for (genvar r = 0; r < REQUESTERS; r++) begin : g_record
+    assert property (@(posedge clk) disable iff (!rst_n)
+        allocated[r] |-> va_busy[allocated_port[r]][allocated_vc[r]]
+                      && (va_owner[allocated_port[r]][allocated_vc[r]] == REQUESTER_W'(r)))
+    else $error("hmk_switch_chk: requester %0d holds an output VC it does not own", r);
+  end
+
+  for (genvar o = 0; o < NUM_PORTS; o++) begin : g_output
+    for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
+      logic [REQUESTERS-1:0] holders;
+      always_comb begin
+        for (int r = 0; r < REQUESTERS; r++) begin
+          holders[r] = allocated[r] && (allocated_port[r] == PORT_W'(o))
+              && (allocated_vc[r] == VC_W'(v));
+        end
+      end
+      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(holders))
+      else $error("hmk_switch_chk: output %0d VC %0d has two owners", o, v);
+    end
+
+    // One grant per output, and a spend only with a credit
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(select[o]))
+    else $error("hmk_switch_chk: output %0d granted twice", o);
+
+    assert property (@(posedge clk) disable iff (!rst_n) spend[o] |-> available[o][grant_vc[o]])
+    else $error("hmk_switch_chk: output %0d spent without a credit", o);
+
+    assert property (@(posedge clk) disable iff (!rst_n) spend[o] |-> (|select[o]))
+    else $error("hmk_switch_chk: output %0d spent without a grant", o);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Input grants
+  // ---------------------------------------------------------------------------
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_input
+    logic [NUM_PORTS-1:0] column;
+    always_comb begin
+      for (int o = 0; o < NUM_PORTS; o++) begin
+        column[o] = select[o][p];
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(column))
+    else $error("hmk_switch_chk: input %0d granted to two outputs", p);
+
+    assert property (@(posedge clk) disable iff (!rst_n) pop[p] == (|column))
+    else $error("hmk_switch_chk: input %0d pop does not match its grant", p);
+
+    assert property (@(posedge clk) disable iff (!rst_n) pop[p] |-> front_valid[p][pop_vc[p]])
+    else $error("hmk_switch_chk: input %0d popped an empty VC", p);
+  end
+
+endmodule

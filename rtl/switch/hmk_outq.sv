@@ -1,0 +1,636 @@
+// =============================================================================
+// hmk_outq.sv
+// Output queue with credit mirror and codeword check
+// =============================================================================
+
+module hmk_outq #(
+    parameter int unsigned PORT = 0,
+    parameter int unsigned RESERVED   = (PORT == hmk_pkg::MGMT_PORT) ? hmk_pkg::MGMT_VC_RESERVED
+                                                                   : hmk_pkg::VC_RESERVED,
+    parameter int unsigned SHARED     = (PORT == hmk_pkg::MGMT_PORT) ? hmk_pkg::MGMT_SHARED_POOL
+                                                                   : hmk_pkg::SHARED_POOL,
+    parameter int unsigned FIFO_DEPTH = 8,
+    parameter int unsigned LANE_DEPTH = 4
+) (
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+           hmk_xbar_if.outq                                 in,
+           hmk_outcredit_if.outq                            credit,
+           hmk_credit_if.sink                               rx_credit,
+           hmk_mirror_if.outq                               mirror,
+           hmk_txq_if.source                                tx,
+           hmk_cfg_if.unit                                  cfg,
+    output logic                  [hmk_pkg::ESTIMATE_W-1:0] estimate,
+    output logic                  [    hmk_pkg::HINT_W-1:0] hint,
+    output hmk_pkg::outq_events_t                           events
+);
+
+  import hmk_pkg::*;
+
+  // Vote mismatches are repaired in place and not counted, and FIFO room
+  // is checked against the credit threshold instead of full
+  /* verilator lint_off PINCONNECTEMPTY */
+
+  // Grants in the two cycles of crossbar flight and the grant of this cycle
+  // can all land before the queue count shows them.
+  localparam int unsigned IN_FLIGHT = 3;
+  localparam int unsigned PENDING_W = $clog2(FIFO_DEPTH + LANE_DEPTH + IN_FLIGHT + 3);
+  localparam int unsigned TOTAL_W = CREDIT_W + 2;
+  localparam int unsigned SOURCES = 2;
+  localparam int unsigned SOURCE_CONTROL = 0;
+  localparam int unsigned SOURCE_BULK = 1;
+
+  if (FIFO_DEPTH <= IN_FLIGHT || LANE_DEPTH <= IN_FLIGHT) begin : g_depth_check
+    $error("hmk_outq: queue depths must exceed the crossbar flight");
+  end
+
+  typedef struct packed {
+    xbar_word_t      word;
+    logic            convert;
+    logic            spent;
+    logic [VC_W-1:0] vc;
+  } entry_t;
+
+  localparam int unsigned STAGE_W = $bits(entry_t);
+
+  // Input check state per output VC
+  typedef struct packed {
+    logic               open;
+    logic               drop;
+    logic [INDEX_W-1:0] next_index;
+  } check_state_t;
+
+  // Transmit state per output VC
+  typedef struct packed {
+    logic open;
+    logic drop;
+    logic table_addressed;
+    logic epoch;
+  } send_state_t;
+
+  typedef struct packed {
+    logic [NUM_VCS-1:0][CREDIT_W-1:0]  count;
+    logic [NUM_VCS-1:0][PENDING_W-1:0] pending;
+  } mirror_t;
+
+  // ---------------------------------------------------------------------------
+  // Declarations
+  // ---------------------------------------------------------------------------
+
+  logic                                                      dead;
+  logic         [        XBAR_CHECK_W-1:0]                   in_syndrome;
+  logic                                                      in_single;
+  logic                                                      in_double;
+  // Rewrite bits of the corrected word are not needed by the check
+  /* verilator lint_off UNUSEDSIGNAL */
+  xbar_flit_t                                                in_fields;
+  /* verilator lint_on UNUSEDSIGNAL */
+  kind_e                                                     in_kind;
+  logic         [                VC_W-1:0]                   in_vc;
+  logic                                                      in_start;
+  logic                                                      in_end;
+  logic                                                      in_clean_end;
+  logic                                                      in_port_ok;
+  logic                                                      in_sequence_ok;
+  logic                                                      in_fail;
+  logic                                                      in_keep;
+  logic                                                      in_convert;
+  logic                                                      in_keep_raw;
+  logic                                                      in_spent;
+  logic                                                      in_discard;
+  entry_t                                                    in_entry;
+  check_state_t [             NUM_VCS-1:0]                   check_q;
+  check_state_t [             NUM_VCS-1:0]                   check_next;
+
+  logic         [             SOURCES-1:0]                   queue_push;
+  logic         [             SOURCES-1:0]                   queue_pop;
+  entry_t       [             SOURCES-1:0]                   queue_head;
+  logic         [             SOURCES-1:0]                   queue_empty;
+  logic         [$clog2(LANE_DEPTH+1)-1:0]                   lane_count;
+  logic         [$clog2(FIFO_DEPTH+1)-1:0]                   fifo_count;
+  logic         [             SOURCES-1:0]                   fix_valid_q;
+  xbar_flit_t   [             SOURCES-1:0]                   fix_fields_q;
+  entry_t       [             SOURCES-1:0]                   fix_entry_q;
+  logic         [             SOURCES-1:0]                   fix_load;
+  xbar_flit_t   [             SOURCES-1:0]                   fix_fields_d;
+  logic         [             SOURCES-1:0]                   bypass_offer;
+  logic         [             SOURCES-1:0]                   bypass_offer_raw;
+  entry_t       [             SOURCES-1:0]                   source_raw;
+  logic         [             SOURCES-1:0]                   source_valid;
+  logic         [             SOURCES-1:0]                   source_clean;
+  logic         [             SOURCES-1:0]                   source_present;
+  entry_t       [             SOURCES-1:0]                   source_entry;
+  xbar_flit_t   [             SOURCES-1:0]                   source_fields;
+  xbar_flit_t   [             SOURCES-1:0]                   source_corrected;
+  logic         [             SOURCES-1:0][XBAR_CHECK_W-1:0] source_syndrome;
+  flit_t        [             SOURCES-1:0]                   source_flit;
+  logic         [             SOURCES-1:0]                   source_discard;
+  logic         [             SOURCES-1:0]                   source_consumed;
+  logic         [             SOURCES-1:0]                   source_sent;
+  logic         [             SOURCES-1:0]                   bypass_taken;
+  logic                                                      send_bulk;
+  send_state_t  [             NUM_VCS-1:0]                   send_q;
+  send_state_t  [             NUM_VCS-1:0]                   send_next;
+
+  mirror_t                                                   mirror_q;
+  mirror_t                                                   mirror_next;
+  logic         [             NUM_VCS-1:0]                   spend_q;
+  logic         [             NUM_VCS-1:0][             1:0] refund_q;
+  logic         [             NUM_VCS-1:0][             1:0] refund_d;
+  logic         [             NUM_VCS-1:0][             1:0] retired;
+  logic         [             TOTAL_W-1:0]                   shared_q;
+  logic         [             TOTAL_W-1:0]                   shared_next;
+  logic         [             TOTAL_W-1:0]                   total_next;
+  logic         [             NUM_VCS-1:0]                   mirror_ok;
+  logic                                                      lane_room;
+  logic                                                      fifo_room;
+
+  assign dead = (PORT != MGMT_PORT) && !cfg.port_live[PORT];
+
+  // ---------------------------------------------------------------------------
+  // Head rewrite
+  // ---------------------------------------------------------------------------
+
+  function automatic flit_t outgoing(input flit_t received, input rewrite_t rewrite,
+                                     input logic convert);
+    head_path_t head;
+    flit_t      flit;
+    flit = received;
+    head = head_path_t'(received.data);
+    if (convert) begin
+      flit.kind = KIND_ERROR;
+      flit.data = '0;
+    end else if ((received.kind == KIND_HEAD) || (received.kind == KIND_SINGLE)) begin
+      if (rewrite.strip) begin
+        head.count = head.count - HOP_COUNT_W'(1'b1);
+        head.hop0  = head.hop1;
+        head.hop1  = head.hop2;
+        head.hop2  = head.hop3;
+        head.hop3  = head.hop4;
+        head.hop4  = '0;
+      end
+      if (rewrite.set_misroute) begin
+        head.misroute = 1'b1;
+      end
+      if (rewrite.stamp) begin
+        head.epoch = rewrite.epoch;
+      end
+      flit.data = FLIT_W'(head);
+    end
+    return flit;
+  endfunction
+
+  function automatic logic is_end_kind(input kind_e kind);
+    return (kind == KIND_TAIL) || (kind == KIND_SINGLE) || (kind == KIND_ERROR);
+  endfunction
+
+  function automatic logic is_start_kind(input kind_e kind);
+    return (kind == KIND_HEAD) || (kind == KIND_SINGLE);
+  endfunction
+
+  function automatic logic sequence_ok(input kind_e kind, input logic [INDEX_W-1:0] index,
+                                       input logic open, input logic [INDEX_W-1:0] next_index);
+    if (is_start_kind(kind)) begin
+      return !open && (index == '0);
+    end
+    if ((kind == KIND_BODY) || (kind == KIND_TAIL) || (kind == KIND_ERROR)) begin
+      return open && (index == next_index);
+    end
+    return 1'b0;
+  endfunction
+
+  // A failing flit closes an open packet with an error end mark and drops
+  // the rest of it. A failing flit with no packet open is dropped, because
+  // downstream has nothing to close. A clean head or a clean end leaves the
+  // drop state.
+  function automatic logic [1:0] decide(input logic valid, input logic start, input logic fail,
+                                        input logic open, input logic drop);
+    if (!valid || (drop && !(start && !fail))) begin
+      return 2'b00;
+    end
+    if (fail) begin
+      return {open, open};
+    end
+    return 2'b10;
+  endfunction
+
+  // ===========================================================================
+  // Input check
+  // ===========================================================================
+
+  // The corrected word drives every decision and every state update. The
+  // queue keeps the word as received, so the transmit path never waits for a
+  // correction.
+  hmk_secded_dec #(
+      .DATA_W (XBAR_BITS),
+      .CHECK_W(XBAR_CHECK_W)
+  ) u_in_dec (
+      .data          (in.word.flit),
+      .check         (in.word.check),
+      .syndrome      (in_syndrome),
+      .single_error  (in_single),
+      .double_error  (in_double),
+      .data_corrected(in_fields)
+  );
+
+  assign in_kind      = in_fields.flit.kind;
+  assign in_vc        = in_fields.vc;
+  assign in_start     = is_start_kind(in_kind);
+  assign in_end       = is_end_kind(in_kind);
+  assign in_port_ok   = (in_fields.port == PORT_W'(PORT));
+  assign in_clean_end = in_end && !in_double && in_port_ok;
+  assign in_fail      = in_double || !in_port_ok || !in_sequence_ok;
+
+  always_comb begin
+    in_sequence_ok =
+        sequence_ok(in_kind, in_fields.index, check_q[in_vc].open, check_q[in_vc].next_index);
+    {in_keep, in_convert} =
+        decide(in.valid, in_start, in_fail, check_q[in_vc].open, check_q[in_vc].drop);
+  end
+
+  always_comb begin
+    check_next = check_q;
+    if (in.valid) begin
+      if (check_q[in_vc].drop && !(in_start && !in_fail)) begin
+        if (in_clean_end) begin
+          check_next[in_vc].drop = 1'b0;
+        end
+      end else if (in_fail) begin
+        check_next[in_vc].open = 1'b0;
+        check_next[in_vc].drop = 1'b1;
+      end else begin
+        check_next[in_vc].drop = 1'b0;
+        check_next[in_vc].open = !in_end;
+        check_next[in_vc].next_index = in_fields.index + INDEX_W'(1'b1);
+      end
+    end
+  end
+
+  // The bypass decides on the word as read. This matches the corrected
+  // decision whenever the syndrome is zero, which is the only case in which
+  // the bypass sends, and keeps the decoder off the transmit path.
+  always_comb begin
+    kind_e        raw_kind;
+    check_state_t state;
+    logic         raw_fail;
+    raw_kind = in.word.flit.flit.kind;
+    state = check_q[in.word.flit.vc];
+    raw_fail = (in.word.flit.port != PORT_W'(PORT)) ||
+        !sequence_ok(raw_kind, in.word.flit.index, state.open, state.next_index);
+    in_keep_raw = in.valid && !(state.drop && !(is_start_kind(raw_kind) && !raw_fail)) &&
+        (!raw_fail || state.open);
+  end
+
+  hmk_tmr_reg #(
+      .WIDTH      ($bits(check_q)),
+      .RESET_VALUE('0)
+  ) u_check_state (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .d       (check_next),
+      .q       (check_q),
+      .mismatch()
+  );
+
+  // Error end marks to a dead port were granted without a credit
+  assign in_spent                         = !(dead && (in_kind == KIND_ERROR));
+  assign in_discard                       = in.valid && !in_keep;
+
+  assign in_entry.word                    = in.word;
+  assign in_entry.convert                 = in_convert;
+  assign in_entry.spent                   = in_spent;
+  assign in_entry.vc                      = in_vc;
+
+  // ===========================================================================
+  // Staging
+  // ===========================================================================
+
+  // VC0 has its own lane, so a bulk flit never holds up a VC0 flit here
+  assign bypass_offer[SOURCE_CONTROL]     = in_keep && (in_vc == VC_W'(VC_CONTROL));
+  assign bypass_offer[SOURCE_BULK]        = in_keep && (in_vc != VC_W'(VC_CONTROL));
+  assign bypass_offer_raw[SOURCE_CONTROL] = in_keep_raw && (in.word.flit.vc == VC_W'(VC_CONTROL));
+  assign bypass_offer_raw[SOURCE_BULK]    = in_keep_raw && (in.word.flit.vc != VC_W'(VC_CONTROL));
+
+  hmk_fifo #(
+      .WIDTH(STAGE_W),
+      .DEPTH(LANE_DEPTH)
+  ) u_lane (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .push (queue_push[SOURCE_CONTROL]),
+      .wdata(in_entry),
+      .pop  (queue_pop[SOURCE_CONTROL]),
+      .rdata(queue_head[SOURCE_CONTROL]),
+      .full (),
+      .empty(queue_empty[SOURCE_CONTROL]),
+      .count(lane_count)
+  );
+
+  hmk_fifo #(
+      .WIDTH(STAGE_W),
+      .DEPTH(FIFO_DEPTH)
+  ) u_fifo (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .push (queue_push[SOURCE_BULK]),
+      .wdata(in_entry),
+      .pop  (queue_pop[SOURCE_BULK]),
+      .rdata(queue_head[SOURCE_BULK]),
+      .full (),
+      .empty(queue_empty[SOURCE_BULK]),
+      .count(fifo_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Sources
+  // ---------------------------------------------------------------------------
+
+  // Each source is the fix register, else the queue head, else the flit
+  // arriving now. A word with a non-zero syndrome is not sent as read. Its
+  // corrected copy goes to the fix register and is sent one cycle later.
+  for (genvar s = 0; s < SOURCES; s++) begin : g_source
+    logic unused_single;
+    logic unused_double;
+
+    assign source_raw[s]   = queue_empty[s] ? in_entry : queue_head[s];
+    assign source_valid[s] = fix_valid_q[s] || !queue_empty[s] || bypass_offer[s];
+
+    hmk_secded_dec #(
+        .DATA_W (XBAR_BITS),
+        .CHECK_W(XBAR_CHECK_W)
+    ) u_dec (
+        .data          (source_raw[s].word.flit),
+        .check         (source_raw[s].word.check),
+        .syndrome      (source_syndrome[s]),
+        .single_error  (unused_single),
+        .double_error  (unused_double),
+        .data_corrected(source_corrected[s])
+    );
+
+    always_comb begin
+      if (fix_valid_q[s]) begin
+        source_entry[s]  = fix_entry_q[s];
+        source_fields[s] = fix_fields_q[s];
+        source_clean[s]  = 1'b1;
+      end else begin
+        source_entry[s]  = source_raw[s];
+        source_fields[s] = source_raw[s].word.flit;
+        source_clean[s]  = source_raw[s].convert || (source_syndrome[s] == '0);
+      end
+    end
+
+    assign source_present[s] = fix_valid_q[s] || (!queue_empty[s] && source_clean[s])
+        || (queue_empty[s] && bypass_offer_raw[s] && (in_syndrome == '0));
+    assign source_flit[s] = outgoing(
+        source_fields[s].flit, source_fields[s].rewrite, source_entry[s].convert
+    );
+    assign source_discard[s] = dead || send_q[source_entry[s].vc].drop;
+    assign fix_load[s] = source_valid[s] && !source_clean[s];
+    assign fix_fields_d[s] = source_corrected[s];
+
+    // Fix register
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        fix_valid_q[s] <= 1'b0;
+      end else if (fix_load[s]) begin
+        fix_valid_q[s] <= 1'b1;
+      end else if (source_consumed[s]) begin
+        fix_valid_q[s] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (fix_load[s]) begin
+        fix_fields_q[s] <= fix_fields_d[s];
+        fix_entry_q[s]  <= source_raw[s];
+      end
+    end
+
+    assign source_consumed[s] = source_present[s] && (source_discard[s] || source_sent[s]);
+    assign queue_pop[s] = !fix_valid_q[s] && !queue_empty[s] && (source_consumed[s] || fix_load[s]);
+    assign bypass_taken[s]    = !fix_valid_q[s] && queue_empty[s] && bypass_offer[s]
+        && (source_consumed[s] || fix_load[s]);
+    assign queue_push[s] = bypass_offer[s] && !bypass_taken[s];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Transmit select
+  // ---------------------------------------------------------------------------
+
+  // Nothing is offered in reset, when a flit arriving from the crossbar
+  // would still pass the bypass
+  always_comb begin
+    send_bulk = !(source_present[SOURCE_CONTROL] && !source_discard[SOURCE_CONTROL]);
+    tx.valid = rst_n && (send_bulk ? (source_present[SOURCE_BULK] && !source_discard[SOURCE_BULK])
+                                   : 1'b1);
+    tx.vc = send_bulk ? source_entry[SOURCE_BULK].vc : source_entry[SOURCE_CONTROL].vc;
+    tx.flit = send_bulk ? source_flit[SOURCE_BULK] : source_flit[SOURCE_CONTROL];
+    source_sent[SOURCE_CONTROL] = tx.valid && tx.ready && !send_bulk;
+    source_sent[SOURCE_BULK] = tx.valid && tx.ready && send_bulk;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Transmit state
+  // ---------------------------------------------------------------------------
+
+  // A packet left open by a dead link or a peer restart is dropped to its end
+  always_comb begin
+    send_next = send_q;
+    for (int s = 0; s < SOURCES; s++) begin
+      if (source_consumed[s]) begin
+        if (source_discard[s]) begin
+          send_next[source_entry[s].vc].drop = !is_end_kind(source_flit[s].kind);
+          send_next[source_entry[s].vc].open = 1'b0;
+        end else if (is_start_kind(source_flit[s].kind)) begin
+          send_next[source_entry[s].vc].open            = !is_end_kind(source_flit[s].kind);
+          send_next[source_entry[s].vc].table_addressed = !source_flit[s].data[FLIT_W-1];
+          send_next[source_entry[s].vc].epoch           = source_flit[s].data[FLIT_W-2];
+        end else if (is_end_kind(source_flit[s].kind)) begin
+          send_next[source_entry[s].vc].open = 1'b0;
+        end
+      end
+    end
+    if (dead || mirror.load) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        if (send_next[v].open) begin
+          send_next[v].open = 1'b0;
+          send_next[v].drop = 1'b1;
+        end
+      end
+    end
+  end
+
+  hmk_tmr_reg #(
+      .WIDTH      ($bits(send_q)),
+      .RESET_VALUE('0)
+  ) u_send_state (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .d       (send_next),
+      .q       (send_q),
+      .mismatch()
+  );
+
+  // ===========================================================================
+  // Credit mirror
+  // ===========================================================================
+
+  // Spends and refunds are registered before they reach the counters. The
+  // available test counts a registered spend as already made, and a late
+  // refund only delays a credit.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      spend_q  <= '0;
+      refund_q <= '0;
+    end else begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        spend_q[v] <= credit.spend && (credit.spend_vc == VC_W'(v));
+      end
+      refund_q <= refund_d;
+    end
+  end
+
+  // Retired flits leave the pending count, discarded ones also return a credit
+  always_comb begin
+    for (int v = 0; v < NUM_VCS; v++) begin
+      refund_d[v] = '0;
+      retired[v]  = '0;
+      if (in_discard && in_spent && (in_vc == VC_W'(v))) begin
+        refund_d[v] = refund_d[v] + 2'd1;
+        retired[v]  = retired[v] + 2'd1;
+      end
+      for (int s = 0; s < SOURCES; s++) begin
+        if (source_consumed[s] && source_entry[s].spent && (source_entry[s].vc == VC_W'(v))) begin
+          retired[v] = retired[v] + 2'd1;
+          if (source_discard[s]) begin
+            refund_d[v] = refund_d[v] + 2'd1;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    logic [ CREDIT_W+1:0] count;
+    logic [PENDING_W+1:0] pending;
+    mirror_next = mirror_q;
+    shared_next = '0;
+    total_next  = '0;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      pending = {2'b00, mirror_q.pending[v]} + {{(PENDING_W+1){1'b0}}, spend_q[v]}
+          - {{PENDING_W{1'b0}}, retired[v]};
+      if (pending[PENDING_W+1]) begin
+        pending = '0;
+      end
+      mirror_next.pending[v] = pending[PENDING_W-1:0];
+
+      if (mirror.load) begin
+        count = {{(CREDIT_W-HELD_W+2){1'b0}}, mirror.count[v]}
+            + {{(CREDIT_W-PENDING_W+2){1'b0}}, mirror_next.pending[v]};
+      end else begin
+        count = {2'b00, mirror_q.count[v]} + {{(CREDIT_W+1){1'b0}}, spend_q[v]}
+            - {{(CREDIT_W+1){1'b0}}, rx_credit.valid && (rx_credit.vc == VC_W'(v))}
+            - {{CREDIT_W{1'b0}}, refund_q[v]};
+        if (count[CREDIT_W+1]) begin
+          count = '0;
+        end
+      end
+      mirror_next.count[v] = count[CREDIT_W-1:0];
+
+      total_next = total_next + TOTAL_W'(mirror_next.count[v]);
+      if (mirror_next.count[v] > CREDIT_W'(RESERVED)) begin
+        shared_next = shared_next + TOTAL_W'(mirror_next.count[v] - CREDIT_W'(RESERVED));
+      end
+    end
+  end
+
+  hmk_tmr_reg #(
+      .WIDTH      ($bits(mirror_t)),
+      .RESET_VALUE('0)
+  ) u_mirror (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .d       (mirror_next),
+      .q       (mirror_q),
+      .mismatch()
+  );
+
+  // The shared sum is recomputed from the counts every cycle, so it needs no
+  // vote of its own.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shared_q <= '0;
+      estimate <= '0;
+      hint     <= '0;
+    end else begin
+      shared_q <= shared_next;
+      estimate <= ((total_next >> 3) > TOTAL_W'((1 << ESTIMATE_W) - 1))
+          ? '1 : ESTIMATE_W'(total_next >> 3);
+      hint <= ((total_next >> 5) > TOTAL_W'((1 << HINT_W) - 1)) ? '1 : HINT_W'(total_next >> 5);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Available
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    for (int v = 0; v < NUM_VCS; v++) begin
+      mirror_ok[v] = (({2'b00, mirror_q.count[v]} + (CREDIT_W+2)'(spend_q[v])) < (CREDIT_W+2)'(RESERVED))
+          || ((shared_q + TOTAL_W'(|spend_q)) < TOTAL_W'(SHARED));
+    end
+  end
+
+  assign lane_room = lane_count <= ($bits(lane_count))'(LANE_DEPTH - IN_FLIGHT);
+  assign fifo_room = fifo_count <= ($bits(fifo_count))'(FIFO_DEPTH - IN_FLIGHT);
+
+  always_comb begin
+    for (int v = 0; v < NUM_VCS; v++) begin
+      credit.available[v] = mirror_ok[v] && ((v == VC_CONTROL) ? lane_room : fifo_room);
+    end
+  end
+
+  assign credit.dead = dead;
+
+  // ===========================================================================
+  // Events
+  // ===========================================================================
+
+  logic             sent_any;
+  logic  [VC_W-1:0] sent_vc;
+  flit_t            sent_flit;
+  logic             sent_table;
+  logic             sent_epoch;
+
+  assign sent_any  = tx.valid && tx.ready;
+  assign sent_vc   = tx.vc;
+  assign sent_flit = tx.flit;
+
+  always_comb begin
+    if (is_start_kind(sent_flit.kind)) begin
+      sent_table = !sent_flit.data[FLIT_W-1];
+      sent_epoch = sent_flit.data[FLIT_W-2];
+    end else begin
+      sent_table = send_q[sent_vc].table_addressed;
+      sent_epoch = send_q[sent_vc].epoch;
+    end
+  end
+
+  // A packet leaves the fabric on an edge port or at management
+  always_comb begin
+    events = '0;
+    events.ecc_corrected = in.valid && in_single;
+    events.xbar_error = in.valid && in_fail && !check_q[in_vc].drop;
+    events.flit_out = sent_any;
+    events.packet_out = sent_any && is_end_kind(sent_flit.kind);
+    events.error_end_out = sent_any && (sent_flit.kind == KIND_ERROR);
+    events.leave = sent_any && is_end_kind(sent_flit.kind) && sent_table &&
+        ((PORT == MGMT_PORT) || cfg.cfg.edge_port[PORT]);
+    events.leave_epoch = events.leave && sent_epoch;
+    events.leave_vc0 = events.leave && (sent_vc == VC_W'(VC_CONTROL));
+  end
+
+endmodule

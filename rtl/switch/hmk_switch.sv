@@ -1,0 +1,205 @@
+// =============================================================================
+// hmk_switch.sv
+// Switch core of the small build
+// =============================================================================
+
+module hmk_switch (
+    input logic                    clk,
+    input logic                    rst_n,
+          hmk_front_if.switch_side front [hmk_pkg::NUM_PORTS],
+          hmk_route_if.alloc       route [hmk_pkg::NUM_PORTS],
+          hmk_outcredit_if.alloc   credit[hmk_pkg::NUM_PORTS],
+          hmk_xbar_if.xbar         out   [hmk_pkg::NUM_PORTS],
+          hmk_cfg_if.unit          cfg
+);
+
+  import hmk_pkg::*;
+
+  localparam int unsigned REQUESTERS = NUM_PORTS * NUM_VCS;
+  localparam int unsigned REQUESTER_W = $clog2(REQUESTERS);
+
+  // ---------------------------------------------------------------------------
+  // Declarations
+  // ---------------------------------------------------------------------------
+
+  logic       [ NUM_PORTS-1:0][   NUM_VCS-1:0]                  front_valid;
+  flit_word_t [ NUM_PORTS-1:0][   NUM_VCS-1:0]                  front_word;
+  logic       [ NUM_PORTS-1:0][   NUM_VCS-1:0][    INDEX_W-1:0] front_index;
+  logic       [ NUM_PORTS-1:0][   NUM_VCS-1:0]                  front_abort;
+  logic       [ NUM_PORTS-1:0][   NUM_VCS-1:0]                  route_valid;
+  logic       [ NUM_PORTS-1:0][   NUM_VCS-1:0][     PORT_W-1:0] route_port;
+  logic       [ NUM_PORTS-1:0][   NUM_VCS-1:0][    NUM_VCS-1:0] route_mask;
+  rewrite_t   [ NUM_PORTS-1:0][   NUM_VCS-1:0]                  route_rewrite;
+  logic       [ NUM_PORTS-1:0][   NUM_VCS-1:0]                  available;
+  logic       [ NUM_PORTS-1:0]                                  dead;
+
+  logic       [REQUESTERS-1:0]                                  allocated;
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [REQUESTERS-1:0][    PORT_W-1:0]                  allocated_port;
+  logic       [REQUESTERS-1:0][      VC_W-1:0]                  allocated_vc;
+  logic       [REQUESTERS-1:0][   NUM_VCS-1:0]                  request_mask;
+  logic       [REQUESTERS-1:0]                                  request_abort;
+  logic       [ NUM_PORTS-1:0][REQUESTERS-1:0]                  va_request;
+  logic       [ NUM_PORTS-1:0][REQUESTERS-1:0]                  va_eligible_port;
+  logic       [ NUM_PORTS-1:0][REQUESTERS-1:0]                  va_grant_port;
+  logic       [ NUM_PORTS-1:0][REQUESTERS-1:0][       VC_W-1:0] va_grant_vc_port;
+  logic       [ NUM_PORTS-1:0][   NUM_VCS-1:0]                  va_busy;
+  logic       [ NUM_PORTS-1:0][   NUM_VCS-1:0][REQUESTER_W-1:0] va_owner;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       [REQUESTERS-1:0]                                  va_eligible;
+  logic       [REQUESTERS-1:0]                                  va_grant;
+  logic       [REQUESTERS-1:0][      VC_W-1:0]                  va_grant_vc;
+
+  logic       [ NUM_PORTS-1:0]                                  pop;
+  logic       [ NUM_PORTS-1:0][      VC_W-1:0]                  pop_vc;
+  logic       [ NUM_PORTS-1:0]                                  spend;
+  logic       [ NUM_PORTS-1:0]                                  release_valid;
+  logic       [ NUM_PORTS-1:0][      VC_W-1:0]                  grant_vc;
+  logic       [ NUM_PORTS-1:0][ NUM_PORTS-1:0]                  select;
+  xbar_word_t [ NUM_PORTS-1:0]                                  launch_word;
+  logic       [ NUM_PORTS-1:0]                                  out_valid;
+  xbar_word_t [ NUM_PORTS-1:0]                                  out_word;
+
+  // ---------------------------------------------------------------------------
+  // Interface unpacking
+  // ---------------------------------------------------------------------------
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    assign front_valid[p]          = front[p].valid;
+    assign front_word[p]           = front[p].word;
+    assign front_index[p]          = front[p].index;
+    assign front_abort[p]          = front[p].abort;
+    assign front[p].pop            = pop[p];
+    assign front[p].pop_vc         = pop_vc[p];
+
+    assign route_valid[p]          = route[p].valid;
+    assign route_port[p]           = route[p].port;
+    assign route_mask[p]           = route[p].vc_mask;
+    assign route_rewrite[p]        = route[p].rewrite;
+    assign route[p].ack            = va_grant[p*NUM_VCS+:NUM_VCS];
+
+    assign available[p]            = credit[p].available;
+    assign dead[p]                 = credit[p].dead;
+    assign credit[p].spend         = spend[p];
+    assign credit[p].spend_vc      = grant_vc[p];
+    assign credit[p].release_valid = release_valid[p];
+    assign credit[p].release_vc    = grant_vc[p];
+
+    assign out[p].valid            = out_valid[p];
+    assign out[p].word             = out_word[p];
+  end
+
+  // ---------------------------------------------------------------------------
+  // VC allocation
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        request_mask[p*NUM_VCS+v]  = route_mask[p][v];
+        request_abort[p*NUM_VCS+v] = front_abort[p][v];
+      end
+    end
+  end
+
+  for (genvar o = 0; o < NUM_PORTS; o++) begin : g_request
+    always_comb begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int v = 0; v < NUM_VCS; v++) begin
+          va_request[o][p*NUM_VCS+v] = route_valid[p][v] && !allocated[p*NUM_VCS+v]
+              && (route_port[p][v] == PORT_W'(o));
+        end
+      end
+    end
+  end
+
+  for (genvar o = 0; o < NUM_PORTS; o++) begin : g_vcalloc
+    hmk_vcalloc #(
+        .PORT      (o),
+        .NUM_INPUTS(NUM_PORTS)
+    ) u_vcalloc (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .request      (va_request[o]),
+        .vc_mask      (request_mask),
+        .abort        (request_abort),
+        .available    (available[o]),
+        .live         (cfg.port_live[o]),
+        .release_valid(release_valid[o]),
+        .release_vc   (grant_vc[o]),
+        .eligible     (va_eligible_port[o]),
+        .grant        (va_grant_port[o]),
+        .grant_vc     (va_grant_vc_port[o]),
+        .busy         (va_busy[o]),
+        .owner        (va_owner[o])
+    );
+  end
+
+  // Each requester asks one output port, so the per-port results merge by OR
+  for (genvar r = 0; r < REQUESTERS; r++) begin : g_merge
+    always_comb begin
+      va_eligible[r] = 1'b0;
+      va_grant[r]    = 1'b0;
+      va_grant_vc[r] = '0;
+      for (int o = 0; o < NUM_PORTS; o++) begin
+        va_eligible[r] |= va_eligible_port[o][r];
+        va_grant[r] |= va_grant_port[o][r];
+        va_grant_vc[r] |= va_grant_vc_port[o][r] & {VC_W{va_grant_port[o][r]}};
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Switch allocation
+  // ---------------------------------------------------------------------------
+
+  hmk_swalloc #(
+      .NUM_INPUTS (NUM_PORTS),
+      .NUM_OUTPUTS(NUM_PORTS)
+  ) u_swalloc (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .front_valid   (front_valid),
+      .front_word    (front_word),
+      .front_index   (front_index),
+      .front_abort   (front_abort),
+      .escape_hold   ('0),
+      .route_valid   (route_valid),
+      .route_port    (route_port),
+      .route_rewrite (route_rewrite),
+      .va_eligible   (va_eligible),
+      .va_grant      (va_grant),
+      .va_grant_vc   (va_grant_vc),
+      .available     (available),
+      .dead          (dead),
+      .allocated     (allocated),
+      .allocated_port(allocated_port),
+      .allocated_vc  (allocated_vc),
+      .pop           (pop),
+      .pop_vc        (pop_vc),
+      .spend         (spend),
+      .release_valid (release_valid),
+      .grant_vc      (grant_vc),
+      .select        (select),
+      .launch_word   (launch_word)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Crossbar
+  // ---------------------------------------------------------------------------
+
+  hmk_xbar #(
+      .NUM_INPUTS (NUM_PORTS),
+      .NUM_OUTPUTS(NUM_PORTS)
+  ) u_xbar (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .launch     (pop),
+      .launch_word(launch_word),
+      .select     (select),
+      .out_valid  (out_valid),
+      .out_word   (out_word)
+  );
+
+endmodule
