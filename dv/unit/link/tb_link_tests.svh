@@ -1,0 +1,449 @@
+// =============================================================================
+// tb_link_tests.svh
+// Directed and random link tests
+// =============================================================================
+
+// ---------------------------------------------------------------------------
+// Shorthands
+// ---------------------------------------------------------------------------
+
+// Flipping payload bit 0 fails every check of the word
+localparam logic [LINK_W-1:0] FLIP_PAYLOAD = LINK_W'(1);
+
+task automatic restart_side(int s, int length);
+  state_lost(s);
+  restart[s] = 1;
+  wait_cycles(length);
+  restart[s] = 0;
+endtask
+
+task automatic wait_fault(int s, int count, int limit, string what);
+  int waited = 0;
+  while (
+  `PICK(s, u_serializer.applied)
+  < count) begin
+    @(negedge clk);
+    if (++waited > limit) begin
+      fail($sformatf("%s never happened", what));
+      return;
+    end
+  end
+endtask
+
+task automatic wait_retrain(int s, int previous, int limit);
+  int waited = 0;
+  while (event_count[s][3] <= previous) begin
+    @(negedge clk);
+    if (++waited > limit) begin
+      fail($sformatf("side %0d never retrained", s));
+      return;
+    end
+  end
+endtask
+
+function automatic int buffered_total(int s);
+  int total = 0;
+  for (int v = 0; v < NUM_VCS; v++) total += `PICK(s, u_sink.queue[v].size());
+  return total;
+endfunction
+
+// ---------------------------------------------------------------------------
+// Normal operation
+// ---------------------------------------------------------------------------
+
+task automatic test_basic();
+  wait_up();
+  traffic(1, 60);
+  wait_cycles(5000);
+  for (int s = 0; s < SIDES; s++) begin
+    if (hint_rx[s] !== hint_tx[1-s]) begin
+      fail($sformatf("side %0d hint_rx %0d, peer sends %0d", s, hint_rx[s], hint_tx[1-s]));
+    end
+  end
+  drain_and_check();
+endtask
+
+task automatic test_efficiency();
+  longint start[SIDES];
+  wait_up();
+  for (int s = 0; s < SIDES; s++) begin
+    `SET(s, u_source.min_length, 8)
+    `SET(s, u_source.max_length, 32)
+  end
+  traffic(1, 100);
+  wait_cycles(2000);
+  for (int s = 0; s < SIDES; s++) start[s] = delivered_total[s];
+  wait_cycles(20000);
+  for (int s = 0; s < SIDES; s++) begin
+    $display(
+        "FIGURE link_efficiency side %0d to %0d: %0.1f %% of words carry flits (both directions saturated, 8-32 flit packets)",
+        s, 1 - s, 100.0 * real'(delivered_total[s] - start[s]) / 20000.0);
+  end
+  drain_and_check();
+endtask
+
+task automatic test_replay_rtt();
+  longint round_trip;
+  wait_up();
+  traffic(1, 50);
+  wait_cycles(500);
+  ser_fault(0, MATCH_DATA, 0, ACTION_FLIP, FLIP_PAYLOAD);
+  wait_fault(0, 1, 1000, "data word corruption");
+  while (`PICK(0, u_serializer.resend_cycle) < 0 && cycle < max_cycles - 1000) @(negedge clk);
+  round_trip = `PICK(0, u_serializer.resend_cycle) - `PICK(0, u_serializer.last_fault_cycle);
+  $display(
+      "FIGURE replay_round_trip %0d cycles from corrupted word to its resend at the transmitter pins (serializer latency %0d cycles each way)",
+      round_trip, `PICK(0, u_serializer.latency));
+  expect_detected(1, "corrupted word");
+  drain_and_check();
+endtask
+
+// ---------------------------------------------------------------------------
+// Single faults
+// ---------------------------------------------------------------------------
+
+task automatic test_crc_credit();
+  wait_up();
+  traffic(1, 70);
+  wait_cycles(400);
+  ser_fault(0, MATCH_DATA_CREDIT, 20, ACTION_FLIP, FLIP_PAYLOAD);
+  ser_fault(1, MATCH_DATA_CREDIT, 40, ACTION_FLIP, LINK_W'(1) << 66);
+  wait_fault(0, 1, 5000, "corruption of a word with a credit");
+  wait_fault(1, 1, 5000, "corruption of a credit bit");
+  wait_cycles(2000);
+  expect_detected(0, "credit word");
+  expect_detected(1, "credit word");
+  drain_and_check();
+endtask
+
+task automatic test_nak_lost();
+  wait_up();
+  traffic(1, 50);
+  wait_cycles(400);
+  ser_fault(1, MATCH_NAK, 0, ACTION_DROP);
+  ser_fault(0, MATCH_DATA, 10, ACTION_FLIP, FLIP_PAYLOAD);
+  wait_fault(0, 1, 2000, "data word corruption");
+  wait_fault(1, 1, 2000, "NAK loss");
+  wait_cycles(3000);
+  expect_detected(1, "corrupted word");
+  drain_and_check();
+endtask
+
+task automatic test_ack_lost();
+  wait_up();
+  traffic(1, 50);
+  wait_cycles(400);
+  for (int k = 0; k < 6; k++) begin
+    ser_fault(1, MATCH_ACK, k, ACTION_DROP);
+  end
+  wait_fault(1, 6, 5000, "ACK loss");
+  wait_cycles(2000);
+  drain_and_check();
+endtask
+
+task automatic test_both_lose();
+  wait_up();
+  traffic(1, 100);
+  wait_cycles(600);
+  for (int s = 0; s < SIDES; s++) begin
+    ser_fault(s, MATCH_DATA, 0, ACTION_FLIP, FLIP_PAYLOAD);
+  end
+  wait_fault(0, 1, 100, "corruption A to B");
+  wait_fault(1, 1, 100, "corruption B to A");
+  wait_cycles(3000);
+  for (int s = 0; s < SIDES; s++) begin
+    expect_detected(s, "crossed corruption");
+    if (event_count[s][2] != 0) fail($sformatf("side %0d declared the link dead", s));
+  end
+  drain_and_check();
+endtask
+
+// Word 63 corrupted, word 64 carries the CRC pattern that passes against 63
+task automatic test_alias();
+  wait_up();
+  traffic(1, 100);
+  ser_fault(0, MATCH_DATA_SEQ, 0, ACTION_ALIAS_NEXT, '0, 8'd63);
+  wait_fault(0, 2, 5000, "alias pair on words 63 and 64");
+  wait_cycles(2000);
+  expect_detected(1, "word 63");
+  drain_and_check();
+endtask
+
+// Last word before an idle link is lost: found by the next control word
+task automatic test_lost_last_word();
+  longint fault_cycle;
+  longint delay;
+  longint previous;
+  wait_up();
+  wait_cycles(300);
+  ser_fault(0, MATCH_DATA, 0, ACTION_DROP);
+  previous = delivered_total[0];
+  `SET(0, u_source.budget, 1)
+  `SET(0, u_source.enable, 1)
+  wait_fault(0, 1, 200, "loss of the last word");
+  fault_cycle = `PICK(0, u_serializer.last_fault_cycle);
+  while (delivered_total[0] == previous && cycle < max_cycles - 1000) @(negedge clk);
+  delay = cycle - fault_cycle;
+  $display("FIGURE lost_last_word_delay %0d cycles from loss to delivery (serializer latency %0d)",
+           delay, `PICK(0, u_serializer.latency));
+  if (delay > 4 * `PICK(0, u_serializer.latency) + 40) begin
+    fail($sformatf(
+         "lost last word delivered after %0d cycles, more than one replay round trip", delay));
+  end
+  `SET(0, u_source.budget, -1)
+  drain_and_check();
+endtask
+
+// ---------------------------------------------------------------------------
+// Link drop and retrain with kept state
+// ---------------------------------------------------------------------------
+
+task automatic cut_and_restore(int first, int second, int gap, int length);
+  `SET(first, u_serializer.cut, 1)
+  wait_cycles(gap);
+  if (second >= 0) `SET(second, u_serializer.cut, 1)
+  wait_cycles(length);
+  `SET(first, u_serializer.cut, 0)
+  if (second >= 0) `SET(second, u_serializer.cut, 0)
+endtask
+
+// Words in flight A to B lost, link dies and retrains
+task automatic test_drop_word_lost();
+  wait_up();
+  forbid_load = 1;
+  traffic(1, 80);
+  wait_cycles(700);
+  cut_and_restore(0, 1, 0, 400);
+  wait_up(6000);
+  wait_cycles(1000);
+  drain_and_check();
+endtask
+
+// Words delivered but their ACKs lost, then the link drops
+task automatic test_drop_ack_lost();
+  wait_up();
+  forbid_load = 1;
+  traffic(1, 80);
+  wait_cycles(700);
+  cut_and_restore(1, 0, 30, 400);
+  wait_up(6000);
+  wait_cycles(1000);
+  drain_and_check();
+endtask
+
+// One direction cut: only one side sees the death
+task automatic test_drop_one_way();
+  wait_up();
+  forbid_load = 1;
+  traffic(1, 80);
+  wait_cycles(700);
+  cut_and_restore(0, -1, 0, 400);
+  wait_up(6000);
+  wait_cycles(1000);
+  drain_and_check();
+endtask
+
+// Kept-state retrain while the peer buffer holds 150 flits
+task automatic test_retrain_held();
+  wait_up();
+  forbid_load = 1;
+  `SET(1, u_sink.stall, '1)
+  `SET(0, u_source.budget, 150)
+  `SET(0, u_source.enable, 1)
+  wait_cycles(1500);
+  if (buffered_total(1) != 150)
+    fail($sformatf("peer buffer holds %0d, expected 150", buffered_total(1)));
+  cut_and_restore(0, 1, 0, 400);
+  wait_up(6000);
+  `SET(0, u_source.budget, -1)
+  traffic(1, 80);
+  wait_cycles(500);
+  `SET(1, u_sink.stall, '0)
+  wait_cycles(2000);
+  drain_and_check();
+endtask
+
+// ---------------------------------------------------------------------------
+// Lost state
+// ---------------------------------------------------------------------------
+
+// Port restart while the peer buffer holds 150 flits
+task automatic test_restart_held();
+  wait_up();
+  `SET(1, u_sink.stall, '1)
+  `SET(0, u_source.budget, 150)
+  `SET(0, u_source.enable, 1)
+  `SET(1, u_source.enable, 1)
+  wait_cycles(1500);
+  restart_side(0, 40);
+  wait_up(6000);
+  `SET(0, u_source.budget, -1)
+  traffic(1, 100);
+  wait_cycles(3000);
+  `SET(1, u_sink.stall, '0)
+  wait_cycles(2000);
+  drain_and_check();
+endtask
+
+// Full peer buffer, then restart: the mirror must start from 512 held
+task automatic test_restart_full();
+  wait_up();
+  `SET(1, u_sink.stall, '1)
+  traffic(1, 100);
+  wait_cycles(3000);
+  restart_side(0, 40);
+  wait_up(6000);
+  wait_cycles(2000);
+  `SET(1, u_sink.stall, '0)
+  wait_cycles(2000);
+  drain_and_check();
+endtask
+
+// Peer restarts while this side still expects sequence 0: traffic runs
+// one way only, so side 0 never accepts a sequenced word from side 1
+task automatic test_restart_seq0();
+  int previous;
+  wait_up();
+  `SET(0, u_source.enable, 1)
+  wait_cycles(600);
+  previous = event_count[0][3];
+  restart_side(1, 20);
+  wait_retrain(0, previous, 3000);
+  wait_up(6000);
+  traffic(1, 60);
+  wait_cycles(3000);
+  drain_and_check();
+endtask
+
+// The final INIT acknowledgement of bring-up is lost in both directions
+task automatic test_init_ack_lost();
+  for (int s = 0; s < SIDES; s++) begin
+    ser_fault(s, MATCH_INIT_ACK, 0, ACTION_DROP);
+    ser_fault(s, MATCH_INIT_ACK, 1, ACTION_DROP);
+  end
+  wait_up(6000);
+  traffic(1, 60);
+  wait_cycles(3000);
+  drain_and_check();
+endtask
+
+// A restart right after bring-up meets INIT_ACKs still in flight
+task automatic test_stale_ack();
+  for (int s = 0; s < SIDES; s++) `SET(s, u_serializer.latency, 40)
+  while (!ctrl[1].link_up) @(negedge clk);
+  traffic(1, 100);
+  wait_cycles(3);
+  restart_side(1, 2);
+  wait_up(8000);
+  wait_cycles(3000);
+  drain_and_check();
+endtask
+
+// Restarted side comes up, then the link drops before the peer is up: the
+// peer must still learn that this side lost its state
+task automatic test_restart_then_drop();
+  for (int s = 0; s < SIDES; s++) `SET(s, u_serializer.latency, 40)
+  wait_up();
+  traffic(1, 80);
+  wait_cycles(600);
+  restart_side(1, 20);
+  while (!ctrl[1].link_up) @(negedge clk);
+  cut_and_restore(0, 1, 0, 400);
+  wait_up(8000);
+  wait_cycles(3000);
+  drain_and_check();
+endtask
+
+// Core reset of one side alone in mid-traffic, offer in its first cycle
+task automatic test_core_reset();
+  wait_up();
+  traffic(1, 80);
+  wait_cycles(1500);
+  state_lost(0);
+  state_lost(1);
+  `SET(0, u_source.offer_in_reset, 1)
+  rst_n[0] = 0;
+  wait_cycles(20);
+  rst_n[0] = 1;
+  @(negedge clk);
+  `SET(0, u_source.offer_in_reset, 0)
+  wait_up(6000);
+  wait_cycles(3000);
+  drain_and_check();
+endtask
+
+// Core reset right after bring-up, then a port restart, on a slow link:
+// the token sequence of the side repeats while old answers are in flight
+task automatic test_core_reset_restart();
+  for (int s = 0; s < SIDES; s++) `SET(s, u_serializer.latency, 40)
+  wait_up();
+  traffic(1, 80);
+  wait_cycles(10);
+  state_lost(0);
+  state_lost(1);
+  rst_n[0] = 0;
+  wait_cycles(4);
+  rst_n[0] = 1;
+  restart_side(0, 2);
+  wait_up(8000);
+  wait_cycles(3000);
+  drain_and_check();
+endtask
+
+// ---------------------------------------------------------------------------
+// Random runs
+// ---------------------------------------------------------------------------
+
+task automatic random_run(real bit_error_rate, real drop_rate, int length);
+  longint injected = 0;
+  wait_up();
+  for (int s = 0; s < SIDES; s++) begin
+    `SET(s, u_serializer.bit_error_rate, bit_error_rate)
+    `SET(s, u_serializer.drop_rate, drop_rate)
+    `SET(s, u_sink.drain_percent, 90)
+  end
+  traffic(1, 80);
+  wait_cycles(length);
+  for (int s = 0; s < SIDES; s++) injected += `PICK(s, u_serializer.random_errors);
+  $display("FIGURE random_errors %0d bit errors injected in %0d cycles at rate %g", injected,
+           length, bit_error_rate);
+  drain_and_check();
+endtask
+
+// ---------------------------------------------------------------------------
+// Dispatch
+// ---------------------------------------------------------------------------
+
+task automatic run_test(string name);
+  case (name)
+    "basic":              test_basic();
+    "efficiency":         test_efficiency();
+    "replay_rtt":         test_replay_rtt();
+    "crc_credit":         test_crc_credit();
+    "nak_lost":           test_nak_lost();
+    "ack_lost":           test_ack_lost();
+    "both_lose":          test_both_lose();
+    "alias":              test_alias();
+    "lost_last_word":     test_lost_last_word();
+    "drop_word_lost":     test_drop_word_lost();
+    "drop_ack_lost":      test_drop_ack_lost();
+    "drop_one_way":       test_drop_one_way();
+    "retrain_held":       test_retrain_held();
+    "restart_held":       test_restart_held();
+    "restart_full":       test_restart_full();
+    "restart_seq0":       test_restart_seq0();
+    "init_ack_lost":      test_init_ack_lost();
+    "stale_ack":          test_stale_ack();
+    "restart_then_drop":  test_restart_then_drop();
+    "core_reset":         test_core_reset();
+    "core_reset_restart": test_core_reset_restart();
+    "random_ber6":        random_run(1.0e-6, 0.0, 100000);
+    "random_ber6_long": begin
+      for (int s = 0; s < SIDES; s++) `SET(s, u_serializer.latency, 12)
+      random_run(1.0e-6, 0.0, 100000);
+    end
+    "random_ber4":        random_run(1.0e-4, 0.0, 40000);
+    "random_drop":        random_run(2.0e-5, 1.0e-4, 40000);
+    default:              fail($sformatf("unknown test %s", name));
+  endcase
+endtask
