@@ -10,6 +10,9 @@ module hmk_link_chk
     input logic                            rst_n,
     input logic                            restart,
     input logic                            link_up,
+    input logic                            link_death,
+    input logic                            discard_mode,
+    input logic                            rebase_valid,
     input logic  [  SEQ_W-1:0]             next_seq,
     input logic  [  SEQ_W-1:0]             ack_seq,
     input logic  [  SEQ_W-1:0]             send_seq,
@@ -126,5 +129,28 @@ module hmk_link_chk
 
   a_deliver_only_up :
   assert property (@(posedge clk) disable iff (!rst_n) rx_flit_valid |-> link_up);
+
+  // ---------------------------------------------------------------------------
+  // Death discards the replay buffer
+  // ---------------------------------------------------------------------------
+
+  logic death_open;
+
+  // Set by a death and cleared when a discard walk rebases the buffer
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      death_open <= 1'b0;
+    end else if (link_death && !restart) begin
+      death_open <= 1'b1;
+    end else if (rebase_valid) begin
+      death_open <= 1'b0;
+    end
+  end
+
+  a_death_discards_at_once :
+  assert property (@(posedge clk) disable iff (!rst_n) (link_death && !restart) |=> discard_mode);
+
+  a_death_discard_before_up :
+  assert property (@(posedge clk) disable iff (!rst_n) death_open |-> !link_up);
 
 endmodule

@@ -139,6 +139,7 @@ module hmk_link (
       .replay_lost     (replay_lost),
       .resume_error    (resume_error),
       .walk_idle       (walk_idle),
+      .tx_next_seq     (next_seq),
       .link_up         (link_up),
       .lost_state      (lost_state),
       .token           (token),

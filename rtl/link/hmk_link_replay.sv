@@ -164,7 +164,10 @@ module hmk_link_replay
 
   // Words from the acknowledge point on are read once to count the packets
   // they belong to. The read port is free, because nothing is replayed then.
-  assign walk_enable = discard_mode && !rebase_valid && (state_q.walk_seq != end_seq);
+  // A walk started by a link death can meet the write of the last word sent,
+  // so it waits out that cycle.
+  assign walk_enable = discard_mode && !rebase_valid && !write_valid
+      && (state_q.walk_seq != end_seq);
   assign walk_idle = (state_q.walk_seq == end_seq) && !state_q.walk_valid;
 
   assign read_enable = replay_enable || walk_enable;

@@ -24,6 +24,7 @@ module hmk_link_train
     input  logic                                replay_lost,
     input  logic                                resume_error,
     input  logic                                walk_idle,
+    input  logic      [  SEQ_W-1:0]             tx_next_seq,
     output logic                                link_up,
     output logic                                lost_state,
     output logic      [   VC_W-1:0]             token,
@@ -61,6 +62,7 @@ module hmk_link_train
     logic            peer_seen;
     logic            apply_pending;
     logic            discard_pending;
+    logic            death_discard;
     logic [7:0]      init_timer;
     peer_info_t      info;
   } train_state_t;
@@ -79,6 +81,7 @@ module hmk_link_train
       peer_seen: 1'b0,
       apply_pending: 1'b0,
       discard_pending: 1'b0,
+      death_discard: 1'b0,
       init_timer: 8'd0,
       info: '0
   };
@@ -115,6 +118,7 @@ module hmk_link_train
   logic       apply_now;
   logic       discard_now;
   logic       go_up;
+  logic       death_now;
   logic       init_due;
 
   assign received.token = peer_init_token;
@@ -126,8 +130,12 @@ module hmk_link_train
   assign acknowledges = peer_init_is_ack && (peer_init_echo == state_q.token);
 
   assign repeated = (received == state_q.info);
-  // A link that died keeps its state, so a cut that heals loses nothing
   assign fault_lost = replay_lost || resume_error;
+
+  // A death discards the replay buffer at once, without waiting for the peer.
+  // Old words replayed after recovery could reach the neighbor behind newer
+  // VC0 words that were moved to another link of the group meanwhile.
+  assign death_now = link_death && !restart;
 
   // While up, a new INIT or INIT_ACK retrains at once. A repeat of the one the
   // link came up on is a retry, unless it is an INIT arriving after the peer
@@ -145,7 +153,8 @@ module hmk_link_train
   assign discard_now = state_q.info.lost_state || state_q.lost || fault_lost;
 
   assign go_up = !state_q.up && !restart && state_q.have_peer && state_q.have_ack
-      && !state_q.apply_pending && !state_q.discard_pending && !take_info && !fault_lost;
+      && !state_q.apply_pending && !state_q.discard_pending && !take_info && !fault_lost
+      && !death_now;
 
   // ---------------------------------------------------------------------------
   // Next state
@@ -156,27 +165,34 @@ module hmk_link_train
 
     if (restart) begin
       // The token moves once per restart, however long it is held
-      state_d            = RESET_STATE;
-      state_d.restarting = 1'b1;
-      state_d.token      = state_q.token + VC_W'(!state_q.restarting);
+      state_d                 = RESET_STATE;
+      state_d.restarting      = 1'b1;
+      state_d.token           = state_q.token + VC_W'(!state_q.restarting);
+
+      // A discard walk runs on through a restart and ends at the own next
+      // number. Starting it again later would count its packets twice.
+      state_d.discard_pending = state_q.discard_pending;
+      state_d.death_discard   = state_q.discard_pending;
     end else begin
       state_d.restarting = 1'b0;
 
-      if (fault_lost) begin
+      if (fault_lost || death_now) begin
         state_d.lost      = 1'b1;
         state_d.have_peer = 1'b0;
         state_d.have_ack  = 1'b0;
       end
 
-      if (retrain_now || (fault_lost && !state_q.up)) begin
+      if (retrain_now || ((fault_lost || death_now) && !state_q.up)) begin
         state_d.up        = 1'b0;
         state_d.token     = state_q.token + VC_W'(1);
         state_d.have_peer = 1'b0;
         state_d.have_ack  = 1'b0;
       end
 
+      // Once a peer INIT is applied, the walk ends at the peer's expected number
       if (apply_now) begin
         state_d.apply_pending = 1'b0;
+        state_d.death_discard = 1'b0;
         if (discard_now) begin
           state_d.discard_pending = 1'b1;
         end
@@ -191,8 +207,14 @@ module hmk_link_train
         end
       end
 
-      if (state_q.discard_pending && walk_idle && !apply_now) begin
+      if (rebase_valid) begin
         state_d.discard_pending = 1'b0;
+        state_d.death_discard   = 1'b0;
+      end
+
+      if (death_now) begin
+        state_d.discard_pending = 1'b1;
+        state_d.death_discard   = 1'b1;
       end
 
       if (go_up) begin
@@ -206,7 +228,7 @@ module hmk_link_train
       end
       // Lost state is reported until the peer is seen up, because a drop
       // before that would otherwise let the peer resume with stale credits.
-      if (state_q.up && peer_seen) begin
+      if (state_q.up && peer_seen && !fault_lost && !death_now) begin
         state_d.peer_seen = 1'b1;
         state_d.lost      = 1'b0;
       end
@@ -245,8 +267,10 @@ module hmk_link_train
   assign apply_peer_lost = state_q.info.lost_state;
   assign apply_seq = state_q.info.expected;
 
+  // A death walk empties the buffer at the own next number. The peer INIT that
+  // follows starts a second, empty walk that moves it to the peer's expected.
   assign rebase_valid = state_q.discard_pending && walk_idle && !apply_now && !restart;
-  assign rebase_seq = state_q.info.expected;
+  assign rebase_seq = state_q.death_discard ? tx_next_seq : state_q.info.expected;
 
   assign mirror_load = apply_now && discard_now && rst_n;
   assign mirror_count = state_q.info.held;
