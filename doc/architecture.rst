@@ -1,0 +1,525 @@
+.. ============================================================================
+.. architecture.rst
+.. Units, pipeline, routing, buffers and fault handling
+.. ============================================================================
+
+==================================
+Hummock-RTR Architecture
+==================================
+
+.. sectnum::
+   :depth: 2
+
+Overview
+========
+
+Hummock-RTR is an input-queued, credit-flow-controlled packet router with four
+virtual channels on each port. It is built in two sizes from one parameterized
+source. The large build has 32 ports, a hierarchical crossbar of sixteen 8x8
+subswitches and a 4,096-row route table. The small build has 8 ports, a flat
+crossbar and a 256-row table, and it is the default. The define HMK_LARGE
+selects the large build, and each unit takes its sizes from hmk_pkg.
+
+Port 0 connects the management unit to the crossbar. Ports 1 to P-1 are link
+ports, each with an external serializer that passes one 80-bit word per cycle
+in each direction. The block runs on one 600 MHz clock (1.667 ns), with the
+APB slave on the same clock. What is seen at the ports and registers is
+specified in the interface specification (interface.rst), and this document
+describes how the design produces it.
+
+Units
+=====
+
+The router is built from the units below. Units connect through SystemVerilog
+interfaces with modports, and the top level, hmk_router, has flat ports only.
+
+============= ================================== =====================================================
+Unit          Instances                          Function
+============= ================================== =====================================================
+hmk_link      one per link port                  Link words, CRC-8 and CRC-16, go-back-N retry with a
+                                                 128-word replay buffer, credit return, heartbeat,
+                                                 bring-up
+hmk_inbuf     one per link port, a small one     4 KiB shared input buffer, per-VC linked lists,
+              for port 0                         SEC-DED, cut-through bypass, two staging registers
+                                                 per VC
+hmk_route     one per port                       Route of the head at the front of each VC, path
+                                                 stripping, port and class selection, VC0 hold
+hmk_table     one per group of 8 ports           Two-epoch route table in two banks, SEC-DED,
+                                                 scrubber, clone walk, lookup arbitration
+hmk_costorder one                                Cost of each output port and the cost-order matrix
+hmk_vcalloc   one per output port                Output VC allocation under the escape rule
+hmk_swalloc   per port, per subswitch, per       Speculative separable switch allocation, VC0 first,
+              column                             age order within a class
+hmk_xbar      one                                Flat 8x8 crossbar, or sixteen 8x8 subswitches with
+                                                 column stages
+hmk_outq      one per port                       Credit mirror, output check and head rewrite, output
+                                                 staging with a VC0 lane, congestion estimate and hint
+hmk_fault     one                                Voted configuration and link state, link-death
+                                                 decision, port mask, packet timers and truncation
+hmk_mgmt      one                                APB slave, in-band request engine on port 0, register
+                                                 decode, counters, table access
+============= ================================== =====================================================
+
+hmk_vcalloc, hmk_swalloc and hmk_xbar sit inside one wrapper, hmk_switch. The
+small build uses a single allocator for the 8x8 crossbar. Shared primitives
+(RAM wrappers, SEC-DED encoder and decoder, CRC, voted registers, arbiters,
+FIFOs and the reset synchronizer) are placed in rtl/prim.
+
+Data path
+=========
+
+A flit passes the units in this order: hmk_link receive, hmk_inbuf, hmk_route
+with hmk_table, hmk_vcalloc and hmk_swalloc, hmk_xbar, hmk_outq and hmk_link
+transmit. Credits flow the other way. When a flit leaves hmk_inbuf, a credit
+is queued at the hmk_link transmitter of the same port. A credit received by
+hmk_link goes to hmk_outq of the same port.
+
+Each flit is protected by SEC-DED from the moment it is written into the input
+buffer until the output queue checks it. The staging registers hold the buffer
+codeword. The crossbar codeword adds the tags the output needs (head rewrite,
+output VC, output port and the index of the flit in its packet), and its check
+bits are derived from the buffer check bits by linearity, so no decoder sits
+on the common path. The Hsiao code is chosen so that the code of a shorter
+word is a prefix of the code of a longer one for the same number of check
+bits.
+
+Pipeline
+========
+
+The stage budget of a VC0 head in an idle small build is given below. Cycle 0
+is the cycle in which the word is on the receive pins.
+
+===== ========================================================================= ============================
+Cycle Work                                                                      Unit
+===== ========================================================================= ============================
+0     Receive register                                                          hmk_link
+1     CRC check, flit into the buffer and, by the bypass, into staging          hmk_link, hmk_inbuf
+2     Staging head valid, lookup issued, bank arbitration, RAM address          hmk_route, hmk_table
+      registered
+3     Table RAM read, row registered                                            hmk_table
+4     Row used as read with the syndrome in parallel, port and class selection  hmk_route
+      registered
+5     VC and switch allocation, grant pops staging into the crossbar input      hmk_vcalloc, hmk_swalloc
+      register
+6     Crossbar traversal into the output register                               hmk_xbar
+7     Output check, head rewrite, word select, CRC, replay write, transmit      hmk_outq, hmk_link
+      register
+8     Word on the transmit pins
+===== ========================================================================= ============================
+
+The total is 8 cycles against the limit of 9. The spare cycle is kept for
+splitting a stage that does not meet timing.
+
+The large build shares cycles 0 to 4 and then passes the hierarchical
+crossbar, as below.
+
+===== =========================================================================
+Cycle Work
+===== =========================================================================
+0-4   As in the small build
+5     VA request registered toward the 32 output allocators
+6     VA grant and input stage, launch on the row bus
+7     Subswitch output stage, taken from the row bus register when the
+      subswitch buffer is empty
+8     Column stage
+9     Output check, head rewrite, CRC, replay write, transmit register
+10    Word on the transmit pins
+===== =========================================================================
+
+The total is 10 cycles against the limit of 14. The spare cycles are meant for
+wire stages on the row buses and columns. The large build is not built yet, so
+this table is a budget rather than a measurement.
+
+A stage must fit 1.667 ns at the slow corner, including clock-to-output, setup
+and wire, which leaves about one 32-bit add of logic. SEC-DED correction is
+therefore kept off the common path. The table and the output queue use data as
+read and compute the syndrome in parallel. A non-zero syndrome cancels that
+cycle's result, and the step is repeated with the corrected data. The input
+buffer presents a staging head as valid only when its syndrome is zero.
+
+Link layer
+==========
+
+hmk_link carries flits and credits over one serializer link in each direction
+and recovers from word errors with go-back-N retry. The word formats, both
+CRCs and the receiver and transmitter rules are given in the interface
+specification. The main points are summarized here.
+
+Data words are numbered modulo 256. The number is not sent but enters the
+CRC-8 as context, so each word is checked against the number the receiver
+expects next. While up, control words are checked against the same context as
+data words. A receiver that sees a failure sends one NAK and then discards all
+data words unchecked until the matching REPLAY arrives, because after a
+failure it no longer knows the context the sender used and a single flipped
+CRC bit could alias. Control words carry a CRC-16 of their own, which is the
+only check applied to them while the receiver discards, so both ends can read
+each other's NAKs even when both directions failed within one round trip.
+
+Each data word can return one credit. Pending credits wait in per-VC counters
+at the transmitter and leave on the next data word, a null word when no flit
+is waiting. Credits are replayed with their words and taken only from accepted
+words, so each is counted once.
+
+A control word goes out at least once every heartbeat period, and a link that
+hears no good control word for four periods is declared dead. Bring-up uses
+INIT and INIT_ACK control words with context zero. An INIT carries the
+receiver's expected number, whether the sender lost its state, and the per-VC
+count of flits it holds plus credits it still has to send, from which the peer
+restarts its credit mirror when state was lost. Credits on words in the replay
+buffer are left out of that count, because they are dropped with the buffer
+whenever the peer restarts its mirror. Each side also sends a 2-bit training
+token, advanced at each entry into training, and an INIT_ACK echoes the token
+of the INIT it answers. A training side goes up only on an INIT_ACK that
+echoes its current token, so a stale answer to an earlier attempt, still in
+flight across a port restart, cannot bring the link up with old counts. A side
+that kept its state resumes from the peer's expected number, so a retrain
+between two such sides loses, repeats or miscounts nothing. A link declared
+dead discards its replay buffer and counts the packets in it, and retrains as
+a side that lost its state. It does not replay old words after it recovers, so
+VC0 order holds when the port comes back.
+
+The retry, credit and retrain protocol is model-checked in Murphi (dv/model,
+run by make model, 13 configurations of at most 300 s each). The message model
+covers retry, credits, bring-up, retrain and port restart with four sequence
+numbers, a window of 2, one credit per VC, two words in flight per direction,
+one or two VCs and a 2-bit token. Each run injects one or two kinds of fault
+(word loss, corruption, garbage, CRC alias, link drop, one-sided watchdog
+expiry, port restart, core reset). It checks that each flit is delivered once
+and in order or counted as truncated, that credits are conserved, that held
+never exceeds the limit, and that all traffic can always complete. The
+pipeline model covers the transmitter and receiver cycle by cycle, with the
+replay RAM latency, on a link that starts up, with one loss or corruption per
+run.
+
+The models leave out several faults of different kinds in one run, more than
+two flits or two VCs, the shared-pool credit rule, heartbeat timing, and a NAK
+timer shorter than the round trip, which the message model abstracts as
+expiring only once both directions are quiet. The pipeline model leaves out
+training and retrain. A lost word followed by a word whose CRC error matches
+the aliasing pattern is a known residual failure and is not in the runs. Each
+counterexample found became a directed test of hmk_link.
+
+Buffers and credits
+===================
+
+Input buffer
+------------
+
+Each link port buffers 512 flits (4 KiB) in one RAM shared by the four VCs.
+Each VC is a linked list. A free-list FIFO holds released slots, and a
+fresh-slot counter hands out slots never used since reset, so no
+initialization walk is needed. Each VC has 32 reserved slots and draws on a
+shared pool of 384. Each stored flit carries SEC-DED over the flit and its
+kind. The port 0 buffer is smaller (64 slots, 8 reserved per VC, 32 shared)
+because it holds only management responses.
+
+Each VC has two staging registers at the front of its queue. A flit that
+arrives at a VC with an empty queue goes straight into staging, which is the
+cut-through bypass. Flits reach the crossbar only from staging, and the second
+register lets a VC win back-to-back grants.
+
+Credits
+-------
+
+The upstream hmk_outq mirrors the downstream buffer. For each VC it counts the
+flits sent and not yet credited. A flit of VC v may be sent when that count is
+below 32, or when the flits of all VCs above their reservations leave room in
+the shared pool of 384. Both ends apply the same rule, so the mirror is exact.
+A flit that arrives beyond the rule is dropped and counted. Credits are
+returned when a flit leaves the input buffer, whether forwarded or dropped.
+
+In the large build each input port also holds four credits for each VC of each
+subswitch in its row. A subswitch slot is freed when its flit wins the
+subswitch output stage. The loop from spending a subswitch credit to spending
+it again closes in at most four cycles, so that one VC streams at the full
+rate.
+
+Output staging
+--------------
+
+hmk_outq holds a short staging FIFO ahead of the transmitter, sized for the
+cycles lost to control words and replays and no more. VC0 flits have their own
+lane past it, so a bulk flit does not delay a VC0 flit there. When the output
+path is idle the crossbar word bypasses the FIFO into the transmitter in the
+same cycle.
+
+Routing
+=======
+
+Route table
+-----------
+
+Each table row holds two halves, one per epoch, and each half has its own
+SEC-DED code. A half holds a valid bit, the VC0 port, the escape port, the
+minimal port mask and the non-minimal port mask. The epoch chosen for a packet
+selects the half directly. The table sizes are given below.
+
+====== ====== ======================== ======================== ========================
+Build  Rows   Bits per half            Copies                   Banks per copy
+====== ====== ======================== ======================== ========================
+Small  256    23 + 6 check bits        1                        2
+Large  4,096  75 + 8 check bits        4, one per 8 ports       2
+====== ====== ======================== ======================== ========================
+
+Each copy is split into two banks by the low destination bit, and each bank
+serves one access per cycle. Lookups are arbitrated per bank with VC0 first.
+One copy serves eight ports, so line rate is kept when packets average at
+least 4 flits across the group with lookups spread over both banks, and at
+least 8 flits when they fall in one bank. A single copy for 32 ports would cap
+the router at two packets per cycle and need long wires to all ports.
+
+The scrubber, management accesses and the clone walk use a bank that no lookup
+wants in that cycle, and they take a cycle by force only after MAINT_WAIT
+cycles. They are served one at a time, so a scrub write-back cannot undo a
+management write. The scrubber reads one row every SCRUB_INTERVAL cycles and
+writes corrected rows back. A management write is a read-modify-write of one
+half, because the RAM has no write mask, and in the large build it goes to all
+four copies. A table access requested while a clone walk runs starts after the
+walk.
+
+A lookup uses the row as read and checks its syndrome in parallel. A non-zero
+syndrome cancels the result, and the corrected row follows. A destination
+beyond the table, an invalid half or an uncorrectable row drops the packet at
+the input, and the drop is counted.
+
+Port selection
+--------------
+
+hmk_route computes a route for the head at the front of each input VC. Path
+packets leave on the named port, keep their VC and are stripped by one hop at
+the output. Table packets are routed by class. VC0 goes on the VC0 port and
+VC1 on the escape port. VC2 and VC3 go on the best minimal or non-minimal
+port, or fall to VC1 on the escape port.
+
+The cost of a port is its local congestion estimate from hmk_outq plus the
+hint last received from that neighbor shifted left by COST_SHIFT. Costs depend
+only on the output port, so hmk_costorder orders all ports once per cycle, one
+cycle ahead, as a registered matrix in which entry (i, j) says that port i is
+cheaper than port j. Each route unit masks the matrix with its candidate set,
+and the best port is the candidate that no other candidate precedes. This
+replaces a tree of comparators that would not fit one cycle for 32 ports. A
+non-minimal port is chosen only when the best minimal cost exceeds the best
+non-minimal cost by NONMINIMAL_BIAS, and only when the misroute bit is clear.
+Choosing it sets the bit, so a packet takes at most one non-minimal hop. Ports
+that are not live, and the port the packet arrived on, are removed from both
+adaptive sets.
+
+The route unit may change its choice while the head waits for an output VC. A
+bulk head that has waited ESCAPE_WAIT cycles without an adaptive VC asks for
+VC1 on the escape port and then stays on VC1 to its destination. Escape routes
+are up*/down* routes written by the flight computer, so the VC1 network has no
+cycle, and a blocked bulk packet can always drain into it.
+
+Link groups
+-----------
+
+Each link port belongs to a configured link group, the parallel links to one
+neighbor. When the VC0 or escape port named by the table is not live, the
+lowest-numbered live port of its group is used. The choice is deterministic,
+so VC0 order holds while the group is stable. A group with no live port drops
+the packet at routing.
+
+When the VC0 port of a group changes, because a link died or came back, VC0
+packets move to the new port only after the earlier VC0 packets on the old
+path have left or been discarded and counted. A dead link discards its replay
+buffer at once and counts it, rather than replaying it after recovery, and the
+peer discards its own on the INIT that follows. When a masked port is
+re-enabled, the group's VC0 moves back to it only once the port carrying that
+VC0 has no VC0 flit outstanding, with its VC0 credit count back to zero and no
+VC0 packet open on it. Together these keep VC0 in order across a change of
+link within a group.
+
+The discard on death and the condition for moving VC0 back are not built yet.
+One case stays open: older VC0 packets can still wait in the neighbor's input
+buffer of the dead link when a newer one arrives through the substitute link.
+
+Epochs and hitless update
+=========================
+
+A table-addressed packet that enters on an edge port or from port 0 is stamped
+with the active epoch sampled when its lookup is issued, and that epoch
+selects the table half. Downstream routers use the epoch the packet carries,
+so each packet routes on exactly one table version. Path packets are not
+stamped.
+
+Each router keeps, per epoch, counters of the packets it stamped and of the
+stamped packets that left the fabric there, each for VC0 and for all classes.
+hmk_route counts a packet as stamped when its head leaves the input of its
+ingress router. A packet's exit is counted once, where its last remaining part
+ends. hmk_outq counts a tail, single flit or error end mark sent on an edge
+port or delivered to management, and hmk_route counts a packet dropped at
+routing, or removed at its input by a timeout or flush after its lookup and
+before its head left, on any later router. A packet lost on its ingress router
+before its head left counts neither way. A truncated packet therefore counts
+where its error end mark leaves and not where it was cut. The counters wrap
+and are compared modulo 2^32, so saturation cannot stop them balancing.
+
+The flight computer updates the fabric in the steps below, and it sends its
+requests path-addressed, or on VC1 along escape paths, so that they do not
+wait behind a held VC0 packet.
+
+#. Start the clone walk in all routers, which copies the active half into the
+   other half, and wait for it to finish.
+#. Write the changed entries into the inactive half.
+#. Set VC0_HOLD in all routers. Edge ports and port 0 then stop admitting
+   table-addressed VC0 packets, which would be stamped with the new epoch.
+#. Flip ACTIVE_EPOCH in all routers.
+#. Read the epoch counters until, summed over the fabric, the old epoch's VC0
+   packets that left equal those stamped, and then clear VC0_HOLD.
+#. Before the next update, wait until the same holds for all classes.
+
+Stamping of the old epoch has stopped once all routers have flipped, and the
+counters only grow, so the sums can be read router by router. The packet timer
+does not run for a head held under VC0_HOLD, so a held packet is not
+truncated.
+
+A packet lost before its head was read cannot be given an epoch. This happens
+to a head with a double-bit error, to packets removed from a flushed buffer
+before their lookup and to packets in a replay buffer discarded after a lost
+state. They appear only in fault counters, and the sums then do not meet. The
+flight computer therefore bounds its wait in step 5 and consults those
+counters when it runs out. This is a known limitation of the procedure.
+
+Allocation and switching
+========================
+
+VC allocation is done for a head before any of its flits enters the crossbar.
+hmk_vcalloc of each output port grants a free output VC of the requested
+class. An output VC belongs to one packet from its head to its tail, so flits
+of two packets never interleave within a VC. It is released when the tail wins
+the last arbitration stage before the output, the output stage in the small
+build and the column stage in the large build, because flits stay in order
+after that point.
+
+Switch allocation is separable. The input stage picks one VC per input port,
+and the output stage picks one input per output. VC0 requests win at each
+stage. Within a class the oldest packet wins. Age is kept as order matrices,
+updated when a packet reaches the front of its VC, one matrix for each group
+of eight ports, so no stage compares timestamps. A head may request the switch
+in the cycle it requests its VC, and the grant is used only if VC allocation
+succeeds. A flit is granted only when it holds a downstream credit, which is
+spent at the grant.
+
+Large build
+-----------
+
+The hierarchical crossbar of the large build is not built yet. Its design is
+as follows. Input port i sends on its row bus to subswitch (i/8, o/8). Each
+subswitch holds a 4-flit buffer for each VC of each of its eight inputs. Its
+output stage picks among its inputs, spends the downstream credit and moves
+the flit into a one-flit output register. Each subswitch output also has a
+separate VC0 output register, and the column stage serves it first, so a bulk
+flit waiting in the shared output register cannot block VC0. The output port's
+4:1 column stage picks among the four subswitches that feed it, VC0 first, and
+breaks ties between rows with a coarse age field.
+
+Only the subswitch of a packet's row spends credits of its output VC, because
+the VC has one owner. The shared pool of an output is owned by hmk_outq, which
+assigns each pool credit to one subswitch before that subswitch can spend it,
+so two subswitches cannot spend the same pool credit. Each output exports its
+credit state to the four subswitches that feed it.
+
+A packet from input VC2 or VC3 that was given VC1 does not enter a subswitch
+buffer that still holds flits of the previous packet of its input VC.
+Otherwise an escape packet could wait behind an adaptive packet that is
+blocked downstream, which the escape rule forbids.
+
+Output queue
+------------
+
+Each flit crosses the crossbar inside its codeword. hmk_outq corrects a
+single-bit error and counts it. A double-bit error, a flit meant for another
+port, or a flit whose index does not follow the previous flit of its output VC
+(0 for a head) turns the flit into an error end mark and drops the rest of the
+packet on that output VC. The output queue applies the head rewrite (strip,
+misroute, epoch stamp), keeps the credit mirror, and computes the congestion
+estimate and this router's hint.
+
+Fault handling
+==============
+
+All memories and buffered flits are covered by SEC-DED. The control state of
+the buffers and the crossbar (pointers, counters, valid bits, the fresh-slot
+counter and the credit mirrors) corrects itself. It is either triplicated and
+voted or SEC-DED coded and written back every cycle, so a flipped bit is
+repaired in the next cycle. Configuration and link-state registers are
+triplicated, voted and rewritten every cycle. The faults the router survives
+and its responses are listed below.
+
+========================================================= ===========================================================
+Fault                                                     Response
+========================================================= ===========================================================
+Single-bit upset in a memory, buffer, crossbar stage or   Corrected, counted, packet unaltered
+control register
+Single-bit error in a route table row                     Corrected on lookup, written back by the scrubber
+Double-bit error in a head flit                           Packet discarded at the input, counted
+Double-bit error in a later flit, or a misdelivered or    Flit replaced by an error end mark, rest of the packet
+out-of-order flit                                         dropped, counted
+Double-bit error in input-buffer pointers or free list    Port flushed and restarted, packets discarded or closed
+                                                          with an error end mark, counted
+Link error detected by CRC                                Go-back-N replay, counted
+Uncorrectable error in the replay buffer                  Link retrained with lost state, packets in the replay
+                                                          buffer truncated, counted
+Link death                                                Port masked within 16 cycles of the decision
+Packet forwards no flit for PACKET_TIMEOUT                Truncated, rest dropped at the input, error end mark on
+                                                          its output VC, counted
+Link dies with a packet half received                     Packet closed with an error end mark, counted
+========================================================= ===========================================================
+
+An error end mark is sent to a dead port without a credit, so it always
+releases the output VC. hmk_fault decides link death from the link state,
+masks the port and keeps it masked until management re-enables it. It also
+runs one packet timer per input VC and requests truncation from the input
+buffer.
+
+Management
+==========
+
+hmk_mgmt decodes register accesses from two sources, the APB slave and in-band
+request packets that reach port 0. The responses to in-band requests leave
+through port 0. Requests from the two sources are served one at a time in
+arrival order. Configuration lives in the voted register file of hmk_fault.
+Statistics counters are 32 bits, saturate and clear on write, while the epoch
+counters wrap. Table access is indirect through row, entry and command
+registers. The register map is part of the interface specification.
+
+Memories
+========
+
+All RAMs are placed through the wrappers hmk_ram_1r1w and hmk_ram_1rw. A
+wrapper holds a behavioral model for simulation, and in synthesis it maps
+arrays over 4,096 bits onto tiles of the ASAP7 fakeram (one port) or
+fakeregfile (one read and one write port) macros. The memories are listed
+below.
+
+============================= ===================== =========================== ======= ===================
+Memory                        Instances             Words x bits                Ports   Protection
+============================= ===================== =========================== ======= ===================
+Input buffer data             per link port         512 x (67 + 8)              1R1W    SEC-DED
+Input buffer next pointers    per link port         512 x (11 + 5)              1R1W    SEC-DED
+Input buffer free list        per link port         512 x (9 + 5)               1R1W    SEC-DED
+Replay buffer                 per link port         128 x (72 + 8)              1R1W    SEC-DED
+Route table, small build      two banks             128 x 58 per bank           1RW     SEC-DED, scrub
+Route table, large build      two banks per copy    2,048 x 166 per bank        1RW     SEC-DED, scrub
+Subswitch buffers             per subswitch         32 x 4 flits, flops         flops   SEC-DED carried
+============================= ===================== =========================== ======= ===================
+
+The large build holds about 560 regfile macros, 40 table macros and 170,000
+flops of subswitch buffers, so its layout is done at reduced size or unit by
+unit.
+
+Resets
+======
+
+There is one clock. The core reset and the APB reset each pass a two-flop
+synchronizer (hmk_rst_sync), and each unit then uses a synchronous, active-low
+rst_n. Control state is reset, and nothing relies on initial values. RAM
+contents are not reset. The fresh-slot counter makes the input buffer usable
+without clearing its RAM, and the route table must be written by software
+before it is used.
+
+The core reset clears the whole router. The APB reset clears only the APB
+slave, and forwarding and in-band management continue. A port restart, started
+by a register write or by a pointer or free-list double error in the input
+buffer, flushes that port's buffer and retrains its link as a side that lost
+its state, while the other ports keep forwarding.

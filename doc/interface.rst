@@ -1,0 +1,794 @@
+.. ============================================================================
+.. interface.rst
+.. Ports, link protocol, packets, registers and resets
+.. ============================================================================
+
+===================================
+Hummock-RTR Interface Specification
+===================================
+
+.. sectnum::
+   :depth: 3
+
+Overview
+========
+
+Hummock-RTR (hmk_router) is a wormhole, cut-through packet router with P ports
+and four virtual channels (VC0 to VC3) on each port. Port 0 is internal and
+belongs to the management unit. Ports 1 to P-1 are link ports. Each link port
+exchanges one 80-bit link word per cycle in each direction with an external
+serializer. A local controller reaches the registers through an APB slave, and
+any node of the fabric can reach them in band through port 0.
+
+VC0 is the control class. It is routed deterministically and delivered in
+order. VC1 is the bulk escape channel and follows up*/down* routes written by
+the flight computer. VC2 and VC3 are adaptive bulk channels, and a packet on
+them can fall to VC1 at any hop. Bulk packets can arrive out of order.
+
+Two builds are made from one source and differ only in the sizes below.
+
+=================== ================= ==========================
+Parameter           Small build       Large build
+=================== ================= ==========================
+P (NUM_PORTS)       8                 32
+Link ports          1 to 7            1 to 31
+Route table rows    256               4,096
+Crossbar            flat 8x8          sixteen 8x8 subswitches
+Build define        none              HMK_LARGE
+=================== ================= ==========================
+
+Top-level ports
+===============
+
+Port list
+---------
+
+The top level has flat ports only. The link arrays are indexed [P-1:1], so
+element p belongs to link port p ([7:1] in the small build, [31:1] in the
+large build).
+
+=============== ===== ================= ==============================================
+Signal          Dir   Width             Function
+=============== ===== ================= ==============================================
+clk             in    1                 Core clock, 600 MHz, rising edge
+rst_core_n      in    1                 Core reset, active low
+rst_apb_n       in    1                 APB reset, active low
+link_rx_valid   in    [P-1:1]           A receive word is present on link port p
+link_rx_word    in    [P-1:1][79:0]     Receive link word
+link_tx_valid   out   [P-1:1]           A transmit word is present on link port p
+link_tx_word    out   [P-1:1][79:0]     Transmit link word
+psel            in    1                 APB select
+penable         in    1                 APB enable
+pwrite          in    1                 APB write
+paddr           in    [15:0]            APB byte address
+pwdata          in    [31:0]            APB write data
+prdata          out   [31:0]            APB read data
+pready          out   1                 APB ready
+pslverr         out   1                 APB error response
+irq             out   1                 Interrupt, active high, level
+=============== ===== ================= ==============================================
+
+Signal timing
+-------------
+
+All inputs are sampled at the rising edge of clk, and the APB slave runs on
+the same clock. A link word is transferred in each cycle in which its valid
+bit is high. There is no ready signal, so the receiver takes each word, and
+flow control is done with credits inside the words. The word bits are ignored
+while valid is low. Either side may leave valid low in any cycle in which it
+has no word to send. link_tx_valid and link_tx_word are driven from flops.
+
+The APB slave follows the AMBA APB protocol with wait states (pready) and an
+error response (pslverr). Accesses are 32 bits wide.
+
+The two reset inputs pass through a two-flop synchronizer, so the logic sees a
+change of either pin two cycles later. After that the resets are synchronous.
+Section `Resets and port restart`_ gives what each one does.
+
+Link layer
+==========
+
+Link word
+---------
+
+Each word on link_rx_word and link_tx_word has the fields below.
+
+======== ============== ===================================================
+Bits     Field          Meaning
+======== ============== ===================================================
+79:72    crc            CRC-8 of the word
+71:69    kind           Word kind
+68:67    vc             VC of the flit
+66       credit_valid   The word returns one credit
+65:64    credit_vc      VC of the returned credit
+63:0     payload        Flit data, or a control message
+======== ============== ===================================================
+
+The kinds are listed below. Kinds 0 to 5 are data words and are sequenced.
+
+====== ============== ========= ================================================
+Kind   Name           Sequenced Use
+====== ============== ========= ================================================
+0      null           yes       No flit, sent to return a pending credit
+1      body           yes       Flit inside a packet
+2      head           yes       First flit of a packet of two or more flits
+3      tail           yes       Last flit of a packet of two or more flits
+4      single         yes       Packet of one flit, with a head header
+5      error end mark yes       Ends a packet that was cut
+6      control        no        ACK, NAK, REPLAY, INIT or INIT_ACK message
+7      reserved       no        Never sent, always fails the receive check
+====== ============== ========= ================================================
+
+In a null word the vc and payload fields are ignored by the receiver. In an
+ACK, NAK or REPLAY word the vc, credit_valid and credit_vc fields are sent as
+zero and ignored by the receiver. INIT and INIT_ACK words use them for the
+training token (section `Bring-up and retrain`_).
+
+Sequence numbers
+----------------
+
+Each direction of a link numbers its data words modulo 256. The number is not
+sent. It enters the CRC-8 as context, so the receiver checks each word against
+the number it expects next, and a lost, repeated or extra word fails like a
+corrupted one. At most 128 data words are unacknowledged at any time.
+
+CRC-8
+-----
+
+The CRC-8 is computed over the 80-bit message {context[7:0], word[71:0]},
+most significant bit first, with polynomial 0x2F (x^8 + x^5 + x^3 + x^2 + x +
+1), initial value 0, no reflection and no final XOR. This is the
+CRC-8/OPENSAFETY parameter set, whose check value over the ASCII string
+"123456789" is 0x3E. As a shift register, for each message bit b taken from
+bit 79 down to bit 0::
+
+    f   = crc[7] ^ b
+    crc = {crc[6:0], 1'b0} ^ (f ? 8'h2F : 8'h00)
+
+The context depends on the word as follows.
+
+======================== =========================================================
+Word                     CRC-8 context
+======================== =========================================================
+Data word (kinds 0 to 5) Its own sequence number
+ACK, NAK                 Number of the next data word the sender will send
+REPLAY(n)                n, the number of the first replayed word
+INIT, INIT_ACK           0
+======================== =========================================================
+
+Control words do not advance the sequence number. During a replay the next
+data word is the next word to be replayed.
+
+The CRC has a zero initial value and is linear, so a word checked with the
+wrong context fails by the CRC-8 of {a ^ b, 72'b0}, where a and b are the two
+contexts. For a = 64 and b = 63 this is 0x08, a single bit. A word with one
+flipped CRC bit can therefore pass a check made with the wrong context, which
+is why the receiver stops checking sequenced words after a failure (section
+`Receiver`_).
+
+Control messages
+----------------
+
+An ACK, NAK or REPLAY word carries the payload below.
+
+======== ========== ================================================================
+Bits     Field      Meaning
+======== ========== ================================================================
+63:48    crc16      CRC-16 over payload[47:0]
+47:45    ctype      0 ACK, 1 NAK, 2 REPLAY, 3 INIT, 4 INIT_ACK, 5 to 7 reserved
+44:37    ack        Next sequence number the sender's receiver expects
+36:29    seq        Refused number, equal to ack (NAK), n (REPLAY), zero (ACK)
+28:25    hint       Congestion hint of the sender, 0 (idle) to 15
+24:0     reserved   Zero, ignored on receipt
+======== ========== ================================================================
+
+The ack field is a cumulative acknowledgement for the reverse direction. All
+ACK, NAK and REPLAY words carry it, so each of them acknowledges the words
+before ack. The seq field of an ACK is ignored on receipt.
+
+An INIT or INIT_ACK word carries the payload below.
+
+======== ============ ==============================================================
+Bits     Field        Meaning
+======== ============ ==============================================================
+63:48    crc16        CRC-16 over payload[47:0]
+47:45    ctype        3 INIT, 4 INIT_ACK
+44:37    expected     Next sequence number the sender's receiver expects
+36       lost_state   The sender cannot resume its transmit stream
+35:27    held[3]      Flits held for VC3
+26:18    held[2]      Flits held for VC2
+17:9     held[1]      Flits held for VC1
+8:0      held[0]      Flits held for VC0
+======== ============ ==============================================================
+
+held[v] is the number of VC v credits the sender still owes its peer. It is
+the VC v flits received into its input buffer and not yet released, plus the
+VC v credits waiting at its transmitter that have not yet been sent. Credits
+carried by words in its replay buffer are not included. It is the value to
+which the peer sets its credit count for VC v when state was lost (section
+`Bring-up and retrain`_).
+
+CRC-16
+------
+
+The CRC-16 of a control word is computed over payload[47:0], most significant
+bit first, with polynomial 0x1021, initial value 0xFFFF, no reflection and no
+final XOR, and it is placed in payload[63:48]. This is the CRC-16/IBM-3740
+parameter set (often called CCITT-FALSE), whose check value over "123456789"
+is 0x29B1. The CRC-8 of the word covers the CRC-16 as well.
+
+Examples
+--------
+
+The words below were computed with the definitions above. They are given in
+hexadecimal as word[79:0].
+
+======================================================================== ======= ====================
+Content                                                                  Context word[79:0]
+======================================================================== ======= ====================
+Head, VC0, no credit, payload 0x0005ABCD_12345678                        0x05    b8400005abcd12345678
+Null, credit for VC2                                                     0x80    e5060000000000000000
+ACK, ack 0x21, hint 3                                                    0x40    34c0279c042006000000
+INIT, token 0, expected 0, lost_state 1, held all zero                   0x00    1dc05552601000000000
+INIT_ACK, token 1, echo 2, expected 0x10, held 3, 0, 150, 1 (VC0 to VC3) 0x00    8bcafed782000a580003
+======================================================================== ======= ====================
+
+Receiver
+--------
+
+The receiver of a link port is in one of three states: TRAINING, UP and
+UP_DISCARD. It keeps one expected sequence number. Words received in TRAINING
+are described in section `Bring-up and retrain`_.
+
+In UP each word is checked against the single context of the expected number,
+whatever its kind, as follows.
+
+================================== ======================================= ================================================
+Word                               Check that must pass                    Action
+================================== ======================================= ================================================
+Data word, kind 0 to 5             CRC-8 with the expected number          Accepted, expected number advances by one
+ACK, NAK or REPLAY                 CRC-8 with the expected number, CRC-16  Accepted, passed to the local transmitter
+INIT or INIT_ACK                   CRC-8 with context 0, CRC-16            Bring-up rules apply
+Anything else                      (failed)                                Enter UP_DISCARD, send one NAK(expected)
+================================== ======================================= ================================================
+
+A failure is a CRC-8 or CRC-16 mismatch, kind 7, a reserved ctype, or a REPLAY
+whose seq differs from the expected number. An accepted data word of kind 1 to
+5 delivers its flit to the input buffer, and a credit is taken from an
+accepted word only. A REPLAY whose seq equals the expected number has no
+further effect while UP.
+
+In UP_DISCARD every data word is discarded unchecked, together with any credit
+it carries. A word of kind 6 whose CRC-16 passes is read, because the context
+of the CRC-8 is no longer known, and its ack, NAK and hint are used as in UP.
+A REPLAY whose seq equals the expected number and which also passes the CRC-8
+with the expected number returns the receiver to UP, and the replayed words
+follow it. Every other REPLAY leaves the receiver discarding, and a control
+word with a reserved ctype is ignored. A good INIT is handled as in UP.
+
+After the one NAK, further NAKs are suppressed until the matching REPLAY
+arrives or the NAK timer expires. On expiry NAK(expected) is sent again and
+the timer restarts. The NAK timer is a design constant of 128 cycles, which
+must be longer than the replay round trip of the link.
+
+Two reasons lie behind these rules. After a failure the receiver no longer
+knows the context the sender used, so a later word with one flipped CRC bit
+could alias (section `CRC-8`_), and discarding until the REPLAY removes that
+case. While UP, control words are checked against the same context as data
+words, so a flipped kind bit never turns a control word into an accepted data
+word or the reverse. Only in UP_DISCARD, where no data is accepted, is the
+CRC-16 the sole check of a control word, and so both ends can still read each
+other's NAKs when both directions failed within one round trip.
+
+One case is left open. When a word is lost outright rather than corrupted, the
+receiver still expects its number, and the next word passes the check if a bit
+error changes its CRC by exactly the pattern between the two contexts. The
+lost word then goes undetected. This needs a lost word and one specific error
+pattern together, and it is a residual limit of the 8-bit CRC.
+
+Transmitter
+-----------
+
+The transmitter sends data words in sequence order and keeps each one in a
+128-word replay buffer until it is acknowledged. When 128 words are
+unacknowledged it sends no further data word until an acknowledgement arrives.
+Control words can be placed between any two data words and do not advance the
+sequence number.
+
+An acknowledgement value a is valid when it lies between the oldest
+unacknowledged number and the next number to be sent, both included, counted
+modulo 256. A valid a releases the words before a. An ack outside that range
+is ignored and counted as a protocol error.
+
+On a NAK(n) with n valid in the same sense, the transmitter releases the words
+before n, sends REPLAY(n) and then sends again the words from n onward in
+order, each as first sent (flit, VC and credit). A NAK outside the range is
+ignored and counted as a protocol error. An acknowledgement that covers words
+still waiting to be replayed releases them, and the replay goes on after them.
+A NAK with n equal to the next number to be sent is valid and is answered with
+a REPLAY(n) alone, so a receiver that failed on a control word returns to UP.
+A NAK received during a replay restarts the replay from its own n.
+
+Each ACK, NAK and REPLAY carries the ack of the local receiver and the local
+congestion hint. While the link is up, a control word is sent at least once
+every heartbeat period (HEARTBEAT_PERIOD). An ACK is also sent once 32
+accepted words are unacknowledged, and 32 cycles after the last control word
+when any accepted word is unacknowledged. When the transmitter has sent data
+words and then has nothing more to send, it sends one ACK in the next free
+cycle. A lost last word is then found by that ACK, whose context no longer
+matches, rather than by the next heartbeat.
+
+Credits
+-------
+
+Each side counts, for each VC v, the flits it has sent and that have not been
+credited back (count[v]). A flit of VC v (kind 1 to 5) may be sent when
+
+* count[v] < 32, or
+* the sum over the four VCs of max(0, count[v] - 32) is below 384.
+
+Sending the flit adds one to count[v], and a received credit for VC v
+subtracts one. Null and control words use no credit. The rule mirrors the
+receiving buffer of 512 flits, in which 32 flits are reserved for each VC and
+384 are shared. Both ends of a link apply the same rule, so a peer of the
+router must accept any flit sent under it. A flit that the router receives
+beyond the rule is a credit violation. It is dropped and counted, and no
+credit is returned for it. If it belongs to an open packet, that packet is
+closed with an error end mark and its remaining flits are dropped.
+
+Every other flit the router accepts from a link returns exactly one credit for
+its VC. The credit is queued at the transmitter of the same port when the flit
+leaves the input buffer or is dropped, whether it was forwarded or not.
+Pending credits leave one per data word on the next data word sent, which is a
+null word when no flit is waiting. The order in which pending credits of
+different VCs leave is free. Control words carry no credit.
+
+Credits travel in sequenced words, so a replayed word carries its credit
+again. The receiver takes a credit only from an accepted word and accepts each
+sequence number once, so each credit is counted once.
+
+Heartbeat and link death
+------------------------
+
+A side whose link is up and that receives no good control word for four
+heartbeat periods (256 cycles after reset) declares the link dead. A good
+control word is one accepted in UP or read in UP_DISCARD, or a good INIT or
+INIT_ACK. Within 16 cycles of the decision the port is masked and is no longer
+a choice for any route.
+
+After death the side retrains with lost_state set, and it handles its replay
+buffer and its open packets at once as listed for a bring-up that lost state.
+The input buffer is not flushed. The side does not replay old words after the
+link recovers, because VC0 may have moved to another link of the group
+meanwhile. The port stays masked after the link is up again, until management
+re-enables it. A drop of the serializer link shorter than the death time is
+recovered by retry alone, and nothing is lost or repeated.
+
+Bring-up and retrain
+--------------------
+
+A side enters TRAINING after a core reset, at the end of a port restart, after
+declaring its link dead and when a retrain starts while up. It sets lost_state
+in its own INITs after a core reset, a port restart, a link death, an
+uncorrectable error in its replay buffer and a resume outside its window
+(below). It keeps lost_state set until it has seen the peer up, that is until
+it accepts a data word or a good ACK, NAK or REPLAY from the peer, even if a
+retrain comes first. Each side keeps a 2-bit training token. A core reset sets
+it to 0, and each later entry into TRAINING adds one modulo 4. INIT and
+INIT_ACK words use header bits that are otherwise unused in control words, as
+below.
+
+======== ============ ==========================================================
+Bits     Field        Use in INIT and INIT_ACK
+======== ============ ==========================================================
+68:67    vc           Training token of the sender
+66       credit_valid Zero
+65:64    credit_vc    INIT_ACK: token of the peer INIT it answers. INIT: zero
+======== ============ ==========================================================
+
+In TRAINING a side sends an INIT at least once every heartbeat period. Once it
+holds an INIT from the peer, it sends INIT_ACK in place of INIT, echoing the
+token of the last INIT or INIT_ACK received from the peer. It sends no data
+word. It ignores all data words and all ACK, NAK and REPLAY words, including
+their ack fields. A good INIT or INIT_ACK is one whose CRC-8 with context 0
+and CRC-16 both pass, and its contents (token, expected, lost_state and held)
+are recorded as the peer's INIT. A side goes up when it receives a good
+INIT_ACK whose echo equals its own current token. An INIT_ACK with another
+echo answers an earlier training attempt and is taken as an INIT only.
+
+On going up, the side keeps a copy of the INIT contents it sent, and its
+transmitter continues from the expected number in the peer's recorded INIT.
+The receiver expects 0 after a core reset or a port restart and otherwise
+keeps its expected number across a retrain.
+
+When neither side has lost_state set, nothing is lost, repeated or counted
+twice. The peer's expected number must lie between the oldest unacknowledged
+number and the next number to be sent. The words before it are released, the
+words from it onward are sent again in order without a REPLAY word, and both
+credit counts continue unchanged. If the number lies outside that range, a
+protocol error is counted and the side retrains with lost_state set.
+
+When either side has lost_state set, both sides act as follows:
+
+* The replay buffer is discarded together with the credits its words carry,
+  and every packet with a word in it is counted as truncated. The next number
+  to be sent becomes the peer's expected number.
+* Every packet open in the input buffer is closed with an error end mark and
+  counted.
+* The rest of every packet open on an output VC is dropped.
+* count[v] is set to the peer's held[v] for each VC.
+* Pending credits stay pending and are sent after the link is up.
+
+From going up until it accepts the first data word of the peer, a side is
+answering. While answering it sends INIT_ACK at least once every heartbeat
+period, with the contents it came up with, so a lost INIT_ACK cannot hang the
+bring-up. While up or discarding, a good INIT or INIT_ACK is handled as
+follows:
+
+* Contents equal to the peer INIT the link came up on are ignored. The
+  exception is an INIT received after a good data word or a good ACK, NAK or
+  REPLAY from the peer has been seen since going up, which retrains the link,
+  because the peer has restarted.
+* Other contents retrain the link at once, and the word is recorded as the
+  peer's INIT.
+
+Packets
+=======
+
+Flits and packets
+-----------------
+
+A packet is a head, any number of bodies and a tail, or a single flit of kind
+4. It is 1 to 32 flits long, and all its flits travel on one VC. The router
+does not check the length, and a longer packet is not supported. A sender
+never interleaves the flits of two packets within one VC, while flits of
+different VCs can interleave freely. An error end mark ends a packet that was
+cut, and it counts as that packet's last flit. Its payload carries no
+information.
+
+The header is the upper 32 bits of the head or single flit. The router never
+changes the lower 32 bits of a head or the data of any other flit. The header
+has two forms, chosen by bit 63. Both share the bits below.
+
+====== ============ ===================================================
+Bit    Field        Meaning
+====== ============ ===================================================
+63     path_mode    0 logical addressing, 1 path addressing
+62     epoch        Table epoch the packet is routed on
+61     misroute     Set once the packet has taken a non-minimal hop
+60     reserved     Sent as 0, forwarded unchanged
+====== ============ ===================================================
+
+A logical header holds the fields below.
+
+======== ========== =======================================================
+Bits     Field      Meaning
+======== ========== =======================================================
+59:48    dest       Logical destination, the route table row
+47:32    user       Not used by the router, forwarded unchanged
+======== ========== =======================================================
+
+A path header holds the fields below.
+
+======== ========== =======================================================
+Bits     Field      Meaning
+======== ========== =======================================================
+59:57    count      Hops remaining, 0 to 5
+56:52    hop0       Output port at this router
+51:47    hop1       Output port at the next router
+46:42    hop2       Output port two routers on
+41:37    hop3       Output port three routers on
+36:32    hop4       Output port four routers on
+======== ========== =======================================================
+
+Path addressing
+---------------
+
+A path packet with count 0 is delivered to port 0 (management) of the router
+it arrives at. A packet with count 1 to 5 leaves on port hop0 on the VC it
+arrived on. Before it leaves, the used hop is stripped. hop1 to hop4 move up
+one place, hop4 becomes 0 and count decreases by one. A hop0 of 0 delivers the
+packet to management. A packet is dropped at routing and counted
+(drop_no_port) when hop0 is P or more, when the port hop0 is not live, or when
+count is 6 or 7. Path packets are not stamped, keep their VC and are not held
+by the VC0 ingress hold.
+
+A port is live when it is enabled in PORT_ENABLE, its link is up and it is not
+masked. Port 0 is always live. A path packet, or a VC0 or escape route, may
+leave on the port the packet arrived on. The adaptive sets exclude it.
+
+Logical addressing
+------------------
+
+A logical packet is routed by the table row dest. Each row holds two halves,
+one per epoch, and the epoch bit chosen below selects the half. A half holds a
+valid bit, a VC0 port, an escape port, a minimal port mask and a non-minimal
+port mask. The packet is dropped at routing and counted when dest is not below
+the number of table rows (drop_range), when the half is not valid
+(drop_invalid) or when the half has an uncorrectable error
+(drop_uncorrectable). Table contents are not cleared by any reset, so software
+must write a row before packets are sent to it.
+
+The output port and VC follow from the VC on which the packet arrived, as
+below.
+
+============== ====================================================================
+Arrival VC     Legal outputs
+============== ====================================================================
+VC0            VC0 on the VC0 port
+VC1            VC1 on the escape port
+VC2, VC3       VC2 or VC3 on a live port of the minimal mask, or on a live port of
+               the non-minimal mask when misroute is clear, other than the
+               arrival port, or VC1 on the escape port
+============== ====================================================================
+
+Taking a non-minimal port sets misroute, so a packet takes at most one
+non-minimal hop. A bulk head that has waited ESCAPE_WAIT cycles without an
+adaptive output VC moves to VC1 on the escape port, and it stays on VC1 to its
+destination because VC1 arrivals are routed on the escape port. When neither
+adaptive set has a port left, the head takes the escape port at once. A packet
+that has no legal output at all is dropped and counted (drop_no_port).
+
+Each link port belongs to a link group (LINK_GROUP), the set of parallel links
+to one neighbor. When the VC0 port or the escape port named by the table is
+not live, the lowest-numbered live port of the same group is used in its
+place. When the group has no live port the packet is dropped and counted
+(drop_no_port). When the VC0 port of a group changes, because a link died or
+came back, VC0 packets move to the new port only after all earlier VC0 packet
+on the old port has left it or been discarded and counted, so VC0 order holds
+across the change. On a death the dead port's replay buffer is discarded and
+counted at once. When a masked port is re-enabled, the group's VC0 moves back
+to it only once the port carrying that VC0 has no VC0 flit outstanding, which
+means its VC0 credit count is back to zero and no VC0 packet is open on it.
+
+Epochs and the VC0 hold
+-----------------------
+
+A logical packet that enters on an edge port (EDGE_PORT) or from port 0 is
+stamped. Its epoch bit is set to ACTIVE_EPOCH as sampled when its lookup is
+issued, and that epoch selects the table half. On any other port the packet's
+own epoch bit selects the half and is not changed.
+
+While VC0_HOLD is set, a logical VC0 head that would be stamped waits at the
+front of its input VC before its lookup, and the packets behind it on that VC
+wait too. Its packet timer does not run while it waits. Path packets and
+other VCs are not held. Requests from the flight computer during an update
+should therefore travel path-addressed or on VC1.
+
+Each router counts, for each epoch, the packets it stamped and the stamped
+packets whose last remaining part ended there, once for VC0 and once for all
+classes (epoch counters in the register map). A packet is counted as stamped
+on its ingress router when its head leaves the input there. It is counted as
+having left exactly once, where the first of the following happens:
+
+* its tail, single flit or error end mark is sent on an edge port or delivered
+  to management,
+* it is dropped at routing on a router after its ingress router,
+* it is removed at an input by a timeout or a flush after its lookup was
+  granted and before its head left, on a router after its ingress router.
+
+A packet dropped or removed on its ingress router before its head left has not
+entered the fabric and counts neither as stamped nor as left. The epoch used
+is the one the packet carries or, on the ingress router, the one it was
+stamped with. A truncated packet is counted where the part ending with the
+error end mark ends, and not again for its dropped rest. The counters wrap and
+are compared modulo 2^32. Summed over a fabric, the packets that left equal
+those stamped, for each epoch and class, once every packet of that epoch has
+ended.
+
+Some losses cannot be attributed to an epoch, because no head was read for
+them: a double-bit error in a head flit, packets removed from a flushed buffer
+before their lookup was granted, and packets in a replay buffer discarded
+after a lost state. These are counted only in their fault counters
+(IN_HEAD_DISCARD, IN_FLUSH and LINK_REPLAY_TRUNCATED), and the sums then do
+not meet. A core reset of any router also clears its counters. The flight
+computer must therefore bound its wait for the sums and consult those fault
+counters when the wait runs out.
+
+Header changes
+--------------
+
+The router changes the header only as listed below.
+
+============ ================================================================
+Field        Change
+============ ================================================================
+epoch        Set to the sampled ACTIVE_EPOCH when the packet is stamped
+misroute     Set when the packet takes a non-minimal port
+count, hops  Stripped by one hop when a path packet leaves on hop0
+============ ================================================================
+
+Errors, drops and truncation
+----------------------------
+
+A packet is delivered once, intact, or it is cut or dropped and counted. A cut
+packet ends with an error end mark on its VC, right after the last flit that
+was forwarded. The cases are listed below.
+
+======================================================= =====================================================
+Case                                                    Outcome
+======================================================= =====================================================
+Single-bit error in a buffer, table, crossbar or        Corrected and counted, packet unaltered
+voted register
+Double-bit error in a head flit in the input buffer     Packet discarded at the input, counted
+Double-bit error in a later flit, or a flit at the      Flit replaced by an error end mark, rest of the
+wrong output or out of order in its packet              packet dropped, counted
+Logical or path routing failure                         Packet dropped at the input, counted
+No flit forwarded for PACKET_TIMEOUT cycles             Truncated, counted (below)
+Link dies or loses state with a packet half received    Packet closed with an error end mark, counted
+Body or tail on a VC with no open packet                Flit dropped, counted as a protocol error
+Head or single on a VC with an open packet              Open packet closed with an error end mark, new
+                                                        packet accepted, counted as a protocol error
+Error end mark on a VC with no open packet              Dropped, counted as a protocol error
+======================================================= =====================================================
+
+Each input VC has a packet timer, described with PACKET_TIMEOUT in the
+register map. It runs while the VC holds an open packet or a head waits at the
+front of its queue, and it restarts when a flit of the VC is forwarded or
+while the head waits under VC0_HOLD. When it expires the packet is truncated.
+If its head has not left, the packet is discarded at the input. Otherwise the
+rest is dropped at the input and an error end mark follows the last forwarded
+flit on its output VC. An error end mark to a dead port needs no credit, so
+truncation always releases the output VC.
+
+Order and delivery
+------------------
+
+The reference model can rely on the rules below.
+
+* Every packet is delivered exactly once, or it is cut or dropped and counted.
+* Flits of two packets never interleave within one VC on any link.
+* VC0 packets that enter on one port and leave on one port leave in the order
+  they entered. VC0 packets for one destination also keep their order when the
+  VC0 port of a link group changes, and in a fabric across a table update made
+  with the VC0 hold.
+* The order of bulk packets (VC1 to VC3) is free.
+* The order between packets from different input ports is free.
+* For each VC of each link direction, the sender's count[v] equals the VC v
+  flits sent and not yet accepted, plus the receiver's held[v], plus the VC v
+  credits sent back and not yet accepted by the sender. This holds at all
+  times between two bring-ups that lose state, while both sides obey the
+  credit rule.
+
+Management
+==========
+
+The management unit holds one register map. The local controller reaches it
+through the APB slave, and any node reaches it in band with request packets
+that arrive at port 0. The register map, its access rules and the in-band
+request and response formats follow.
+
+Register map
+------------
+
+.. include:: regmap.inc
+
+Resets and port restart
+=======================
+
+Three mechanisms bring logic back to a known state. Their effects are given
+below.
+
+================ ============================== ================================================================
+Event            Started by                     Effect
+================ ============================== ================================================================
+Core reset       rst_core_n low                 The whole router, including the APB slave, counters and
+                                                configuration, returns to its reset state. Every link
+                                                retrains with lost_state set and expected number 0.
+APB reset        rst_apb_n low                  Only the APB slave is reset. Forwarding, in-band management,
+                                                counters and configuration continue. pready is low throughout.
+Port restart     Register write, or an          The input buffer of the port is flushed and its link retrains
+                 uncorrectable error in the     as a side that lost state. Other ports are not affected.
+                 buffer pointers or free list
+================ ============================== ================================================================
+
+Each reset takes effect two cycles after its pin falls, because of the
+synchronizer, and ends two cycles after the pin rises. The core reset must be
+held for longer than the round trip of the slowest link. A core reset sets the
+training token back to 0, and an INIT_ACK that answers an INIT sent before the
+reset could otherwise arrive after it and be taken for an answer to a new INIT
+with the same token. No port accepts a transfer while the logic behind it is
+in reset or restart. Link words received during a core reset are ignored. A
+link port in restart ignores all received words until the restart ends and it
+starts sending INIT. A port that is not up is not live, so no packet is routed
+to it. The APB slave holds pready low during either reset, and section
+`Resets`_ of the register map gives what happens to an APB access that meets a
+reset.
+
+A port restart discards the packets in the input buffer whose head has not
+left and closes with an error end mark those whose head has left. Every such
+packet adds one to IN_FLUSH of the port, as it does after a flush caused by a
+pointer or free-list error. Packets leaving on the port are handled as in a
+bring-up that lost state (section `Bring-up and retrain`_). A restart request
+to a port already in restart has no further effect.
+
+The first cycle after a reset ends is an ordinary cycle. A link word received
+in it is handled as in TRAINING. An APB access presented in it is served with
+the usual wait states, after a core reset on the reset values of the
+registers.
+
+Requests that meet
+==================
+
+Where two requests can meet on one register, row, counter or channel, the
+outcome is fixed as below, or the order is free.
+
+======================================= ==========================================================================
+Requests                                Outcome
+======================================= ==========================================================================
+APB access and in-band request on one   Served one at a time in arrival order. APB wins a tie in the same cycle.
+register
+Table write, lookup and scrub on one    The half is written in one cycle, so a lookup sees the old half or the new
+row                                     one, never a mix. Scrub and management accesses to a row are done one at a
+                                        time, so a scrub write-back never undoes a management write.
+Table access during a clone walk        The access starts after the walk finishes. Software sees the table busy
+                                        until then.
+Epoch flip and a lookup in flight       The epoch sampled when the lookup was issued is used and stamped.
+Hold change and a head at an edge port  The hold is sampled when the lookup would be issued, as the epoch is.
+Credit return and replay                A credit is taken only from an accepted word. Replayed words carry their
+                                        credits again, and each sequence number is accepted once, so each credit
+                                        counts once.
+Truncation and a tail already granted   If the tail won the output stage, the packet is complete and is not
+                                        truncated. Otherwise an error end mark follows the last forwarded flit.
+Counter clear and an event in the same  The counter is cleared and the event is counted, so no event is lost.
+cycle
+In-band requests from several ports     Served in the order they reach port 0. The order between ports is free.
+Configuration write and packets in      Heads routed after the write use the new value. A packet that already
+flight                                  holds its output VC continues on its port.
+VC0 packets from several inputs to one  Granted oldest first. The order between inputs is free.
+output
+Retrain and a packet in progress        The packet resumes without loss when neither side lost its state.
+                                        Otherwise its received part is closed with an error end mark and its rest
+                                        is dropped at the sender.
+======================================= ==========================================================================
+
+Figures for verification
+========================
+
+Latency is counted from cycle 0, the cycle in which the word is on the receive
+pins, to the cycle in which the output word is on the transmit pins. The
+targets that the tests measure are listed below.
+
+=================================================== =========================================================
+Target                                              Value
+=================================================== =========================================================
+VC0 head, idle router, small build                  At most 9 cycles
+VC0 head, idle router, large build                  At most 14 cycles
+8-flit VC0 packet, head in to tail out, with every  At most 60 cycles
+input offering 100% bulk load and VC0 at 10%
+Uniform random bulk traffic, large build            Accepted load of at least 80% of link rate
+Adversarial permutation on the four-router fabric   At least 1.5 times the throughput with minimal-only
+                                                    tables
+Link death under traffic                            Packets committed to the dead link truncated and
+                                                    counted, every other packet delivered exactly once
+Bit error rate of 1e-6 on all links                 Nothing lost or duplicated, no packet later than the VC0
+                                                    bound plus one replay round trip
+Single-bit upset anywhere                           Corrected, no packet altered
+Double-bit upset                                    Packet truncated with an error end mark, or discarded
+                                                    when its head is hit, and counted
+Table update under traffic                          Each packet routed on one epoch, no loss, no VC0
+                                                    reordering
+=================================================== =========================================================
+
+The fabric for the permutation test has four small-build routers, fully
+connected, with two links between routers 1 and 2 and between routers 3 and 4,
+one link on each of the other four pairs, and three endpoints on each router.
+The permutation sends all traffic of each endpoint across a pair with one
+link. Throughput tests use packets of 8 to 32 flits, and the VC0 test prints
+the measured distribution of tail latency.
+
+The timeouts and their values after reset are listed below.
+
+======================= ================== ===============================================
+Timeout                 After reset        Condition
+======================= ================== ===============================================
+Heartbeat               64 cycles          HEARTBEAT_PERIOD, longest gap between control
+                                           words sent while the link is up
+Link death              256 cycles         Four heartbeat periods without a good control
+                                           word
+Port mask               16 cycles          From the death decision to the port being masked
+Packet truncation       2,048 to 2,110     PACKET_TIMEOUT plus up to 62 cycles of timer
+                        cycles             resolution
+Escape                  64 cycles          ESCAPE_WAIT, bulk head waiting for an adaptive VC
+Port restart            16 cycles          Restart held before the link retrains
+======================= ================== ===============================================
