@@ -7,6 +7,7 @@ SHELL  := /bin/bash
 PYTHON ?= python3
 BUILD  ?= build
 TESTS  ?=
+JOBS   ?= $(shell nproc)
 
 export HMK_BUILD := $(abspath $(BUILD))
 export TMPDIR    := /tmp
@@ -31,10 +32,10 @@ elab:
 # -----------------------------------------------------------------------------
 
 test:
-	$(PYTHON) scripts/run_tests.py -j 2 $(if $(TESTS),-k $(TESTS))
+	$(PYTHON) scripts/run_tests.py -j $(JOBS) $(if $(TESTS),-k $(TESTS))
 
 mutants:
-	$(PYTHON) scripts/mutants.py run -j 2
+	$(PYTHON) scripts/mutants.py run -j $(JOBS)
 
 # The Murphi models run outside CI
 model:
@@ -43,3 +44,5 @@ model:
 
 clean:
 	rm -rf $(BUILD)
+
+include syn/synth.mk

@@ -11,14 +11,8 @@ module hmk_rst_sync (
 
   logic [1:0] stage_q;
 
-  // Assertion is asynchronous so the core is held from power-up while the
-  // pin is low; release is synchronous to clk through both flops.
-  always_ff @(posedge clk or negedge rst_in_n) begin
-    if (!rst_in_n) begin
-      stage_q <= '0;
-    end else begin
-      stage_q <= {stage_q[0], 1'b1};
-    end
+  always_ff @(posedge clk) begin
+    stage_q <= {stage_q[0], rst_in_n};
   end
 
   assign rst_n = stage_q[1];
