@@ -30,6 +30,19 @@ module hmk_inbuf_chk #(
     input logic [hmk_pkg::NUM_VCS-1:0]              front_valid
 );
 
+  // Checks start after a reset of two cycles or more, because state is
+  // random before it and the synchronizer output can glitch at power-up
+  logic reset_low = 1'b0;
+  logic reset_seen = 1'b0;
+  logic checking;
+
+  always @(posedge clk) begin
+    reset_low <= !rst_n;
+    if (!rst_n && reset_low) reset_seen <= 1'b1;
+  end
+
+  assign checking = rst_n && reset_seen;
+
   import hmk_pkg::*;
 
   localparam int unsigned LIMIT = RESERVED + SHARED;
@@ -71,21 +84,21 @@ module hmk_inbuf_chk #(
   end
 
   write_to_free_slot :
-  assert property (@(posedge clk) disable iff (!rst_n || clear) (|to_ram) |-> !owned[write_slot])
+  assert property (@(posedge clk) disable iff (!checking || clear) (|to_ram) |-> !owned[write_slot])
   else $error("slot %0d written while still owned", write_slot);
 
   write_needs_slot :
-  assert property (@(posedge clk) disable iff (!rst_n || clear) (|to_ram) |-> slot_ready)
+  assert property (@(posedge clk) disable iff (!checking || clear) (|to_ram) |-> slot_ready)
   else $error("RAM write without an allocated slot");
 
   release_by_owner :
-  assert property (@(posedge clk) disable iff (!rst_n || clear)
+  assert property (@(posedge clk) disable iff (!checking || clear)
       (|accept) |-> owner[release_slot] == release_vc)
   else
     $error("slot %0d of VC %0d released by VC %0d", release_slot, owner[release_slot], release_vc);
 
   release_owned_slot :
-  assert property (@(posedge clk) disable iff (!rst_n || clear) (|accept) |-> owned[release_slot])
+  assert property (@(posedge clk) disable iff (!checking || clear) (|accept) |-> owned[release_slot])
   else $error("slot %0d released but not owned", release_slot);
 
   // ---------------------------------------------------------------------------
@@ -93,19 +106,19 @@ module hmk_inbuf_chk #(
   // ---------------------------------------------------------------------------
 
   one_write :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(to_ram))
+  assert property (@(posedge clk) disable iff (!checking) $onehot0(to_ram))
   else $error("more than one buffer write in a cycle");
 
   one_read :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(choose))
+  assert property (@(posedge clk) disable iff (!checking) $onehot0(choose))
   else $error("more than one buffer read in a cycle");
 
   one_landing :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(accept))
+  assert property (@(posedge clk) disable iff (!checking) $onehot0(accept))
   else $error("more than one landing in a cycle");
 
   pop_needs_front :
-  assert property (@(posedge clk) disable iff (!rst_n) (pop & ~front_valid) == '0)
+  assert property (@(posedge clk) disable iff (!checking) (pop & ~front_valid) == '0)
   else $error("pop of a VC whose front is not valid");
 
   // ---------------------------------------------------------------------------
@@ -114,16 +127,16 @@ module hmk_inbuf_chk #(
 
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_limit
     charged_in_limit :
-    assert property (@(posedge clk) disable iff (!rst_n) 32'(charged[v]) <= LIMIT)
+    assert property (@(posedge clk) disable iff (!checking) 32'(charged[v]) <= LIMIT)
     else $error("VC %0d charged %0d above its limit", v, charged[v]);
 
     held_within_charged :
-    assert property (@(posedge clk) disable iff (!rst_n) held[v] <= charged[v])
+    assert property (@(posedge clk) disable iff (!checking) held[v] <= charged[v])
     else $error("VC %0d holds %0d flits but only %0d are charged", v, held[v], charged[v]);
   end
 
   shared_in_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(shared_used) <= SHARED)
+  assert property (@(posedge clk) disable iff (!checking) 32'(shared_used) <= SHARED)
   else $error("shared pool use %0d above its size", shared_used);
 
   // ---------------------------------------------------------------------------
@@ -156,7 +169,7 @@ module hmk_inbuf_chk #(
     assign on_wire = credit_valid && (credit_vc == VC_W'(v));
 
     credit_balance :
-    assert property (@(posedge clk) disable iff (!rst_n || restart)
+    assert property (@(posedge clk) disable iff (!checking || restart)
         32'(charged[v]) + returned[v] + 32'(on_wire) == charges[v])
     else $error("VC %0d credit balance broken", v);
   end

@@ -9,6 +9,7 @@ bind hmk_route hmk_route_chk #(
     .clk(clk),
     .rst_n(rst_n),
     .front_valid(front.valid),
+    .front_word(front.word),
     .abort(front.abort),
     .pop(front.pop),
     .pop_vc(front.pop_vc),

@@ -38,6 +38,7 @@ module hmk_inbuf #(
 
   typedef struct packed {
     logic                            flush;
+    logic                            restarting;
     logic                            restart_request;
     logic                            link_up;
     logic                            read_valid;
@@ -71,8 +72,12 @@ module hmk_inbuf #(
   );
 
   logic clear;
+  logic clear_start;
 
-  assign clear = port_q.flush || ctrl.restart;
+  // A restart can follow a flush in the next cycle, and each one counts the
+  // packets that are in the buffer when it starts
+  assign clear       = port_q.flush || ctrl.restart;
+  assign clear_start = port_q.flush || (ctrl.restart && !port_q.restarting);
 
   // ---------------------------------------------------------------------------
   // Per-VC signals
@@ -101,6 +106,8 @@ module hmk_inbuf #(
   logic       [NUM_VCS-1:0]              discard;
   logic       [NUM_VCS-1:0]              service_request;
   logic       [NUM_VCS-1:0]              service_grant;
+  logic       [NUM_VCS-1:0]              flush_request;
+  logic       [NUM_VCS-1:0]              flush_grant;
   logic       [NUM_VCS-1:0][COUNT_W-1:0] held;
   logic       [NUM_VCS-1:0]              vc_corrected;
   logic       [NUM_VCS-1:0]              vc_head_discard;
@@ -338,7 +345,7 @@ module hmk_inbuf #(
         .clk             (clk),
         .rst_n           (rst_n),
         .clear           (clear),
-        .restart         (ctrl.restart),
+        .clear_start     (clear_start),
         .arrive          (arrive[v]),
         .arrive_word     (arrive_word),
         .room            (room[v]),
@@ -379,6 +386,8 @@ module hmk_inbuf #(
         .link_down       (link_down),
         .service_request (service_request[v]),
         .service_grant   (service_grant[v]),
+        .flush_request   (flush_request[v]),
+        .flush_grant     (flush_grant[v]),
         .held_flits      (held[v]),
         .busy            (timeout.busy[v]),
         .forward         (timeout.forward[v]),
@@ -398,8 +407,9 @@ module hmk_inbuf #(
   assign front.word = front_word;
   assign front.index = front_index;
 
-  // Lowest VC first, one service per cycle
+  // Lowest VC first, one service and one flushed packet per cycle
   assign service_grant = service_request & ~(service_request - NUM_VCS'(1));
+  assign flush_grant = flush_request & ~(flush_request - NUM_VCS'(1));
 
   // ---------------------------------------------------------------------------
   // Credit return
@@ -465,6 +475,7 @@ module hmk_inbuf #(
     port_d.flush = !ctrl.restart && ((next_checked && next_double) || alloc_uncorrectable);
     port_d.restart_request = (port_q.restart_request || port_d.flush) && !ctrl.restart;
     port_d.link_up = ctrl.link_up;
+    port_d.restarting = ctrl.restart;
 
     // A restarted port starts from zero credits, like its peer's mirror
     if (ctrl.restart) begin
@@ -493,7 +504,7 @@ module hmk_inbuf #(
       || port_mismatch || alloc_mismatch || (|vc_mismatch);
   assign events.head_discard = |vc_head_discard;
   assign events.body_error = |vc_body_error;
-  assign events.flush = port_q.flush;
+  assign events.flush = |flush_grant;
   assign events.credit_violation = |vc_credit_violation;
   assign events.protocol_error = |vc_protocol_error;
   assign events.link_close = |vc_link_close;

@@ -11,7 +11,7 @@ module hmk_inbuf_vc #(
     input  logic                                       clk,
     input  logic                                       rst_n,
     input  logic                                       clear,
-    input  logic                                       restart,
+    input  logic                                       clear_start,
     input  logic                                       arrive,
     input  hmk_pkg::flit_word_t                        arrive_word,
     input  logic                                       room,
@@ -52,6 +52,8 @@ module hmk_inbuf_vc #(
     input  logic                                       link_down,
     output logic                                       service_request,
     input  logic                                       service_grant,
+    output logic                                       flush_request,
+    input  logic                                       flush_grant,
     output logic                [         COUNT_W-1:0] held_flits,
     output logic                                       busy,
     output logic                                       forward,
@@ -78,9 +80,10 @@ module hmk_inbuf_vc #(
   // ---------------------------------------------------------------------------
 
   typedef enum logic [1:0] {
-    RX_IDLE = 2'd0,
-    RX_OPEN = 2'd1,
-    RX_DROP = 2'd2
+    RX_IDLE    = 2'd0,
+    RX_OPEN    = 2'd1,
+    RX_DROP    = 2'd2,
+    RX_FLUSHED = 2'd3
   } rx_state_e;
 
   typedef struct packed {
@@ -106,6 +109,7 @@ module hmk_inbuf_vc #(
     logic               truncate_pending;
     logic               close_pending;
     logic               close_count;
+    logic [COUNT_W-1:0] flush_owed;
     logic               aborting;
     logic               forward;
   } state_t;
@@ -198,6 +202,37 @@ module hmk_inbuf_vc #(
 
   assign head_left = (state_q.index != '0);
 
+  // ---------------------------------------------------------------------------
+  // Packets removed by a clear
+  // ---------------------------------------------------------------------------
+
+  // Every packet in the queue or open at the input is counted once when a
+  // clear starts. Packets already counted are left out: one being drained,
+  // one whose front is already an error end mark, and one that a link drop
+  // is closing.
+  logic               rx_open;
+  logic               front_is_mark;
+  logic               open_closing;
+  logic               front_closing;
+  logic               head_close;
+  logic [  COUNT_W:0] removed_total;
+  logic [  COUNT_W:0] removed_known;
+  logic [COUNT_W-1:0] removed_packets;
+
+  assign rx_open = (state_q.rx_state == RX_OPEN);
+  assign front_is_mark = state_q.stage_valid[0] ? (stage_fixed[0].flit.kind == KIND_ERROR)
+      : (state_q.front_mark || ((state_q.fetchable != '0) ? state_q.fetch_mark : state_q.tag_next));
+  assign open_closing = state_q.close_pending && rx_open;
+  assign front_closing = open_closing && (state_q.ends == '0);
+  assign head_close = head_left && !state_q.draining && !front_is_mark && !front_closing;
+
+  assign removed_total = (COUNT_W + 1)'(state_q.ends) + (COUNT_W + 1)'(rx_open);
+  assign removed_known = (COUNT_W + 1)'(head_left)
+      + (COUNT_W + 1)'(state_q.draining && !head_left)
+      + (COUNT_W + 1)'(open_closing && !(head_left && (state_q.ends == '0)));
+  assign removed_packets = (removed_total > removed_known)
+      ? COUNT_W'(removed_total - removed_known) : '0;
+
   always_comb begin
     current = state_q;
     if (clear) begin
@@ -213,9 +248,9 @@ module hmk_inbuf_vc #(
       current.drain_truncate   = 1'b0;
       current.stalled          = 1'b0;
       current.truncate_pending = 1'b0;
-      if (state_q.rx_state == RX_OPEN) begin
-        current.rx_state    = RX_DROP;
-        current.close_count = state_q.close_count || (restart && !state_q.close_pending);
+      current.close_count      = state_q.close_count || (clear_start && head_close);
+      if (rx_open) begin
+        current.rx_state = RX_FLUSHED;
       end
     end
   end
@@ -235,6 +270,7 @@ module hmk_inbuf_vc #(
   assign front_abort = current.aborting;
   assign forward = current.forward;
   assign held_flits = current.held;
+  assign flush_request = (current.flush_owed != '0);
   assign busy             = (current.held != '0) || (current.ends != '0) || head_left
       || (current.rx_state == RX_OPEN) || current.stage_valid[0];
 
@@ -287,9 +323,11 @@ module hmk_inbuf_vc #(
             protocol_error = 1'b1;
           end
         end
-        RX_DROP: begin
+        // The sender may never finish a packet cut by a clear, so a new
+        // head is no framing error there.
+        RX_DROP, RX_FLUSHED: begin
           if (arrive_start) begin
-            protocol_error = 1'b1;
+            protocol_error = (current.rx_state == RX_DROP);
             want_store     = 1'b1;
           end else if (!(arrive_continue || arrive_finish)) begin
             protocol_error = 1'b1;
@@ -552,6 +590,8 @@ module hmk_inbuf_vc #(
     state_d.truncate_pending = current.truncate_pending;
     state_d.close_pending = current.close_pending;
     state_d.close_count = current.close_count;
+    state_d.flush_owed = current.flush_owed - COUNT_W'(flush_grant)
+        + (clear_start ? removed_packets : '0);
     state_d.aborting         = drain_start_abort || (clear && !head_left && (state_q.stage_valid[0]
         || (state_q.fetchable != '0) || state_q.front_mark));
     state_d.forward = remove;
@@ -651,11 +691,13 @@ module hmk_inbuf_vc #(
     end else if (do_truncate) begin
       state_d.truncate_pending = 1'b0;
     end
+    if (do_close && current.close_pending) begin
+      state_d.close_pending = 1'b0;
+    end else if (do_close) begin
+      state_d.close_count = 1'b0;
+    end
     if (link_down && (current.rx_state == RX_OPEN)) begin
       state_d.close_pending = 1'b1;
-    end else if (do_close) begin
-      state_d.close_pending = 1'b0;
-      state_d.close_count   = 1'b0;
     end
   end
 

@@ -430,7 +430,9 @@ module hmk_route #(
     end
   end
 
-  assign route.valid   = valid_q;
+  // An abort withdraws the route in its own cycle, because the head it
+  // belonged to has already been removed from the buffer.
+  assign route.valid   = valid_q & ~front.abort;
   assign route.port    = port_q;
   assign route.vc_mask = mask_q;
   assign route.rewrite = rewrite_q;

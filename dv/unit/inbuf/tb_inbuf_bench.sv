@@ -18,7 +18,8 @@ module tb_inbuf_bench
   typedef enum int {
     RX_IDLE,
     RX_OPEN,
-    RX_DROP
+    RX_DROP,
+    RX_FLUSHED
   } rx_e;
 
   typedef enum int {
@@ -168,9 +169,11 @@ module tb_inbuf_bench
           expected[EV_PROTOCOL]++;
         end
       end
-      RX_DROP: begin
+      RX_DROP, RX_FLUSHED: begin
         if (start) begin
-          expected[EV_PROTOCOL]++;
+          if (rx_state[v] == RX_DROP) begin
+            expected[EV_PROTOCOL]++;
+          end
           want = 1'b1;
         end else if (!body_or_end) begin
           expected[EV_PROTOCOL]++;
@@ -211,7 +214,8 @@ module tb_inbuf_bench
       end else if (!room) begin
         rx_state[v] = RX_DROP;
       end
-    end else if (rx_state[v] == RX_DROP && body_or_end && flit.kind != KIND_BODY) begin
+    end else if ((rx_state[v] == RX_DROP || rx_state[v] == RX_FLUSHED) && body_or_end
+        && flit.kind != KIND_BODY) begin
       rx_state[v] = RX_IDLE;
     end
   endfunction
@@ -247,20 +251,38 @@ module tb_inbuf_bench
     end
   endfunction
 
+  // Every packet removed whose head had not left counts as flushed. A
+  // packet whose head had left is closed with an error end mark and counted
+  // as a link close, unless an earlier error end mark already closed it.
   function automatic void model_clear(bit restart);
     for (int v = 0; v < NUM_VCS; v++) begin
-      if (out_index[v] == 0 && queue_model[v].size() > 0) begin
+      int packets;
+      bit head_left;
+      bit closed;
+      head_left = out_index[v] != 0;
+      closed = queue_model[v].size() > 0 && queue_model[v][0].position < 0;
+      packets = (rx_state[v] == RX_OPEN) ? 1 : 0;
+      foreach (queue_model[v][i]) begin
+        if (is_end(queue_model[v][i].flit.kind)) begin
+          packets++;
+        end
+      end
+      if (head_left) begin
+        packets--;
+        if (!closed) begin
+          expected[EV_LINK_CLOSE]++;
+        end
+      end
+      expected[EV_FLUSH] += packets;
+      if (!head_left && queue_model[v].size() > 0) begin
         expect_aborts[v]++;
       end
       queue_model[v].delete();
-      if (out_index[v] != 0) begin
+      if (head_left) begin
         queue_model[v].push_back(mark_item(MARK_PID));
       end
       if (rx_state[v] == RX_OPEN) begin
-        rx_state[v] = RX_DROP;
-        if (restart) begin
-          expected[EV_LINK_CLOSE]++;
-        end
+        rx_state[v] = RX_FLUSHED;
       end
       if (restart) begin
         charged[v] = 0;
@@ -354,6 +376,9 @@ module tb_inbuf_bench
   int                  tx_pid               [NUM_VCS];
 
   bit                  direct_valid = 1'b0;
+  bit                  direct_pop = 1'b0;
+  int                  direct_pop_vc;
+  int                  flushes = 0;
   int                  direct_vc;
   flit_t               direct_flit;
   logic  [NUM_VCS-1:0] truncate_now = '0;
@@ -472,7 +497,11 @@ module tb_inbuf_bench
       end
 
       // Switch
-      if (pop_hold > 0) begin
+      if (direct_pop) begin
+        front_if.pop    = 1'b1;
+        front_if.pop_vc = VC_W'(direct_pop_vc);
+        direct_pop      = 1'b0;
+      end else if (pop_hold > 0) begin
         pop_hold--;
       end else if (pop_enable && pipelined_pop) begin
         for (int v = 0; v < NUM_VCS; v++) begin
@@ -481,7 +510,7 @@ module tb_inbuf_bench
               if (front_if.valid[v]) begin
                 front_if.pop    = 1'b1;
                 front_if.pop_vc = VC_W'(v);
-              end else if (!events.flush && !ctrl_if.restart) begin
+              end else if (!dut.port_q.flush && !ctrl_if.restart) begin
                 fail($sformatf("VC %0d promised a flit that is not at the front", v));
               end
             end
@@ -543,7 +572,8 @@ module tb_inbuf_bench
       end
 
       // Port clears act before this cycle's arrival
-      if (events.flush) begin
+      if (dut.port_q.flush) begin
+        flushes++;
         model_clear(1'b0);
       end
       if (ctrl_if.restart && !restart_seen) begin
@@ -677,6 +707,25 @@ module tb_inbuf_bench
     step();
   endtask
 
+  // Sends a whole packet, or its first flits only
+  task automatic send_packet(input int v, input int pid, input int length, input int count);
+    for (int position = 0; position < count; position++) begin
+      send_direct(v, make_flit(v, pid, position, length));
+    end
+  endtask
+
+  task automatic pop_front(input int v);
+    int waited = 0;
+    while (!front_if.valid[v] && waited < 20) begin
+      step();
+      waited++;
+    end
+    require(front_if.valid[v], $sformatf("VC %0d has nothing at the front to pop", v));
+    direct_pop    = 1'b1;
+    direct_pop_vc = v;
+    step();
+  endtask
+
   function automatic int total_queued();
     int n = 0;
     for (int v = 0; v < NUM_VCS; v++) begin
@@ -702,7 +751,8 @@ module tb_inbuf_bench
     pipelined_pop = 1'b0;
     pop_rate      = 100;
     pop_mask      = '1;
-    while ((total_queued() > 0 || total_charged() > 0 || restart) && waited < limit) begin
+    while ((total_queued() > 0 || total_charged() > 0 || restart || (dut.flush_request != '0))
+        && waited < limit) begin
       step();
       waited++;
     end
@@ -852,9 +902,7 @@ module tb_inbuf_bench
     slot = slot_of[flit_key(queue_model[v][at].flit)];
     mask = NEXT_WORD_W'(flip_mask(NEXT_WORD_W, two));
     dut.u_next_ram.g_array.mem[slot] = dut.u_next_ram.g_array.mem[slot] ^ mask;
-    if (two) begin
-      expected[EV_FLUSH]++;
-    end else begin
+    if (!two) begin
       expected[EV_CORRECTED]++;
     end
     done = 1'b1;
@@ -870,9 +918,7 @@ module tb_inbuf_bench
     slot = int'(dut.u_alloc.state_q.read_pointer[ADDR_W-1:0]);
     mask = FREE_WORD_W'(flip_mask(FREE_WORD_W, two));
     dut.u_alloc.u_free_ram.g_array.mem[slot] = dut.u_alloc.u_free_ram.g_array.mem[slot] ^ mask;
-    if (two) begin
-      expected[EV_FLUSH]++;
-    end else begin
+    if (!two) begin
       expected[EV_CORRECTED]++;
     end
     done = 1'b1;

@@ -274,7 +274,7 @@ task automatic test_ecc(input bit two);
   check_aborts();
   if (two) begin
     require(
-        expected[EV_HEAD_DISCARD] > 0 && expected[EV_BODY_ERROR] > 0 && expected[EV_FLUSH] > 0 && vote_target >= 6,
+        expected[EV_HEAD_DISCARD] > 0 && expected[EV_BODY_ERROR] > 0 && flushes > 0 && vote_target >= 6,
         "double errors did not reach every outcome");
   end else begin
     require(expected[EV_CORRECTED] >= 40 && vote_target >= 6, "too few single errors injected");
@@ -448,23 +448,121 @@ task automatic test_restart();
   check_aborts();
 endtask
 
+// Packets queued on every VC, some with their heads gone, then one restart.
+// The counts are fixed by the stimulus and checked against the model too.
+task automatic test_restart_count();
+  localparam int unsigned FLUSHED = 11;
+  localparam int unsigned CLOSED = 3;
+  int flush_cycles;
+  pop_enable = 1'b0;
+
+  // VC 0: three whole packets and one still arriving, head waiting
+  send_packet(0, 920, 2, 2);
+  send_packet(0, 921, 1, 1);
+  send_packet(0, 922, 4, 4);
+  send_packet(0, 923, 5, 2);
+
+  // VC 1: head left, tail queued, two packets behind it
+  send_packet(1, 930, 3, 3);
+  send_packet(1, 931, 1, 1);
+  send_packet(1, 932, 6, 6);
+  pop_front(1);
+
+  // VC 2: head and one body left, rest still arriving, nothing queued
+  send_packet(2, 940, 6, 2);
+  pop_front(2);
+  pop_front(2);
+
+  // VC 3: head left with bodies queued, then five single-flit packets
+  send_packet(3, 950, 4, 4);
+  for (int pid = 951; pid < 956; pid++) begin
+    send_packet(3, pid, 1, 1);
+  end
+  pop_front(3);
+  wait_cycles(4);
+  require(out_index[1] == 1 && out_index[2] == 2 && out_index[3] == 1 && out_index[0] == 0,
+          "heads not placed as intended");
+
+  // Restart with packets counted one per cycle
+  restart = 1'b1;
+  flush_cycles = 0;
+  for (int i = 0; i < 12; i++) begin
+    step();
+    flush_cycles += events.flush ? 1 : 0;
+  end
+  restart = 1'b0;
+  wait_cycles(20);
+  require(expected[EV_FLUSH] == FLUSHED, $sformatf(
+          "model expects %0d flushed packets, stimulus %0d", expected[EV_FLUSH], FLUSHED));
+  require(observed[EV_FLUSH] == FLUSHED, $sformatf(
+          "%0d packets counted as flushed, expected %0d", observed[EV_FLUSH], FLUSHED));
+  require(observed[EV_LINK_CLOSE] == CLOSED, $sformatf(
+          "%0d packets counted as closed, expected %0d", observed[EV_LINK_CLOSE], CLOSED));
+  require(flush_cycles == FLUSHED, "flushed packets not counted within the restart");
+  require(aborts[0] == 1 && aborts[1] == 0 && aborts[2] == 0 && aborts[3] == 0,
+          "abort only for the waiting head of VC 0");
+
+  // The rest of a removed packet is dropped and not counted again, and a
+  // sender that gave one up starts the next packet without a framing error
+  for (int position = 2; position < 5; position++) begin
+    send_direct(0, make_flit(0, 923, position, 5));
+  end
+  send_packet(2, 941, 3, 3);
+  send_packet(1, 933, 2, 2);
+  wait_cycles(4);
+  require(observed[EV_PROTOCOL] == 0, "packet after a restart taken as a framing error");
+  drain(2000);
+  require(observed[EV_FLUSH] == FLUSHED && observed[EV_LINK_CLOSE] == CLOSED,
+          "packets counted again after the restart");
+  check_events(1'b1);
+  check_aborts();
+
+  // Restarts under random traffic on every VC, counted against the model
+  send_enable = 1'b1;
+  pop_enable  = 1'b1;
+  send_rate   = 90;
+  pop_rate    = 30;
+  max_length  = 8;
+  for (int round = 0; round < 30; round++) begin
+    wait_cycles($urandom_range(300, 60));
+    pop_mask = NUM_VCS'($urandom_range(15, 0));
+    wait_cycles($urandom_range(40, 5));
+    send_enable = 1'b0;
+    restart     = 1'b1;
+    abandon_packets();
+    wait_cycles($urandom_range(16, 1));
+    restart = 1'b0;
+    pop_mask = '1;
+    send_enable = 1'b1;
+  end
+  drain(20000);
+  check_events(1'b1);
+  check_aborts();
+  require(expected[EV_FLUSH] > 100 && expected[EV_LINK_CLOSE] > 10, $sformatf(
+          "too few packets removed by restarts (%0d flushed, %0d closed)",
+          expected[EV_FLUSH],
+          expected[EV_LINK_CLOSE]
+          ));
+endtask
+
 // -----------------------------------------------------------------------------
 // Selection
 // -----------------------------------------------------------------------------
 
 task automatic run_test();
   unique case (test_name)
-    "inbuf_random":     test_random();
-    "inbuf_fill":       test_fill();
-    "inbuf_bypass":     test_bypass();
-    "inbuf_stream":     test_stream();
-    "inbuf_discard":    test_discard();
-    "inbuf_ecc_single": test_ecc(1'b0);
-    "inbuf_ecc_double": test_ecc(1'b1);
-    "inbuf_protocol":   test_protocol();
-    "inbuf_truncate":   test_truncate();
-    "inbuf_link_down":  test_link_down();
-    "inbuf_restart":    test_restart();
-    default:            fail($sformatf("unknown test %s", test_name));
+    "inbuf_random":        test_random();
+    "inbuf_fill":          test_fill();
+    "inbuf_bypass":        test_bypass();
+    "inbuf_stream":        test_stream();
+    "inbuf_discard":       test_discard();
+    "inbuf_ecc_single":    test_ecc(1'b0);
+    "inbuf_ecc_double":    test_ecc(1'b1);
+    "inbuf_protocol":      test_protocol();
+    "inbuf_truncate":      test_truncate();
+    "inbuf_link_down":     test_link_down();
+    "inbuf_restart":       test_restart();
+    "inbuf_restart_count": test_restart_count();
+    default:               fail($sformatf("unknown test %s", test_name));
   endcase
 endtask
