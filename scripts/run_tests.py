@@ -17,7 +17,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal",
-    "--x-assign", "unique", "--x-initial", "unique", "--x-initial-edge", "-O2",
+    "--x-assign", "unique", "--x-initial", "unique", "-O2",
 ]
 DEFAULT_SEED = 1
 DEFAULT_TIMEOUT = 300

@@ -24,10 +24,23 @@ module hmk_fault_chk
     input logic [NUM_PORTS-1:0][NUM_VCS-1:0] truncate
 );
 
+  // Checks start after a reset of two cycles or more, because state is
+  // random before it and the synchronizer output can glitch at power-up
+  logic reset_low = 1'b0;
+  logic reset_seen = 1'b0;
+  logic checking;
+
+  always @(posedge clk) begin
+    reset_low <= !rst_n;
+    if (!rst_n && reset_low) reset_seen <= 1'b1;
+  end
+
+  assign checking = rst_n && reset_seen;
+
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!checking);
 
   // Configuration moves only on a write
   a_config_stable :
@@ -60,7 +73,7 @@ module hmk_fault_chk
 
   // Port 0 follows its enable alone
   a_port_zero :
-  assert property ($past(rst_n) |-> live_q[0] == $past(config_q.port_enable[0]));
+  assert property ($past(checking) |-> live_q[0] == $past(config_q.port_enable[0]));
 
   // Truncation only after a cycle without a restart of the timer
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_timer

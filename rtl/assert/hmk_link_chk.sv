@@ -43,6 +43,19 @@ module hmk_link_chk
     input logic                            tx_credit_valid
 );
 
+  // Checks start after a reset of two cycles or more, because state is
+  // random before it and the synchronizer output can glitch at power-up
+  logic reset_low = 1'b0;
+  logic reset_seen = 1'b0;
+  logic checking;
+
+  always @(posedge clk) begin
+    reset_low <= !rst_n;
+    if (!rst_n && reset_low) reset_seen <= 1'b1;
+  end
+
+  assign checking = rst_n && reset_seen;
+
   localparam logic [HELD_W-1:0] PENDING_MAX = '1;
 
   // ---------------------------------------------------------------------------
@@ -50,40 +63,40 @@ module hmk_link_chk
   // ---------------------------------------------------------------------------
 
   a_window :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       SEQ_W'(next_seq - ack_seq) <= SEQ_W'(REPLAY_DEPTH));
 
   a_send_in_window :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       SEQ_W'(send_seq - ack_seq) <= SEQ_W'(next_seq - ack_seq));
 
   a_one_word :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+  assert property (@(posedge clk) disable iff (!checking) $onehot0(
       {slot_send, send_replay, send_flit, send_null}
   ));
 
   a_new_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       (send_flit || send_null) |-> (send_seq == next_seq) && !replay_block);
 
   a_replay_after_control :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       send_replay |-> !replay_block && present_valid);
 
   a_sequenced_only_up :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       (send_flit || send_null || send_replay) |-> link_up && !restart);
 
   a_no_reserved_kind :
-  assert property (@(posedge clk) disable iff (!rst_n) tx_valid |-> tx_kind != KIND_RESERVED);
+  assert property (@(posedge clk) disable iff (!checking) tx_valid |-> tx_kind != KIND_RESERVED);
 
   a_control_without_credit :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       (tx_valid && (tx_kind == KIND_CONTROL)) |-> !tx_credit_valid);
 
   // The last word sent is written a cycle late, and a replay read must never meet it
   a_no_read_write_collision :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       (ram_read && ram_write) |-> ram_read_addr != ram_write_addr);
 
   // ---------------------------------------------------------------------------
@@ -91,18 +104,18 @@ module hmk_link_chk
   // ---------------------------------------------------------------------------
 
   a_grant_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(credit_grant));
+  assert property (@(posedge clk) disable iff (!checking) $onehot0(credit_grant));
 
   a_credit_granted :
-  assert property (@(posedge clk) disable iff (!rst_n) credit_attach |-> $onehot(credit_grant));
+  assert property (@(posedge clk) disable iff (!checking) credit_attach |-> $onehot(credit_grant));
 
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_pending
     a_credit_not_negative :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checking)
         (credit_attach && credit_grant[v]) |-> pending[v] != '0);
 
     a_pending_no_overflow :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checking)
         (return_valid && !restart && (return_vc == VC_W'(v))) |-> pending[v] != PENDING_MAX);
   end
 
@@ -111,24 +124,24 @@ module hmk_link_chk
   // ---------------------------------------------------------------------------
 
   a_txq_kind :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       (flit_valid && flit_ready && link_up) |-> flit_kind inside {KIND_BODY, KIND_HEAD, KIND_TAIL,
       KIND_SINGLE, KIND_ERROR});
 
   a_rx_flit_kind :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       rx_flit_valid |-> rx_flit_kind inside {KIND_BODY, KIND_HEAD, KIND_TAIL, KIND_SINGLE,
       KIND_ERROR});
 
   a_quiet_in_restart :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       restart |-> !rx_flit_valid && !rx_credit_valid && !flit_ready && !mirror_load);
 
   a_mirror_load_training :
-  assert property (@(posedge clk) disable iff (!rst_n) mirror_load |-> !link_up);
+  assert property (@(posedge clk) disable iff (!checking) mirror_load |-> !link_up);
 
   a_deliver_only_up :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_flit_valid |-> link_up);
+  assert property (@(posedge clk) disable iff (!checking) rx_flit_valid |-> link_up);
 
   // ---------------------------------------------------------------------------
   // Death discards the replay buffer
@@ -148,9 +161,9 @@ module hmk_link_chk
   end
 
   a_death_discards_at_once :
-  assert property (@(posedge clk) disable iff (!rst_n) (link_death && !restart) |=> discard_mode);
+  assert property (@(posedge clk) disable iff (!checking) (link_death && !restart) |=> discard_mode);
 
   a_death_discard_before_up :
-  assert property (@(posedge clk) disable iff (!rst_n) death_open |-> !link_up);
+  assert property (@(posedge clk) disable iff (!checking) death_open |-> !link_up);
 
 endmodule

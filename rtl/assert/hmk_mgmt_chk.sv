@@ -29,10 +29,23 @@ module hmk_mgmt_chk
     input logic  [NUM_GROUPS-1:0]      table_busy
 );
 
+  // Checks start after a reset of two cycles or more, because state is
+  // random before it and the synchronizer output can glitch at power-up
+  logic reset_low = 1'b0;
+  logic reset_seen = 1'b0;
+  logic checking;
+
+  always @(posedge clk) begin
+    reset_low <= !rst_n;
+    if (!rst_n && reset_low) reset_seen <= 1'b1;
+  end
+
+  assign checking = rst_n && reset_seen;
+
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!checking);
 
   // Completion only inside an access phase, never in reset
   a_ready_in_access :
@@ -50,7 +63,7 @@ module hmk_mgmt_chk
 
   // Level interrupt follows status and enable
   a_irq :
-  assert property ($past(rst_n) |-> irq == $past(irq_pending));
+  assert property ($past(checking) |-> irq == $past(irq_pending));
 
   // Responses are heads and tails within the port 0 buffer
   a_response_kind :

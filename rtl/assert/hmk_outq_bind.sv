@@ -22,5 +22,6 @@ bind hmk_outq hmk_outq_chk #(
     .lane_count(lane_count),
     .fifo_count(fifo_count),
     .count     (mirror_q.count),
-    .shared    (shared_q)
+    .over      (over_q),
+    .shared    (shared_sum)
 );

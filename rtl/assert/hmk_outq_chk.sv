@@ -22,8 +22,22 @@ module hmk_outq_chk #(
     input logic [$clog2(LANE_DEPTH+1)-1:0]                        lane_count,
     input logic [$clog2(FIFO_DEPTH+1)-1:0]                        fifo_count,
     input logic [    hmk_pkg::NUM_VCS-1:0][hmk_pkg::CREDIT_W-1:0] count,
+    input logic [    hmk_pkg::NUM_VCS-1:0][hmk_pkg::CREDIT_W-1:0] over,
     input logic [             TOTAL_W-1:0]                        shared
 );
+
+  // Checks start after a reset of two cycles or more, because state is
+  // random before it and the synchronizer output can glitch at power-up
+  logic reset_low = 1'b0;
+  logic reset_seen = 1'b0;
+  logic checking;
+
+  always @(posedge clk) begin
+    reset_low <= !rst_n;
+    if (!rst_n && reset_low) reset_seen <= 1'b1;
+  end
+
+  assign checking = rst_n && reset_seen;
 
   import hmk_pkg::*;
 
@@ -31,32 +45,37 @@ module hmk_outq_chk #(
   // Staging
   // ---------------------------------------------------------------------------
 
-  assert property (@(posedge clk) disable iff (!rst_n) queue_push[0] |-> (lane_count < ($bits(
+  assert property (@(posedge clk) disable iff (!checking) queue_push[0] |-> (lane_count < ($bits(
       lane_count
   ))'(LANE_DEPTH)) || queue_pop[0])
   else $error("hmk_outq_chk: push into a full VC0 lane");
 
-  assert property (@(posedge clk) disable iff (!rst_n) queue_push[1] |-> (fifo_count < ($bits(
+  assert property (@(posedge clk) disable iff (!checking) queue_push[1] |-> (fifo_count < ($bits(
       fifo_count
   ))'(FIFO_DEPTH)) || queue_pop[1])
   else $error("hmk_outq_chk: push into a full bulk FIFO");
 
-  assert property (@(posedge clk) disable iff (!rst_n) tx_valid |-> !dead)
+  assert property (@(posedge clk) disable iff (!checking) tx_valid |-> !dead)
   else $error("hmk_outq_chk: flit offered on a dead port");
 
   // ---------------------------------------------------------------------------
   // Credit mirror
   // ---------------------------------------------------------------------------
 
-  assert property (@(posedge clk) disable iff (!rst_n) spend |-> available[spend_vc])
+  assert property (@(posedge clk) disable iff (!checking) spend |-> available[spend_vc])
   else $error("hmk_outq_chk: spend without a credit");
 
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
-    assert property (@(posedge clk) disable iff (!rst_n) count[v] <= CREDIT_W'(RESERVED + SHARED))
+    assert property (@(posedge clk) disable iff (!checking) count[v] <= CREDIT_W'(RESERVED + SHARED))
     else $error("hmk_outq_chk: VC %0d mirror beyond the buffer", v);
+
+    // The registered pool share must match the count it is summed with
+    assert property (@(posedge clk) disable iff (!checking)
+        over[v] == ((count[v] > CREDIT_W'(RESERVED)) ? count[v] - CREDIT_W'(RESERVED) : '0))
+    else $error("hmk_outq_chk: VC %0d pool share out of step with its count", v);
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) shared <= TOTAL_W'(SHARED))
+  assert property (@(posedge clk) disable iff (!checking) shared <= TOTAL_W'(SHARED))
   else $error("hmk_outq_chk: shared pool overdrawn");
 
 endmodule

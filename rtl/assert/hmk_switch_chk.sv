@@ -24,6 +24,19 @@ module hmk_switch_chk #(
     input logic [ NUM_PORTS-1:0][hmk_pkg::NUM_VCS-1:0][REQUESTER_W-1:0] va_owner
 );
 
+  // Checks start after a reset of two cycles or more, because state is
+  // random before it and the synchronizer output can glitch at power-up
+  logic reset_low = 1'b0;
+  logic reset_seen = 1'b0;
+  logic checking;
+
+  always @(posedge clk) begin
+    reset_low <= !rst_n;
+    if (!rst_n && reset_low) reset_seen <= 1'b1;
+  end
+
+  assign checking = rst_n && reset_seen;
+
   import hmk_pkg::*;
 
   // ---------------------------------------------------------------------------
@@ -33,7 +46,7 @@ module hmk_switch_chk #(
   // Every allocation record must match the owner held by its output, which
   // also rules out two records on one output VC.
   for (genvar r = 0; r < REQUESTERS; r++) begin : g_record
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checking)
         allocated[r] |-> va_busy[allocated_port[r]][allocated_vc[r]]
                       && (va_owner[allocated_port[r]][allocated_vc[r]] == REQUESTER_W'(r)))
     else $error("hmk_switch_chk: requester %0d holds an output VC it does not own", r);
@@ -48,18 +61,18 @@ module hmk_switch_chk #(
               && (allocated_vc[r] == VC_W'(v));
         end
       end
-      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(holders))
+      assert property (@(posedge clk) disable iff (!checking) $onehot0(holders))
       else $error("hmk_switch_chk: output %0d VC %0d has two owners", o, v);
     end
 
     // One grant per output, and a spend only with a credit
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(select[o]))
+    assert property (@(posedge clk) disable iff (!checking) $onehot0(select[o]))
     else $error("hmk_switch_chk: output %0d granted twice", o);
 
-    assert property (@(posedge clk) disable iff (!rst_n) spend[o] |-> available[o][grant_vc[o]])
+    assert property (@(posedge clk) disable iff (!checking) spend[o] |-> available[o][grant_vc[o]])
     else $error("hmk_switch_chk: output %0d spent without a credit", o);
 
-    assert property (@(posedge clk) disable iff (!rst_n) spend[o] |-> (|select[o]))
+    assert property (@(posedge clk) disable iff (!checking) spend[o] |-> (|select[o]))
     else $error("hmk_switch_chk: output %0d spent without a grant", o);
   end
 
@@ -75,13 +88,13 @@ module hmk_switch_chk #(
       end
     end
 
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(column))
+    assert property (@(posedge clk) disable iff (!checking) $onehot0(column))
     else $error("hmk_switch_chk: input %0d granted to two outputs", p);
 
-    assert property (@(posedge clk) disable iff (!rst_n) pop[p] == (|column))
+    assert property (@(posedge clk) disable iff (!checking) pop[p] == (|column))
     else $error("hmk_switch_chk: input %0d pop does not match its grant", p);
 
-    assert property (@(posedge clk) disable iff (!rst_n) pop[p] |-> front_valid[p][pop_vc[p]])
+    assert property (@(posedge clk) disable iff (!checking) pop[p] |-> front_valid[p][pop_vc[p]])
     else $error("hmk_switch_chk: input %0d popped an empty VC", p);
   end
 

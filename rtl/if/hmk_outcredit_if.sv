@@ -16,24 +16,16 @@ interface hmk_outcredit_if;
   logic               spend;
   logic [VC_W-1:0]    spend_vc;
 
-  // Output VC released by a tail grant
-  logic               release_valid;
-  logic [VC_W-1:0]    release_vc;
-
   modport outq(
       output available,
       output dead,
       input spend,
-      input spend_vc,
-      input release_valid,
-      input release_vc
+      input spend_vc
   );
   modport alloc(
       input available,
       input dead,
       output spend,
-      output spend_vc,
-      output release_valid,
-      output release_vc
+      output spend_vc
   );
 endinterface

@@ -47,6 +47,7 @@ module hmk_outq #(
   typedef struct packed {
     xbar_word_t      word;
     logic            convert;
+    logic            drop;
     logic            spent;
     logic [VC_W-1:0] vc;
   } entry_t;
@@ -87,6 +88,9 @@ module hmk_outq #(
   /* verilator lint_on UNUSEDSIGNAL */
   kind_e                                                     in_kind;
   logic         [                VC_W-1:0]                   in_vc;
+  kind_e                                                     raw_kind;
+  logic         [                VC_W-1:0]                   raw_vc;
+  logic                                                      raw_zero;
   logic                                                      in_start;
   logic                                                      in_end;
   logic                                                      in_clean_end;
@@ -96,9 +100,12 @@ module hmk_outq #(
   logic                                                      in_keep;
   logic                                                      in_convert;
   logic                                                      in_keep_raw;
+  logic                                                      in_convert_raw;
   logic                                                      in_spent;
-  logic                                                      in_discard;
+  logic                                                      in_spent_raw;
+  logic                                                      in_drop_now;
   entry_t                                                    in_entry;
+  entry_t                                                    bypass_entry;
   check_state_t [             NUM_VCS-1:0]                   check_q;
   check_state_t [             NUM_VCS-1:0]                   check_next;
 
@@ -113,11 +120,14 @@ module hmk_outq #(
   entry_t       [             SOURCES-1:0]                   fix_entry_q;
   logic         [             SOURCES-1:0]                   fix_load;
   xbar_flit_t   [             SOURCES-1:0]                   fix_fields_d;
+  logic         [             SOURCES-1:0]                   arrive;
   logic         [             SOURCES-1:0]                   bypass_offer;
   logic         [             SOURCES-1:0]                   bypass_offer_raw;
   entry_t       [             SOURCES-1:0]                   source_raw;
   logic         [             SOURCES-1:0]                   source_valid;
   logic         [             SOURCES-1:0]                   source_clean;
+  logic         [             SOURCES-1:0]                   source_held;
+  logic         [             SOURCES-1:0]                   source_waiting;
   logic         [             SOURCES-1:0]                   source_present;
   entry_t       [             SOURCES-1:0]                   source_entry;
   xbar_flit_t   [             SOURCES-1:0]                   source_fields;
@@ -137,10 +147,13 @@ module hmk_outq #(
   logic         [             NUM_VCS-1:0]                   spend_q;
   logic         [             NUM_VCS-1:0][             1:0] refund_q;
   logic         [             NUM_VCS-1:0][             1:0] refund_d;
-  logic         [             NUM_VCS-1:0][             1:0] retired;
-  logic         [             TOTAL_W-1:0]                   shared_q;
-  logic         [             TOTAL_W-1:0]                   shared_next;
-  logic         [             TOTAL_W-1:0]                   total_next;
+  logic         [             NUM_VCS-1:0][             1:0] retired_q;
+  logic         [             NUM_VCS-1:0][             1:0] retired_d;
+  logic         [             NUM_VCS-1:0][    CREDIT_W-1:0] over_q;
+  logic         [             NUM_VCS-1:0][    CREDIT_W-1:0] over_d;
+  logic         [             TOTAL_W-1:0]                   shared_sum;
+  logic         [             TOTAL_W-1:0]                   total_sum;
+  logic                                                      shared_room;
   logic         [             NUM_VCS-1:0]                   mirror_ok;
   logic                                                      lane_room;
   logic                                                      fifo_room;
@@ -269,16 +282,18 @@ module hmk_outq #(
   // The bypass decides on the word as read. This matches the corrected
   // decision whenever the syndrome is zero, which is the only case in which
   // the bypass sends, and keeps the decoder off the transmit path.
+  assign raw_kind = in.word.flit.flit.kind;
+  assign raw_vc   = in.word.flit.vc;
+  assign raw_zero = (in_syndrome == '0);
+
   always_comb begin
-    kind_e        raw_kind;
     check_state_t state;
     logic         raw_fail;
-    raw_kind = in.word.flit.flit.kind;
-    state = check_q[in.word.flit.vc];
+    state = check_q[raw_vc];
     raw_fail = (in.word.flit.port != PORT_W'(PORT)) ||
         !sequence_ok(raw_kind, in.word.flit.index, state.open, state.next_index);
-    in_keep_raw = in.valid && !(state.drop && !(is_start_kind(raw_kind) && !raw_fail)) &&
-        (!raw_fail || state.open);
+    {in_keep_raw, in_convert_raw} =
+        decide(in.valid, is_start_kind(raw_kind), raw_fail, state.open, state.drop);
   end
 
   hmk_tmr_reg #(
@@ -295,22 +310,38 @@ module hmk_outq #(
 
   // Error end marks to a dead port were granted without a credit
   assign in_spent                         = !(dead && (in_kind == KIND_ERROR));
-  assign in_discard                       = in.valid && !in_keep;
+  assign in_spent_raw                     = !(dead && (raw_kind == KIND_ERROR));
+
+  // A clean word that fails the check is dropped on arrival. A word with a
+  // non-zero syndrome is queued whatever the check says and carries the
+  // corrected decision, so the decoder never steers the queue controls.
+  assign in_drop_now                      = in.valid && raw_zero && !in_keep_raw;
 
   assign in_entry.word                    = in.word;
   assign in_entry.convert                 = in_convert;
+  assign in_entry.drop                    = !in_keep;
   assign in_entry.spent                   = in_spent;
   assign in_entry.vc                      = in_vc;
+
+  assign bypass_entry.word                = in.word;
+  assign bypass_entry.convert             = in_convert_raw;
+  assign bypass_entry.drop                = 1'b0;
+  assign bypass_entry.spent               = in_spent_raw;
+  assign bypass_entry.vc                  = raw_vc;
 
   // ===========================================================================
   // Staging
   // ===========================================================================
 
   // VC0 has its own lane, so a bulk flit never holds up a VC0 flit here
-  assign bypass_offer[SOURCE_CONTROL]     = in_keep && (in_vc == VC_W'(VC_CONTROL));
-  assign bypass_offer[SOURCE_BULK]        = in_keep && (in_vc != VC_W'(VC_CONTROL));
-  assign bypass_offer_raw[SOURCE_CONTROL] = in_keep_raw && (in.word.flit.vc == VC_W'(VC_CONTROL));
-  assign bypass_offer_raw[SOURCE_BULK]    = in_keep_raw && (in.word.flit.vc != VC_W'(VC_CONTROL));
+  assign arrive[SOURCE_CONTROL]           = in.valid && (in_vc == VC_W'(VC_CONTROL));
+  assign arrive[SOURCE_BULK]              = in.valid && (in_vc != VC_W'(VC_CONTROL));
+  assign bypass_offer_raw[SOURCE_CONTROL] = in_keep_raw && (raw_vc == VC_W'(VC_CONTROL));
+  assign bypass_offer_raw[SOURCE_BULK]    = in_keep_raw && (raw_vc != VC_W'(VC_CONTROL));
+
+  for (genvar s = 0; s < SOURCES; s++) begin : g_offer
+    assign bypass_offer[s] = arrive[s] && (!raw_zero || in_keep_raw);
+  end
 
   hmk_fifo #(
       .WIDTH(STAGE_W),
@@ -368,24 +399,32 @@ module hmk_outq #(
         .data_corrected(source_corrected[s])
     );
 
+    // A dropped or converted head needs no correction, since none of its
+    // data leaves the port
     always_comb begin
       if (fix_valid_q[s]) begin
         source_entry[s]  = fix_entry_q[s];
         source_fields[s] = fix_fields_q[s];
         source_clean[s]  = 1'b1;
+      end else if (!queue_empty[s]) begin
+        source_entry[s] = queue_head[s];
+        source_fields[s] = queue_head[s].word.flit;
+        source_clean[s] = queue_head[s].drop || queue_head[s].convert || (source_syndrome[s] == '0);
       end else begin
-        source_entry[s]  = source_raw[s];
-        source_fields[s] = source_raw[s].word.flit;
-        source_clean[s]  = source_raw[s].convert || (source_syndrome[s] == '0);
+        source_entry[s]  = bypass_entry;
+        source_fields[s] = in.word.flit;
+        source_clean[s]  = raw_zero;
       end
     end
 
-    assign source_present[s] = fix_valid_q[s] || (!queue_empty[s] && source_clean[s])
-        || (queue_empty[s] && bypass_offer_raw[s] && (in_syndrome == '0));
+    assign source_held[s] = fix_valid_q[s] || (!queue_empty[s] && source_clean[s]);
+    assign source_waiting[s] = source_held[s] || (queue_empty[s] && bypass_offer_raw[s]);
+    assign source_present[s] = source_held[s]
+        || (queue_empty[s] && bypass_offer_raw[s] && raw_zero);
     assign source_flit[s] = outgoing(
         source_fields[s].flit, source_fields[s].rewrite, source_entry[s].convert
     );
-    assign source_discard[s] = dead || send_q[source_entry[s].vc].drop;
+    assign source_discard[s] = dead || send_q[source_entry[s].vc].drop || source_entry[s].drop;
     assign fix_load[s] = source_valid[s] && !source_clean[s];
     assign fix_fields_d[s] = source_corrected[s];
 
@@ -419,11 +458,13 @@ module hmk_outq #(
   // ---------------------------------------------------------------------------
 
   // Nothing is offered in reset, when a flit arriving from the crossbar
-  // would still pass the bypass
+  // would still pass the bypass. The select does not wait for the syndrome
+  // of the arriving word, so a VC0 word that needs correction costs the bulk
+  // source its cycle.
   always_comb begin
-    send_bulk = !(source_present[SOURCE_CONTROL] && !source_discard[SOURCE_CONTROL]);
+    send_bulk = !(source_waiting[SOURCE_CONTROL] && !source_discard[SOURCE_CONTROL]);
     tx.valid = rst_n && (send_bulk ? (source_present[SOURCE_BULK] && !source_discard[SOURCE_BULK])
-                                   : 1'b1);
+                                   : source_present[SOURCE_CONTROL]);
     tx.vc = send_bulk ? source_entry[SOURCE_BULK].vc : source_entry[SOURCE_CONTROL].vc;
     tx.flit = send_bulk ? source_flit[SOURCE_BULK] : source_flit[SOURCE_CONTROL];
     source_sent[SOURCE_CONTROL] = tx.valid && tx.ready && !send_bulk;
@@ -434,11 +475,12 @@ module hmk_outq #(
   // Transmit state
   // ---------------------------------------------------------------------------
 
-  // A packet left open by a dead link or a peer restart is dropped to its end
+  // A packet left open by a dead link or a peer restart is dropped to its end.
+  // A word dropped by the input check never reached the transmit side.
   always_comb begin
     send_next = send_q;
     for (int s = 0; s < SOURCES; s++) begin
-      if (source_consumed[s]) begin
+      if (source_consumed[s] && !source_entry[s].drop) begin
         if (source_discard[s]) begin
           send_next[source_entry[s].vc].drop = !is_end_kind(source_flit[s].kind);
           send_next[source_entry[s].vc].open = 1'b0;
@@ -477,33 +519,35 @@ module hmk_outq #(
   // Credit mirror
   // ===========================================================================
 
-  // Spends and refunds are registered before they reach the counters. The
-  // available test counts a registered spend as already made, and a late
-  // refund only delays a credit.
+  // Spends, retirements and refunds are registered before they reach the
+  // counters. The available test counts a registered spend as already made,
+  // and a late retirement or refund only delays a credit.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      spend_q  <= '0;
-      refund_q <= '0;
+      spend_q   <= '0;
+      retired_q <= '0;
+      refund_q  <= '0;
     end else begin
       for (int v = 0; v < NUM_VCS; v++) begin
         spend_q[v] <= credit.spend && (credit.spend_vc == VC_W'(v));
       end
-      refund_q <= refund_d;
+      retired_q <= retired_d;
+      refund_q  <= refund_d;
     end
   end
 
   // Retired flits leave the pending count, discarded ones also return a credit
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
-      refund_d[v] = '0;
-      retired[v]  = '0;
-      if (in_discard && in_spent && (in_vc == VC_W'(v))) begin
-        refund_d[v] = refund_d[v] + 2'd1;
-        retired[v]  = retired[v] + 2'd1;
+      refund_d[v]  = '0;
+      retired_d[v] = '0;
+      if (in_drop_now && in_spent_raw && (raw_vc == VC_W'(v))) begin
+        refund_d[v]  = refund_d[v] + 2'd1;
+        retired_d[v] = retired_d[v] + 2'd1;
       end
       for (int s = 0; s < SOURCES; s++) begin
         if (source_consumed[s] && source_entry[s].spent && (source_entry[s].vc == VC_W'(v))) begin
-          retired[v] = retired[v] + 2'd1;
+          retired_d[v] = retired_d[v] + 2'd1;
           if (source_discard[s]) begin
             refund_d[v] = refund_d[v] + 2'd1;
           end
@@ -512,15 +556,17 @@ module hmk_outq #(
     end
   end
 
+  // On a peer restart the count becomes the peer's held count plus every
+  // flit spent here and not yet retired. A flit retired in the load cycle is
+  // still in that sum, and its refund arrives a cycle later, so it is counted
+  // exactly once.
   always_comb begin
     logic [ CREDIT_W+1:0] count;
     logic [PENDING_W+1:0] pending;
     mirror_next = mirror_q;
-    shared_next = '0;
-    total_next  = '0;
     for (int v = 0; v < NUM_VCS; v++) begin
       pending = {2'b00, mirror_q.pending[v]} + {{(PENDING_W+1){1'b0}}, spend_q[v]}
-          - {{PENDING_W{1'b0}}, retired[v]};
+          - {{PENDING_W{1'b0}}, retired_q[v]};
       if (pending[PENDING_W+1]) begin
         pending = '0;
       end
@@ -538,11 +584,8 @@ module hmk_outq #(
         end
       end
       mirror_next.count[v] = count[CREDIT_W-1:0];
-
-      total_next = total_next + TOTAL_W'(mirror_next.count[v]);
-      if (mirror_next.count[v] > CREDIT_W'(RESERVED)) begin
-        shared_next = shared_next + TOTAL_W'(mirror_next.count[v] - CREDIT_W'(RESERVED));
-      end
+      over_d[v] = (mirror_next.count[v] > CREDIT_W'(RESERVED))
+          ? mirror_next.count[v] - CREDIT_W'(RESERVED) : '0;
     end
   end
 
@@ -558,18 +601,34 @@ module hmk_outq #(
       .mismatch()
   );
 
-  // The shared sum is recomputed from the counts every cycle, so it needs no
-  // vote of its own.
+  // Each VC's share of the pool is registered next to its count and summed in
+  // the cycle it is used, so the sum is exact for the current counts. It is
+  // recomputed from the voted counts every cycle and needs no vote of its own.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      shared_q <= '0;
+      over_q <= '0;
+    end else begin
+      over_q <= over_d;
+    end
+  end
+
+  always_comb begin
+    shared_sum = '0;
+    total_sum  = '0;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      shared_sum = shared_sum + TOTAL_W'(over_q[v]);
+      total_sum  = total_sum + TOTAL_W'(mirror_q.count[v]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
       estimate <= '0;
       hint     <= '0;
     end else begin
-      shared_q <= shared_next;
-      estimate <= ((total_next >> 3) > TOTAL_W'((1 << ESTIMATE_W) - 1))
-          ? '1 : ESTIMATE_W'(total_next >> 3);
-      hint <= ((total_next >> 5) > TOTAL_W'((1 << HINT_W) - 1)) ? '1 : HINT_W'(total_next >> 5);
+      estimate <= ((total_sum >> 3) > TOTAL_W'((1 << ESTIMATE_W) - 1))
+          ? '1 : ESTIMATE_W'(total_sum >> 3);
+      hint <= ((total_sum >> 5) > TOTAL_W'((1 << HINT_W) - 1)) ? '1 : HINT_W'(total_sum >> 5);
     end
   end
 
@@ -577,19 +636,24 @@ module hmk_outq #(
   // Available
   // ---------------------------------------------------------------------------
 
+  assign shared_room = (shared_sum + TOTAL_W'(|spend_q)) < TOTAL_W'(SHARED);
+
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
-      mirror_ok[v] = (({2'b00, mirror_q.count[v]} + (CREDIT_W+2)'(spend_q[v])) < (CREDIT_W+2)'(RESERVED))
-          || ((shared_q + TOTAL_W'(|spend_q)) < TOTAL_W'(SHARED));
+      mirror_ok[v] = shared_room
+          || (({2'b00, mirror_q.count[v]} + (CREDIT_W+2)'(spend_q[v])) < (CREDIT_W+2)'(RESERVED));
     end
   end
 
   assign lane_room = lane_count <= ($bits(lane_count))'(LANE_DEPTH - IN_FLIGHT);
   assign fifo_room = fifo_count <= ($bits(fifo_count))'(FIFO_DEPTH - IN_FLIGHT);
 
+  // Nothing is granted in a load cycle, because the counts are replaced at
+  // its end and a grant against the old ones could overdraw the peer
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
-      credit.available[v] = mirror_ok[v] && ((v == VC_CONTROL) ? lane_room : fifo_room);
+      credit.available[v] = mirror_ok[v] && !mirror.load
+          && ((v == VC_CONTROL) ? lane_room : fifo_room);
     end
   end
 
@@ -599,11 +663,12 @@ module hmk_outq #(
   // Events
   // ===========================================================================
 
-  logic             sent_any;
-  logic  [VC_W-1:0] sent_vc;
-  flit_t            sent_flit;
-  logic             sent_table;
-  logic             sent_epoch;
+  logic                    sent_any;
+  logic         [VC_W-1:0] sent_vc;
+  flit_t                   sent_flit;
+  logic                    sent_table;
+  logic                    sent_epoch;
+  outq_events_t            events_d;
 
   assign sent_any  = tx.valid && tx.ready;
   assign sent_vc   = tx.vc;
@@ -621,16 +686,26 @@ module hmk_outq #(
 
   // A packet leaves the fabric on an edge port or at management
   always_comb begin
-    events = '0;
-    events.ecc_corrected = in.valid && in_single;
-    events.xbar_error = in.valid && in_fail && !check_q[in_vc].drop;
-    events.flit_out = sent_any;
-    events.packet_out = sent_any && is_end_kind(sent_flit.kind);
-    events.error_end_out = sent_any && (sent_flit.kind == KIND_ERROR);
-    events.leave = sent_any && is_end_kind(sent_flit.kind) && sent_table &&
+    events_d = '0;
+    events_d.ecc_corrected = in.valid && in_single;
+    events_d.xbar_error = in.valid && in_fail && !check_q[in_vc].drop;
+    events_d.flit_out = sent_any;
+    events_d.packet_out = sent_any && is_end_kind(sent_flit.kind);
+    events_d.error_end_out = sent_any && (sent_flit.kind == KIND_ERROR);
+    events_d.leave = sent_any && is_end_kind(sent_flit.kind) && sent_table &&
         ((PORT == MGMT_PORT) || cfg.cfg.edge_port[PORT]);
-    events.leave_epoch = events.leave && sent_epoch;
-    events.leave_vc0 = events.leave && (sent_vc == VC_W'(VC_CONTROL));
+    events_d.leave_epoch = events_d.leave && sent_epoch;
+    events_d.leave_vc0 = events_d.leave && (sent_vc == VC_W'(VC_CONTROL));
+  end
+
+  // The pulses are registered, so the counters see them a cycle late and the
+  // decoder stays off the output.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      events <= '0;
+    end else begin
+      events <= events_d;
+    end
   end
 
 endmodule

@@ -83,8 +83,6 @@ module hmk_switch (
     assign dead[p]                 = credit[p].dead;
     assign credit[p].spend         = spend[p];
     assign credit[p].spend_vc      = grant_vc[p];
-    assign credit[p].release_valid = release_valid[p];
-    assign credit[p].release_vc    = grant_vc[p];
 
     assign out[p].valid            = out_valid[p];
     assign out[p].word             = out_word[p];

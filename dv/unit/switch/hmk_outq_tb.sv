@@ -174,12 +174,10 @@ module hmk_outq_tb;
   task automatic drive();
     item_t item;
     bit    granted;
-    item                 = '{packet: 0, index: 0, kind: KIND_NULL, damage: CLEAN, spend: 0};
-    credit.spend         = 1'b0;
-    credit.spend_vc      = '0;
-    credit.release_valid = 1'b0;
-    credit.release_vc    = '0;
-    granted              = 0;
+    item            = '{packet: 0, index: 0, kind: KIND_NULL, damage: CLEAN, spend: 0};
+    credit.spend    = 1'b0;
+    credit.spend_vc = '0;
+    granted         = 0;
     if (granting) begin
       int start;
       start = $urandom_range(0, NUM_VCS - 1);
@@ -190,11 +188,9 @@ module hmk_outq_tb;
           item = stream[v][0];
           if (credit.available[v] || (!item.spend && credit.dead)) begin
             void'(stream[v].pop_front());
-            credit.spend         = item.spend;
-            credit.spend_vc      = VC_W'(v);
-            credit.release_valid = is_end(item.kind);
-            credit.release_vc    = VC_W'(v);
-            granted              = 1;
+            credit.spend    = item.spend;
+            credit.spend_vc = VC_W'(v);
+            granted         = 1;
           end
         end
       end
@@ -424,15 +420,18 @@ module hmk_outq_tb;
     packet_expect[id] = 3;
     id = add_packet(VC_ESCAPE, 6);
     stream[VC_ESCAPE][2].damage = SKIP_INDEX;
+    stream[VC_ESCAPE][4].damage = FLIP_ONE;
     packet_expect[id] = 2;
     id = add_packet(VC_CONTROL, 4);
     stream[VC_CONTROL][0].damage = FLIP_TWO;
     packet_expect[id] = 0;
     packet_done[id] = 1;
+    id = add_packet(VC_CONTROL, 3);
+    stream[VC_CONTROL][5].damage = FLIP_ONE;
     for (int n = 0; n < 40; n++) void'(add_packet($urandom_range(0, 3), $urandom_range(1, 6)));
     settle(cycle + 20000);
-    if (corrected_events != 2)
-      fail($sformatf("%0d corrections counted, expected 2", corrected_events));
+    if (corrected_events != 4)
+      fail($sformatf("%0d corrections counted, expected 4", corrected_events));
     if (xbar_error_events != 4)
       fail($sformatf("%0d crossbar errors counted, expected 4", xbar_error_events));
     begin
@@ -577,17 +576,15 @@ module hmk_outq_tb;
       flight.push_back(none);
       flight_valid.push_back(0);
     end
-    in.valid             = 1'b0;
-    in.word              = '0;
-    credit.spend         = 1'b0;
-    credit.spend_vc      = '0;
-    credit.release_valid = 1'b0;
-    credit.release_vc    = '0;
-    tx.ready             = 1'b0;
-    rx_credit.valid      = 1'b0;
-    rx_credit.vc         = '0;
-    quiet                = 0;
-    rst_n                = 1'b0;
+    in.valid        = 1'b0;
+    in.word         = '0;
+    credit.spend    = 1'b0;
+    credit.spend_vc = '0;
+    tx.ready        = 1'b0;
+    rx_credit.valid = 1'b0;
+    rx_credit.vc    = '0;
+    quiet           = 0;
+    rst_n           = 1'b0;
     repeat (5) @(posedge clk);
     #1 rst_n = 1'b1;
     running = 1;
