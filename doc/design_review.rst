@@ -55,10 +55,10 @@ are listed below. A test named as passing passed on the small build.
 |      | codeword. The packet leaves with a foreign   |          | coded and written back. The        | pass at unit level. Forced       |
 |      | flit and a slot is later owned twice, and    |          | crossbar codeword carries the flit | upsets in control registers      |
 |      | nothing is detected. The fresh-slot counter, |          | index, which the output checks.    | under router traffic are not yet |
-|      | free-list pointers, subswitch pointers,      |          |                                    | tested. Synthesis merged the     |
-|      | crossbar valid bits and credit mirrors fail  |          |                                    | three voted copies into one      |
-|      | alike.                                       |          |                                    | flop, and a fix of hmk_tmr_reg   |
-|      |                                              |          |                                    | is proposed.                     |
+|      | free-list pointers, subswitch pointers,      |          |                                    | tested. hmk_tmr_reg keeps its    |
+|      | crossbar valid bits and credit mirrors fail  |          |                                    | three copies through synthesis   |
+|      | alike.                                       |          |                                    | (checked with make synth).       |
+|      |                                              |          |                                    |                                  |
 +------+----------------------------------------------+----------+------------------------------------+----------------------------------+
 | R5   | Link 3 dies while it is the VC0 port for     | High     | Link groups. A VC0 or escape port  | route_link_group passes at unit  |
 |      | destination D, and link 4 to the same        |          | that is not live is replaced by    | level. top_link_death is written |
@@ -112,12 +112,11 @@ are listed below. A test named as passing passed on the small build.
 |      |                                              |          |                                    | large build is not built yet.    |
 +------+----------------------------------------------+----------+------------------------------------+----------------------------------+
 | R12  | Table read plus SEC-DED correction takes     | High     | Correction kept off the common     | top_latency measured 8 cycles    |
-|      | about 1.9 ns, and correction plus head       |          | path. Data is used as read, the    | idle on the small build. Unit    |
-|      | rewrite plus CRC at the transmitter about    |          | syndrome is computed in parallel,  | synthesis before placement fails |
-|      | 2.4 ns. Splitting them uses up the 9 cycles  |          | and a non-zero syndrome cancels    | in hmk_outq by 1,056 ps, because |
-|      | of the small build.                          |          | and repeats the step.              | the syndrome of the crossbar     |
-|      |                                              |          |                                    | word still feeds the credit      |
-|      |                                              |          |                                    | mirror in one cycle. The large   |
+|      | about 1.9 ns, and correction plus head       |          | path. Data is used as read, the    | or 9 idle on the small build.    |
+|      | rewrite plus CRC at the transmitter about    |          | syndrome is computed in parallel,  | hmk_outq meets 600 MHz before    |
+|      | 2.4 ns. Splitting them uses up the 9 cycles  |          | and a non-zero syndrome cancels    | placement (make synth). The      |
+|      | of the small build.                          |          | and repeats the step.              | switch allocation stage does not |
+|      |                                              |          |                                    | yet (known issues). The large    |
 |      |                                              |          |                                    | build is not built yet.          |
 +------+----------------------------------------------+----------+------------------------------------+----------------------------------+
 | R13  | With 8-flit packets eight ports need one     | Medium   | Two banks per copy, split by the   | table_clone passes (clone walk   |
@@ -178,11 +177,11 @@ listed below.
 |      | requests queued behind it.               |          |                                  |                | router-level update is not |
 |      |                                          |          |                                  |                | yet tested.                |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| S6   | A group link that carries VC0 dies and   | High     | A dead link discards its replay  | Not built yet, | Not yet tested.            |
-|      | VC0 moves to another link of the group.  |          | buffer and never replays after   | partly open    |                            |
-|      | When the first link recovers, VC0 moves  |          | recovery. VC0 moves back to a    |                |                            |
-|      | back while earlier packets still wait on |          | re-enabled link only once the    |                |                            |
-|      | the second link, or the recovered link   |          | link carrying it has no VC0 flit |                |                            |
+| S6   | A group link that carries VC0 dies and   | High     | A dead link discards its replay  | Death discard  | link_death_drop and        |
+|      | VC0 moves to another link of the group.  |          | buffer and never replays after   | built, move    | link_death_one_way pass    |
+|      | When the first link recovers, VC0 moves  |          | recovery. VC0 moves back to a    | back not built | (death discards the replay |
+|      | back while earlier packets still wait on |          | re-enabled link only once the    |                | buffer). The move back is  |
+|      | the second link, or the recovered link   |          | link carrying it has no VC0 flit |                | not yet tested.            |
 |      | replays old words, and VC0 arrives out   |          | outstanding. Older VC0 packets   |                |                            |
 |      | of order.                                |          | still queued in the neighbor     |                |                            |
 |      |                                          |          | behind the dead link remain an   |                |                            |

@@ -1,0 +1,97 @@
+.. ============================================================================
+.. test_plan.rst
+.. Tests of the router, run and planned
+.. ============================================================================
+
+=====================
+Hummock-RTR Test Plan
+=====================
+
+.. sectnum::
+
+Organization
+============
+
+Tests are self-checking Verilator simulations listed in the manifests
+dv/unit/<unit>/tests.txt and dv/top/tests.txt, and ``make test`` runs all of
+them. Each test starts from random initial state with the bound checkers of
+rtl/assert active, runs on a fixed seed and ends with a single verdict line.
+Expected values come from models in the testbenches, written from
+doc/interface.rst. The hardest units (hmk_link and hmk_inbuf) have their own
+random testbenches. The top-level testbench drives the 8-port router through
+serializer models, endpoint models built around the link IP, and an APB host.
+
+Tests that run
+==============
+
+The table below maps the use cases of the requirements to the tests that
+exercise them today.
+
++----------------------------------+-----------------------------------------------+
+| Use case or subject              | Tests                                         |
++==================================+===============================================+
+| 1. VC0 latency and bound         | top_latency, top_vc0_load, top_hotspot        |
++----------------------------------+-----------------------------------------------+
+| 3. Link death                    | top_link_death, link_death_drop,              |
+|                                  | link_death_one_way, fault_link                |
++----------------------------------+-----------------------------------------------+
+| 4. Upsets corrected or contained | prim_secded, prim_regs, inbuf_ecc_single,     |
+|                                  | inbuf_ecc_double, table_ecc, outq_check,      |
+|                                  | switch_flip (unit level only)                 |
++----------------------------------+-----------------------------------------------+
+| 6. Link errors retried           | top_bit_errors, link_random_ber6,             |
+|                                  | link_crc_credit, link_alias, link_both_lose   |
++----------------------------------+-----------------------------------------------+
+| Table and path addressing        | top_table, top_path, route_*, table_*         |
++----------------------------------+-----------------------------------------------+
+| Resets                           | top_core_reset, top_apb_reset,                |
+|                                  | top_port_restart, link_core_reset,            |
+|                                  | mgmt_apb_reset, mgmt_core_reset               |
++----------------------------------+-----------------------------------------------+
+
+Planned tests
+=============
+
+The cases below are specified but have no test yet. Each names the behaviour
+it must show.
+
++------+-----------------------------------------------------------------------+
+| Case | Stimulus and expected outcome                                         |
++======+=======================================================================+
+| P1   | Use case 2 on the large build: uniform random traffic reaches at      |
+|      | least 80% of link rate.                                               |
++------+-----------------------------------------------------------------------+
+| P2   | Use case 2 fabric: four small-build routers, two links on pairs (1,2) |
+|      | and (3,4), one on the others, three endpoints each, adversarial       |
+|      | permutation across the single-link pairs. Adaptive tables deliver at  |
+|      | least 1.5 times the throughput of minimal-only tables.                |
++------+-----------------------------------------------------------------------+
+| P3   | Use case 4 at the top level: forced single and double flips in buffer |
+|      | data, pointers, free list, table rows, crossbar and output stages and |
+|      | voted registers under traffic. Single flips alter no packet, double   |
+|      | flips truncate one packet with an error end mark and a counter.       |
++------+-----------------------------------------------------------------------+
+| P4   | Use case 5: the five-step table update driven in band from an edge    |
+|      | port, with VC0 traffic whose route changes. Each packet routes on one |
+|      | epoch, nothing is lost, VC0 stays in order, and the epoch counters    |
+|      | balance modulo 2^32 across a wrap.                                    |
++------+-----------------------------------------------------------------------+
+| P5   | Large build: a bulk flit waits in a subswitch output register while  |
+|      | a VC0 packet of the same subswitch output arrives. The separate VC0   |
+|      | output register lets the VC0 tail leave within 60 cycles.             |
++------+-----------------------------------------------------------------------+
+| P6   | Large build: four subswitches feeding one output each hold a VC with |
+|      | at least 32 flits outstanding while the shared pool has one free      |
+|      | slot. Exactly one flit is granted against it.                         |
++------+-----------------------------------------------------------------------+
+| P7   | Two parallel links carry VC0 for one destination. The link carrying   |
+|      | it dies with VC0 words in its replay buffer, VC0 moves to the other   |
+|      | link, and the first link later recovers and is re-enabled. No VC0     |
+|      | packet of the flow arrives out of order, and every lost one is        |
+|      | counted.                                                              |
++------+-----------------------------------------------------------------------+
+| P8   | All 31 inputs of the large build send VC0 to one output.              |
++------+-----------------------------------------------------------------------+
+| P9   | Retrain cases R1 to R3 and the Murphi counterexamples replayed at the |
+|      | top level, through the router ports.                                  |
++------+-----------------------------------------------------------------------+

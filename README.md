@@ -1,0 +1,100 @@
+# Hummock-RTR
+
+Hummock-RTR is a radiation-tolerant, input-queued packet router with four
+virtual channels per port, written in synthesizable SystemVerilog for ASAP7 at
+600 MHz. It is built from one parameterized source in two sizes: an 8-port
+build with a flat crossbar and a 32-port build. Port 0 is the internal
+management port, and every other port exchanges one 80-bit link word per cycle
+with an external serializer.
+
+The 8-port build is integrated and tested end to end. The 32-port build
+elaborates and lints, but its hierarchical crossbar is not built yet, so it is
+not offered as a product (see doc/known_issues.rst).
+
+## Block diagram
+
+```
+              +---------------------------- hmk_router ----------------------------+
+ link rx  --> | hmk_link rx --> hmk_inbuf --> hmk_route <--> hmk_table (2 banks)   |
+ (per port)   |     |  ^            |            |                                  |
+              |     |  | credits    v            v                                  |
+              |     |  +------- hmk_switch: hmk_vcalloc, hmk_swalloc, hmk_xbar     |
+              |     v                            |                                  |
+ link tx  <-- | hmk_link tx <---------------- hmk_outq (credit mirror, VC0 lane)    |
+              |                                                                     |
+ APB      <-> | hmk_mgmt (APB, counters, table access, in-band engine on port 0)   |
+ irq      <-- | hmk_fault (voted configuration, link death, masking, timeouts)     |
+              +---------------------------------------------------------------------+
+```
+
+## Features
+
+- Link layer: CRC-8 with the sequence number folded in, CRC-16 inside control
+  words, go-back-N retry from a 128-word SEC-DED replay buffer, piggybacked
+  credits, heartbeat and dead-link watchdog, bring-up and retrain that keep or
+  restart state as the peer requires.
+- Input buffer: 4 KiB per port shared by four VCs as linked lists, 32 flits
+  reserved per VC, SEC-DED on data, next pointers and free list, voted control
+  state, cut-through bypass into two staging registers per VC.
+- Routing: logical addressing through a two-epoch SEC-DED route table with a
+  scrubber and clone walk, path addressing with hop stripping, link groups,
+  adaptive minimal and non-minimal selection by a shared cost-order matrix,
+  escape fallback to VC1.
+- Switching: VC allocation under the escape rule, speculative separable switch
+  allocation with VC0 first and age order within a class, crossbar words
+  carried inside a SEC-DED codeword with index and destination checks.
+- Output: credit mirror of the downstream buffer, VC0 lane past the output
+  staging FIFO, head rewrite, congestion estimate and hint export.
+- Fault handling: triplicated, voted, self-refreshing configuration, link-death
+  masking, per-VC packet timeout with truncation by error end marks, port
+  restart.
+- Management: APB slave and in-band requests on port 0, per-port error and
+  traffic counters, wrapping epoch counters, indirect table access, interrupt.
+
+The register map is in doc/interface.rst and include/hmk_regs.h.
+
+## Measured results
+
+Each figure below is printed by `make test` (the test name is given) on the
+8-port build.
+
+| Figure | Result | Limit | Test |
+|---|---|---|---|
+| Idle VC0 head latency, receive pin to transmit pin | 9 cycles | 9 | top_latency |
+| VC0 8-flit tail, 100% bulk load and 10% VC0 per port | max 37 cycles | 60 | top_vc0_load |
+| Same, bit error rate 1e-6 on every link | max 40 cycles | 60 plus one replay round trip | top_bit_errors |
+| Link death declared to port masked | 258 cycles after the cut | 256 + 16 | top_link_death |
+| Link efficiency, both directions saturated | 97.0% | | link_efficiency |
+| Replay round trip, serializer latency 4 | 19 cycles | | link_replay_rtt |
+| Back-to-back packets on one output VC | 1.000 flit per cycle | | switch_rate |
+| Table lookups per bank, full load with clone walk and scrubber | 0.45 per cycle | | table_lookup_rate |
+
+Synthesis without placement (`make synth UNIT=<unit>`, slow corner, outside
+CI) does not yet meet 600 MHz on every unit. The figures and the failing paths
+are listed in doc/known_issues.rst.
+
+## Use
+
+The test command is `make ci`. It runs:
+
+| Target | What it does |
+|---|---|
+| `make lint` | Verilator -Wall and slang on both builds |
+| `make elab` | Yosys with read_slang on both builds, failing on latches, loops, undriven or multiply driven nets |
+| `make test` | Unit and top-level tests, then a plain `N passed, N failed` line |
+| `make mutants` | The deliberate one-line RTL faults of dv/mutants, each against its test |
+
+Outside CI, `make model` runs the Murphi models of the link protocol (Debian
+package rumur) and `make synth UNIT=<unit>` runs synthesis and timing in the
+OpenROAD flow with ASAP7. The tools used are Verilator 5.052, slang, Yosys with
+read_slang and Verible, as installed on the build machine.
+
+## Layout
+
+| Folder | Content |
+|---|---|
+| rtl/ | RTL, one folder per unit, interfaces in rtl/if, checkers in rtl/assert, file lists rtl/hmk_small.f and rtl/hmk_large.f |
+| dv/ | Unit testbenches, top-level testbench, Murphi models, mutant table |
+| doc/ | Architecture, interface and register map, design review, known issues |
+| syn/ | Synthesis configuration and constraints |
+| include/ | C register header |
