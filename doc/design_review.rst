@@ -162,11 +162,11 @@ listed below.
 |      | spend the same last pool credit, which   |          | one subswitch before it can be   |                |                            |
 |      | overfills the downstream buffer.         |          | spent.                           |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| S4   | Saturating epoch counters stop balancing | High     | Epoch counters wrap and are      | Fixed in the   | Not yet tested.            |
-|      | after 2^32 packets, and a truncated      |          | compared modulo 2^32. A packet   | specification  |                            |
-|      | packet counted where it was cut and      |          | exit is counted once, where its  |                |                            |
-|      | again where its error end mark leaves is |          | last remaining part ends. Losses |                |                            |
-|      | counted twice. The hold is then never    |          | with no readable head stay       |                |                            |
+| S4   | Saturating epoch counters stop balancing | High     | Epoch counters wrap and are      | Fixed in the   | mgmt_counters passes       |
+|      | after 2^32 packets, and a truncated      |          | compared modulo 2^32. A packet   | specification  | (epoch counters wrap and   |
+|      | packet counted where it was cut and      |          | exit is counted once, where its  |                | are never cleared). The    |
+|      | again where its error end mark leaves is |          | last remaining part ends. Losses |                | balance over a fabric is   |
+|      | counted twice. The hold is then never    |          | with no readable head stay       |                | not yet tested.            |
 |      | cleared, or cleared early.               |          | unattributed, a known            |                |                            |
 |      |                                          |          | limitation.                      |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
