@@ -37,7 +37,7 @@ module hmk_serializer_model #(
     logic [LINK_W-1:0] flip;
   } fault_t;
 
-  fault_t            faults                [$];
+  fault_t            faults                [      $];
   bit                alias_armed = 0;
   logic        [7:0] alias_context;
 
@@ -61,6 +61,13 @@ module hmk_serializer_model #(
   // Resend of the word hit by the last directed fault, for round-trip figures
   longint            resend_cycle = -1;
   bit                watch_resend = 0;
+
+  // Credits carried by first sends of sequenced words, replays left out. The
+  // testbench clears stream_known when the sender leaves UP, because a resume
+  // after a lost state can reuse the numbers of discarded words.
+  longint            credits_put           [NUM_VCS];
+  bit                stream_known = 0;
+  logic        [7:0] stream_top;
 
   function automatic bit fault_matches(fault_t fault, word_info_t word);
     case (fault.match)
@@ -102,6 +109,7 @@ module hmk_serializer_model #(
   link_word_t line_word [MAX_LATENCY];
 
   initial begin
+    for (int v = 0; v < NUM_VCS; v++) credits_put[v] = 0;
     for (int k = 0; k < MAX_LATENCY; k++) begin
       line_valid[k] = 0;
       line_word[k]  = '0;
@@ -130,6 +138,14 @@ module hmk_serializer_model #(
       end
       if (info.sequenced) data_words <= data_words + 1;
       else control_words <= control_words + 1;
+
+      // First sends only
+      if (info.sequenced && info.known && (!stream_known || info.context_value == stream_top + 8'd1))
+      begin
+        stream_known = 1;
+        stream_top   = info.context_value;
+        if (info.credit_valid) credits_put[info.credit_vc]++;
+      end
 
       if (watch_resend && info.sequenced && info.known && info.context_value == last_fault_seq
           && cycle != last_fault_cycle) begin

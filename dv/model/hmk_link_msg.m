@@ -770,11 +770,17 @@ ruleset i : side_t do
     push(i, w);
   end;
 
+  -- A dead side drops its replay buffer at once and retrains as a side that
+  -- lost its state, so no old word is sent again after the link recovers
   rule "watchdog expires"
     deaths < DEATH_MAX & side[i].rx != TRAINING
   ==>
   begin
     deaths := deaths + 1;
+    discard_replay(i);
+    side[i].base := side[i].next;
+    side[i].ptr := side[i].next;
+    side[i].lost := true;
     enter_training(i);
   end;
 

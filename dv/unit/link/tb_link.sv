@@ -44,16 +44,24 @@ module tb_link;
   hmk_txq_if tx_flit[SIDES] ();
   hmk_port_ctrl_if ctrl[SIDES] ();
 
-  logic                      tx_valid[SIDES];
-  link_word_t                tx_word [SIDES];
-  logic                      rx_valid[SIDES];
-  link_word_t                rx_word [SIDES];
-  logic         [HINT_W-1:0] hint_tx [SIDES];
-  logic         [HINT_W-1:0] hint_rx [SIDES];
-  link_events_t              events  [SIDES];
+  logic                                   tx_valid    [SIDES];
+  link_word_t                             tx_word     [SIDES];
+  logic                                   rx_valid    [SIDES];
+  link_word_t                             rx_word     [SIDES];
+  logic         [ HINT_W-1:0]             hint_tx     [SIDES];
+  logic         [ HINT_W-1:0]             hint_rx     [SIDES];
+  link_events_t                           events      [SIDES];
+
+  // Interface members by variable index
+  logic                                   link_up     [SIDES];
+  logic                                   mirror_load [SIDES];
+  logic         [NUM_VCS-1:0][HELD_W-1:0] mirror_count[SIDES];
 
   for (genvar s = 0; s < SIDES; s++) begin : g_side
     assign ctrl[s].restart = restart[s];
+    assign link_up[s]      = ctrl[s].link_up;
+    assign mirror_load[s]  = mirror[s].load;
+    assign mirror_count[s] = mirror[s].count;
 
     hmk_link u_link (
         .clk             (clk),
@@ -119,16 +127,39 @@ module tb_link;
   // ---------------------------------------------------------------------------
 
   // Direction d carries flits from side d to side 1-d
-  logic        [63:0] expect_queue     [SIDES] [NUM_VCS] [$];
-  int unsigned        may_lose         [SIDES] [NUM_VCS];
-  longint             accepted         [SIDES] [NUM_VCS];
-  longint             delivered        [SIDES] [NUM_VCS];
-  longint             credited         [SIDES] [NUM_VCS];
-  longint             truncated        [SIDES];
-  longint             delivered_total  [SIDES];
+  logic        [63:0] expect_queue      [SIDES] [NUM_VCS] [$];
+  int unsigned        may_lose          [SIDES] [NUM_VCS];
+  longint             accepted          [SIDES] [NUM_VCS];
+  longint             delivered         [SIDES] [NUM_VCS];
+  longint             credited          [SIDES] [NUM_VCS];
+  longint             truncated         [SIDES];
+  longint             delivered_total   [SIDES];
   bit                 credit_exact = 1;
   bit                 forbid_load = 0;
-  int                 event_count      [SIDES] [      8];
+  int                 event_count       [SIDES] [      8];
+
+  // Packets per sending side, numbered in order of acceptance, and the
+  // acceptance order of every flit not yet delivered
+  int                 packet_of         [SIDES] [NUM_VCS] [int];
+  longint             order_of          [SIDES] [NUM_VCS] [int];
+  int                 open_packet       [SIDES] [NUM_VCS];
+  int                 packet_flits      [SIDES] [      $];
+  int                 packet_delivered  [SIDES] [      $];
+  int                 accept_packets    [SIDES] [      $];
+  longint             leave_points      [SIDES] [      $];
+
+  // Lost-state retrain bookkeeping. The check is suspended from the first
+  // side leaving UP until both mirrors have been reloaded and both sides are
+  // up, then runs again with the discarded flits and dropped credits removed.
+  bit                 track_retrain = 0;
+  bit                 retrain_open = 0;
+  bit                 reloaded          [SIDES];
+  bit                 put_ready         [SIDES];
+  longint             put_old           [SIDES] [NUM_VCS];
+  longint             flight_base       [SIDES] [NUM_VCS];
+  longint             dropped_credits   [SIDES] [NUM_VCS];
+  int                 down_cycles       [SIDES];
+  int                 reload_checks     [SIDES];
 
   function automatic void fail(string why);
     if (errors == 0) first_error = why;
@@ -159,6 +190,16 @@ module tb_link;
         credited[s][v]  = 0;
       end
       for (int e = 0; e < 8; e++) event_count[s][e] = 0;
+      reloaded[s] = 0;
+      put_ready[s] = 0;
+      down_cycles[s] = 0;
+      reload_checks[s] = 0;
+      for (int v = 0; v < NUM_VCS; v++) begin
+        open_packet[s][v] = -1;
+        put_old[s][v] = 0;
+        flight_base[s][v] = 0;
+        dropped_credits[s][v] = 0;
+      end
     end
   end
 
@@ -169,6 +210,7 @@ module tb_link;
     logic            ready;
     logic [VC_W-1:0] offer_vc;
     logic [63:0]     offer_data;
+    kind_e           offer_kind;
     logic            deliver;
     logic [VC_W-1:0] deliver_vc;
     logic [63:0]     deliver_data;
@@ -199,8 +241,20 @@ module tb_link;
     last_up[s] = port.up;
     // Offer accepted by the link
     if (port.reset_n && port.offer_taken) begin
-      expect_queue[s][port.offer_vc].push_back(port.offer_data);
-      accepted[s][port.offer_vc]++;
+      int v;
+      v = int'(port.offer_vc);
+      expect_queue[s][v].push_back(port.offer_data);
+      accepted[s][v]++;
+      if (open_packet[s][v] < 0 || port.offer_kind inside {KIND_HEAD, KIND_SINGLE}) begin
+        open_packet[s][v] = packet_flits[s].size();
+        packet_flits[s].push_back(0);
+        packet_delivered[s].push_back(0);
+      end
+      packet_of[s][v][tag_number(port.offer_data)] = open_packet[s][v];
+      order_of[s][v][tag_number(port.offer_data)]  = accept_packets[s].size();
+      accept_packets[s].push_back(open_packet[s][v]);
+      packet_flits[s][open_packet[s][v]]++;
+      if (port.offer_kind inside {KIND_TAIL, KIND_SINGLE, KIND_ERROR}) open_packet[s][v] = -1;
     end
 
     // Delivery of a flit from side 1-s
@@ -245,6 +299,9 @@ module tb_link;
                ));
         end else begin
           void'(expect_queue[d][v].pop_front());
+          if (packet_of[d][v].exists(tag_number(data)))
+            packet_delivered[d][packet_of[d][v][tag_number(data)]]++;
+          order_of[d][v].delete(tag_number(data));
         end
       end
     end
@@ -263,6 +320,8 @@ module tb_link;
       if (forbid_load)
         fail($sformatf("side %0d restarted its mirror although both sides kept state", s));
       allow_loss(s);
+      for (int v = 0; v < NUM_VCS; v++) open_packet[s][v] = -1;
+      if (track_retrain) reload_bases(s);
     end
 
     if (port.reset_n) begin
@@ -286,6 +345,7 @@ module tb_link;
       port.ready = tx_flit[s].ready;
       port.offer_vc = tx_flit[s].vc;
       port.offer_data = tx_flit[s].flit.data;
+      port.offer_kind = tx_flit[s].flit.kind;
       port.deliver = rx_flit[s].valid;
       port.deliver_vc = rx_flit[s].vc;
       port.deliver_data = rx_flit[s].flit.data;
@@ -305,8 +365,8 @@ module tb_link;
         longint in_flight;
         longint owed;
         longint total;
-        in_flight = accepted[d][v] - delivered[d][v];
-        owed = longint'(`PICK(1 - d, u_sink.returned[v])) - credited[d][v];
+        in_flight = accepted[d][v] - delivered[d][v] - flight_base[d][v];
+        owed = longint'(`PICK(1 - d, u_sink.returned[v])) - credited[d][v] - dropped_credits[d][v];
         total = in_flight + `PICK(1 - d, u_sink.queue[v].size()) + owed;
         if (total != `PICK(d, u_source.count[v])) begin
           fail($sformatf(
@@ -324,8 +384,131 @@ module tb_link;
   endfunction
 
   always @(negedge clk) begin
+    if (track_retrain) follow_retrain();
     if (credit_exact && rst_n[0] && rst_n[1]) check_credits();
   end
+
+  // ---------------------------------------------------------------------------
+  // Lost-state retrain
+  // ---------------------------------------------------------------------------
+
+  // Side s restarts its mirror for direction s. Every old flit of side s has
+  // reached the peer before this point, so those not delivered are gone for
+  // good. Credits that the peer put on its old words and that never arrived
+  // were dropped with its replay buffer.
+  function automatic void reload_bases(int s);
+    if (!put_ready[1-s]) begin
+      fail($sformatf("side %0d restarted its mirror before side %0d left UP", s, 1 - s));
+      return;
+    end
+    for (int v = 0; v < NUM_VCS; v++) begin
+      flight_base[s][v] = accepted[s][v] - delivered[s][v];
+      dropped_credits[s][v] = put_old[1-s][v] - credited[s][v];
+    end
+    if (!retrain_open)
+      fail($sformatf("side %0d restarted its mirror again after the retrain had completed", s));
+    reloaded[s] = 1;
+  endfunction
+
+  function automatic void follow_retrain();
+    for (int s = 0; s < SIDES; s++) begin
+      down_cycles[s] = link_up[s] ? 0 : down_cycles[s] + 1;
+
+      // Leaving UP: the check waits for the retrain to finish
+      if (down_cycles[s] == 1) begin
+        leave_points[s].push_back(accept_packets[s].size());
+        retrain_open = 1;
+        credit_exact = 0;
+        reloaded[0]  = 0;
+        reloaded[1]  = 0;
+      end
+
+      // The old stream has left the transmit register by now
+      if (down_cycles[s] == 4) begin
+        for (int v = 0; v < NUM_VCS; v++) put_old[s][v] = `PICK(s, u_serializer.credits_put[v]);
+        `SET(s, u_serializer.stream_known, 0)
+        put_ready[s] = 1;
+      end
+
+      // Reload value: peer buffer plus its pending credits
+      if (mirror_load[s] && put_ready[1-s]) begin
+        reload_checks[s]++;
+        for (int v = 0; v < NUM_VCS; v++) begin
+          longint held;
+          held = longint'(
+          `PICK(1 - s, u_sink.queue[v].size())
+          ) + longint'(
+          `PICK(1 - s, u_sink.returned[v])
+          ) - put_old[1-s][v];
+          if (longint'(mirror_count[s][v]) != held) begin
+            fail($sformatf(
+                 "side %0d VC%0d mirror reloaded with %0d, peer holds %0d",
+                 s,
+                 v,
+                 mirror_count[s][v],
+                 held
+                 ));
+          end
+        end
+      end
+    end
+
+    if (retrain_open && reloaded[0] && reloaded[1] && link_up[0] && link_up[1]) begin
+      retrain_open = 0;
+      credit_exact = 1;
+    end
+  endfunction
+
+  // Every packet of side s with a flit never delivered must be counted as
+  // truncated by side s, and its flits must have been in the replay window
+  // when side s left UP
+  task automatic check_truncation(int s);
+    int missing = 0;
+    int bound = 0;
+    for (int p = 0; p < packet_flits[s].size(); p++) begin
+      if (packet_delivered[s][p] > packet_flits[s][p])
+        fail($sformatf("side %0d packet %0d delivered more flits than sent", s, p));
+      if (packet_delivered[s][p] < packet_flits[s][p]) missing++;
+    end
+    for (int v = 0; v < NUM_VCS; v++) begin
+      foreach (order_of[s][v][number]) begin
+        bit inside_window = 0;
+        foreach (leave_points[s][k]) begin
+          if (order_of[s][v][number] < leave_points[s][k]
+              && order_of[s][v][number] + REPLAY_DEPTH >= leave_points[s][k])
+            inside_window = 1;
+        end
+        if (!inside_window && number < int'(may_lose[s][v])) begin
+          fail($sformatf("side %0d VC%0d flit %0d lost outside the replay window", s, v, number));
+          break;
+        end
+      end
+    end
+    foreach (leave_points[s][k]) begin
+      int seen[int];
+      for (longint n = leave_points[s][k] - REPLAY_DEPTH; n < leave_points[s][k]; n++) begin
+        if (n >= 0) seen[accept_packets[s][n]] = 1;
+      end
+      bound += seen.num();
+    end
+    $display(
+        "side %0d: %0d packets sent, %0d not delivered whole, %0d counted truncated, at most %0d in the replay buffer",
+        s, packet_flits[s].size(), missing, event_count[s][4], bound);
+    if (missing > event_count[s][4])
+      fail($sformatf(
+           "side %0d: %0d packets not delivered whole, only %0d counted truncated",
+           s,
+           missing,
+           event_count[s][4]
+           ));
+    if (event_count[s][4] > bound)
+      fail($sformatf(
+           "side %0d counted %0d truncated packets, the replay buffer held at most %0d",
+           s,
+           event_count[s][4],
+           bound
+           ));
+  endtask
 
   // ---------------------------------------------------------------------------
   // Test helpers

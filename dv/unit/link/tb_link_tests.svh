@@ -195,8 +195,15 @@ task automatic test_lost_last_word();
 endtask
 
 // ---------------------------------------------------------------------------
-// Link drop and retrain with kept state
+// Link drop shorter than the death time
 // ---------------------------------------------------------------------------
+
+// Cut of 100 cycles. The watchdog also counts the heartbeat gap before the
+// cut and the wait for the first word and the NAK round trip after it, which
+// together reach about 90 cycles, so cuts from 170 cycles already end in a
+// death on some seeds.
+localparam int SHORT_CUT = 100;
+localparam int LONG_CUT = 400;
 
 task automatic cut_and_restore(int first, int second, int gap, int length);
   `SET(first, u_serializer.cut, 1)
@@ -207,43 +214,56 @@ task automatic cut_and_restore(int first, int second, int gap, int length);
   if (second >= 0) `SET(second, u_serializer.cut, 0)
 endtask
 
-// Words in flight A to B lost, link dies and retrains
+// Both sides must have kept their state and resumed by retry
+task automatic expect_resumed(int replaying_side);
+  for (int s = 0; s < SIDES; s++) begin
+    if (event_count[s][2] != 0) fail($sformatf("side %0d declared a short drop dead", s));
+    if (event_count[s][3] != 0) fail($sformatf("side %0d retrained after a short drop", s));
+    if (event_count[s][4] != 0) fail($sformatf("side %0d truncated after a short drop", s));
+  end
+  for (int s = 0; s < SIDES; s++) begin
+    if ((replaying_side < 0 || replaying_side == s) && event_count[s][1] == 0)
+      fail($sformatf("side %0d lost words in the drop but never replayed", s));
+  end
+endtask
+
+// Words in flight A to B and B to A lost
 task automatic test_drop_word_lost();
   wait_up();
   forbid_load = 1;
   traffic(1, 80);
   wait_cycles(700);
-  cut_and_restore(0, 1, 0, 400);
-  wait_up(6000);
+  cut_and_restore(0, 1, 0, SHORT_CUT);
   wait_cycles(1000);
   drain_and_check();
+  expect_resumed(-1);
 endtask
 
-// Words delivered but their ACKs lost, then the link drops
+// Words delivered but their ACKs lost, then the other direction drops too
 task automatic test_drop_ack_lost();
   wait_up();
   forbid_load = 1;
   traffic(1, 80);
   wait_cycles(700);
-  cut_and_restore(1, 0, 30, 400);
-  wait_up(6000);
+  cut_and_restore(1, 0, 30, SHORT_CUT - 30);
   wait_cycles(1000);
   drain_and_check();
+  expect_resumed(-1);
 endtask
 
-// One direction cut: only one side sees the death
+// One direction cut
 task automatic test_drop_one_way();
   wait_up();
   forbid_load = 1;
   traffic(1, 80);
   wait_cycles(700);
-  cut_and_restore(0, -1, 0, 400);
-  wait_up(6000);
+  cut_and_restore(0, -1, 0, SHORT_CUT);
   wait_cycles(1000);
   drain_and_check();
+  expect_resumed(0);
 endtask
 
-// Kept-state retrain while the peer buffer holds 150 flits
+// Drop under traffic while the peer buffer holds at least 150 flits
 task automatic test_retrain_held();
   wait_up();
   forbid_load = 1;
@@ -253,14 +273,45 @@ task automatic test_retrain_held();
   wait_cycles(1500);
   if (buffered_total(1) != 150)
     fail($sformatf("peer buffer holds %0d, expected 150", buffered_total(1)));
-  cut_and_restore(0, 1, 0, 400);
-  wait_up(6000);
   `SET(0, u_source.budget, -1)
   traffic(1, 80);
+  wait_cycles(60);
+  cut_and_restore(0, 1, 0, SHORT_CUT);
   wait_cycles(500);
   `SET(1, u_sink.stall, '0)
   wait_cycles(2000);
   drain_and_check();
+  expect_resumed(-1);
+endtask
+
+// ---------------------------------------------------------------------------
+// Link drop longer than the death time
+// ---------------------------------------------------------------------------
+
+// The dead side discards its replay buffer and retrains with lost_state set,
+// so the peer discards its own and both mirrors restart from the INIT counts
+task automatic long_drop(int first, int second, bit second_dies);
+  wait_up();
+  track_retrain = 1;
+  traffic(1, 80);
+  wait_cycles(700);
+  cut_and_restore(first, second, 0, LONG_CUT);
+  wait_up(6000);
+  wait_cycles(1000);
+  drain_and_check();
+  if (retrain_open) fail("retrain never completed with both mirrors reloaded");
+  if (event_count[1-first][2] == 0)
+    fail($sformatf("side %0d never declared the link dead", 1 - first));
+  if (second_dies && event_count[first][2] == 0)
+    fail($sformatf("side %0d never declared the link dead", first));
+  if (!second_dies && event_count[first][2] != 0)
+    fail($sformatf("side %0d declared the link dead although it kept receiving", first));
+  for (int s = 0; s < SIDES; s++) begin
+    if (event_count[s][3] == 0) fail($sformatf("side %0d never retrained", s));
+    if (event_count[s][4] == 0) fail($sformatf("side %0d counted no truncated packet", s));
+    if (reload_checks[s] == 0) fail($sformatf("side %0d never restarted its mirror", s));
+    check_truncation(s);
+  end
 endtask
 
 // ---------------------------------------------------------------------------
@@ -429,6 +480,8 @@ task automatic run_test(string name);
     "drop_ack_lost":      test_drop_ack_lost();
     "drop_one_way":       test_drop_one_way();
     "retrain_held":       test_retrain_held();
+    "death_drop":         long_drop(0, 1, 1);
+    "death_one_way":      long_drop(0, -1, 0);
     "restart_held":       test_restart_held();
     "restart_full":       test_restart_full();
     "restart_seq0":       test_restart_seq0();
