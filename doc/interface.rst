@@ -696,9 +696,14 @@ to it. The APB slave holds pready low during either reset, and section
 reset.
 
 A port restart discards the packets in the input buffer whose head has not
-left and closes with an error end mark those whose head has left. Every such
-packet adds one to IN_FLUSH of the port, as it does after a flush caused by a
-pointer or free-list error. Packets leaving on the port are handled as in a
+left and closes with an error end mark those whose head has left. Each
+discarded packet adds one to IN_FLUSH of the port and each closed packet adds
+one to IN_LINK_CLOSE, as after a flush caused by a pointer or free-list error.
+A packet that is already being removed (by a route drop, a timeout or a
+double-bit error) or closed (by a link drop) when the restart starts is counted
+only by that earlier cause. The rest of a packet cut by a restart or flush is
+dropped as it arrives and counted nothing more, and a new head is then taken
+without a framing error. Packets leaving on the port are handled as in a
 bring-up that lost state (section `Bring-up and retrain`_). A restart request
 to a port already in restart has no further effect.
 
