@@ -81,3 +81,8 @@ without failing.
 +------+----------------------------------------------+--------------------------------------------------+
 | K15  | Place and route not run                      | ``make pnr`` is not written yet.                 |
 +------+----------------------------------------------+--------------------------------------------------+
+| K16  | Handoff of one output VC between inputs      | With seven inputs sending VC0 to one output, the |
+|      |                                              | output is busy 90% of the time (top_hotspot). A  |
+|      |                                              | new owner takes the VC only after the tail of    |
+|      |                                              | the previous packet won the output stage.        |
++------+----------------------------------------------+--------------------------------------------------+

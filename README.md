@@ -61,13 +61,14 @@ Each figure below is printed by `make test` (the test name is given) on the
 | Figure | Result | Limit | Test |
 |---|---|---|---|
 | Idle VC0 head latency, receive pin to transmit pin | 9 cycles | 9 | top_latency |
-| VC0 8-flit tail, 100% bulk load and 10% VC0 per port | max 37 cycles | 60 | top_vc0_load |
-| Same, bit error rate 1e-6 on every link | max 40 cycles | 60 plus one replay round trip | top_bit_errors |
+| VC0 8-flit tail, 100% bulk load and 10% VC0 per port | mean 16.6, p99 26, max 35 cycles | 60 | top_vc0_load |
+| Same, bit error rate 1e-6 on every link | p99 29, max 46 cycles | 60 plus one replay round trip | top_bit_errors |
+| Seven inputs sending VC0 to one output at 85% load | p99 138, max 178 cycles; output busy 90% when saturated | | top_hotspot |
 | Link death declared to port masked | 258 cycles after the cut | 256 + 16 | top_link_death |
 | Link efficiency, both directions saturated | 97.0% | | link_efficiency |
 | Replay round trip, serializer latency 4 | 19 cycles | | link_replay_rtt |
 | Back-to-back packets on one output VC | 1.000 flit per cycle | | switch_rate |
-| Table lookups per bank, full load with clone walk and scrubber | 0.45 per cycle | | table_lookup_rate |
+| Table lookups per bank, full load with clone walk and scrubber | 0.45 per cycle | | table_clone |
 
 Synthesis without placement (`make synth UNIT=<unit>`, slow corner, outside
 CI) does not yet meet 600 MHz on every unit. The figures and the failing paths
