@@ -7,7 +7,7 @@ SHELL  := /bin/bash
 PYTHON ?= python3
 BUILD  ?= build
 TESTS  ?=
-JOBS   ?= $(shell nproc)
+JOBS   ?= $(shell n=$$(nproc); echo $$(( n > 4 ? n / 2 : 2 )))
 
 export HMK_BUILD := $(abspath $(BUILD))
 export TMPDIR    := /tmp

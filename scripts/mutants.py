@@ -24,6 +24,7 @@ TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 UNITS_FILE = os.path.join(ROOT, "dv", "mutants", "units.txt")
 WAIVERS_FILE = os.path.join(ROOT, "dv", "mutants", "waivers.txt")
 SEED_FILE = os.path.join(ROOT, "dv", "mutants", "seed")
+EQY_DIR = os.path.join(ROOT, "dv", "mutants", "eqy")
 COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "status"]
 UNITS = ["link", "inbuf", "route", "switch", "fault", "mgmt"]
 MAX_WAIVERS = 2
@@ -205,7 +206,27 @@ def run_one(row, timeout):
     test = tests[0]
     outcome = {"FAIL": "killed", "PASS": "survived", "BUILD ERROR": "build error",
                "TIMEOUT": "timeout", "CRASH": "crash"}.get(test.status, test.status.lower())
+    if outcome == "survived" and os.path.exists(os.path.join(EQY_DIR, row["id"] + ".eqy")):
+        return prove_equivalent(row, output)
     return outcome, test.detail
+
+
+def prove_equivalent(row, output):
+    # The script reads gold/ (this repository) and gate/ (the mutated copy)
+    directory = os.path.join(output, "build", "eqy")
+    os.makedirs(directory, exist_ok=True)
+    for name, target in (("gold", ROOT), ("gate", output)):
+        link = os.path.join(directory, name)
+        if not os.path.islink(link):
+            os.symlink(target, link)
+    script = os.path.join(EQY_DIR, row["id"] + ".eqy")
+    log = os.path.join(directory, "eqy.log")
+    with open(log, "w") as handle:
+        result = subprocess.run(["eqy", "-f", "-j", "2", "-d", "work", script], cwd=directory,
+                                stdout=handle, stderr=subprocess.STDOUT)
+    if result.returncode == 0:
+        return "equivalent", "proved by " + os.path.relpath(script, ROOT)
+    return "survived", f"eqy found no proof ({log})"
 
 
 def run(jobs, timeout, update):
@@ -231,6 +252,8 @@ def run(jobs, timeout, update):
         note = ""
         if outcome == "killed":
             killed += 1
+        elif outcome == "equivalent":
+            pass
         elif outcome == "survived":
             survived += 1
             if row["id"] in waivers:
@@ -247,7 +270,9 @@ def run(jobs, timeout, update):
     print()
     for problem in problems:
         print("FAILED " + problem)
-    print(f"{killed} killed, {survived} survived, {len(rows) - killed - survived} could not run")
+    equivalent = sum(1 for row in rows if row["status"] == "equivalent")
+    print(f"{killed} killed, {equivalent} equivalent, {survived} survived, "
+          f"{len(rows) - killed - equivalent - survived} could not run")
     return 1 if problems else 0
 
 

@@ -51,10 +51,23 @@ endfunction
 // Normal operation
 // ---------------------------------------------------------------------------
 
+// A REPLAY is sent only in answer to a NAK
+task automatic expect_no_replay(int cycles);
+  ctrl_msg_t message;
+  repeat (cycles) begin
+    @(negedge clk);
+    for (int s = 0; s < SIDES; s++) begin
+      message = ctrl_msg_t'(tx_word[s].payload);
+      if (tx_valid[s] && tx_word[s].kind == KIND_CONTROL && message.ctype == CTRL_REPLAY)
+        fail($sformatf("side %0d sent a REPLAY on an error-free link", s));
+    end
+  end
+endtask
+
 task automatic test_basic();
   wait_up();
   traffic(1, 60);
-  wait_cycles(5000);
+  expect_no_replay(5000);
   for (int s = 0; s < SIDES; s++) begin
     if (hint_rx[s] !== hint_tx[1-s]) begin
       fail($sformatf("side %0d hint_rx %0d, peer sends %0d", s, hint_rx[s], hint_tx[1-s]));
@@ -318,6 +331,23 @@ endtask
 // Lost state
 // ---------------------------------------------------------------------------
 
+// Core reset leaves token 0 and each entry into training adds one
+task automatic expect_token(int s, logic [VC_W-1:0] token);
+  init_msg_t message;
+  int sent = 0;
+  while (!link_up[s]) begin
+    @(negedge clk);
+    message = init_msg_t'(tx_word[s].payload);
+    if (tx_valid[s] && tx_word[s].kind == KIND_CONTROL
+        && message.ctype inside {CTRL_INIT, CTRL_INIT_ACK}) begin
+      sent++;
+      if (tx_word[s].vc != token)
+        fail($sformatf("side %0d trains with token %0d, expected %0d", s, tx_word[s].vc, token));
+    end
+  end
+  if (sent == 0) fail($sformatf("side %0d came up without sending INIT", s));
+endtask
+
 // Port restart while the peer buffer holds 150 flits
 task automatic test_restart_held();
   wait_up();
@@ -327,7 +357,10 @@ task automatic test_restart_held();
   `SET(1, u_source.enable, 1)
   wait_cycles(1500);
   restart_side(0, 40);
-  wait_up(6000);
+  fork
+    expect_token(0, VC_W'(1));
+    wait_up(6000);
+  join
   `SET(0, u_source.budget, -1)
   traffic(1, 100);
   wait_cycles(3000);

@@ -76,7 +76,7 @@ are listed in doc/known_issues.rst.
 
 ## Use
 
-The test command is `make ci`. It runs:
+The test command is `make -j4 -O ci`, which runs the four targets below side by side:
 
 | Target | What it does |
 |---|---|
