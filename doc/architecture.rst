@@ -329,7 +329,8 @@ VC0 has no VC0 flit outstanding, with its VC0 credit count back to zero and no
 VC0 packet open on it. Together these keep VC0 in order across a change of
 link within a group.
 
-The discard on death and the condition for moving VC0 back are not built yet.
+The discard on death is built, and the condition for moving VC0 back is not
+built yet.
 One case stays open: older VC0 packets can still wait in the neighbor's input
 buffer of the dead link when a newer one arrives through the substitute link.
 
