@@ -233,11 +233,11 @@ package hmk_pkg;
   } rewrite_t;
 
   typedef struct packed {
-    rewrite_t          rewrite;
-    logic [VC_W-1:0]   vc;
-    logic [PORT_W-1:0] port;
+    rewrite_t           rewrite;
+    logic [VC_W-1:0]    vc;
+    logic [PORT_W-1:0]  port;
     logic [INDEX_W-1:0] index;
-    flit_t             flit;
+    flit_t              flit;
   } xbar_flit_t;
 
   localparam int unsigned XBAR_BITS = $bits(xbar_flit_t);

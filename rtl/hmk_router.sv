@@ -6,25 +6,25 @@
 module hmk_router
   import hmk_pkg::*;
 (
-  input  logic                                clk,
-  input  logic                                rst_core_n,
-  input  logic                                rst_apb_n,
+    input logic clk,
+    input logic rst_core_n,
+    input logic rst_apb_n,
 
-  input  logic [NUM_PORTS-1:1]                link_rx_valid,
-  input  logic [NUM_PORTS-1:1][LINK_W-1:0]    link_rx_word,
-  output logic [NUM_PORTS-1:1]                link_tx_valid,
-  output logic [NUM_PORTS-1:1][LINK_W-1:0]    link_tx_word,
+    input  logic [NUM_PORTS-1:1]             link_rx_valid,
+    input  logic [NUM_PORTS-1:1][LINK_W-1:0] link_rx_word,
+    output logic [NUM_PORTS-1:1]             link_tx_valid,
+    output logic [NUM_PORTS-1:1][LINK_W-1:0] link_tx_word,
 
-  input  logic                                psel,
-  input  logic                                penable,
-  input  logic                                pwrite,
-  input  logic [15:0]                         paddr,
-  input  logic [31:0]                         pwdata,
-  output logic [31:0]                         prdata,
-  output logic                                pready,
-  output logic                                pslverr,
+    input  logic        psel,
+    input  logic        penable,
+    input  logic        pwrite,
+    input  logic [15:0] paddr,
+    input  logic [31:0] pwdata,
+    output logic [31:0] prdata,
+    output logic        pready,
+    output logic        pslverr,
 
-  output logic                                irq
+    output logic irq
 );
 
   // ---------------------------------------------------------------------------
@@ -35,47 +35,47 @@ module hmk_router
   logic apb_rst_n;
 
   hmk_rst_sync u_core_rst_sync (
-    .clk     (clk),
-    .rst_in_n(rst_core_n),
-    .rst_n   (rst_n)
+      .clk     (clk),
+      .rst_in_n(rst_core_n),
+      .rst_n   (rst_n)
   );
 
   hmk_rst_sync u_apb_rst_sync (
-    .clk     (clk),
-    .rst_in_n(rst_apb_n),
-    .rst_n   (apb_rst_n)
+      .clk     (clk),
+      .rst_in_n(rst_apb_n),
+      .rst_n   (apb_rst_n)
   );
 
   // ---------------------------------------------------------------------------
   // Unit connections
   // ---------------------------------------------------------------------------
 
-  hmk_flit_if         rx_flit       [NUM_PORTS] ();
-  hmk_credit_if       return_credit [NUM_PORTS] ();
-  hmk_credit_if       rx_credit     [NUM_PORTS] ();
-  hmk_mirror_if       mirror        [NUM_PORTS] ();
-  hmk_txq_if          txq           [NUM_PORTS] ();
-  hmk_port_ctrl_if    port_ctrl     [NUM_PORTS] ();
-  hmk_timeout_if      timeout       [NUM_PORTS] ();
-  hmk_front_if        front         [NUM_PORTS] ();
-  hmk_route_if        route         [NUM_PORTS] ();
-  hmk_xbar_if         xbar_out      [NUM_PORTS] ();
-  hmk_outcredit_if    out_credit    [NUM_PORTS] ();
-  hmk_cfg_if          cfg_bus ();
-  hmk_table_access_if table_access [NUM_GROUPS] ();
+  hmk_flit_if rx_flit[NUM_PORTS] ();
+  hmk_credit_if return_credit[NUM_PORTS] ();
+  hmk_credit_if rx_credit[NUM_PORTS] ();
+  hmk_mirror_if mirror[NUM_PORTS] ();
+  hmk_txq_if txq[NUM_PORTS] ();
+  hmk_port_ctrl_if port_ctrl[NUM_PORTS] ();
+  hmk_timeout_if timeout[NUM_PORTS] ();
+  hmk_front_if front[NUM_PORTS] ();
+  hmk_route_if route[NUM_PORTS] ();
+  hmk_xbar_if xbar_out[NUM_PORTS] ();
+  hmk_outcredit_if out_credit[NUM_PORTS] ();
+  hmk_cfg_if cfg_bus ();
+  hmk_table_access_if table_access[NUM_GROUPS] ();
 
-  logic [NUM_PORTS-1:0][ESTIMATE_W-1:0] estimate;
-  logic [NUM_PORTS-1:0][HINT_W-1:0]     hint_rx;
-  logic [NUM_PORTS-1:0][HINT_W-1:0]     hint_port;
-  logic [HINT_W-1:0]                    hint_router;
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0]  cost_before;
-  logic [NUM_PORTS-1:0][COST_W-1:0]     cost;
+  logic          [ NUM_PORTS-1:0][ESTIMATE_W-1:0] estimate;
+  logic          [ NUM_PORTS-1:0][    HINT_W-1:0] hint_rx;
+  logic          [ NUM_PORTS-1:0][    HINT_W-1:0] hint_port;
+  logic          [    HINT_W-1:0]                 hint_router;
+  logic          [ NUM_PORTS-1:0][ NUM_PORTS-1:0] cost_before;
+  logic          [ NUM_PORTS-1:0][    COST_W-1:0] cost;
 
-  link_events_t  [NUM_PORTS-1:0]  link_events;
-  inbuf_events_t [NUM_PORTS-1:0]  inbuf_events;
-  route_events_t [NUM_PORTS-1:0]  route_events;
-  outq_events_t  [NUM_PORTS-1:0]  outq_events;
-  table_events_t [NUM_GROUPS-1:0] table_events;
+  link_events_t  [ NUM_PORTS-1:0]                 link_events;
+  inbuf_events_t [ NUM_PORTS-1:0]                 inbuf_events;
+  route_events_t [ NUM_PORTS-1:0]                 route_events;
+  outq_events_t  [ NUM_PORTS-1:0]                 outq_events;
+  table_events_t [NUM_GROUPS-1:0]                 table_events;
 
   // ---------------------------------------------------------------------------
   // Link ports
@@ -83,33 +83,33 @@ module hmk_router
 
   for (genvar port = 1; port < NUM_PORTS; port++) begin : g_link
     hmk_link u_link (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .rx_valid        (link_rx_valid[port]),
-      .rx_word         (link_word_t'(link_rx_word[port])),
-      .tx_valid        (link_tx_valid[port]),
-      .tx_word         (link_tx_word[port]),
-      .rx_flit         (rx_flit[port]),
-      .return_credit   (return_credit[port]),
-      .rx_credit       (rx_credit[port]),
-      .mirror          (mirror[port]),
-      .tx_flit         (txq[port]),
-      .ctrl            (port_ctrl[port]),
-      .heartbeat_period(cfg_bus.cfg.heartbeat_period),
-      .hint_tx         (hint_router),
-      .hint_rx         (hint_rx[port]),
-      .events          (link_events[port])
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .rx_valid        (link_rx_valid[port]),
+        .rx_word         (link_word_t'(link_rx_word[port])),
+        .tx_valid        (link_tx_valid[port]),
+        .tx_word         (link_tx_word[port]),
+        .rx_flit         (rx_flit[port]),
+        .return_credit   (return_credit[port]),
+        .rx_credit       (rx_credit[port]),
+        .mirror          (mirror[port]),
+        .tx_flit         (txq[port]),
+        .ctrl            (port_ctrl[port]),
+        .heartbeat_period(cfg_bus.cfg.heartbeat_period),
+        .hint_tx         (hint_router),
+        .hint_rx         (hint_rx[port]),
+        .events          (link_events[port])
     );
   end
 
   // Management port has no link
-  assign hint_rx[0]               = '0;
-  assign link_events[0]           = '0;
+  assign hint_rx[0]                = '0;
+  assign link_events[0]            = '0;
   assign port_ctrl[0].link_up      = 1'b1;
   assign port_ctrl[0].link_dead    = 1'b0;
   assign port_ctrl[0].link_retrain = 1'b0;
-  assign mirror[0].load           = 1'b0;
-  assign mirror[0].count          = '0;
+  assign mirror[0].load            = 1'b0;
+  assign mirror[0].count           = '0;
 
   // ---------------------------------------------------------------------------
   // Input side
@@ -121,18 +121,18 @@ module hmk_router
     localparam int unsigned SHARED = (port == MGMT_PORT) ? MGMT_SHARED_POOL : SHARED_POOL;
 
     hmk_inbuf #(
-      .SLOTS   (SLOTS),
-      .RESERVED(RESERVED),
-      .SHARED  (SHARED)
+        .SLOTS   (SLOTS),
+        .RESERVED(RESERVED),
+        .SHARED  (SHARED)
     ) u_inbuf (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .in     (rx_flit[port]),
-      .credit (return_credit[port]),
-      .front  (front[port]),
-      .ctrl   (port_ctrl[port]),
-      .timeout(timeout[port]),
-      .events (inbuf_events[port])
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .in     (rx_flit[port]),
+        .credit (return_credit[port]),
+        .front  (front[port]),
+        .ctrl   (port_ctrl[port]),
+        .timeout(timeout[port]),
+        .events (inbuf_events[port])
     );
   end
 
@@ -141,45 +141,45 @@ module hmk_router
   // ---------------------------------------------------------------------------
 
   hmk_costorder u_costorder (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .estimate(estimate),
-    .hint    (hint_rx),
-    .cfg     (cfg_bus),
-    .order   (cost_before),
-    .cost    (cost)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .estimate(estimate),
+      .hint    (hint_rx),
+      .cfg     (cfg_bus),
+      .order   (cost_before),
+      .cost    (cost)
   );
 
   for (genvar group = 0; group < NUM_GROUPS; group++) begin : g_group
-    hmk_lookup_if lookup [GROUP_SIZE] ();
+    hmk_lookup_if lookup[GROUP_SIZE] ();
 
     hmk_table #(
-      .GROUP(group)
+        .GROUP(group)
     ) u_table (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .lookup(lookup),
-      .access(table_access[group]),
-      .cfg   (cfg_bus),
-      .events(table_events[group])
+        .clk   (clk),
+        .rst_n (rst_n),
+        .lookup(lookup),
+        .access(table_access[group]),
+        .cfg   (cfg_bus),
+        .events(table_events[group])
     );
 
     for (genvar member = 0; member < GROUP_SIZE; member++) begin : g_member
       localparam int unsigned PORT = group * GROUP_SIZE + member;
 
       hmk_route #(
-        .PORT(PORT)
+          .PORT(PORT)
       ) u_route (
-        .clk    (clk),
-        .rst_n  (rst_n),
-        .front  (front[PORT]),
-        .lookup (lookup[member]),
-        .route  (route[PORT]),
-        .timeout(timeout[PORT]),
-        .cfg    (cfg_bus),
-        .order  (cost_before),
-        .cost   (cost),
-        .events (route_events[PORT])
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .front  (front[PORT]),
+          .lookup (lookup[member]),
+          .route  (route[PORT]),
+          .timeout(timeout[PORT]),
+          .cfg    (cfg_bus),
+          .order  (cost_before),
+          .cost   (cost),
+          .events (route_events[PORT])
       );
     end
   end
@@ -189,13 +189,13 @@ module hmk_router
   // ---------------------------------------------------------------------------
 
   hmk_switch u_switch (
-    .clk   (clk),
-    .rst_n (rst_n),
-    .front (front),
-    .route (route),
-    .credit(out_credit),
-    .out   (xbar_out),
-    .cfg   (cfg_bus)
+      .clk   (clk),
+      .rst_n (rst_n),
+      .front (front),
+      .route (route),
+      .credit(out_credit),
+      .out   (xbar_out),
+      .cfg   (cfg_bus)
   );
 
   // ---------------------------------------------------------------------------
@@ -204,19 +204,19 @@ module hmk_router
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_output
     hmk_outq #(
-      .PORT(port)
+        .PORT(port)
     ) u_outq (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in       (xbar_out[port]),
-      .credit   (out_credit[port]),
-      .rx_credit(rx_credit[port]),
-      .mirror   (mirror[port]),
-      .tx       (txq[port]),
-      .cfg      (cfg_bus),
-      .estimate (estimate[port]),
-      .hint     (hint_port[port]),
-      .events   (outq_events[port])
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in       (xbar_out[port]),
+        .credit   (out_credit[port]),
+        .rx_credit(rx_credit[port]),
+        .mirror   (mirror[port]),
+        .tx       (txq[port]),
+        .cfg      (cfg_bus),
+        .estimate (estimate[port]),
+        .hint     (hint_port[port]),
+        .events   (outq_events[port])
     );
   end
 
@@ -229,9 +229,7 @@ module hmk_router
     end
   end
 
-  function automatic logic [HINT_W-1:0] max_hint(
-    input logic [NUM_PORTS-1:0][HINT_W-1:0] hints
-  );
+  function automatic logic [HINT_W-1:0] max_hint(input logic [NUM_PORTS-1:0][HINT_W-1:0] hints);
     logic [HINT_W-1:0] result;
     result = '0;
     for (int port = 0; port < NUM_PORTS; port++) begin
@@ -256,57 +254,57 @@ module hmk_router
   logic                 vote_corrected;
 
   hmk_fault u_fault (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .cfg            (cfg_bus),
-    .port           (port_ctrl),
-    .timeout        (timeout),
-    .cfg_we         (cfg_we),
-    .cfg_wmask      (cfg_wmask),
-    .cfg_wdata      (cfg_wdata),
-    .port_restart   (port_restart),
-    .port_reenable  (port_reenable),
-    .port_masked    (port_masked),
-    .port_dead      (port_dead),
-    .port_up        (port_up),
-    .port_restarting(port_restarting),
-    .vote_corrected (vote_corrected)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg            (cfg_bus),
+      .port           (port_ctrl),
+      .timeout        (timeout),
+      .cfg_we         (cfg_we),
+      .cfg_wmask      (cfg_wmask),
+      .cfg_wdata      (cfg_wdata),
+      .port_restart   (port_restart),
+      .port_reenable  (port_reenable),
+      .port_masked    (port_masked),
+      .port_dead      (port_dead),
+      .port_up        (port_up),
+      .port_restarting(port_restarting),
+      .vote_corrected (vote_corrected)
   );
 
   hmk_mgmt u_mgmt (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .apb_rst_n      (apb_rst_n),
-    .psel           (psel),
-    .penable        (penable),
-    .pwrite         (pwrite),
-    .paddr          (paddr),
-    .pwdata         (pwdata),
-    .prdata         (prdata),
-    .pready         (pready),
-    .pslverr        (pslverr),
-    .irq            (irq),
-    .link_events    (link_events),
-    .inbuf_events   (inbuf_events),
-    .route_events   (route_events),
-    .outq_events    (outq_events),
-    .table_events   (table_events),
-    .table_access   (table_access),
-    .cfg            (cfg_bus),
-    .cfg_we         (cfg_we),
-    .cfg_wmask      (cfg_wmask),
-    .cfg_wdata      (cfg_wdata),
-    .port_restart   (port_restart),
-    .port_reenable  (port_reenable),
-    .port_masked    (port_masked),
-    .port_dead      (port_dead),
-    .port_up        (port_up),
-    .port_restarting(port_restarting),
-    .vote_corrected (vote_corrected),
-    .response       (rx_flit[0]),
-    .response_credit(return_credit[0]),
-    .request        (txq[0]),
-    .request_credit (rx_credit[0])
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .apb_rst_n      (apb_rst_n),
+      .psel           (psel),
+      .penable        (penable),
+      .pwrite         (pwrite),
+      .paddr          (paddr),
+      .pwdata         (pwdata),
+      .prdata         (prdata),
+      .pready         (pready),
+      .pslverr        (pslverr),
+      .irq            (irq),
+      .link_events    (link_events),
+      .inbuf_events   (inbuf_events),
+      .route_events   (route_events),
+      .outq_events    (outq_events),
+      .table_events   (table_events),
+      .table_access   (table_access),
+      .cfg            (cfg_bus),
+      .cfg_we         (cfg_we),
+      .cfg_wmask      (cfg_wmask),
+      .cfg_wdata      (cfg_wdata),
+      .port_restart   (port_restart),
+      .port_reenable  (port_reenable),
+      .port_masked    (port_masked),
+      .port_dead      (port_dead),
+      .port_up        (port_up),
+      .port_restarting(port_restarting),
+      .vote_corrected (vote_corrected),
+      .response       (rx_flit[0]),
+      .response_credit(return_credit[0]),
+      .request        (txq[0]),
+      .request_credit (rx_credit[0])
   );
 
 endmodule

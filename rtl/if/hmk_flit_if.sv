@@ -6,9 +6,9 @@
 interface hmk_flit_if;
   import hmk_pkg::*;
 
-  logic            valid;
-  logic [VC_W-1:0] vc;
-  flit_t           flit;
+  logic             valid;
+  logic  [VC_W-1:0] vc;
+  flit_t            flit;
 
   modport source(output valid, output vc, output flit);
   modport sink(input valid, input vc, input flit);

@@ -7,22 +7,22 @@ interface hmk_front_if;
   import hmk_pkg::*;
 
   // Staging heads; valid only with a zero syndrome
-  logic [NUM_VCS-1:0]                 valid;
-  logic [NUM_VCS-1:0]                 next_valid;
-  flit_word_t [NUM_VCS-1:0]           word;
-  logic [NUM_VCS-1:0][INDEX_W-1:0]    index;
+  logic       [NUM_VCS-1:0]              valid;
+  logic       [NUM_VCS-1:0]              next_valid;
+  flit_word_t [NUM_VCS-1:0]              word;
+  logic       [NUM_VCS-1:0][INDEX_W-1:0] index;
 
   // Switch grant, one flit per cycle
-  logic                               pop;
-  logic [VC_W-1:0]                    pop_vc;
+  logic                                  pop;
+  logic       [   VC_W-1:0]              pop_vc;
 
   // Route drops the packet whose head is at the front
-  logic                               discard;
-  logic [VC_W-1:0]                    discard_vc;
+  logic                                  discard;
+  logic       [   VC_W-1:0]              discard_vc;
 
   // Packet at the front was removed before its head left; allocators drop
   // any route or VC allocation held for it
-  logic [NUM_VCS-1:0]                 abort;
+  logic       [NUM_VCS-1:0]              abort;
 
   modport buffer(
       output valid,

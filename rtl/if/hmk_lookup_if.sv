@@ -6,19 +6,19 @@
 interface hmk_lookup_if;
   import hmk_pkg::*;
 
-  logic              req;
-  logic [DEST_W-1:0] dest;
-  logic              epoch;
-  logic [VC_W-1:0]   vc;
-  logic              gnt;
+  logic                        req;
+  logic           [DEST_W-1:0] dest;
+  logic                        epoch;
+  logic           [  VC_W-1:0] vc;
+  logic                        gnt;
 
   // Response is the row as read; cancel marks a non-zero syndrome, and the
   // corrected response follows in a later cycle
-  logic              rsp_valid;
-  logic              rsp_cancel;
-  logic [VC_W-1:0]   rsp_vc;
-  lookup_status_e    rsp_status;
-  route_entry_t      rsp_entry;
+  logic                        rsp_valid;
+  logic                        rsp_cancel;
+  logic           [  VC_W-1:0] rsp_vc;
+  lookup_status_e              rsp_status;
+  route_entry_t                rsp_entry;
 
   modport route(
       output req,

@@ -14,18 +14,8 @@ interface hmk_outcredit_if;
 
   // Grant spends one credit in the same cycle
   logic               spend;
-  logic [VC_W-1:0]    spend_vc;
+  logic [   VC_W-1:0] spend_vc;
 
-  modport outq(
-      output available,
-      output dead,
-      input spend,
-      input spend_vc
-  );
-  modport alloc(
-      input available,
-      input dead,
-      output spend,
-      output spend_vc
-  );
+  modport outq(output available, output dead, input spend, input spend_vc);
+  modport alloc(input available, input dead, output spend, output spend_vc);
 endinterface

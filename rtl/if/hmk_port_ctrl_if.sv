@@ -20,19 +20,8 @@ interface hmk_port_ctrl_if;
   // Buffer to link: flits held per VC, for INIT
   logic [NUM_VCS-1:0][HELD_W-1:0] held;
 
-  modport link(
-      output link_up,
-      output link_dead,
-      output link_retrain,
-      input restart,
-      input held
-  );
-  modport buffer(
-      input link_up,
-      input restart,
-      output restart_req,
-      output held
-  );
+  modport link(output link_up, output link_dead, output link_retrain, input restart, input held);
+  modport buffer(input link_up, input restart, output restart_req, output held);
   modport fault(
       input link_up,
       input link_dead,

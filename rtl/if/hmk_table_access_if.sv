@@ -12,19 +12,19 @@ interface hmk_table_access_if;
     TABLE_CLONE = 2'd2
   } table_cmd_e;
 
-  logic              req;
-  table_cmd_e        cmd;
-  logic [DEST_W-1:0] row;
-  logic              epoch;
-  route_entry_t      wdata;
-  logic              busy;
+  logic                      req;
+  table_cmd_e                cmd;
+  logic         [DEST_W-1:0] row;
+  logic                      epoch;
+  route_entry_t              wdata;
+  logic                      busy;
 
-  logic              done;
-  route_entry_t      rdata;
-  logic              rdata_corrected;
-  logic              rdata_uncorrectable;
+  logic                      done;
+  route_entry_t              rdata;
+  logic                      rdata_corrected;
+  logic                      rdata_uncorrectable;
 
-  logic              clone_active;
+  logic                      clone_active;
 
   modport mgmt(
       output req,

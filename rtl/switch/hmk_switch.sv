@@ -66,26 +66,26 @@ module hmk_switch (
   // ---------------------------------------------------------------------------
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    assign front_valid[p]          = front[p].valid;
-    assign front_word[p]           = front[p].word;
-    assign front_index[p]          = front[p].index;
-    assign front_abort[p]          = front[p].abort;
-    assign front[p].pop            = pop[p];
-    assign front[p].pop_vc         = pop_vc[p];
+    assign front_valid[p]     = front[p].valid;
+    assign front_word[p]      = front[p].word;
+    assign front_index[p]     = front[p].index;
+    assign front_abort[p]     = front[p].abort;
+    assign front[p].pop       = pop[p];
+    assign front[p].pop_vc    = pop_vc[p];
 
-    assign route_valid[p]          = route[p].valid;
-    assign route_port[p]           = route[p].port;
-    assign route_mask[p]           = route[p].vc_mask;
-    assign route_rewrite[p]        = route[p].rewrite;
-    assign route[p].ack            = va_grant[p*NUM_VCS+:NUM_VCS];
+    assign route_valid[p]     = route[p].valid;
+    assign route_port[p]      = route[p].port;
+    assign route_mask[p]      = route[p].vc_mask;
+    assign route_rewrite[p]   = route[p].rewrite;
+    assign route[p].ack       = va_grant[p*NUM_VCS+:NUM_VCS];
 
-    assign available[p]            = credit[p].available;
-    assign dead[p]                 = credit[p].dead;
-    assign credit[p].spend         = spend[p];
-    assign credit[p].spend_vc      = grant_vc[p];
+    assign available[p]       = credit[p].available;
+    assign dead[p]            = credit[p].dead;
+    assign credit[p].spend    = spend[p];
+    assign credit[p].spend_vc = grant_vc[p];
 
-    assign out[p].valid            = out_valid[p];
-    assign out[p].word             = out_word[p];
+    assign out[p].valid       = out_valid[p];
+    assign out[p].word        = out_word[p];
   end
 
   // ---------------------------------------------------------------------------
