@@ -150,18 +150,22 @@ module hmk_router
       .cost    (cost)
   );
 
+  logic [ NUM_PORTS-1:0] route_upset;
+  logic [NUM_GROUPS-1:0] table_upset;
+
   for (genvar group = 0; group < NUM_GROUPS; group++) begin : g_group
     hmk_lookup_if lookup[GROUP_SIZE] ();
 
     hmk_table #(
         .GROUP(group)
     ) u_table (
-        .clk   (clk),
-        .rst_n (rst_n),
-        .lookup(lookup),
-        .access(table_access[group]),
-        .cfg   (cfg_bus),
-        .events(table_events[group])
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .lookup         (lookup),
+        .access         (table_access[group]),
+        .cfg            (cfg_bus),
+        .events         (table_events[group]),
+        .upset_corrected(table_upset[group])
     );
 
     for (genvar member = 0; member < GROUP_SIZE; member++) begin : g_member
@@ -170,16 +174,17 @@ module hmk_router
       hmk_route #(
           .PORT(PORT)
       ) u_route (
-          .clk    (clk),
-          .rst_n  (rst_n),
-          .front  (front[PORT]),
-          .lookup (lookup[member]),
-          .route  (route[PORT]),
-          .timeout(timeout[PORT]),
-          .cfg    (cfg_bus),
-          .order  (cost_before),
-          .cost   (cost),
-          .events (route_events[PORT])
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .front          (front[PORT]),
+          .lookup         (lookup[member]),
+          .route          (route[PORT]),
+          .timeout        (timeout[PORT]),
+          .cfg            (cfg_bus),
+          .order          (cost_before),
+          .cost           (cost),
+          .events         (route_events[PORT]),
+          .upset_corrected(route_upset[PORT])
       );
     end
   end
@@ -268,6 +273,7 @@ module hmk_router
       .port_dead      (port_dead),
       .port_up        (port_up),
       .port_restarting(port_restarting),
+      .upset_corrected((|route_upset) || (|table_upset)),
       .vote_corrected (vote_corrected)
   );
 

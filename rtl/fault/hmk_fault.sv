@@ -14,6 +14,7 @@ module hmk_fault (
     input  hmk_pkg::cfg_t                                  cfg_wdata,
     input  logic                  [hmk_pkg::NUM_PORTS-1:0] port_restart,
     input  logic                  [hmk_pkg::NUM_PORTS-1:0] port_reenable,
+    input  logic                                           upset_corrected,
     output logic                  [hmk_pkg::NUM_PORTS-1:0] port_masked,
     output logic                  [hmk_pkg::NUM_PORTS-1:0] port_dead,
     output logic                  [hmk_pkg::NUM_PORTS-1:0] port_up,
@@ -68,6 +69,8 @@ module hmk_fault (
   logic [NUM_PORTS-1:0] live_d;
   logic [NUM_PORTS-1:0] live_q;
   logic                 corrected_q;
+  logic                 live_mismatch;
+  logic                 timeout_mismatch;
 
   // ---------------------------------------------------------------------------
   // Configuration register file
@@ -164,16 +167,21 @@ module hmk_fault (
   // Live ports
   // ---------------------------------------------------------------------------
 
-  // Recomputed every cycle from voted state, so an upset here lasts one cycle
   assign live_d  = config_q.port_enable & link_up & ~port_masked & ~port_restarting;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      live_q <= '0;
-    end else begin
-      live_q <= live_d;
-    end
-  end
+  // Voted as well, because a live bit that flips for one cycle can hand a
+  // head to a dead port, and that route would be kept.
+  hmk_tmr_reg #(
+      .WIDTH      (NUM_PORTS),
+      .RESET_VALUE('0)
+  ) u_live (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .d       (live_d),
+      .q       (live_q),
+      .mismatch(live_mismatch)
+  );
 
   assign cfg.port_live = live_q;
 
@@ -182,10 +190,11 @@ module hmk_fault (
   // ---------------------------------------------------------------------------
 
   hmk_fault_timeout u_timeout (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .packet_timeout(config_q.packet_timeout),
-      .timeout       (timeout)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .packet_timeout (config_q.packet_timeout),
+      .timeout        (timeout),
+      .upset_corrected(timeout_mismatch)
   );
 
   // ---------------------------------------------------------------------------
@@ -196,7 +205,8 @@ module hmk_fault (
     if (!rst_n) begin
       corrected_q <= 1'b0;
     end else begin
-      corrected_q <= config_mismatch || (|state_mismatch);
+      corrected_q <= config_mismatch || (|state_mismatch) || live_mismatch || timeout_mismatch
+          || upset_corrected;
     end
   end
 

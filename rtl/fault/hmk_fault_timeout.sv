@@ -4,10 +4,11 @@
 // =============================================================================
 
 module hmk_fault_timeout (
-    input logic                                         clk,
-    input logic                                         rst_n,
-    input logic                [hmk_pkg::TIMEOUT_W-1:0] packet_timeout,
-          hmk_timeout_if.fault                          timeout       [hmk_pkg::NUM_PORTS]
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  logic                [hmk_pkg::TIMEOUT_W-1:0] packet_timeout,
+           hmk_timeout_if.fault                          timeout        [hmk_pkg::NUM_PORTS],
+    output logic                                         upset_corrected
 );
 
   import hmk_pkg::*;
@@ -18,13 +19,28 @@ module hmk_fault_timeout (
   localparam int unsigned TIMER_W = TIMEOUT_W - PRESCALE_W + 1;
   localparam int unsigned LIMIT_OFFSET = 29;
 
-  logic [PRESCALE_W-1:0]              prescale_q;
-  logic                               tick;
-  logic [   TIMER_W-1:0]              limit_q;
-  logic                               enable_q;
+  typedef struct packed {
+    logic [PRESCALE_W-1:0] prescale;
+    logic [TIMER_W-1:0]    limit;
+    logic                  enable;
+  } shared_t;
 
-  logic [ NUM_PORTS-1:0][NUM_VCS-1:0] restart;
-  logic [ NUM_PORTS-1:0][NUM_VCS-1:0] truncate;
+  typedef struct packed {
+    logic [NUM_VCS-1:0][TIMER_W-1:0] count;
+    logic [NUM_VCS-1:0]              truncate;
+  } timer_t;
+
+  shared_t                               shared_q;
+  shared_t                               shared_d;
+  logic                                  shared_mismatch;
+  logic    [ NUM_PORTS-1:0]              timer_mismatch;
+  logic    [PRESCALE_W-1:0]              prescale_q;
+  logic                                  tick;
+  logic    [   TIMER_W-1:0]              limit_q;
+  logic                                  enable_q;
+
+  logic    [ NUM_PORTS-1:0][NUM_VCS-1:0] restart;
+  logic    [ NUM_PORTS-1:0][NUM_VCS-1:0] truncate;
 
   // ---------------------------------------------------------------------------
   // Shared prescaler and limit
@@ -32,26 +48,40 @@ module hmk_fault_timeout (
 
   assign tick = &prescale_q;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      prescale_q <= '0;
-      limit_q    <= '0;
-      enable_q   <= 1'b0;
-    end else begin
-      prescale_q <= prescale_q + 1'b1;
-      limit_q <= TIMER_W'(({1'b0, packet_timeout} + (TIMEOUT_W + 1)'(LIMIT_OFFSET)) >> PRESCALE_W);
-      enable_q <= (packet_timeout != '0);
-    end
-  end
+  assign shared_d.prescale = prescale_q + 1'b1;
+  assign shared_d.limit = TIMER_W'(({1'b0, packet_timeout} + (TIMEOUT_W + 1)'(LIMIT_OFFSET))
+      >> PRESCALE_W);
+  assign shared_d.enable = (packet_timeout != '0);
+
+  hmk_tmr_reg #(
+      .WIDTH      ($bits(shared_t)),
+      .RESET_VALUE('0)
+  ) u_shared (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .d       (shared_d),
+      .q       (shared_q),
+      .mismatch(shared_mismatch)
+  );
+
+  assign prescale_q = shared_q.prescale;
+  assign limit_q    = shared_q.limit;
+  assign enable_q   = shared_q.enable;
 
   // ---------------------------------------------------------------------------
   // Timers
   // ---------------------------------------------------------------------------
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    logic [NUM_VCS-1:0][TIMER_W-1:0] count_q;
-    logic [NUM_VCS-1:0]              expire;
-    logic [NUM_VCS-1:0]              truncate_q;
+    timer_t                            timer_q;
+    timer_t                            timer_d;
+    logic   [NUM_VCS-1:0][TIMER_W-1:0] count_q;
+    logic   [NUM_VCS-1:0]              expire;
+    logic   [NUM_VCS-1:0]              truncate_q;
+
+    assign count_q = timer_q.count;
+    assign truncate_q = timer_q.truncate;
 
     assign restart[p] = ~{NUM_VCS{enable_q}} | ~timeout[p].busy | timeout[p].forward
         | timeout[p].hold;
@@ -62,24 +92,34 @@ module hmk_fault_timeout (
       end
     end
 
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        count_q    <= '0;
-        truncate_q <= '0;
-      end else begin
-        truncate_q <= expire;
-        for (int v = 0; v < NUM_VCS; v++) begin
-          if (restart[p][v] || expire[v]) begin
-            count_q[v] <= '0;
-          end else if (tick) begin
-            count_q[v] <= count_q[v] + 1'b1;
-          end
+    always_comb begin
+      timer_d.truncate = expire;
+      for (int v = 0; v < NUM_VCS; v++) begin
+        timer_d.count[v] = count_q[v];
+        if (restart[p][v] || expire[v]) begin
+          timer_d.count[v] = '0;
+        end else if (tick) begin
+          timer_d.count[v] = count_q[v] + 1'b1;
         end
       end
     end
 
+    hmk_tmr_reg #(
+        .WIDTH      ($bits(timer_t)),
+        .RESET_VALUE('0)
+    ) u_timer (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .we      (1'b1),
+        .d       (timer_d),
+        .q       (timer_q),
+        .mismatch(timer_mismatch[p])
+    );
+
     assign truncate[p]         = truncate_q;
     assign timeout[p].truncate = truncate[p];
   end
+
+  assign upset_corrected = shared_mismatch || (|timer_mismatch);
 
 endmodule

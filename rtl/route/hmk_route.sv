@@ -15,7 +15,8 @@ module hmk_route #(
            hmk_cfg_if.unit                                                          cfg,
     input  logic                   [hmk_pkg::NUM_PORTS-1:0][hmk_pkg::NUM_PORTS-1:0] order,
     input  logic                   [hmk_pkg::NUM_PORTS-1:0][   hmk_pkg::COST_W-1:0] cost,
-    output hmk_pkg::route_events_t                                                  events
+    output hmk_pkg::route_events_t                                                  events,
+    output logic                                                                    upset_corrected
 );
 
   import hmk_pkg::*;
@@ -121,6 +122,27 @@ module hmk_route #(
   // Per-VC state
   // ---------------------------------------------------------------------------
 
+  typedef struct packed {
+    state_e               state;
+    drop_e                reason;
+    route_entry_t         entry;
+    logic                 epoch;
+    logic                 stamped;
+    logic                 by_table;
+    logic                 path;
+    logic                 escape;
+    logic                 misroute;
+    logic [TIMEOUT_W-1:0] wait_count;
+    logic                 valid;
+    logic [PORT_W-1:0]    port;
+    logic [NUM_VCS-1:0]   mask;
+    rewrite_t             rewrite;
+  } vc_state_t;
+
+  vc_state_t    [NUM_VCS-1:0]                vc_q;
+  vc_state_t    [NUM_VCS-1:0]                vc_d;
+  logic         [NUM_VCS-1:0]                vc_mismatch;
+
   state_e       [NUM_VCS-1:0]                state_q;
   drop_e        [NUM_VCS-1:0]                reason_q;
   route_entry_t [NUM_VCS-1:0]                entry_q;
@@ -139,16 +161,47 @@ module hmk_route #(
   logic         [NUM_VCS-1:0][  NUM_VCS-1:0] mask_q;
   rewrite_t     [NUM_VCS-1:0]                rewrite_q;
 
+  // The route result feeds the allocators and the crossbar codeword, so the
+  // whole record is voted and rewritten every cycle.
+  for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
+    hmk_tmr_reg #(
+        .WIDTH      ($bits(vc_state_t)),
+        .RESET_VALUE('0)
+    ) u_state (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .we      (1'b1),
+        .d       (vc_d[v]),
+        .q       (vc_q[v]),
+        .mismatch(vc_mismatch[v])
+    );
+
+    assign state_q[v]    = vc_q[v].state;
+    assign reason_q[v]   = vc_q[v].reason;
+    assign entry_q[v]    = vc_q[v].entry;
+    assign epoch_q[v]    = vc_q[v].epoch;
+    assign stamped_q[v]  = vc_q[v].stamped;
+    assign table_q[v]    = vc_q[v].by_table;
+    assign path_q[v]     = vc_q[v].path;
+    assign escape_q[v]   = vc_q[v].escape;
+    assign misroute_q[v] = vc_q[v].misroute;
+    assign wait_q[v]     = vc_q[v].wait_count;
+    assign valid_q[v]    = vc_q[v].valid;
+    assign port_q[v]     = vc_q[v].port;
+    assign mask_q[v]     = vc_q[v].mask;
+    assign rewrite_q[v]  = vc_q[v].rewrite;
+  end
+
   // ---------------------------------------------------------------------------
   // Lookup request
   // ---------------------------------------------------------------------------
 
-  logic         [NUM_VCS-1:0]                want;
-  logic         [NUM_VCS-1:0]                request;
-  logic         [   VC_W-1:0]                request_vc;
-  logic         [NUM_VCS-1:0]                issued;
-  logic         [NUM_VCS-1:0]                response;
-  logic         [NUM_VCS-1:0]                final_response;
+  logic [NUM_VCS-1:0] want;
+  logic [NUM_VCS-1:0] request;
+  logic [   VC_W-1:0] request_vc;
+  logic [NUM_VCS-1:0] issued;
+  logic [NUM_VCS-1:0] response;
+  logic [NUM_VCS-1:0] final_response;
 
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
@@ -304,129 +357,121 @@ module hmk_route #(
   // State update
   // ---------------------------------------------------------------------------
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      state_q   <= '{default: STATE_IDLE};
-      valid_q   <= '0;
-      escape_q  <= '0;
-      wait_q    <= '0;
-      path_q    <= '0;
-      table_q   <= '0;
-      stamped_q <= '0;
-    end else begin
-      for (int v = 0; v < NUM_VCS; v++) begin
-        case (state_q[v])
-          STATE_IDLE: begin
-            if (front.abort[v]) begin
-              state_q[v] <= STATE_IDLE;
-            end else if (is_path[v]) begin
-              path_q[v]    <= 1'b1;
-              table_q[v]   <= 1'b0;
-              stamped_q[v] <= 1'b0;
-              if (path_bad[v]) begin
-                state_q[v]  <= STATE_DROP;
-                reason_q[v] <= DROP_NO_PORT;
-              end else begin
-                state_q[v]   <= STATE_ROUTED;
-                valid_q[v]   <= 1'b1;
-                port_q[v]    <= path_port[v];
-                mask_q[v]    <= NUM_VCS'(1) << v;
-                rewrite_q[v] <= '{strip: path[v].count != '0, default: 1'b0};
-              end
-            end else if (issued[v]) begin
-              state_q[v]   <= STATE_LOOKUP;
-              path_q[v]    <= 1'b0;
-              table_q[v]   <= 1'b1;
-              stamped_q[v] <= stamping;
-              epoch_q[v]   <= lookup.epoch;
-              escape_q[v]  <= 1'b0;
-              misroute_q[v] <= logical[v].misroute;
-              wait_q[v]    <= '0;
+  always_comb begin
+    for (int v = 0; v < NUM_VCS; v++) begin
+      vc_d[v] = vc_q[v];
+
+      case (state_q[v])
+        STATE_IDLE: begin
+          if (front.abort[v]) begin
+            vc_d[v].state = STATE_IDLE;
+          end else if (is_path[v]) begin
+            vc_d[v].path = 1'b1;
+            vc_d[v].by_table = 1'b0;
+            vc_d[v].stamped = 1'b0;
+            if (path_bad[v]) begin
+              vc_d[v].state  = STATE_DROP;
+              vc_d[v].reason = DROP_NO_PORT;
+            end else begin
+              vc_d[v].state = STATE_ROUTED;
+              vc_d[v].valid = 1'b1;
+              vc_d[v].port = path_port[v];
+              vc_d[v].mask = NUM_VCS'(1) << v;
+              vc_d[v].rewrite = '{strip: path[v].count != '0, default: 1'b0};
+            end
+          end else if (issued[v]) begin
+            vc_d[v].state = STATE_LOOKUP;
+            vc_d[v].path = 1'b0;
+            vc_d[v].by_table = 1'b1;
+            vc_d[v].stamped = stamping;
+            vc_d[v].epoch = lookup.epoch;
+            vc_d[v].escape = 1'b0;
+            vc_d[v].misroute = logical[v].misroute;
+            vc_d[v].wait_count = '0;
+          end
+        end
+
+        STATE_LOOKUP: begin
+          if (front.abort[v]) begin
+            vc_d[v].state = final_response[v] ? STATE_IDLE : STATE_FLUSH;
+          end else if (final_response[v]) begin
+            vc_d[v].entry  = lookup.rsp_entry;
+            vc_d[v].escape = escape_next[v];
+            if (lookup.rsp_status == LOOKUP_RANGE) begin
+              vc_d[v].state  = STATE_DROP;
+              vc_d[v].reason = DROP_RANGE;
+            end else if (lookup.rsp_status == LOOKUP_INVALID) begin
+              vc_d[v].state  = STATE_DROP;
+              vc_d[v].reason = DROP_INVALID;
+            end else if (lookup.rsp_status == LOOKUP_UNCORRECT) begin
+              vc_d[v].state  = STATE_DROP;
+              vc_d[v].reason = DROP_UNCORRECT;
+            end else if (!choice_ok[v]) begin
+              vc_d[v].state  = STATE_DROP;
+              vc_d[v].reason = DROP_NO_PORT;
+            end else begin
+              vc_d[v].state = STATE_ROUTED;
+              vc_d[v].valid = 1'b1;
+              vc_d[v].port = choice_port[v];
+              vc_d[v].mask = choice_mask[v];
+              vc_d[v].rewrite = '{
+                  strip: 1'b0,
+                  set_misroute: choice_misroute[v],
+                  stamp: stamped_q[v],
+                  epoch: epoch_q[v]
+              };
             end
           end
+        end
 
-          STATE_LOOKUP: begin
-            if (front.abort[v]) begin
-              state_q[v] <= final_response[v] ? STATE_IDLE : STATE_FLUSH;
-            end else if (final_response[v]) begin
-              entry_q[v]  <= lookup.rsp_entry;
-              escape_q[v] <= escape_next[v];
-              if (lookup.rsp_status == LOOKUP_RANGE) begin
-                state_q[v]  <= STATE_DROP;
-                reason_q[v] <= DROP_RANGE;
-              end else if (lookup.rsp_status == LOOKUP_INVALID) begin
-                state_q[v]  <= STATE_DROP;
-                reason_q[v] <= DROP_INVALID;
-              end else if (lookup.rsp_status == LOOKUP_UNCORRECT) begin
-                state_q[v]  <= STATE_DROP;
-                reason_q[v] <= DROP_UNCORRECT;
-              end else if (!choice_ok[v]) begin
-                state_q[v]  <= STATE_DROP;
-                reason_q[v] <= DROP_NO_PORT;
-              end else begin
-                state_q[v] <= STATE_ROUTED;
-                valid_q[v] <= 1'b1;
-                port_q[v] <= choice_port[v];
-                mask_q[v] <= choice_mask[v];
-                rewrite_q[v] <= '{
-                    strip: 1'b0,
-                    set_misroute: choice_misroute[v],
-                    stamp: stamped_q[v],
-                    epoch: epoch_q[v]
-                };
-              end
+        STATE_ROUTED: begin
+          if (front.abort[v] || popped[v]) begin
+            vc_d[v].state = STATE_IDLE;
+            vc_d[v].valid = 1'b0;
+          end else if (route.ack[v]) begin
+            vc_d[v].state = STATE_ACKED;
+            vc_d[v].valid = 1'b0;
+          end else if (!path_q[v]) begin
+            // Re-selected every cycle until the allocator takes it
+            vc_d[v].escape = escape_next[v];
+            if (wait_q[v] != WAIT_MAX) begin
+              vc_d[v].wait_count = wait_q[v] + 1'b1;
+            end
+            if (!choice_ok[v]) begin
+              vc_d[v].state  = STATE_DROP;
+              vc_d[v].reason = DROP_NO_PORT;
+              vc_d[v].valid  = 1'b0;
+            end else begin
+              vc_d[v].port = choice_port[v];
+              vc_d[v].mask = choice_mask[v];
+              vc_d[v].rewrite.set_misroute = choice_misroute[v];
             end
           end
+        end
 
-          STATE_ROUTED: begin
-            if (front.abort[v] || popped[v]) begin
-              state_q[v] <= STATE_IDLE;
-              valid_q[v] <= 1'b0;
-            end else if (route.ack[v]) begin
-              state_q[v] <= STATE_ACKED;
-              valid_q[v] <= 1'b0;
-            end else if (!path_q[v]) begin
-              // Re-selected every cycle until the allocator takes it
-              escape_q[v] <= escape_next[v];
-              if (wait_q[v] != WAIT_MAX) begin
-                wait_q[v] <= wait_q[v] + 1'b1;
-              end
-              if (!choice_ok[v]) begin
-                state_q[v]  <= STATE_DROP;
-                reason_q[v] <= DROP_NO_PORT;
-                valid_q[v]  <= 1'b0;
-              end else begin
-                port_q[v]                 <= choice_port[v];
-                mask_q[v]                 <= choice_mask[v];
-                rewrite_q[v].set_misroute <= choice_misroute[v];
-              end
-            end
+        STATE_ACKED: begin
+          if (front.abort[v] || popped[v]) begin
+            vc_d[v].state = STATE_IDLE;
           end
+        end
 
-          STATE_ACKED: begin
-            if (front.abort[v] || popped[v]) begin
-              state_q[v] <= STATE_IDLE;
-            end
+        STATE_DROP: begin
+          if (front.abort[v] || discard_sel[v]) begin
+            vc_d[v].state = STATE_IDLE;
           end
+        end
 
-          STATE_DROP: begin
-            if (front.abort[v] || discard_sel[v]) begin
-              state_q[v] <= STATE_IDLE;
-            end
+        STATE_FLUSH: begin
+          if (final_response[v]) begin
+            vc_d[v].state = STATE_IDLE;
           end
+        end
 
-          STATE_FLUSH: begin
-            if (final_response[v]) begin
-              state_q[v] <= STATE_IDLE;
-            end
-          end
-
-          default: begin
-            state_q[v] <= STATE_IDLE;
-            valid_q[v] <= 1'b0;
-          end
-        endcase
-      end
+        default: begin
+          vc_d[v].state = STATE_IDLE;
+          vc_d[v].valid = 1'b0;
+        end
+      endcase
     end
   end
 
@@ -453,6 +498,9 @@ module hmk_route #(
   // backlog counter per epoch and VC0 flag. At most one lookup is granted
   // every other cycle, so the backlog drains.
   logic          [ EPOCHS-1:0][1:0][BACKLOG_W-1:0] backlog_q;
+  logic          [ EPOCHS-1:0][1:0][BACKLOG_W-1:0] backlog_d;
+  logic                                            backlog_mismatch;
+  logic                                            events_mismatch;
   logic          [ EPOCHS-1:0][1:0][BACKLOG_W+1:0] backlog_total;
   logic          [NUM_VCS-1:0]                     leaving;
   logic                                            leave_found;
@@ -491,21 +539,29 @@ module hmk_route #(
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      backlog_q <= '0;
-    end else begin
-      for (int e = 0; e < EPOCHS; e++) begin
-        for (int c = 0; c < 2; c++) begin
-          logic [BACKLOG_W+1:0] remaining;
-          remaining = backlog_total[e][c]
-              - (BACKLOG_W + 2)'(leave_found && leave_epoch == 1'(e) && leave_control == 1'(c));
-          backlog_q[e][c] <= (remaining > (BACKLOG_W + 2)'(BACKLOG_MAX)) ? BACKLOG_MAX
-              : BACKLOG_W'(remaining);
-        end
+  always_comb begin
+    for (int e = 0; e < EPOCHS; e++) begin
+      for (int c = 0; c < 2; c++) begin
+        logic [BACKLOG_W+1:0] remaining;
+        remaining = backlog_total[e][c]
+            - (BACKLOG_W + 2)'(leave_found && leave_epoch == 1'(e) && leave_control == 1'(c));
+        backlog_d[e][c] = (remaining > (BACKLOG_W + 2)'(BACKLOG_MAX)) ? BACKLOG_MAX
+            : BACKLOG_W'(remaining);
       end
     end
   end
+
+  hmk_tmr_reg #(
+      .WIDTH      ($bits(backlog_q)),
+      .RESET_VALUE('0)
+  ) u_backlog (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .d       (backlog_d),
+      .q       (backlog_q),
+      .mismatch(backlog_mismatch)
+  );
 
   always_comb begin
     events_d  = '0;
@@ -526,12 +582,19 @@ module hmk_route #(
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      events <= '0;
-    end else begin
-      events <= events_d;
-    end
-  end
+  // The epoch counters are voted, so their event pulses are voted too
+  hmk_tmr_reg #(
+      .WIDTH      ($bits(route_events_t)),
+      .RESET_VALUE('0)
+  ) u_events (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .d       (events_d),
+      .q       (events),
+      .mismatch(events_mismatch)
+  );
+
+  assign upset_corrected = (|vc_mismatch) || backlog_mismatch || events_mismatch;
 
 endmodule

@@ -11,10 +11,11 @@ module hmk_table #(
     /* verilator lint_on UNUSEDPARAM */
     input  logic                          clk,
     input  logic                          rst_n,
-           hmk_lookup_if.table_side       lookup[hmk_pkg::GROUP_SIZE],
+           hmk_lookup_if.table_side       lookup         [hmk_pkg::GROUP_SIZE],
            hmk_table_access_if.table_side access,
            hmk_cfg_if.unit                cfg,
-    output hmk_pkg::table_events_t        events
+    output hmk_pkg::table_events_t        events,
+    output logic                          upset_corrected
 );
 
   import hmk_pkg::*;
@@ -26,6 +27,12 @@ module hmk_table #(
   localparam int unsigned WORD_BITS = $bits(entry_word_t);
   localparam bit HAS_RANGE = TABLE_ROWS < (1 << DEST_W);
   localparam logic [BANK_ROW_W-1:0] LAST_BANK_ROW = '1;
+
+  // Both banks can correct a lookup in one cycle, so the extra pulses wait
+  // in a backlog counter. It saturates, which only matters when both banks
+  // correct in most cycles for thousands of cycles.
+  localparam int unsigned BACKLOG_W = 12;
+  localparam logic [BACKLOG_W-1:0] BACKLOG_MAX = '1;
 
   // The commands are rebuilt from their declared values, because one lint
   // tool cannot name an enum constant of an interface through a port.
@@ -48,6 +55,61 @@ module hmk_table #(
     OP_READ,
     OP_WRITE
   } maint_op_e;
+
+  typedef struct packed {
+    logic [GROUP_SIZE-1:0]            granted;
+    logic                             command_valid;
+    command_e                         command;
+    logic [ROW_W-1:0]                 command_row;
+    logic                             command_epoch;
+    route_entry_t                     command_wdata;
+    logic                             done;
+    route_entry_t                     rdata;
+    logic                             rdata_corrected;
+    logic                             rdata_uncorrectable;
+    logic [BANKS-1:0]                 clone_bank;
+    logic [BANKS-1:0][BANK_ROW_W-1:0] clone_row;
+    logic                             clone_target;
+    logic                             scrub_pending;
+    logic [ROW_W-1:0]                 scrub_row;
+    logic [TIMEOUT_W-1:0]             scrub_timer;
+  } control_t;
+
+  // Lookup pipeline and maintenance engine of one bank
+  typedef struct packed {
+    logic                    read;
+    logic                    s3_valid;
+    logic [PORT_INDEX_W-1:0] s3_port;
+    logic [VC_W-1:0]         s3_vc;
+    logic                    s3_epoch;
+    logic                    s3_range;
+    logic                    s4_valid;
+    logic [PORT_INDEX_W-1:0] s4_port;
+    logic [VC_W-1:0]         s4_vc;
+    logic                    s4_epoch;
+    logic                    s4_range;
+    logic                    s5_valid;
+    logic [PORT_INDEX_W-1:0] s5_port;
+    logic [VC_W-1:0]         s5_vc;
+    lookup_status_e          s5_status;
+    route_entry_t            s5_entry;
+    maint_state_e            state;
+    maint_op_e               op;
+    logic [BANK_ROW_W-1:0]   op_row;
+    logic                    op_epoch;
+    logic [7:0]              wait_count;
+  } bank_state_t;
+
+  typedef struct packed {
+    logic [BACKLOG_W-1:0] corrected_pending;
+    table_events_t        events;
+  } event_state_t;
+
+  control_t                                    control_q;
+  control_t                                    control_d;
+  logic                                        control_mismatch;
+  logic           [     BANKS-1:0]             bank_mismatch;
+  logic                                        event_mismatch;
 
   // ---------------------------------------------------------------------------
   // Port requests
@@ -82,13 +144,8 @@ module hmk_table #(
   // A port is not granted in the cycle after a grant. Its response slot in
   // that cycle is then free for a corrected response, which always follows
   // the cancelled one by exactly one cycle.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      granted_q <= '0;
-    end else begin
-      granted_q <= port_gnt;
-    end
-  end
+  assign control_d.granted = port_gnt;
+  assign granted_q         = control_q.granted;
 
   // ---------------------------------------------------------------------------
   // Management command
@@ -120,44 +177,48 @@ module hmk_table #(
     assign accept_in_range = 1'b1;
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      command_valid_q <= 1'b0;
-      done_q          <= 1'b0;
-    end else begin
-      done_q <= (accept && (access.cmd == COMMAND_CLONE || !accept_in_range))
-          || (|bank_command_done);
-      if (accept && access.cmd != COMMAND_CLONE && accept_in_range) begin
-        command_valid_q <= 1'b1;
-      end else if (|bank_command_done) begin
-        command_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (accept) begin
-      command_q       <= access.cmd;
-      command_row_q   <= ROW_W'(access.row);
-      command_epoch_q <= access.epoch;
-      command_wdata_q <= access.wdata;
-    end
-  end
+  assign command_valid_q       = control_q.command_valid;
+  assign command_q             = control_q.command;
+  assign command_row_q         = control_q.command_row;
+  assign command_epoch_q       = control_q.command_epoch;
+  assign command_wdata_q       = control_q.command_wdata;
+  assign done_q                = control_q.done;
+  assign rdata_q               = control_q.rdata;
+  assign rdata_corrected_q     = control_q.rdata_corrected;
+  assign rdata_uncorrectable_q = control_q.rdata_uncorrectable;
 
   // Read data is held until the next read completes, so copies that finish
   // at different cycles can be sampled together.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rdata_q               <= '0;
-      rdata_corrected_q     <= 1'b0;
-      rdata_uncorrectable_q <= 1'b0;
-    end else begin
-      for (int b = 0; b < BANKS; b++) begin
-        if (bank_read_done[b]) begin
-          rdata_q               <= bank_half_corrected[b][command_epoch_q];
-          rdata_corrected_q     <= bank_half_single[b][command_epoch_q];
-          rdata_uncorrectable_q <= bank_half_double[b][command_epoch_q];
-        end
+  always_comb begin
+    control_d.done = (accept && (access.cmd == COMMAND_CLONE || !accept_in_range))
+        || (|bank_command_done);
+
+    control_d.command_valid = command_valid_q;
+    if (accept && access.cmd != COMMAND_CLONE && accept_in_range) begin
+      control_d.command_valid = 1'b1;
+    end else if (|bank_command_done) begin
+      control_d.command_valid = 1'b0;
+    end
+
+    control_d.command       = command_q;
+    control_d.command_row   = command_row_q;
+    control_d.command_epoch = command_epoch_q;
+    control_d.command_wdata = command_wdata_q;
+    if (accept) begin
+      control_d.command       = access.cmd;
+      control_d.command_row   = ROW_W'(access.row);
+      control_d.command_epoch = access.epoch;
+      control_d.command_wdata = access.wdata;
+    end
+
+    control_d.rdata               = rdata_q;
+    control_d.rdata_corrected     = rdata_corrected_q;
+    control_d.rdata_uncorrectable = rdata_uncorrectable_q;
+    for (int b = 0; b < BANKS; b++) begin
+      if (bank_read_done[b]) begin
+        control_d.rdata               = bank_half_corrected[b][command_epoch_q];
+        control_d.rdata_corrected     = bank_half_single[b][command_epoch_q];
+        control_d.rdata_uncorrectable = bank_half_double[b][command_epoch_q];
       end
     end
   end
@@ -181,22 +242,25 @@ module hmk_table #(
 
   assign clone_start = accept && access.cmd == COMMAND_CLONE && !(|clone_bank_q);
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      clone_bank_q   <= '0;
-      clone_row_q    <= '0;
-      clone_target_q <= 1'b0;
-    end else if (clone_start) begin
-      clone_bank_q   <= '1;
-      clone_row_q    <= '0;
-      clone_target_q <= !cfg.cfg.active_epoch;
+  assign clone_bank_q   = control_q.clone_bank;
+  assign clone_row_q    = control_q.clone_row;
+  assign clone_target_q = control_q.clone_target;
+
+  always_comb begin
+    control_d.clone_bank   = clone_bank_q;
+    control_d.clone_row    = clone_row_q;
+    control_d.clone_target = clone_target_q;
+    if (clone_start) begin
+      control_d.clone_bank   = '1;
+      control_d.clone_row    = '0;
+      control_d.clone_target = !cfg.cfg.active_epoch;
     end else begin
       for (int b = 0; b < BANKS; b++) begin
         if (clone_step[b]) begin
-          clone_row_q[b] <= clone_row_q[b] + 1'b1;
+          control_d.clone_row[b] = clone_row_q[b] + 1'b1;
         end
         if (clone_finish[b]) begin
-          clone_bank_q[b] <= 1'b0;
+          control_d.clone_bank[b] = 1'b0;
         end
       end
     end
@@ -219,25 +283,42 @@ module hmk_table #(
   logic [TIMEOUT_W-1:0] scrub_timer_q;
   logic [    BANKS-1:0] scrub_finish;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      scrub_pending_q <= 1'b0;
-      scrub_row_q     <= '0;
-      scrub_timer_q   <= '0;
-    end else begin
-      if (|scrub_finish) begin
-        scrub_pending_q <= 1'b0;
-        scrub_row_q     <= scrub_row_q + 1'b1;
-      end else if (!scrub_pending_q && cfg.cfg.scrub_interval != '0) begin
-        if (scrub_timer_q + 1'b1 >= cfg.cfg.scrub_interval) begin
-          scrub_pending_q <= 1'b1;
-          scrub_timer_q   <= '0;
-        end else begin
-          scrub_timer_q <= scrub_timer_q + 1'b1;
-        end
+  assign scrub_pending_q = control_q.scrub_pending;
+  assign scrub_row_q     = control_q.scrub_row;
+  assign scrub_timer_q   = control_q.scrub_timer;
+
+  always_comb begin
+    control_d.scrub_pending = scrub_pending_q;
+    control_d.scrub_row     = scrub_row_q;
+    control_d.scrub_timer   = scrub_timer_q;
+    if (|scrub_finish) begin
+      control_d.scrub_pending = 1'b0;
+      control_d.scrub_row     = scrub_row_q + 1'b1;
+    end else if (!scrub_pending_q && cfg.cfg.scrub_interval != '0) begin
+      if (scrub_timer_q + 1'b1 >= cfg.cfg.scrub_interval) begin
+        control_d.scrub_pending = 1'b1;
+        control_d.scrub_timer   = '0;
+      end else begin
+        control_d.scrub_timer = scrub_timer_q + 1'b1;
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Voted control state
+  // ---------------------------------------------------------------------------
+
+  hmk_tmr_reg #(
+      .WIDTH      ($bits(control_t)),
+      .RESET_VALUE('0)
+  ) u_control (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .d       (control_d),
+      .q       (control_q),
+      .mismatch(control_mismatch)
+  );
 
   // ---------------------------------------------------------------------------
   // Banks
@@ -318,16 +399,18 @@ module hmk_table #(
     // RAM
     // -------------------------------------------------------------------------
 
-    logic                        ram_en;
-    logic                        ram_we;
-    logic       [BANK_ROW_W-1:0] ram_addr;
-    table_row_t                  ram_wdata;
-    table_row_t                  ram_rdata;
-    logic                        maint_read;
-    logic                        maint_write;
-    logic       [BANK_ROW_W-1:0] maint_addr;
-    logic                        read_q;
-    table_row_t                  row_q;
+    logic                         ram_en;
+    logic                         ram_we;
+    logic        [BANK_ROW_W-1:0] ram_addr;
+    table_row_t                   ram_wdata;
+    table_row_t                   ram_rdata;
+    logic                         maint_read;
+    logic                         maint_write;
+    logic        [BANK_ROW_W-1:0] maint_addr;
+    logic                         read_q;
+    table_row_t                   row_q;
+    bank_state_t                  bank_q;
+    bank_state_t                  bank_d;
 
     assign ram_en   = (lookup_grant && !winner_range) || maint_read || maint_write;
     assign ram_we   = maint_write;
@@ -345,13 +428,8 @@ module hmk_table #(
         .rdata(ram_rdata)
     );
 
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        read_q <= 1'b0;
-      end else begin
-        read_q <= ram_en && !ram_we;
-      end
-    end
+    assign bank_d.read = ram_en && !ram_we;
+    assign read_q      = bank_q.read;
 
     always_ff @(posedge clk) begin
       if (read_q) begin
@@ -371,33 +449,40 @@ module hmk_table #(
     logic                    s4_epoch_q;
     logic                    s4_range_q;
 
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        s3_valid_q    <= 1'b0;
-        s4_valid_q[b] <= 1'b0;
-        s5_valid_q[b] <= 1'b0;
-      end else begin
-        s3_valid_q    <= lookup_grant;
-        s4_valid_q[b] <= s3_valid_q;
-        s5_valid_q[b] <= s4_valid_q[b] && s4_cancel[b];
-      end
-    end
+    // A flipped tag would hand a valid response to the wrong port or VC, so
+    // the tags travel in the voted bank record.
+    assign bank_d.s3_valid = lookup_grant;
+    assign bank_d.s3_port = winner;
+    assign bank_d.s3_vc = port_vc[winner];
+    assign bank_d.s3_epoch = port_epoch[winner];
+    assign bank_d.s3_range = winner_range;
+    assign bank_d.s4_valid = s3_valid_q;
+    assign bank_d.s4_port = s3_port_q;
+    assign bank_d.s4_vc = s3_vc_q;
+    assign bank_d.s4_epoch = s3_epoch_q;
+    assign bank_d.s4_range = s3_range_q;
+    assign bank_d.s5_valid = s4_valid_q[b] && s4_cancel[b];
+    assign bank_d.s5_port = s4_port_q[b];
+    assign bank_d.s5_vc = s4_vc_q[b];
+    assign bank_d.s5_entry = bank_half_corrected[b][s4_epoch_q];
+    assign bank_d.s5_status = bank_half_double[b][s4_epoch_q] ? LOOKUP_UNCORRECT
+        : (bank_half_corrected[b][s4_epoch_q].valid ? LOOKUP_OK : LOOKUP_INVALID);
 
-    always_ff @(posedge clk) begin
-      s3_port_q <= winner;
-      s3_vc_q <= port_vc[winner];
-      s3_epoch_q <= port_epoch[winner];
-      s3_range_q <= winner_range;
-      s4_port_q[b] <= s3_port_q;
-      s4_vc_q[b] <= s3_vc_q;
-      s4_epoch_q <= s3_epoch_q;
-      s4_range_q <= s3_range_q;
-      s5_port_q[b] <= s4_port_q[b];
-      s5_vc_q[b] <= s4_vc_q[b];
-      s5_entry_q[b] <= bank_half_corrected[b][s4_epoch_q];
-      s5_status_q[b] <= bank_half_double[b][s4_epoch_q] ? LOOKUP_UNCORRECT
-          : (bank_half_corrected[b][s4_epoch_q].valid ? LOOKUP_OK : LOOKUP_INVALID);
-    end
+    assign s3_valid_q = bank_q.s3_valid;
+    assign s3_port_q = bank_q.s3_port;
+    assign s3_vc_q = bank_q.s3_vc;
+    assign s3_epoch_q = bank_q.s3_epoch;
+    assign s3_range_q = bank_q.s3_range;
+    assign s4_valid_q[b] = bank_q.s4_valid;
+    assign s4_port_q[b] = bank_q.s4_port;
+    assign s4_vc_q[b] = bank_q.s4_vc;
+    assign s4_epoch_q = bank_q.s4_epoch;
+    assign s4_range_q = bank_q.s4_range;
+    assign s5_valid_q[b] = bank_q.s5_valid;
+    assign s5_port_q[b] = bank_q.s5_port;
+    assign s5_vc_q[b] = bank_q.s5_vc;
+    assign s5_entry_q[b] = bank_q.s5_entry;
+    assign s5_status_q[b] = bank_q.s5_status;
 
     // -------------------------------------------------------------------------
     // Row check
@@ -498,60 +583,104 @@ module hmk_table #(
     assign maint_write = granted && state_q == MAINT_WRITE;
     assign maint_addr  = (state_q == MAINT_IDLE) ? start_row : op_row_q;
 
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        state_q <= MAINT_IDLE;
-        wait_q  <= '0;
-      end else begin
-        if (granted || !wants) begin
-          wait_q <= '0;
-        end else if (wait_q != '1) begin
-          wait_q <= wait_q + 1'b1;
+    assign state_q     = bank_q.state;
+    assign op_q        = bank_q.op;
+    assign op_row_q    = bank_q.op_row;
+    assign op_epoch_q  = bank_q.op_epoch;
+    assign wait_q      = bank_q.wait_count;
+
+    always_comb begin
+      bank_d.wait_count = wait_q;
+      if (granted || !wants) begin
+        bank_d.wait_count = '0;
+      end else if (wait_q != '1) begin
+        bank_d.wait_count = wait_q + 1'b1;
+      end
+
+      bank_d.state = state_q;
+      case (state_q)
+        MAINT_IDLE: begin
+          if (start) begin
+            bank_d.state = granted ? MAINT_WAIT : MAINT_READ;
+          end
         end
-        case (state_q)
-          MAINT_IDLE: begin
-            if (start) begin
-              state_q <= granted ? MAINT_WAIT : MAINT_READ;
-            end
+        MAINT_READ: begin
+          if (granted) begin
+            bank_d.state = MAINT_WAIT;
           end
-          MAINT_READ: begin
-            if (granted) begin
-              state_q <= MAINT_WAIT;
-            end
+        end
+        MAINT_WAIT: begin
+          bank_d.state = MAINT_DECODE;
+        end
+        MAINT_DECODE: begin
+          if (op_q == OP_READ || (op_q == OP_SCRUB && !(|bank_half_single[b]))) begin
+            bank_d.state = MAINT_IDLE;
+          end else begin
+            bank_d.state = MAINT_WRITE;
           end
-          MAINT_WAIT: begin
-            state_q <= MAINT_DECODE;
+        end
+        MAINT_WRITE: begin
+          if (granted) begin
+            bank_d.state = MAINT_IDLE;
           end
-          MAINT_DECODE: begin
-            if (op_q == OP_READ || (op_q == OP_SCRUB && !(|bank_half_single[b]))) begin
-              state_q <= MAINT_IDLE;
-            end else begin
-              state_q <= MAINT_WRITE;
-            end
-          end
-          MAINT_WRITE: begin
-            if (granted) begin
-              state_q <= MAINT_IDLE;
-            end
-          end
-          default: begin
-            state_q <= MAINT_IDLE;
-          end
-        endcase
+        end
+        default: begin
+          bank_d.state = MAINT_IDLE;
+        end
+      endcase
+
+      bank_d.op       = op_q;
+      bank_d.op_row   = op_row_q;
+      bank_d.op_epoch = op_epoch_q;
+      if (start) begin
+        bank_d.op       = start_op;
+        bank_d.op_row   = start_row;
+        bank_d.op_epoch = command_epoch_q;
       end
     end
 
+    hmk_tmr_reg #(
+        .WIDTH      ($bits(bank_state_t)),
+        .RESET_VALUE('0)
+    ) u_state (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .we      (1'b1),
+        .d       (bank_d),
+        .q       (bank_q),
+        .mismatch(bank_mismatch[b])
+    );
+
+    // The row under write-back is held as read with its check bits and
+    // decoded again on the way out, so an upset while it waits is corrected
+    // and never re-encoded into the table.
     always_ff @(posedge clk) begin
-      if (start) begin
-        op_q       <= start_op;
-        op_row_q   <= start_row;
-        op_epoch_q <= command_epoch_q;
-      end
       if (state_q == MAINT_DECODE) begin
-        held_double_q    <= bank_half_double[b];
-        held_corrected_q <= bank_half_corrected[b];
-        held_raw_q       <= bank_half_raw[b];
+        held_raw_q <= bank_half_raw[b];
       end
+    end
+
+    for (genvar h = 0; h < HALVES; h++) begin : g_held
+      entry_word_t                     held_word;
+      // Only the corrected data and the double-error flag are used
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic        [ENTRY_CHECK_W-1:0] held_syndrome;
+      logic                            held_single;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign held_word = entry_word_t'(held_raw_q[h]);
+
+      hmk_secded_dec #(
+          .DATA_W (ENTRY_W),
+          .CHECK_W(ENTRY_CHECK_W)
+      ) u_held_dec (
+          .data          (held_word.entry),
+          .check         (held_word.check),
+          .syndrome      (held_syndrome),
+          .single_error  (held_single),
+          .double_error  (held_double_q[h]),
+          .data_corrected(held_corrected_q[h])
+      );
     end
 
     // -------------------------------------------------------------------------
@@ -640,35 +769,44 @@ module hmk_table #(
   // Events
   // ---------------------------------------------------------------------------
 
-  // Both banks can correct a lookup in one cycle, so the extra pulses wait
-  // in a backlog counter. It saturates, which only matters when both banks
-  // correct in most cycles for thousands of cycles.
-  localparam int unsigned BACKLOG_W = 12;
-  localparam logic [BACKLOG_W-1:0] BACKLOG_MAX = '1;
-
-  logic [BACKLOG_W-1:0] corrected_pending_q;
-  logic [  BACKLOG_W:0] corrected_total;
+  event_state_t                 event_q;
+  event_state_t                 event_d;
+  logic         [BACKLOG_W-1:0] corrected_pending_q;
+  logic         [  BACKLOG_W:0] corrected_total;
 
   assign corrected_total = (BACKLOG_W + 1)'(corrected_pending_q) + (BACKLOG_W + 1)'(s4_corrected[0])
       + (BACKLOG_W + 1)'(s4_corrected[1]);
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      corrected_pending_q <= '0;
-      events              <= '0;
+  always_comb begin
+    event_d = '0;
+    if (corrected_total == '0) begin
+      event_d.corrected_pending = '0;
+    end else if (corrected_total - 1'b1 > (BACKLOG_W + 1)'(BACKLOG_MAX)) begin
+      event_d.corrected_pending = BACKLOG_MAX;
     end else begin
-      if (corrected_total == '0) begin
-        corrected_pending_q <= '0;
-      end else if (corrected_total - 1'b1 > (BACKLOG_W + 1)'(BACKLOG_MAX)) begin
-        corrected_pending_q <= BACKLOG_MAX;
-      end else begin
-        corrected_pending_q <= BACKLOG_W'(corrected_total - 1'b1);
-      end
-      events.lookup_corrected    <= corrected_total != '0;
-      events.scrub_corrected     <= |scrub_corrected;
-      events.scrub_uncorrectable <= |scrub_uncorrectable;
-      events.clone_done          <= (|clone_bank_q) && (clone_bank_q & ~clone_finish) == '0;
+      event_d.corrected_pending = BACKLOG_W'(corrected_total - 1'b1);
     end
+    event_d.events.lookup_corrected    = corrected_total != '0;
+    event_d.events.scrub_corrected     = |scrub_corrected;
+    event_d.events.scrub_uncorrectable = |scrub_uncorrectable;
+    event_d.events.clone_done          = (|clone_bank_q) && (clone_bank_q & ~clone_finish) == '0;
   end
+
+  hmk_tmr_reg #(
+      .WIDTH      ($bits(event_state_t)),
+      .RESET_VALUE('0)
+  ) u_events (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .d       (event_d),
+      .q       (event_q),
+      .mismatch(event_mismatch)
+  );
+
+  assign corrected_pending_q = event_q.corrected_pending;
+  assign events              = event_q.events;
+
+  assign upset_corrected     = control_mismatch || (|bank_mismatch) || event_mismatch;
 
 endmodule

@@ -69,6 +69,10 @@ module hmk_fault_tb;
     assign truncate[p]              = timeout_bus[p].truncate;
   end
 
+  logic unit_upset;
+
+  assign unit_upset = 1'b0;
+
   hmk_fault u_fault (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -80,6 +84,7 @@ module hmk_fault_tb;
       .cfg_wdata      (cfg_wdata),
       .port_restart   (port_restart),
       .port_reenable  (port_reenable),
+      .upset_corrected(unit_upset),
       .port_masked    (port_masked),
       .port_dead      (port_dead),
       .port_up        (port_up),

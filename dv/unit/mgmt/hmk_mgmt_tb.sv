@@ -153,16 +153,19 @@ module hmk_mgmt_tb;
     assign lookup_bus[p].vc    = '0;
   end
 
+  logic [G-1:0] real_upset;
+
   for (genvar g = 0; g < G; g++) begin : g_table
     hmk_table #(
         .GROUP(g)
     ) u_table (
-        .clk   (clk),
-        .rst_n (rst_n),
-        .lookup(lookup_bus[g*GROUP_SIZE+:GROUP_SIZE]),
-        .access(table_bus[g]),
-        .cfg   (cfg_bus),
-        .events(real_events[g])
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .lookup         (lookup_bus[g*GROUP_SIZE+:GROUP_SIZE]),
+        .access         (table_bus[g]),
+        .cfg            (cfg_bus),
+        .events         (real_events[g]),
+        .upset_corrected(real_upset[g])
     );
     assign clone_done[g]   = 1'b0;
     assign table_errors[g] = 0;
@@ -186,6 +189,10 @@ module hmk_mgmt_tb;
   assign dut_table_events = table_events;
 `endif
 
+  logic unit_upset;
+
+  assign unit_upset = 1'b0;
+
   hmk_fault u_fault (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -197,6 +204,7 @@ module hmk_mgmt_tb;
       .cfg_wdata      (cfg_wdata),
       .port_restart   (port_restart),
       .port_reenable  (port_reenable),
+      .upset_corrected(unit_upset),
       .port_masked    (port_masked),
       .port_dead      (port_dead),
       .port_up        (port_up),

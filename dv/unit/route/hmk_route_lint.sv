@@ -32,6 +32,8 @@ module hmk_route_lint
     output logic          [ NUM_PORTS-1:0][   NUM_VCS-1:0]              hold,
     output route_events_t [ NUM_PORTS-1:0]                              route_events,
     output table_events_t [NUM_GROUPS-1:0]                              table_events,
+    output logic          [NUM_GROUPS-1:0]                              table_upset,
+    output logic          [ NUM_PORTS-1:0]                              route_upset,
     output logic          [NUM_GROUPS-1:0]                              access_busy,
     output logic          [NUM_GROUPS-1:0]                              access_done,
     output route_entry_t  [NUM_GROUPS-1:0]                              access_rdata,
@@ -88,12 +90,13 @@ module hmk_route_lint
     hmk_table #(
         .GROUP(g)
     ) u_table (
-        .clk   (clk),
-        .rst_n (rst_n),
-        .lookup(lookup[g*GROUP_SIZE+:GROUP_SIZE]),
-        .access(access[g]),
-        .cfg   (cfg_bus),
-        .events(table_events[g])
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .lookup         (lookup[g*GROUP_SIZE+:GROUP_SIZE]),
+        .access         (access[g]),
+        .cfg            (cfg_bus),
+        .events         (table_events[g]),
+        .upset_corrected(table_upset[g])
     );
   end
 
@@ -123,16 +126,17 @@ module hmk_route_lint
     hmk_route #(
         .PORT(p)
     ) u_route (
-        .clk    (clk),
-        .rst_n  (rst_n),
-        .front  (front[p]),
-        .lookup (lookup[p]),
-        .route  (route[p]),
-        .timeout(timeout[p]),
-        .cfg    (cfg_bus),
-        .order  (order),
-        .cost   (cost),
-        .events (route_events[p])
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .front          (front[p]),
+        .lookup         (lookup[p]),
+        .route          (route[p]),
+        .timeout        (timeout[p]),
+        .cfg            (cfg_bus),
+        .order          (order),
+        .cost           (cost),
+        .events         (route_events[p]),
+        .upset_corrected(route_upset[p])
     );
   end
 

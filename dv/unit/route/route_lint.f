@@ -8,6 +8,7 @@ rtl/if/hmk_table_access_if.sv
 rtl/prim/hmk_secded_enc.sv
 rtl/prim/hmk_secded_dec.sv
 rtl/prim/hmk_rr_arb.sv
+rtl/prim/hmk_tmr_reg.sv
 rtl/prim/hmk_ram_1rw.sv
 -f rtl/route/hmk_route.f
 dv/unit/route/route_access_driver.sv

@@ -88,16 +88,18 @@ module route_tb;
   );
 
   table_events_t table_events;
+  logic          table_upset;
 
   hmk_table #(
       .GROUP(0)
   ) u_table (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .lookup(lookup),
-      .access(access),
-      .cfg   (cfg_bus),
-      .events(table_events)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .lookup         (lookup),
+      .access         (access),
+      .cfg            (cfg_bus),
+      .events         (table_events),
+      .upset_corrected(table_upset)
   );
 
   logic                      access_req;
@@ -130,6 +132,7 @@ module route_tb;
   logic          [TP-1:0][NUM_VCS-1:0]              r_ack;
   logic          [TP-1:0][NUM_VCS-1:0]              t_hold;
   route_events_t [TP-1:0]                           r_events;
+  logic          [TP-1:0]                           r_upset;
   logic          [TP-1:0]                           l_req;
   logic          [TP-1:0]                           l_gnt;
   logic          [TP-1:0][ DEST_W-1:0]              l_dest;
@@ -174,16 +177,17 @@ module route_tb;
     hmk_route #(
         .PORT(p)
     ) u_route (
-        .clk    (clk),
-        .rst_n  (rst_n),
-        .front  (front[p]),
-        .lookup (lookup[p]),
-        .route  (route[p]),
-        .timeout(timeout[p]),
-        .cfg    (cfg_bus),
-        .order  (order),
-        .cost   (cost),
-        .events (r_events[p])
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .front          (front[p]),
+        .lookup         (lookup[p]),
+        .route          (route[p]),
+        .timeout        (timeout[p]),
+        .cfg            (cfg_bus),
+        .order          (order),
+        .cost           (cost),
+        .events         (r_events[p]),
+        .upset_corrected(r_upset[p])
     );
   end
 
