@@ -126,6 +126,45 @@ module hmk_mgmt
     SOURCE_INBAND
   } source_e;
 
+  typedef struct packed {
+    logic              issued;
+    logic              ready;
+    logic              error;
+    logic [WORD_W-1:0] rdata;
+  } apb_state_t;
+
+  typedef struct packed {
+    logic                               inband_older;
+    logic                               accept_valid;
+    source_e                            accept_source;
+    logic                               accept_write;
+    logic [15:0]                        accept_address;
+    logic [WORD_W-1:0]                  accept_wdata;
+    logic                               decode_valid;
+    source_e                            decode_source;
+    logic                               decode_write;
+    decode_t                            decode;
+    logic [WORD_W-1:0]                  wdata;
+    logic                               read_valid;
+    source_e                            read_source;
+    logic                               read_error;
+    logic                               read_port;
+    logic [READ_GROUP_W-1:0]            read_group;
+    logic [WORD_W-1:0]                  global_rdata;
+    logic [READ_GROUPS-1:0][WORD_W-1:0] group_rdata;
+  } engine_state_t;
+
+  typedef struct packed {
+    logic [DEST_W-1:0]    table_row;
+    logic                 table_epoch;
+    logic [1:0]           table_copy;
+    route_entry_t         table_entry;
+    logic [IRQ_W-1:0]     irq_enable;
+    logic [IRQ_W-1:0]     irq_status;
+    logic                 irq;
+    logic [NUM_PORTS-1:0] masked;
+  } register_state_t;
+
   function automatic decode_t decode(input logic [15:0] address, input logic write);
     decode_t result;
     logic    read_only;
@@ -198,88 +237,101 @@ module hmk_mgmt
   // Signals
   // ---------------------------------------------------------------------------
 
-  logic                                                               apb_request;
-  logic                                                               apb_issued_q;
-  logic                                                               apb_ready_q;
-  logic                                                               apb_error_q;
-  logic         [         WORD_W-1:0]                                 apb_rdata_q;
+  apb_state_t                                                            apb_q;
+  apb_state_t                                                            apb_d;
+  engine_state_t                                                         engine_q;
+  engine_state_t                                                         engine_d;
+  register_state_t                                                       registers_q;
+  register_state_t                                                       registers_d;
+  logic                                                                  apb_mismatch;
+  logic                                                                  engine_mismatch;
+  logic                                                                  registers_mismatch;
+  logic                                                                  inband_mismatch;
+  logic                                                                  table_mismatch;
+  logic                                                                  upset_corrected;
 
-  logic                                                               inband_req;
-  logic                                                               inband_write;
-  logic         [               15:0]                                 inband_address;
-  logic         [         WORD_W-1:0]                                 inband_wdata;
-  logic                                                               inband_served;
-  logic                                                               inband_discarded;
-  logic                                                               inband_busy;
-  logic                                                               inband_older_q;
+  logic                                                                  apb_request;
+  logic                                                                  apb_issued_q;
+  logic                                                                  apb_ready_q;
+  logic                                                                  apb_error_q;
+  logic            [         WORD_W-1:0]                                 apb_rdata_q;
 
-  logic                                                               engine_free;
-  logic                                                               grant_apb;
-  logic                                                               grant_inband;
+  logic                                                                  inband_req;
+  logic                                                                  inband_write;
+  logic            [               15:0]                                 inband_address;
+  logic            [         WORD_W-1:0]                                 inband_wdata;
+  logic                                                                  inband_served;
+  logic                                                                  inband_discarded;
+  logic                                                                  inband_busy;
+  logic                                                                  inband_older_q;
 
-  logic                                                               accept_valid_q;
-  source_e                                                            accept_source_q;
-  logic                                                               accept_write_q;
-  logic         [               15:0]                                 accept_address_q;
-  logic         [         WORD_W-1:0]                                 accept_wdata_q;
+  logic                                                                  engine_free;
+  logic                                                                  grant_apb;
+  logic                                                                  grant_inband;
 
-  logic                                                               decode_valid_q;
-  source_e                                                            decode_source_q;
-  logic                                                               decode_write_q;
-  decode_t                                                            decode_q;
-  logic         [         WORD_W-1:0]                                 wdata_q;
+  logic                                                                  accept_valid_q;
+  source_e                                                               accept_source_q;
+  logic                                                                  accept_write_q;
+  logic            [               15:0]                                 accept_address_q;
+  logic            [         WORD_W-1:0]                                 accept_wdata_q;
 
-  logic                                                               read_valid_q;
-  source_e                                                            read_source_q;
-  logic                                                               read_error_q;
-  logic                                                               read_port_q;
-  logic         [   READ_GROUP_W-1:0]                                 read_group_q;
-  logic         [         WORD_W-1:0]                                 global_rdata;
-  logic         [         WORD_W-1:0]                                 global_rdata_q;
-  logic         [    READ_GROUPS-1:0][        WORD_W-1:0]             group_rdata_q;
-  logic         [         WORD_W-1:0]                                 final_rdata;
-  logic                                                               done_apb;
-  logic                                                               done_inband;
+  logic                                                                  decode_valid_q;
+  source_e                                                               decode_source_q;
+  logic                                                                  decode_write_q;
+  decode_t                                                               decode_q;
+  logic            [         WORD_W-1:0]                                 wdata_q;
 
-  logic                                                               write_strobe;
-  logic                                                               unused_wdata;
-  register_e                                                          write_register;
+  logic                                                                  read_valid_q;
+  source_e                                                               read_source_q;
+  logic                                                                  read_error_q;
+  logic                                                                  read_port_q;
+  logic            [   READ_GROUP_W-1:0]                                 read_group_q;
+  logic            [         WORD_W-1:0]                                 global_rdata;
+  logic            [         WORD_W-1:0]                                 global_rdata_q;
+  logic            [    READ_GROUPS-1:0][        WORD_W-1:0]             group_rdata_q;
+  logic            [         WORD_W-1:0]                                 final_rdata;
+  logic                                                                  done_apb;
+  logic                                                                  done_inband;
 
-  logic         [      NUM_PORTS-1:0][    PORT_WORDS-1:0][WORD_W-1:0] port_count;
-  logic         [      NUM_PORTS-1:0][    PORT_WORDS-1:0][WORD_W-1:0] port_words;
-  logic         [     NUM_GROUPS-1:0][TABLE_COUNTERS-1:0][WORD_W-1:0] table_count;
-  logic         [GLOBAL_COUNTERS-1:0][        WORD_W-1:0]             global_count;
-  logic         [                1:0][EPOCH_COUNTERS-1:0][WORD_W-1:0] epoch_count;
-  logic         [      NUM_PORTS-1:0][    PORT_WORDS-1:0]             port_clear;
-  logic         [     NUM_GROUPS-1:0][TABLE_COUNTERS-1:0]             table_clear;
-  logic         [GLOBAL_COUNTERS-1:0]                                 global_clear;
+  logic                                                                  write_strobe;
+  logic                                                                  unused_wdata;
+  register_e                                                             write_register;
 
-  logic         [          IRQ_W-1:0]                                 irq_status_q;
-  logic         [          IRQ_W-1:0]                                 irq_enable_q;
-  logic         [          IRQ_W-1:0]                                 irq_cause;
-  logic         [          IRQ_W-1:0]                                 irq_clear;
-  logic                                                               irq_q;
-  logic         [      NUM_PORTS-1:0]                                 masked_q;
-  logic                                                               cause_link_death;
-  logic                                                               cause_flush;
-  logic                                                               cause_uncorrectable;
-  logic                                                               cause_truncation;
+  logic            [      NUM_PORTS-1:0][    PORT_WORDS-1:0][WORD_W-1:0] port_count;
+  logic            [      NUM_PORTS-1:0][    PORT_WORDS-1:0][WORD_W-1:0] port_words;
+  logic            [     NUM_GROUPS-1:0][TABLE_COUNTERS-1:0][WORD_W-1:0] table_count;
+  logic            [GLOBAL_COUNTERS-1:0][        WORD_W-1:0]             global_count;
+  logic            [                1:0][EPOCH_COUNTERS-1:0][WORD_W-1:0] epoch_count;
+  logic            [      NUM_PORTS-1:0][    PORT_WORDS-1:0]             port_clear;
+  logic            [     NUM_GROUPS-1:0][TABLE_COUNTERS-1:0]             table_clear;
+  logic            [GLOBAL_COUNTERS-1:0]                                 global_clear;
 
-  logic         [         DEST_W-1:0]                                 table_row_q;
-  logic                                                               table_epoch_q;
-  logic         [                1:0]                                 table_copy_q;
-  route_entry_t                                                       table_entry_q;
-  logic                                                               table_start;
-  logic                                                               table_busy;
-  logic                                                               table_done;
-  logic                                                               table_corrected;
-  logic                                                               table_uncorrectable;
-  logic                                                               table_rejected;
-  logic                                                               table_clone_active;
-  logic                                                               table_rdata_load;
-  route_entry_t                                                       table_rdata;
-  logic                                                               table_finish;
-  logic                                                               table_clone_finish;
+  logic            [          IRQ_W-1:0]                                 irq_status_q;
+  logic            [          IRQ_W-1:0]                                 irq_enable_q;
+  logic            [          IRQ_W-1:0]                                 irq_cause;
+  logic            [          IRQ_W-1:0]                                 irq_clear;
+  logic                                                                  irq_q;
+  logic            [      NUM_PORTS-1:0]                                 masked_q;
+  logic                                                                  cause_link_death;
+  logic                                                                  cause_flush;
+  logic                                                                  cause_uncorrectable;
+  logic                                                                  cause_truncation;
+
+  logic            [         DEST_W-1:0]                                 table_row_q;
+  logic                                                                  table_epoch_q;
+  logic            [                1:0]                                 table_copy_q;
+  route_entry_t                                                          table_entry_q;
+  logic                                                                  table_start;
+  logic                                                                  table_busy;
+  logic                                                                  table_done;
+  logic                                                                  table_corrected;
+  logic                                                                  table_uncorrectable;
+  logic                                                                  table_rejected;
+  logic                                                                  table_clone_active;
+  logic                                                                  table_rdata_load;
+  route_entry_t                                                          table_rdata;
+  logic                                                                  table_finish;
+  logic                                                                  table_clone_finish;
 
   // ---------------------------------------------------------------------------
   // APB slave
@@ -289,106 +341,138 @@ module hmk_mgmt
   // this state, so an access caught by it is served again afterwards.
   assign apb_request = psel && penable && !apb_issued_q && !apb_ready_q && apb_rst_n;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || !apb_rst_n) begin
-      apb_issued_q <= 1'b0;
-      apb_ready_q  <= 1'b0;
-      apb_error_q  <= 1'b0;
-      apb_rdata_q  <= '0;
-    end else begin
-      apb_ready_q <= 1'b0;
-      if (grant_apb) begin
-        apb_issued_q <= 1'b1;
-      end
-      if (done_apb && apb_issued_q) begin
-        apb_issued_q <= 1'b0;
-        apb_ready_q  <= 1'b1;
-        apb_error_q  <= read_error_q;
-        apb_rdata_q  <= final_rdata;
-      end
+  always_comb begin
+    apb_d       = apb_q;
+    apb_d.ready = 1'b0;
+    if (grant_apb) begin
+      apb_d.issued = 1'b1;
+    end
+    if (done_apb && apb_issued_q) begin
+      apb_d.issued = 1'b0;
+      apb_d.ready  = 1'b1;
+      apb_d.error  = read_error_q;
+      apb_d.rdata  = final_rdata;
     end
   end
 
-  assign pready  = apb_ready_q && rst_n && apb_rst_n;
+  hmk_tmr_reg #(
+      .WIDTH      ($bits(apb_state_t)),
+      .RESET_VALUE('0)
+  ) u_apb (
+      .clk     (clk),
+      .rst_n   (rst_n && apb_rst_n),
+      .we      (1'b1),
+      .d       (apb_d),
+      .q       (apb_q),
+      .mismatch(apb_mismatch)
+  );
+
+  assign apb_issued_q = apb_q.issued;
+  assign apb_ready_q = apb_q.ready;
+  assign apb_error_q = apb_q.error;
+  assign apb_rdata_q = apb_q.rdata;
+
+  assign pready = apb_ready_q && rst_n && apb_rst_n;
   assign pslverr = apb_error_q;
-  assign prdata  = apb_rdata_q;
+  assign prdata = apb_rdata_q;
 
   // ---------------------------------------------------------------------------
   // Arbitration
   // ---------------------------------------------------------------------------
 
   // One access at a time, oldest source first, APB on a tie
-  assign engine_free  = !accept_valid_q && !decode_valid_q && !read_valid_q;
-  assign grant_apb    = engine_free && apb_request && (!inband_req || !inband_older_q);
+  assign engine_free = !accept_valid_q && !decode_valid_q && !read_valid_q;
+  assign grant_apb = engine_free && apb_request && (!inband_req || !inband_older_q);
   assign grant_inband = engine_free && inband_req && !grant_apb;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      inband_older_q <= 1'b0;
-    end else begin
-      inband_older_q <= (inband_req && !grant_inband)
-          && (inband_older_q || !(apb_request && !grant_apb));
-    end
-  end
+  assign engine_d.inband_older = (inband_req && !grant_inband)
+      && (inband_older_q || !(apb_request && !grant_apb));
 
   // ---------------------------------------------------------------------------
   // Engine: accept, decode, execute and read
   // ---------------------------------------------------------------------------
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      accept_valid_q   <= 1'b0;
-      accept_source_q  <= SOURCE_APB;
-      accept_write_q   <= 1'b0;
-      accept_address_q <= '0;
-      accept_wdata_q   <= '0;
-      decode_valid_q   <= 1'b0;
-      decode_source_q  <= SOURCE_APB;
-      decode_write_q   <= 1'b0;
-      decode_q         <= '0;
-      wdata_q          <= '0;
-      read_valid_q     <= 1'b0;
-      read_source_q    <= SOURCE_APB;
-      read_error_q     <= 1'b0;
-      read_port_q      <= 1'b0;
-      read_group_q     <= '0;
-      global_rdata_q   <= '0;
-      group_rdata_q    <= '0;
-    end else begin
-      accept_valid_q <= grant_apb || grant_inband;
-      if (grant_apb) begin
-        accept_source_q  <= SOURCE_APB;
-        accept_write_q   <= pwrite;
-        accept_address_q <= paddr;
-        accept_wdata_q   <= pwdata;
-      end else if (grant_inband) begin
-        accept_source_q  <= SOURCE_INBAND;
-        accept_write_q   <= inband_write;
-        accept_address_q <= inband_address;
-        accept_wdata_q   <= inband_wdata;
-      end
+  always_comb begin
+    engine_d.accept_valid   = grant_apb || grant_inband;
+    engine_d.accept_source  = accept_source_q;
+    engine_d.accept_write   = accept_write_q;
+    engine_d.accept_address = accept_address_q;
+    engine_d.accept_wdata   = accept_wdata_q;
+    if (grant_apb) begin
+      engine_d.accept_source  = SOURCE_APB;
+      engine_d.accept_write   = pwrite;
+      engine_d.accept_address = paddr;
+      engine_d.accept_wdata   = pwdata;
+    end else if (grant_inband) begin
+      engine_d.accept_source  = SOURCE_INBAND;
+      engine_d.accept_write   = inband_write;
+      engine_d.accept_address = inband_address;
+      engine_d.accept_wdata   = inband_wdata;
+    end
 
-      decode_valid_q <= accept_valid_q;
-      if (accept_valid_q) begin
-        decode_source_q <= accept_source_q;
-        decode_write_q  <= accept_write_q;
-        decode_q        <= decode(accept_address_q, accept_write_q);
-        wdata_q         <= accept_wdata_q;
-      end
+    engine_d.decode_valid  = accept_valid_q;
+    engine_d.decode_source = decode_source_q;
+    engine_d.decode_write  = decode_write_q;
+    engine_d.decode        = decode_q;
+    engine_d.wdata         = wdata_q;
+    if (accept_valid_q) begin
+      engine_d.decode_source = accept_source_q;
+      engine_d.decode_write  = accept_write_q;
+      engine_d.decode        = decode(accept_address_q, accept_write_q);
+      engine_d.wdata         = accept_wdata_q;
+    end
 
-      read_valid_q <= decode_valid_q;
-      if (decode_valid_q) begin
-        read_source_q  <= decode_source_q;
-        read_error_q   <= decode_q.error;
-        read_port_q    <= (decode_q.target == REG_PORT);
-        read_group_q   <= READ_GROUP_W'(decode_q.port >> 3);
-        global_rdata_q <= global_rdata;
-        for (int g = 0; g < READ_GROUPS; g++) begin
-          group_rdata_q[g] <= port_words[g*8+int'(decode_q.port[2:0])][decode_q.word];
-        end
+    engine_d.read_valid   = decode_valid_q;
+    engine_d.read_source  = read_source_q;
+    engine_d.read_error   = read_error_q;
+    engine_d.read_port    = read_port_q;
+    engine_d.read_group   = read_group_q;
+    engine_d.global_rdata = global_rdata_q;
+    engine_d.group_rdata  = group_rdata_q;
+    if (decode_valid_q) begin
+      engine_d.read_source  = decode_source_q;
+      engine_d.read_error   = decode_q.error;
+      engine_d.read_port    = (decode_q.target == REG_PORT);
+      engine_d.read_group   = READ_GROUP_W'(decode_q.port >> 3);
+      engine_d.global_rdata = global_rdata;
+      for (int g = 0; g < READ_GROUPS; g++) begin
+        engine_d.group_rdata[g] = port_words[g*8+int'(decode_q.port[2:0])][decode_q.word];
       end
     end
   end
+
+  // Address, data and decode are voted with the valid bits, because a flip
+  // in any of them would write the wrong register.
+  hmk_tmr_reg #(
+      .WIDTH      ($bits(engine_state_t)),
+      .RESET_VALUE('0)
+  ) u_engine (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .d       (engine_d),
+      .q       (engine_q),
+      .mismatch(engine_mismatch)
+  );
+
+  assign inband_older_q   = engine_q.inband_older;
+  assign accept_valid_q   = engine_q.accept_valid;
+  assign accept_source_q  = engine_q.accept_source;
+  assign accept_write_q   = engine_q.accept_write;
+  assign accept_address_q = engine_q.accept_address;
+  assign accept_wdata_q   = engine_q.accept_wdata;
+  assign decode_valid_q   = engine_q.decode_valid;
+  assign decode_source_q  = engine_q.decode_source;
+  assign decode_write_q   = engine_q.decode_write;
+  assign decode_q         = engine_q.decode;
+  assign wdata_q          = engine_q.wdata;
+  assign read_valid_q     = engine_q.read_valid;
+  assign read_source_q    = engine_q.read_source;
+  assign read_error_q     = engine_q.read_error;
+  assign read_port_q      = engine_q.read_port;
+  assign read_group_q     = engine_q.read_group;
+  assign global_rdata_q   = engine_q.global_rdata;
+  assign group_rdata_q    = engine_q.group_rdata;
 
   always_comb begin
     if (read_error_q) final_rdata = '0;
@@ -608,56 +692,60 @@ module hmk_mgmt
   // Table access registers
   // ---------------------------------------------------------------------------
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      table_row_q   <= '0;
-      table_epoch_q <= 1'b0;
-      table_copy_q  <= '0;
-      table_entry_q <= '0;
-      irq_enable_q  <= '0;
-    end else begin
-      unique case (write_register)
-        REG_TABLE_ROW: begin
-          table_row_q   <= wdata_q[DEST_W-1:0];
-          table_epoch_q <= wdata_q[16];
-          table_copy_q  <= wdata_q[25:24];
-        end
-        REG_TABLE_ENTRY: begin
-          table_entry_q.valid       <= wdata_q[31];
-          table_entry_q.escape_port <= wdata_q[8+:PORT_W];
-          table_entry_q.vc0_port    <= wdata_q[0+:PORT_W];
-        end
-        REG_TABLE_MINIMAL:    table_entry_q.minimal <= wdata_q[NUM_PORTS-1:0];
-        REG_TABLE_NONMINIMAL: table_entry_q.nonminimal <= wdata_q[NUM_PORTS-1:0];
-        REG_IRQ_ENABLE:       irq_enable_q <= wdata_q[IRQ_W-1:0];
-        default:              ;
-      endcase
-      if (table_rdata_load) begin
-        table_entry_q <= table_rdata;
+  always_comb begin
+    registers_d.table_row   = table_row_q;
+    registers_d.table_epoch = table_epoch_q;
+    registers_d.table_copy  = table_copy_q;
+    registers_d.table_entry = table_entry_q;
+    registers_d.irq_enable  = irq_enable_q;
+    unique case (write_register)
+      REG_TABLE_ROW: begin
+        registers_d.table_row   = wdata_q[DEST_W-1:0];
+        registers_d.table_epoch = wdata_q[16];
+        registers_d.table_copy  = wdata_q[25:24];
       end
+      REG_TABLE_ENTRY: begin
+        registers_d.table_entry.valid       = wdata_q[31];
+        registers_d.table_entry.escape_port = wdata_q[8+:PORT_W];
+        registers_d.table_entry.vc0_port    = wdata_q[0+:PORT_W];
+      end
+      REG_TABLE_MINIMAL:    registers_d.table_entry.minimal = wdata_q[NUM_PORTS-1:0];
+      REG_TABLE_NONMINIMAL: registers_d.table_entry.nonminimal = wdata_q[NUM_PORTS-1:0];
+      REG_IRQ_ENABLE:       registers_d.irq_enable = wdata_q[IRQ_W-1:0];
+      default:              ;
+    endcase
+    if (table_rdata_load) begin
+      registers_d.table_entry = table_rdata;
     end
   end
 
+  assign table_row_q   = registers_q.table_row;
+  assign table_epoch_q = registers_q.table_epoch;
+  assign table_copy_q  = registers_q.table_copy;
+  assign table_entry_q = registers_q.table_entry;
+  assign irq_enable_q  = registers_q.irq_enable;
+
   hmk_mgmt_table u_table (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .access       (table_access),
-      .start        (table_start),
-      .command      (wdata_q[1:0]),
-      .row          (table_row_q),
-      .epoch        (table_epoch_q),
-      .copy         (table_copy_q),
-      .wdata        (table_entry_q),
-      .busy         (table_busy),
-      .done         (table_done),
-      .corrected    (table_corrected),
-      .uncorrectable(table_uncorrectable),
-      .rejected     (table_rejected),
-      .clone_active (table_clone_active),
-      .rdata_load   (table_rdata_load),
-      .rdata        (table_rdata),
-      .finish       (table_finish),
-      .clone_finish (table_clone_finish)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .access         (table_access),
+      .start          (table_start),
+      .command        (wdata_q[1:0]),
+      .row            (table_row_q),
+      .epoch          (table_epoch_q),
+      .copy           (table_copy_q),
+      .wdata          (table_entry_q),
+      .busy           (table_busy),
+      .done           (table_done),
+      .corrected      (table_corrected),
+      .uncorrectable  (table_uncorrectable),
+      .rejected       (table_rejected),
+      .clone_active   (table_clone_active),
+      .rdata_load     (table_rdata_load),
+      .rdata          (table_rdata),
+      .finish         (table_finish),
+      .clone_finish   (table_clone_finish),
+      .upset_corrected(table_mismatch)
   );
 
   // ---------------------------------------------------------------------------
@@ -677,7 +765,7 @@ module hmk_mgmt
       .route_events       (route_events),
       .outq_events        (outq_events),
       .table_events       (table_events),
-      .vote_corrected     (vote_corrected),
+      .vote_corrected     (vote_corrected || upset_corrected),
       .inband_served      (inband_served),
       .inband_discarded   (inband_discarded),
       .port_clear         (port_clear),
@@ -708,19 +796,30 @@ module hmk_mgmt
     irq_cause[IRQ_CLONE_DONE]    = table_clone_finish;
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      masked_q     <= '0;
-      irq_status_q <= '0;
-      irq_q        <= 1'b0;
-    end else begin
-      masked_q     <= port_masked;
-      irq_status_q <= (irq_status_q & ~irq_clear) | irq_cause;
-      irq_q        <= |(irq_status_q & irq_enable_q);
-    end
-  end
+  assign registers_d.masked     = port_masked;
+  assign registers_d.irq_status = (irq_status_q & ~irq_clear) | irq_cause;
+  assign registers_d.irq        = |(irq_status_q & irq_enable_q);
+
+  hmk_tmr_reg #(
+      .WIDTH      ($bits(register_state_t)),
+      .RESET_VALUE('0)
+  ) u_registers (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .d       (registers_d),
+      .q       (registers_q),
+      .mismatch(registers_mismatch)
+  );
+
+  assign masked_q = registers_q.masked;
+  assign irq_status_q = registers_q.irq_status;
+  assign irq_q = registers_q.irq;
 
   assign irq = irq_q;
+
+  assign upset_corrected = apb_mismatch || engine_mismatch || registers_mismatch || inband_mismatch
+      || table_mismatch;
 
   // ---------------------------------------------------------------------------
   // In-band requests
@@ -743,7 +842,8 @@ module hmk_mgmt
       .access_error   (read_error_q),
       .served         (inband_served),
       .discarded      (inband_discarded),
-      .busy           (inband_busy)
+      .busy           (inband_busy),
+      .upset_corrected(inband_mismatch)
   );
 
 endmodule

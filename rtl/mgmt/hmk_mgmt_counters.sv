@@ -87,28 +87,65 @@ module hmk_mgmt_counters
   logic          [                1:0][EPOCH_COUNTERS-1:0][EPOCH_STEP_W-1:0] epoch_step_d;
   logic          [                1:0][EPOCH_COUNTERS-1:0][EPOCH_STEP_W-1:0] epoch_step_q;
   logic          [                1:0][EPOCH_COUNTERS-1:0]                   epoch_mismatch;
+  logic          [      NUM_PORTS-1:0][    PORT_WORDS-1:0]                   port_fixed;
+  logic          [      NUM_PORTS-1:0][    PORT_WORDS-1:0]                   port_broken;
+  logic          [     NUM_GROUPS-1:0][TABLE_COUNTERS-1:0]                   table_fixed;
+  logic          [     NUM_GROUPS-1:0][TABLE_COUNTERS-1:0]                   table_broken;
+  logic          [GLOBAL_COUNTERS-1:0]                                       global_fixed;
+  logic          [GLOBAL_COUNTERS-1:0]                                       global_broken;
+
+  typedef struct packed {
+    link_events_t [NUM_PORTS-1:0]                     link;
+    inbuf_events_t [NUM_PORTS-1:0]                    inbuf;
+    route_events_t [NUM_PORTS-1:0]                    route;
+    outq_events_t [NUM_PORTS-1:0]                     outq;
+    table_events_t [NUM_GROUPS-1:0]                   table_events;
+    logic [GLOBAL_COUNTERS-1:0]                       global_event;
+    logic [1:0][EPOCH_COUNTERS-1:0][EPOCH_STEP_W-1:0] epoch_step;
+  } event_state_t;
+
+  event_state_t events_q;
+  event_state_t events_d;
+  logic         events_mismatch;
 
   // ---------------------------------------------------------------------------
   // Event registers
   // ---------------------------------------------------------------------------
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      link_q         <= '0;
-      inbuf_q        <= '0;
-      route_q        <= '0;
-      outq_q         <= '0;
-      table_q        <= '0;
-      global_event_q <= '0;
-    end else begin
-      link_q         <= link_events;
-      inbuf_q        <= inbuf_events;
-      route_q        <= route_events;
-      outq_q         <= outq_events;
-      table_q        <= table_events;
-      global_event_q <= {inband_discarded, inband_served, vote_corrected || (|epoch_mismatch)};
-    end
-  end
+  // Every pulse is voted, because the epoch sums are taken from the same
+  // registers as the statistics.
+  assign events_d.link = link_events;
+  assign events_d.inbuf = inbuf_events;
+  assign events_d.route = route_events;
+  assign events_d.outq = outq_events;
+  assign events_d.table_events = table_events;
+  assign events_d.global_event = {
+    inband_discarded,
+    inband_served,
+    vote_corrected || (|epoch_mismatch) || events_mismatch || (|port_fixed) || (|table_fixed)
+        || (|global_fixed)
+  };
+  assign events_d.epoch_step = epoch_step_d;
+
+  hmk_tmr_reg #(
+      .WIDTH      ($bits(event_state_t)),
+      .RESET_VALUE('0)
+  ) u_events (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .d       (events_d),
+      .q       (events_q),
+      .mismatch(events_mismatch)
+  );
+
+  assign link_q         = events_q.link;
+  assign inbuf_q        = events_q.inbuf;
+  assign route_q        = events_q.route;
+  assign outq_q         = events_q.outq;
+  assign table_q        = events_q.table_events;
+  assign global_event_q = events_q.global_event;
+  assign epoch_step_q   = events_q.epoch_step;
 
   // ---------------------------------------------------------------------------
   // Port counters
@@ -152,14 +189,18 @@ module hmk_mgmt_counters
     for (genvar w = 0; w < PORT_WORDS; w++) begin : g_word
       if (w >= W_FIRST_COUNTER && w <= W_LAST_COUNTER) begin : g_counter
         hmk_mgmt_counter u_counter (
-            .clk  (clk),
-            .rst_n(rst_n),
-            .clear(port_clear[p][w]),
-            .step (port_event[p][w]),
-            .count(port_count[p][w])
+            .clk          (clk),
+            .rst_n        (rst_n),
+            .clear        (port_clear[p][w]),
+            .step         (port_event[p][w]),
+            .count        (port_count[p][w]),
+            .corrected    (port_fixed[p][w]),
+            .uncorrectable(port_broken[p][w])
         );
       end else begin : g_none
-        assign port_count[p][w] = '0;
+        assign port_count[p][w]  = '0;
+        assign port_fixed[p][w]  = 1'b0;
+        assign port_broken[p][w] = 1'b0;
       end
     end
   end
@@ -182,22 +223,26 @@ module hmk_mgmt_counters
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_table
     for (genvar k = 0; k < TABLE_COUNTERS; k++) begin : g_counter
       hmk_mgmt_counter u_counter (
-          .clk  (clk),
-          .rst_n(rst_n),
-          .clear(table_clear[g][k]),
-          .step (table_event[g][k]),
-          .count(table_count[g][k])
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .clear        (table_clear[g][k]),
+          .step         (table_event[g][k]),
+          .count        (table_count[g][k]),
+          .corrected    (table_fixed[g][k]),
+          .uncorrectable(table_broken[g][k])
       );
     end
   end
 
   for (genvar k = 0; k < GLOBAL_COUNTERS; k++) begin : g_global
     hmk_mgmt_counter u_counter (
-        .clk  (clk),
-        .rst_n(rst_n),
-        .clear(global_clear[k]),
-        .step (global_event_q[k]),
-        .count(global_count[k])
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .clear        (global_clear[k]),
+        .step         (global_event_q[k]),
+        .count        (global_count[k]),
+        .corrected    (global_fixed[k]),
+        .uncorrectable(global_broken[k])
     );
   end
 
@@ -224,14 +269,6 @@ module hmk_mgmt_counters
           if (outq_q[p].leave_vc0) epoch_step_d[e][E_LEFT_VC0] += 1'b1;
         end
       end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      epoch_step_q <= '0;
-    end else begin
-      epoch_step_q <= epoch_step_d;
     end
   end
 
@@ -276,6 +313,7 @@ module hmk_mgmt_counters
     for (int g = 0; g < NUM_GROUPS; g++) begin
       cause_uncorrectable |= table_q[g].scrub_uncorrectable;
     end
+    cause_uncorrectable |= (|port_broken) || (|table_broken) || (|global_broken);
   end
 
 endmodule

@@ -22,7 +22,8 @@ module hmk_mgmt_inband
     input  logic                       access_error,
     output logic                       served,
     output logic                       discarded,
-    output logic                       busy
+    output logic                       busy,
+    output logic                       upset_corrected
 );
 
   localparam logic [3:0] OPCODE_READ = 4'd1;
@@ -46,6 +47,28 @@ module hmk_mgmt_inband
     SLOT_HEAD,
     SLOT_TAIL
   } slot_e;
+
+  typedef struct packed {
+    parse_e [NUM_VCS-1:0]            parse;
+    logic [NUM_VCS-1:0][HALF_W-1:0]  head;
+    slot_e                           slot;
+    logic [VC_W-1:0]                 slot_vc;
+    logic [HALF_W-1:0]               slot_head;
+    logic [FLIT_W-1:0]               slot_tail;
+    logic [1:0]                      status;
+    logic [31:0]                     rdata;
+    logic                            credit_valid;
+    logic [VC_W-1:0]                 credit_vc;
+    logic                            out_valid;
+    logic [VC_W-1:0]                 out_vc;
+    flit_t                           out_flit;
+    logic [NUM_VCS-1:0][COUNT_W-1:0] sent;
+    logic                            served;
+    logic                            discarded;
+  } state_t;
+
+  state_t                            state_q;
+  state_t                            state_d;
 
   parse_e [NUM_VCS-1:0]              parse_q;
   logic   [NUM_VCS-1:0][ HALF_W-1:0] head_q;
@@ -105,33 +128,6 @@ module hmk_mgmt_inband
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      parse_q        <= {NUM_VCS{EXPECT_HEAD}};
-      head_q         <= '0;
-      credit_valid_q <= 1'b0;
-      credit_vc_q    <= '0;
-      discarded_q    <= 1'b0;
-    end else begin
-      credit_valid_q <= take;
-      credit_vc_q    <= vc;
-      discarded_q    <= drop;
-      if (take) begin
-        unique case (kind)
-          KIND_HEAD: begin
-            parse_q[vc] <= EXPECT_TAIL;
-            head_q[vc]  <= request.flit.data[HALF_W-1:0];
-          end
-          KIND_BODY:   parse_q[vc] <= SKIP;
-          KIND_TAIL:   parse_q[vc] <= EXPECT_HEAD;
-          KIND_SINGLE: parse_q[vc] <= EXPECT_HEAD;
-          KIND_ERROR:  parse_q[vc] <= EXPECT_HEAD;
-          default:     ;
-        endcase
-      end
-    end
-  end
-
   assign request_credit.valid = credit_valid_q;
   assign request_credit.vc    = credit_vc_q;
 
@@ -144,57 +140,6 @@ module hmk_mgmt_inband
   assign access_write         = (opcode == OPCODE_WRITE);
   assign access_address       = slot_head_q[15:0];
   assign access_wdata         = slot_tail_q[31:0];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      slot_q      <= SLOT_EMPTY;
-      slot_vc_q   <= '0;
-      slot_head_q <= '0;
-      slot_tail_q <= '0;
-      status_q    <= STATUS_DONE;
-      rdata_q     <= '0;
-      served_q    <= 1'b0;
-    end else begin
-      served_q <= 1'b0;
-      unique case (slot_q)
-        SLOT_EMPTY: begin
-          if (complete) begin
-            slot_vc_q   <= vc;
-            slot_head_q <= head_q[vc];
-            slot_tail_q <= request.flit.data;
-            rdata_q     <= '0;
-            if (head_q[vc][31:28] == OPCODE_READ || head_q[vc][31:28] == OPCODE_WRITE) begin
-              status_q <= STATUS_DONE;
-              slot_q   <= SLOT_ACCESS;
-            end else begin
-              status_q <= STATUS_BAD_OPCODE;
-              slot_q   <= SLOT_HEAD;
-            end
-          end
-        end
-        SLOT_ACCESS: begin
-          if (access_grant) slot_q <= SLOT_WAIT;
-        end
-        SLOT_WAIT: begin
-          if (access_done) begin
-            status_q <= access_error ? STATUS_SLVERR : STATUS_DONE;
-            rdata_q  <= (access_error || access_write) ? '0 : access_rdata;
-            slot_q   <= SLOT_HEAD;
-          end
-        end
-        SLOT_HEAD: begin
-          if (may_send) slot_q <= SLOT_TAIL;
-        end
-        SLOT_TAIL: begin
-          if (may_send) begin
-            slot_q   <= SLOT_EMPTY;
-            served_q <= 1'b1;
-          end
-        end
-        default: slot_q <= SLOT_EMPTY;
-      endcase
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Port 0 buffer credits
@@ -214,56 +159,136 @@ module hmk_mgmt_inband
       || (shared_used < COUNT_W'(MGMT_SHARED_POOL));
   assign send = may_send && (slot_q == SLOT_HEAD || slot_q == SLOT_TAIL);
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      sent_q <= '0;
-    end else begin
-      for (int v = 0; v < NUM_VCS; v++) begin
-        if ((send && slot_vc_q == VC_W'(v))
-            && !(response_credit.valid && response_credit.vc == VC_W'(v))) begin
-          sent_q[v] <= sent_q[v] + 1'b1;
-        end else if (!(send && slot_vc_q == VC_W'(v))
-            && (response_credit.valid && response_credit.vc == VC_W'(v))) begin
-          sent_q[v] <= sent_q[v] - 1'b1;
-        end
-      end
-    end
-  end
-
   // ---------------------------------------------------------------------------
-  // Response flits
+  // Outputs
   // ---------------------------------------------------------------------------
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      out_valid_q <= 1'b0;
-      out_vc_q    <= '0;
-      out_flit_q  <= '0;
-    end else begin
-      out_valid_q <= send;
-      if (send) begin
-        out_vc_q <= slot_vc_q;
-        if (slot_q == SLOT_HEAD) begin
-          out_flit_q.kind <= KIND_HEAD;
-          out_flit_q.data <= {
-            slot_tail_q[FLIT_W-1:HALF_W], slot_head_q[31:20], status_q, 2'b00, slot_head_q[15:0]
-          };
-        end else begin
-          out_flit_q.kind <= KIND_TAIL;
-          out_flit_q.data <= {{HALF_W{1'b0}}, rdata_q};
-        end
-      end
-    end
-  end
-
-  assign response.valid  = out_valid_q;
-  assign response.vc     = out_vc_q;
-  assign response.flit   = out_flit_q;
+  assign response.valid = out_valid_q;
+  assign response.vc = out_vc_q;
+  assign response.flit = out_flit_q;
 
   assign unused_reserved = ^slot_head_q[19:16];
 
-  assign served          = served_q;
-  assign discarded       = discarded_q;
-  assign busy            = (slot_q != SLOT_EMPTY);
+  assign served = served_q;
+  assign discarded = discarded_q;
+  assign busy = (slot_q != SLOT_EMPTY);
+
+  // Next state
+  always_comb begin
+    state_d = state_q;
+
+    state_d.credit_valid = take;
+    state_d.credit_vc = vc;
+    state_d.discarded = drop;
+    if (take) begin
+      unique case (kind)
+        KIND_HEAD: begin
+          state_d.parse[vc] = EXPECT_TAIL;
+          state_d.head[vc]  = request.flit.data[HALF_W-1:0];
+        end
+        KIND_BODY:   state_d.parse[vc] = SKIP;
+        KIND_TAIL:   state_d.parse[vc] = EXPECT_HEAD;
+        KIND_SINGLE: state_d.parse[vc] = EXPECT_HEAD;
+        KIND_ERROR:  state_d.parse[vc] = EXPECT_HEAD;
+        default:     ;
+      endcase
+    end
+
+    state_d.served = 1'b0;
+    unique case (slot_q)
+      SLOT_EMPTY: begin
+        if (complete) begin
+          state_d.slot_vc = vc;
+          state_d.slot_head = head_q[vc];
+          state_d.slot_tail = request.flit.data;
+          state_d.rdata = '0;
+          if (head_q[vc][31:28] == OPCODE_READ || head_q[vc][31:28] == OPCODE_WRITE) begin
+            state_d.status = STATUS_DONE;
+            state_d.slot   = SLOT_ACCESS;
+          end else begin
+            state_d.status = STATUS_BAD_OPCODE;
+            state_d.slot   = SLOT_HEAD;
+          end
+        end
+      end
+      SLOT_ACCESS: begin
+        if (access_grant) state_d.slot = SLOT_WAIT;
+      end
+      SLOT_WAIT: begin
+        if (access_done) begin
+          state_d.status = access_error ? STATUS_SLVERR : STATUS_DONE;
+          state_d.rdata  = (access_error || access_write) ? '0 : access_rdata;
+          state_d.slot   = SLOT_HEAD;
+        end
+      end
+      SLOT_HEAD: begin
+        if (may_send) state_d.slot = SLOT_TAIL;
+      end
+      SLOT_TAIL: begin
+        if (may_send) begin
+          state_d.slot   = SLOT_EMPTY;
+          state_d.served = 1'b1;
+        end
+      end
+      default: state_d.slot = SLOT_EMPTY;
+    endcase
+
+    for (int v = 0; v < NUM_VCS; v++) begin
+      if ((send && slot_vc_q == VC_W'(v))
+          && !(response_credit.valid && response_credit.vc == VC_W'(v))) begin
+        state_d.sent[v] = sent_q[v] + 1'b1;
+      end else if (!(send && slot_vc_q == VC_W'(v))
+          && (response_credit.valid && response_credit.vc == VC_W'(v))) begin
+        state_d.sent[v] = sent_q[v] - 1'b1;
+      end
+    end
+
+    state_d.out_valid = send;
+    if (send) begin
+      state_d.out_vc = slot_vc_q;
+      if (slot_q == SLOT_HEAD) begin
+        state_d.out_flit.kind = KIND_HEAD;
+        state_d.out_flit.data = {
+          slot_tail_q[FLIT_W-1:HALF_W], slot_head_q[31:20], status_q, 2'b00, slot_head_q[15:0]
+        };
+      end else begin
+        state_d.out_flit.kind = KIND_TAIL;
+        state_d.out_flit.data = {{HALF_W{1'b0}}, rdata_q};
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Voted state
+  // ---------------------------------------------------------------------------
+
+  hmk_tmr_reg #(
+      .WIDTH      ($bits(state_t)),
+      .RESET_VALUE('0)
+  ) u_state (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .d       (state_d),
+      .q       (state_q),
+      .mismatch(upset_corrected)
+  );
+
+  assign parse_q        = state_q.parse;
+  assign head_q         = state_q.head;
+  assign slot_q         = state_q.slot;
+  assign slot_vc_q      = state_q.slot_vc;
+  assign slot_head_q    = state_q.slot_head;
+  assign slot_tail_q    = state_q.slot_tail;
+  assign status_q       = state_q.status;
+  assign rdata_q        = state_q.rdata;
+  assign credit_valid_q = state_q.credit_valid;
+  assign credit_vc_q    = state_q.credit_vc;
+  assign out_valid_q    = state_q.out_valid;
+  assign out_vc_q       = state_q.out_vc;
+  assign out_flit_q     = state_q.out_flit;
+  assign sent_q         = state_q.sent;
+  assign served_q       = state_q.served;
+  assign discarded_q    = state_q.discarded;
 
 endmodule

@@ -8,7 +8,7 @@ module hmk_mgmt_table
 (
     input  logic                                 clk,
     input  logic                                 rst_n,
-           hmk_table_access_if.mgmt              access       [NUM_GROUPS],
+           hmk_table_access_if.mgmt              access         [NUM_GROUPS],
     input  logic                                 start,
     input  logic                    [       1:0] command,
     input  logic                    [DEST_W-1:0] row,
@@ -24,7 +24,8 @@ module hmk_mgmt_table
     output logic                                 rdata_load,
     output route_entry_t                         rdata,
     output logic                                 finish,
-    output logic                                 clone_finish
+    output logic                                 clone_finish,
+    output logic                                 upset_corrected
 );
 
   localparam logic [1:0] COMMAND_NONE = 2'd0;
@@ -42,6 +43,29 @@ module hmk_mgmt_table
   localparam logic [1:0] TABLE_READ = 2'd0;
   localparam logic [1:0] TABLE_WRITE = 2'd1;
   localparam logic [1:0] TABLE_CLONE = 2'd2;
+
+  typedef struct packed {
+    state_e                state;
+    logic [1:0]            cmd;
+    logic [DEST_W-1:0]     row;
+    logic                  epoch;
+    route_entry_t          wdata;
+    logic [NUM_GROUPS-1:0] target;
+    logic [NUM_GROUPS-1:0] pending;
+    logic [NUM_GROUPS-1:0] req;
+    logic [1:0]            copy;
+    logic                  done;
+    logic                  corrected;
+    logic                  uncorrectable;
+    logic                  rejected;
+    logic                  finish;
+    logic                  clone_seen;
+    route_entry_t          rdata;
+    logic                  rdata_load;
+  } sequencer_t;
+
+  sequencer_t                    sequencer_q;
+  sequencer_t                    sequencer_d;
 
   state_e                        state_q;
   logic         [           1:0] cmd_q;
@@ -134,98 +158,105 @@ module hmk_mgmt_table
 
   assign pending_d = pending_q & ~copy_done;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      state_q         <= TABLE_IDLE;
-      cmd_q           <= TABLE_READ;
-      row_q           <= '0;
-      epoch_q         <= 1'b0;
-      wdata_q         <= '0;
-      copy_q          <= '0;
-      target_q        <= '0;
-      pending_q       <= '0;
-      req_q           <= '0;
-      done_q          <= 1'b0;
-      corrected_q     <= 1'b0;
-      uncorrectable_q <= 1'b0;
-      rejected_q      <= 1'b0;
-      finish_q        <= 1'b0;
-      rdata_q         <= '0;
-      rdata_load_q    <= 1'b0;
-    end else begin
-      req_q        <= '0;
-      finish_q     <= 1'b0;
-      rdata_load_q <= 1'b0;
+  always_comb begin
+    sequencer_d = sequencer_q;
 
-      // New command
-      if (start && command != COMMAND_NONE) begin
-        done_q          <= 1'b0;
-        corrected_q     <= 1'b0;
-        uncorrectable_q <= 1'b0;
-        rejected_q      <= refuse;
-        if (!refuse) begin
-          state_q  <= TABLE_WAIT;
-          row_q    <= row;
-          epoch_q  <= epoch;
-          wdata_q  <= wdata;
-          copy_q   <= copy;
-          target_q <= (command == COMMAND_READ) ? copy_onehot : '1;
-          unique case (command)
-            COMMAND_READ:  cmd_q <= TABLE_READ;
-            COMMAND_WRITE: cmd_q <= TABLE_WRITE;
-            default:       cmd_q <= TABLE_CLONE;
-          endcase
+    sequencer_d.req = '0;
+    sequencer_d.finish = 1'b0;
+    sequencer_d.rdata_load = 1'b0;
+
+    // New command
+    if (start && command != COMMAND_NONE) begin
+      sequencer_d.done = 1'b0;
+      sequencer_d.corrected = 1'b0;
+      sequencer_d.uncorrectable = 1'b0;
+      sequencer_d.rejected = refuse;
+      if (!refuse) begin
+        sequencer_d.state = TABLE_WAIT;
+        sequencer_d.row = row;
+        sequencer_d.epoch = epoch;
+        sequencer_d.wdata = wdata;
+        sequencer_d.copy = copy;
+        sequencer_d.target = (command == COMMAND_READ) ? copy_onehot : '1;
+        unique case (command)
+          COMMAND_READ:  sequencer_d.cmd = TABLE_READ;
+          COMMAND_WRITE: sequencer_d.cmd = TABLE_WRITE;
+          default:       sequencer_d.cmd = TABLE_CLONE;
+        endcase
+      end
+    end
+
+    unique case (state_q)
+      TABLE_WAIT: begin
+        if ((copy_busy & target_q) == '0) begin
+          sequencer_d.req = target_q;
+          sequencer_d.pending = target_q;
+          sequencer_d.state = TABLE_RUN;
         end
       end
+      TABLE_RUN: begin
+        sequencer_d.pending = pending_d;
+        if (cmd_q == TABLE_READ && read_done) begin
+          sequencer_d.rdata = read_data;
+          sequencer_d.corrected = read_corrected;
+          sequencer_d.uncorrectable = read_uncorrectable;
+          sequencer_d.rdata_load = 1'b1;
+        end
+        if (pending_d == '0) begin
+          sequencer_d.state  = TABLE_IDLE;
+          sequencer_d.done   = 1'b1;
+          sequencer_d.finish = 1'b1;
+        end
+      end
+      default: ;
+    endcase
 
-      unique case (state_q)
-        TABLE_WAIT: begin
-          if ((copy_busy & target_q) == '0) begin
-            req_q     <= target_q;
-            pending_q <= target_q;
-            state_q   <= TABLE_RUN;
-          end
-        end
-        TABLE_RUN: begin
-          pending_q <= pending_d;
-          if (cmd_q == TABLE_READ && read_done) begin
-            rdata_q         <= read_data;
-            corrected_q     <= read_corrected;
-            uncorrectable_q <= read_uncorrectable;
-            rdata_load_q    <= 1'b1;
-          end
-          if (pending_d == '0) begin
-            state_q  <= TABLE_IDLE;
-            done_q   <= 1'b1;
-            finish_q <= 1'b1;
-          end
-        end
-        default: ;
-      endcase
-    end
+    sequencer_d.clone_seen = clone_active;
   end
+
+  hmk_tmr_reg #(
+      .WIDTH      ($bits(sequencer_t)),
+      .RESET_VALUE('0)
+  ) u_sequencer (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .d       (sequencer_d),
+      .q       (sequencer_q),
+      .mismatch(upset_corrected)
+  );
+
+  assign state_q         = sequencer_q.state;
+  assign cmd_q           = sequencer_q.cmd;
+  assign row_q           = sequencer_q.row;
+  assign epoch_q         = sequencer_q.epoch;
+  assign wdata_q         = sequencer_q.wdata;
+  assign copy_q          = sequencer_q.copy;
+  assign target_q        = sequencer_q.target;
+  assign pending_q       = sequencer_q.pending;
+  assign req_q           = sequencer_q.req;
+  assign done_q          = sequencer_q.done;
+  assign corrected_q     = sequencer_q.corrected;
+  assign uncorrectable_q = sequencer_q.uncorrectable;
+  assign rejected_q      = sequencer_q.rejected;
+  assign finish_q        = sequencer_q.finish;
+  assign clone_seen_q    = sequencer_q.clone_seen;
+  assign rdata_q         = sequencer_q.rdata;
+  assign rdata_load_q    = sequencer_q.rdata_load;
 
   // ---------------------------------------------------------------------------
   // Clone walk end
   // ---------------------------------------------------------------------------
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      clone_seen_q <= 1'b0;
-    end else begin
-      clone_seen_q <= clone_active;
-    end
-  end
+  assign clone_finish    = clone_seen_q && !clone_active;
 
-  assign clone_finish  = clone_seen_q && !clone_active;
-
-  assign busy          = (state_q != TABLE_IDLE);
-  assign done          = done_q;
-  assign corrected     = corrected_q;
-  assign uncorrectable = uncorrectable_q;
-  assign rejected      = rejected_q;
-  assign rdata         = rdata_q;
-  assign rdata_load    = rdata_load_q;
-  assign finish        = finish_q;
+  assign busy            = (state_q != TABLE_IDLE);
+  assign done            = done_q;
+  assign corrected       = corrected_q;
+  assign uncorrectable   = uncorrectable_q;
+  assign rejected        = rejected_q;
+  assign rdata           = rdata_q;
+  assign rdata_load      = rdata_load_q;
+  assign finish          = finish_q;
 
 endmodule

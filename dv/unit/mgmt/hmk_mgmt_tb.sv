@@ -445,6 +445,28 @@ module hmk_mgmt_tb;
     endcase
   endfunction
 
+  // Counter codeword: 32-bit count and a 2-bit pending step, Hsiao columns
+  // of odd weight three or more taken by weight, then by value
+  localparam int COUNTER_DATA_W = 34;
+  localparam int COUNTER_CHECK_W = 7;
+
+  function automatic logic [COUNTER_CHECK_W-1:0] counter_check(
+      input logic [COUNTER_DATA_W-1:0] data);
+    logic [COUNTER_CHECK_W-1:0] check;
+    int column;
+    check  = '0;
+    column = 0;
+    for (int weight = 3; weight <= COUNTER_CHECK_W; weight += 2) begin
+      for (int value = 0; value < (1 << COUNTER_CHECK_W); value++) begin
+        if ($countones(value) == weight && column < COUNTER_DATA_W) begin
+          if (data[column]) check ^= COUNTER_CHECK_W'(value);
+          column++;
+        end
+      end
+    end
+    return check;
+  endfunction
+
   function automatic logic [31:0] saturate(input logic [31:0] value, input int unsigned add);
     logic [32:0] sum;
     sum = {1'b0, value} + 33'(add);
@@ -847,9 +869,13 @@ module hmk_mgmt_tb;
 
     // Saturation of IN_FLITS on port 1
     manual_events = 1'b1;
-    force u_mgmt.u_counters.g_port[1].g_word[18].g_counter.u_counter.count_q = 32'hFFFF_FFFD;
+    force u_mgmt.u_counters.g_port[1].g_word[18].g_counter.u_counter.data_q = COUNTER_DATA_W'(
+        32'hFFFF_FFFD);
+    force u_mgmt.u_counters.g_port[1].g_word[18].g_counter.u_counter.check_q = counter_check(
+        COUNTER_DATA_W'(32'hFFFF_FFFD));
     step();
-    release u_mgmt.u_counters.g_port[1].g_word[18].g_counter.u_counter.count_q;
+    release u_mgmt.u_counters.g_port[1].g_word[18].g_counter.u_counter.data_q;
+    release u_mgmt.u_counters.g_port[1].g_word[18].g_counter.u_counter.check_q;
     port_model[1][18] = 32'hFFFF_FFFD;
     for (int i = 0; i < 6; i++) begin
       inbuf_events[1].flit_in = 1'b1;

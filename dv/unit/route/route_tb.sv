@@ -1088,6 +1088,162 @@ module route_tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Upset injection
+  // ---------------------------------------------------------------------------
+
+  // A flip is forced into one copy or one stored bit at a falling edge and
+  // released at once, so the register keeps the flipped value until the next
+  // rising edge rewrites it.
+  localparam int GROUP_ROUTE_VC = 0;
+  localparam int GROUP_ROUTE_BACKLOG = 1;
+  localparam int GROUP_ROUTE_EVENTS = 2;
+  localparam int GROUP_TABLE_CONTROL = 3;
+  localparam int GROUP_TABLE_BANK = 4;
+  localparam int GROUP_TABLE_EVENTS = 5;
+  localparam int VOTED_GROUPS = 6;
+
+  event         flip_event;
+  int           flip_group;
+  int           flip_port;
+  int           flip_index;
+  int           flip_copy;
+  int           flip_bit;
+  logic [511:0] flip_value;
+  bit           flip_enable;
+  event         held_event;
+  int           held_bank;
+  int           held_half;
+  int           held_bit;
+  logic [511:0] held_value;
+  int           flips_voted;
+  int           flips_held;
+  int           upsets_seen;
+
+  `define ROUTE_TB_FLIP(TARGET) \
+    begin \
+      flip_value = 512'(TARGET) ^ (512'(1) << (flip_bit % $bits(TARGET))); \
+      force TARGET = flip_value[$bits(TARGET)-1:0]; \
+      #1; \
+      release TARGET; \
+    end
+
+  `define ROUTE_TB_HELD_FLIP(TARGET) \
+    begin \
+      held_value = 512'(TARGET) ^ (512'(1) << (held_bit % $bits(TARGET))); \
+      force TARGET = held_value[$bits(TARGET)-1:0]; \
+      #1; \
+      release TARGET; \
+    end
+
+  `define ROUTE_TB_FLIP_COPY(BASE) \
+    case (flip_copy) \
+      0: `ROUTE_TB_FLIP(BASE.copy_q[0]) \
+      1: `ROUTE_TB_FLIP(BASE.copy_q[1]) \
+      default: `ROUTE_TB_FLIP(BASE.copy_q[2]) \
+    endcase
+
+  for (genvar p = 0; p < TP; p++) begin : g_flip_port
+    for (genvar v = 0; v < NUM_VCS; v++) begin : g_flip_vc
+      always @(flip_event) begin
+        if (flip_group == GROUP_ROUTE_VC && flip_port == p && flip_index == v)
+          `ROUTE_TB_FLIP_COPY(g_port[p].u_route.g_vc[v].u_state)
+      end
+    end
+
+    always @(flip_event) begin
+      if (flip_port == p && flip_group == GROUP_ROUTE_BACKLOG)
+        `ROUTE_TB_FLIP_COPY(g_port[p].u_route.u_backlog)
+      if (flip_port == p && flip_group == GROUP_ROUTE_EVENTS)
+        `ROUTE_TB_FLIP_COPY(g_port[p].u_route.u_events)
+    end
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_flip_bank
+    always @(flip_event) begin
+      if (flip_group == GROUP_TABLE_BANK && flip_index == b)
+        `ROUTE_TB_FLIP_COPY(u_table.g_bank[b].u_state)
+    end
+
+    always @(held_event) begin
+      if (held_bank == b) begin
+        if (held_half == 0) `ROUTE_TB_HELD_FLIP(u_table.g_bank[b].held_raw_q[0])
+        else `ROUTE_TB_HELD_FLIP(u_table.g_bank[b].held_raw_q[1])
+      end
+    end
+  end
+
+  always @(flip_event) begin
+    if (flip_group == GROUP_TABLE_CONTROL) `ROUTE_TB_FLIP_COPY(u_table.u_control)
+    if (flip_group == GROUP_TABLE_EVENTS) `ROUTE_TB_FLIP_COPY(u_table.u_events)
+  end
+
+  int flips_in_group[VOTED_GROUPS];
+  int upsets_route;
+  int upsets_table;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      upsets_seen += $countones(r_upset) + int'(table_upset);
+      upsets_route += $countones(r_upset);
+      upsets_table += int'(table_upset);
+    end
+  end
+
+  // One voted flip every 4 to 40 cycles while enabled
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (flip_enable && rst_n) begin
+        repeat ($urandom_range(3, 39)) @(negedge clk);
+        if (flip_enable && rst_n) begin
+          flip_group = $urandom_range(VOTED_GROUPS - 1);
+          flip_port = $urandom_range(TP - 1);
+          flip_index = (flip_group == GROUP_ROUTE_VC) ? $urandom_range(NUM_VCS - 1) :
+              $urandom_range(1);
+          flip_copy = $urandom_range(2);
+          flip_bit = $urandom_range(1 << 30);
+          flips_voted++;
+          flips_in_group[flip_group]++;
+          ->flip_event;
+        end
+      end
+    end
+  end
+
+  // A held row is flipped only while its bank writes it back
+  bit held_enable;
+
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (held_enable) begin
+        for (int b = 0; b < 2; b++) begin
+          int state;
+          int row;
+          if (b == 0) begin
+            state = int'(u_table.g_bank[0].state_q);
+            row   = 2 * int'(u_table.g_bank[0].op_row_q);
+          end else begin
+            state = int'(u_table.g_bank[1].state_q);
+            row   = 2 * int'(u_table.g_bank[1].op_row_q) + 1;
+          end
+
+          // The half that already holds an injected error is left alone, so
+          // the row never carries two errors in one half
+          if (state == 4 && $urandom_range(1) == 0) begin
+            held_bank = b;
+            held_half = (model_error[row][0] != ERROR_NONE) ? 1 : 0;
+            held_bit  = $urandom_range(1 << 30);
+            flips_held++;
+            ->held_event;
+            #2;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Tests
   // ---------------------------------------------------------------------------
 
@@ -1523,6 +1679,62 @@ module route_tb;
     if (abort_count < 100) fail($sformatf("only %0d aborts", abort_count));
   endtask
 
+  // Voted route and table state flipped under traffic, table commands and
+  // scrubbing. Every result must still match the model.
+  task automatic test_upset();
+    int single_rows[$];
+    load_table(90);
+    flip_enable = 1'b1;
+    for (int phase = 0; phase < 10; phase++) begin
+      route_entry_t value;
+      int row;
+      new_costs();
+      cfg_value.active_epoch = phase[0];
+      cfg_value.edge_port    = NUM_PORTS'($urandom) & ~NUM_PORTS'(1);
+      random_traffic(400, 20, 5, 6);
+      drain(20000);
+      row   = $urandom_range(TABLE_ROWS - 1);
+      value = random_entry(90);
+      table_write(row, phase % 2, value);
+      model_entry[row][phase%2] = value;
+      table_read_check(row, phase % 2);
+      table_read_check($urandom_range(TABLE_ROWS - 1), $urandom_range(1));
+    end
+
+    // Scrub pass with held rows flipped during their write-back
+    for (int i = 0; i < 40; i++) begin
+      int row;
+      row = i * (TABLE_ROWS / 40);
+      inject(row, i % 2, ERROR_SINGLE);
+      single_rows.push_back(row);
+    end
+    held_enable              = 1'b1;
+    cfg_value.scrub_interval = 2;
+    idle(8 * TABLE_ROWS + 200);
+    cfg_value.scrub_interval = 0;
+    held_enable              = 1'b0;
+    flip_enable              = 1'b0;
+    idle(10);
+    foreach (single_rows[i]) begin
+      model_error[single_rows[i]][0] = ERROR_NONE;
+      model_error[single_rows[i]][1] = ERROR_NONE;
+    end
+    for (int row = 0; row < TABLE_ROWS; row++) begin
+      if (!half_matches(row, 0) || !half_matches(row, 1))
+        fail($sformatf("row %0d wrong after scrub with upsets", row));
+    end
+
+    $display("voted flips %0d, corrections seen %0d, held row flips %0d", flips_voted, upsets_seen,
+             flips_held);
+    $display("flips per group %p, seen route %0d table %0d", flips_in_group, upsets_route,
+             upsets_table);
+    if (upsets_seen != flips_voted)
+      fail($sformatf("%0d voted flips but %0d corrections reported", flips_voted, upsets_seen));
+    if (flips_voted < 200) fail($sformatf("only %0d voted flips", flips_voted));
+    if (flips_held == 0) fail("no held row flipped during a write-back");
+    if (routed_count < 1000) fail($sformatf("only %0d packets routed", routed_count));
+  endtask
+
   // Core reset in mid-traffic, then heads and a table write right after it
   task automatic test_reset();
     load_table(90);
@@ -1629,6 +1841,11 @@ module route_tb;
     lookup_error_expected = 0;
     clone_target_loose    = 0;
     write_pending         = 0;
+    flip_enable           = 1'b0;
+    held_enable           = 1'b0;
+    flips_voted           = 0;
+    flips_held            = 0;
+    upsets_seen           = 0;
     access_req            = 1'b0;
     access_cmd            = CMD_READ;
     access_row            = '0;
@@ -1653,6 +1870,7 @@ module route_tb;
       "table_race":       test_race();
       "table_ecc":        test_ecc();
       "table_clone":      test_clone(1'b1);
+      "route_upset":      test_upset();
       default:            fail($sformatf("unknown test %s", test_name));
     endcase
     final_checks();
