@@ -71,8 +71,6 @@ module hmk_fault_tb;
 
   logic unit_upset;
 
-  assign unit_upset = 1'b0;
-
   hmk_fault u_fault (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -165,6 +163,7 @@ module hmk_fault_tb;
     busy          = '0;
     forward       = '0;
     hold          = '0;
+    unit_upset    = 1'b0;
     step(4);
     rst_n = 1'b1;
     step(2);
@@ -543,12 +542,160 @@ module hmk_fault_tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Upsets under packet timing
+  // ---------------------------------------------------------------------------
+
+  // One copy of one voted register is flipped at a falling edge and released,
+  // so it holds the flipped value until the next rising edge.
+  localparam int GROUP_CONFIG = 0;
+  localparam int GROUP_STATE = 1;
+  localparam int GROUP_LIVE = 2;
+  localparam int GROUP_SHARED = 3;
+  localparam int GROUP_TIMER = 4;
+  localparam int GROUP_UNIT = 5;
+  localparam int GROUPS = 6;
+
+  event         flip_event;
+  int           flip_group;
+  int           flip_port;
+  int           flip_copy;
+  int           flip_bit;
+  logic [255:0] flip_value;
+  bit           flip_enable;
+  int           flips;
+  int           flips_in_group[GROUPS];
+  int           corrections;
+  logic [P-1:0] live_expected;
+  bit           live_check;
+
+  `define FAULT_TB_FLIP(TARGET) \
+    begin \
+      flip_value = 256'(TARGET) ^ (256'(1) << (flip_bit % $bits(TARGET))); \
+      force TARGET = flip_value[$bits(TARGET)-1:0]; \
+      #1; \
+      release TARGET; \
+    end
+
+  `define FAULT_TB_FLIP_COPY(BASE) \
+    case (flip_copy) \
+      0: `FAULT_TB_FLIP(BASE.copy_q[0]) \
+      1: `FAULT_TB_FLIP(BASE.copy_q[1]) \
+      default: `FAULT_TB_FLIP(BASE.copy_q[2]) \
+    endcase
+
+  for (genvar p = 0; p < P; p++) begin : g_flip
+    always @(flip_event) begin
+      if (flip_group == GROUP_TIMER && flip_port == p)
+        `FAULT_TB_FLIP_COPY(u_fault.u_timeout.g_port[p].u_timer)
+    end
+
+    if (p > 0) begin : g_link
+      always @(flip_event) begin
+        if (flip_group == GROUP_STATE && flip_port == p)
+          `FAULT_TB_FLIP_COPY(u_fault.g_port[p].u_state)
+      end
+    end
+  end
+
+  always @(flip_event) begin
+    if (flip_group == GROUP_CONFIG) `FAULT_TB_FLIP_COPY(u_fault.u_config)
+    if (flip_group == GROUP_LIVE) `FAULT_TB_FLIP_COPY(u_fault.u_live)
+    if (flip_group == GROUP_SHARED) `FAULT_TB_FLIP_COPY(u_fault.u_timeout.u_shared)
+    if (flip_group == GROUP_UNIT) begin
+      unit_upset = 1'b1;
+      @(negedge clk);
+      unit_upset = 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && vote_corrected) corrections++;
+    if (rst_n && live_check && cfg_bus.port_live !== live_expected)
+      fail($sformatf("port_live %b expected %b", cfg_bus.port_live, live_expected));
+  end
+
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (flip_enable && rst_n) begin
+        repeat ($urandom_range(3, 30)) @(negedge clk);
+        if (flip_enable && rst_n) begin
+          flip_group = $urandom_range(GROUPS - 1);
+          flip_port = (flip_group == GROUP_STATE) ? $urandom_range(1, P - 1) :
+              $urandom_range(P - 1);
+          flip_copy = $urandom_range(2);
+          flip_bit = $urandom_range(1 << 30);
+          flips++;
+          flips_in_group[flip_group]++;
+          ->flip_event;
+        end
+      end
+    end
+  end
+
+  // The timeout limits of test_timeout must hold with upsets in every voted
+  // register of the unit, and each upset is reported once.
+  task automatic test_upset();
+    int          elapsed;
+    int unsigned limits  [3];
+    limits  = '{2048, 33, 100};
+    link_up = '1;
+    step(3);
+    live_expected = '1;
+    live_check    = 1'b1;
+    flip_enable   = 1'b1;
+    for (int i = 0; i < 3; i++) begin
+      set_timeout(limits[i]);
+      for (int trial = 0; trial < 34; trial++) begin
+        int unsigned p;
+        int unsigned v;
+        p = $urandom_range(P - 1);
+        v = $urandom_range(NUM_VCS - 1);
+        measure_timeout(p, v, limits[i], 1 + trial, trial % 8 == 0, elapsed);
+        if (elapsed < int'(limits[i]) || elapsed > int'(limits[i] + TIMEOUT_SLACK))
+          fail($sformatf("timeout %0d: truncated after %0d cycles", limits[i], elapsed));
+      end
+    end
+
+    // A death and a re-enable still act within their bounds
+    link_dead[3] = 1'b1;
+    live_check   = 1'b0;
+    step();
+    link_dead[3] = 1'b0;
+    link_up[3]   = 1'b0;
+    step(MASK_LIMIT);
+    if (cfg_bus.port_live[3] || !port_masked[3]) fail("port 3 not masked after death");
+    link_up[3] = 1'b1;
+    step(4);
+    if (!port_masked[3]) fail("port 3 unmasked without re-enable");
+    port_reenable[3] = 1'b1;
+    step();
+    port_reenable[3] = 1'b0;
+    step(4);
+    if (port_masked[3] || !cfg_bus.port_live[3]) fail("port 3 not live after re-enable");
+    live_check  = 1'b1;
+    flip_enable = 1'b0;
+    step(40);
+
+    $display("flips %0d, per group %p, corrections %0d", flips, flips_in_group, corrections);
+    if (corrections != flips)
+      fail($sformatf("%0d flips but vote_corrected pulsed %0d times", flips, corrections));
+    for (int g = 0; g < GROUPS; g++) begin
+      if (flips_in_group[g] == 0) fail($sformatf("no flip in group %0d", g));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
 
   initial begin
-    errors = 0;
-    cycle  = 0;
+    errors      = 0;
+    cycle       = 0;
+    flips       = 0;
+    corrections = 0;
+    flip_enable = 1'b0;
+    live_check  = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "fault_config";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -559,6 +706,7 @@ module hmk_fault_tb;
       "fault_link":    test_link();
       "fault_timeout": test_timeout();
       "fault_reset":   test_reset();
+      "fault_upset":   test_upset();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

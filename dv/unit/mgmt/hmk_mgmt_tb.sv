@@ -872,7 +872,8 @@ module hmk_mgmt_tb;
     force u_mgmt.u_counters.g_port[1].g_word[18].g_counter.u_counter.data_q = COUNTER_DATA_W'(
         32'hFFFF_FFFD);
     force u_mgmt.u_counters.g_port[1].g_word[18].g_counter.u_counter.check_q = counter_check(
-        COUNTER_DATA_W'(32'hFFFF_FFFD));
+        COUNTER_DATA_W'(32'hFFFF_FFFD)
+    );
     step();
     release u_mgmt.u_counters.g_port[1].g_word[18].g_counter.u_counter.data_q;
     release u_mgmt.u_counters.g_port[1].g_word[18].g_counter.u_counter.check_q;
@@ -1449,6 +1450,121 @@ module hmk_mgmt_tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Test: upsets in voted and coded state
+  // ---------------------------------------------------------------------------
+
+  // One copy of a voted register, or one bit of a coded counter, is flipped
+  // at a falling edge and released, so the flip lasts until the next edge.
+  localparam int GROUP_APB = 0;
+  localparam int GROUP_ENGINE = 1;
+  localparam int GROUP_REGISTERS = 2;
+  localparam int GROUP_INBAND = 3;
+  localparam int GROUP_SEQUENCER = 4;
+  localparam int GROUP_EVENTS = 5;
+  localparam int GROUP_PORT_COUNTER = 6;
+  localparam int GROUP_GLOBAL_COUNTER = 7;
+  localparam int UPSET_GROUPS = 8;
+
+  event          flip_event;
+  int            flip_group;
+  int            flip_port;
+  int            flip_word;
+  int            flip_copy;
+  int            flip_bit;
+  logic [4095:0] flip_value;
+  bit            flip_enable;
+  int            flips;
+  int            flips_in_group[UPSET_GROUPS];
+
+  `define MGMT_TB_FLIP(TARGET) \
+    begin \
+      flip_value = 4096'(TARGET) ^ (4096'(1) << (flip_bit % $bits(TARGET))); \
+      force TARGET = flip_value[$bits(TARGET)-1:0]; \
+      #1; \
+      release TARGET; \
+    end
+
+  `define MGMT_TB_FLIP_COPY(BASE) \
+    case (flip_copy) \
+      0: `MGMT_TB_FLIP(BASE.copy_q[0]) \
+      1: `MGMT_TB_FLIP(BASE.copy_q[1]) \
+      default: `MGMT_TB_FLIP(BASE.copy_q[2]) \
+    endcase
+
+  `define MGMT_TB_FLIP_CODE(BASE) \
+    if (flip_copy == 0) `MGMT_TB_FLIP(BASE.data_q) \
+    else `MGMT_TB_FLIP(BASE.check_q)
+
+  for (genvar p = 0; p < P; p++) begin : g_flip_port
+    for (genvar w = 2; w <= 29; w++) begin : g_flip_word
+      always @(flip_event) begin
+        if (flip_group == GROUP_PORT_COUNTER && flip_port == p && flip_word == w)
+          `MGMT_TB_FLIP_CODE(u_mgmt.u_counters.g_port[p].g_word[w].g_counter.u_counter)
+      end
+    end
+  end
+
+  for (genvar k = 0; k < 3; k++) begin : g_flip_global
+    always @(flip_event) begin
+      if (flip_group == GROUP_GLOBAL_COUNTER && flip_word == k)
+        `MGMT_TB_FLIP_CODE(u_mgmt.u_counters.g_global[k].u_counter)
+    end
+  end
+
+  always @(flip_event) begin
+    unique case (flip_group)
+      GROUP_APB:       `MGMT_TB_FLIP_COPY(u_mgmt.u_apb)
+      GROUP_ENGINE:    `MGMT_TB_FLIP_COPY(u_mgmt.u_engine)
+      GROUP_REGISTERS: `MGMT_TB_FLIP_COPY(u_mgmt.u_registers)
+      GROUP_INBAND:    `MGMT_TB_FLIP_COPY(u_mgmt.u_inband.u_state)
+      GROUP_SEQUENCER: `MGMT_TB_FLIP_COPY(u_mgmt.u_table.u_sequencer)
+      GROUP_EVENTS:    `MGMT_TB_FLIP_COPY(u_mgmt.u_counters.u_events)
+      default:         ;
+    endcase
+  end
+
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (flip_enable && rst_n) begin
+        repeat ($urandom_range(3, 30)) @(negedge clk);
+        if (flip_enable && rst_n) begin
+          flip_group = $urandom_range(UPSET_GROUPS - 1);
+          flip_port = $urandom_range(P - 1);
+          flip_word = (flip_group == GROUP_GLOBAL_COUNTER) ? $urandom_range(2) :
+              $urandom_range(2, 29);
+          flip_copy = (flip_group >= GROUP_PORT_COUNTER) ? $urandom_range(1) : $urandom_range(2);
+          flip_bit = $urandom_range(1 << 30);
+          flips++;
+          flips_in_group[flip_group]++;
+          ->flip_event;
+        end
+      end
+    end
+  end
+
+  // Counter traffic, in-band requests and table commands run as in their own
+  // tests, with flips throughout. Every flip is repaired and counted once.
+  task automatic test_upset();
+    flip_enable = 1'b1;
+    test_inband();
+    test_table();
+    density   = 0.08;
+    events_on = 1'b1;
+    step(3000);
+    events_on = 1'b0;
+    step(4);
+    check_all_counters("traffic with upsets");
+    flip_enable = 1'b0;
+    step(10);
+    $display("flips %0d, per group %p", flips, flips_in_group);
+    check_read(A_VOTE_CORRECTED, 32'(flips), "one correction per flip");
+    for (int g = 0; g < UPSET_GROUPS; g++) begin
+      if (flips_in_group[g] == 0) fail($sformatf("no flip in group %0d", g));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Test: APB and in-band requests meeting on one register
   // ---------------------------------------------------------------------------
 
@@ -1634,6 +1750,8 @@ module hmk_mgmt_tb;
     cycle         = 0;
     events_on     = 1'b0;
     manual_events = 1'b0;
+    flip_enable   = 1'b0;
+    flips         = 0;
     density       = 0.0;
     drain_chance  = 0.5;
     responses     = 0;
@@ -1676,6 +1794,9 @@ module hmk_mgmt_tb;
       "mgmt_order":      test_order();
       "mgmt_apb_reset":  test_apb_reset();
       "mgmt_core_reset": test_core_reset();
+`ifndef HMK_MGMT_REAL_TABLE
+      "mgmt_upset":      test_upset();
+`endif
       default:           fail($sformatf("unknown test %s", test_name));
     endcase
 
