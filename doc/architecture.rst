@@ -321,18 +321,39 @@ the packet at routing.
 
 When the VC0 port of a group changes, because a link died or came back, VC0
 packets move to the new port only after the earlier VC0 packets on the old
-path have left or been discarded and counted. A dead link discards its replay
-buffer at once and counts it, rather than replaying it after recovery, and the
-peer discards its own on the INIT that follows. When a masked port is
-re-enabled, the group's VC0 moves back to it only once the port carrying that
-VC0 has no VC0 flit outstanding, with its VC0 credit count back to zero and no
-VC0 packet open on it. Together these keep VC0 in order across a change of
-link within a group.
+path have left or been discarded and counted.
 
-The discard on death is built, and the condition for moving VC0 back is not
-built yet.
-One case stays open: older VC0 packets can still wait in the neighbor's input
-buffer of the dead link when a newer one arrives through the substitute link.
+A link that dies discards its replay buffer at once and counts it, rather than
+replaying it after recovery, and the peer discards its own on the INIT that
+follows. VC0 therefore moves to the substitute link in the same 16 cycles as
+the port mask, with no hold.
+
+A re-enabled link takes VC0 back only when the link carrying it has drained.
+hmk_fault keeps, for every port, the number of VC0 flits sent and not yet
+credited. It follows the same grants, credit returns and mirror restarts as
+the credit mirror of hmk_outq, so it is zero exactly when every VC0 flit sent
+on the port has left the neighbor's input buffer. A re-enable closes the
+group's VC0. While it is closed, hmk_route holds every table-addressed VC0
+head whose VC0 port lies in the group, with its packet timer suspended. The
+group opens again after 8 consecutive cycles in which no live port of the
+group has a VC0 flit outstanding. Heads acknowledged just before the hold took
+effect are granted within those 8 cycles, because VC0 wins every switch stage
+and a port with no VC0 outstanding always has a reserved VC0 credit. A packet
+still open on the old link needs no wait, because it owns the output VC0 of
+every later hop, and a newer packet on the returned link waits behind it. The
+count of a returned port starts from the held count of the neighbor's INIT,
+so VC0 flits of the neighbor still queued from before the death also delay
+the opening.
+
+One case stays open, in the direction of a death. VC0 packets that the
+neighbor received on the dead link and still holds in its input buffer can be
+overtaken by newer packets that reach it through the substitute link. The
+neighbor has the 256 cycles of the death decision to forward them. The case
+therefore needs a link that failed in the return direction only, so that words
+still arrived during the decision time, or a neighbor whose VC0 output is
+blocked for longer than that time. Neither side can observe the neighbor's
+buffer once the link is dead, so the design does not wait for it. Holding VC0
+instead would break the 16-cycle bound on the substitution.
 
 Epochs and hitless update
 =========================
@@ -439,13 +460,22 @@ estimate and this router's hint.
 Fault handling
 ==============
 
-All memories and buffered flits are covered by SEC-DED. The control state of
-the buffers and the crossbar (pointers, counters, valid bits, the fresh-slot
-counter and the credit mirrors) corrects itself. It is either triplicated and
-voted or SEC-DED coded and written back every cycle, so a flipped bit is
-repaired in the next cycle. Configuration and link-state registers are
-triplicated, voted and rewritten every cycle. The faults the router survives
-and its responses are listed below.
+All memories and buffered flits are covered by SEC-DED. Control state
+corrects itself. It is either triplicated and voted or SEC-DED coded, and it
+is rewritten every cycle, so a flipped bit is repaired in the next cycle.
+Voting is used where the value drives logic in the same cycle, such as route
+results, allocator records, timers and engine state, because a vote adds one
+AND-OR level to the path while a decode adds about five XOR levels and a
+correction. SEC-DED with write-back is used for wide state that is read
+rarely or can be used as read, namely the statistics counters and the table
+row held for write-back. A counter adds to its value as read and computes the
+syndrome beside the adder. A non-zero syndrome writes back the corrected
+value instead and defers that cycle's event by one cycle.
+
+Each unit owned here reports every repaired copy, and VOTE_CORRECTED counts
+the cycles with a repair. A statistics counter with a double error is set to
+0xFFFF_FFFF and raises the UNCORRECTABLE interrupt cause. The faults the
+router survives and its responses are listed below.
 
 ========================================================= ===========================================================
 Fault                                                     Response
@@ -473,6 +503,88 @@ masks the port and keeps it masked until management re-enables it. It also
 runs one packet timer per input VC and requests truncation from the input
 buffer.
 
+Control state groups
+--------------------
+
+Every group of control state in the small build, its protection and the
+effect of a single upset in it are listed below. A group marked not
+protected is a known gap, and its unit owns the fix. The hierarchical paths
+used to force upsets are given in the test plan.
+
++-------------------------------------------+---------------+-------------------+------------------------------------------+
+| State group                               | Unit          | Protection        | Single upset                             |
++===========================================+===============+===================+==========================================+
+| Route record per input VC: state, table   | hmk_route     | Voted             | None, counted in VOTE_CORRECTED          |
+| entry, port, VC mask, rewrite, escape     |               |                   |                                          |
+| timer                                     |               |                   |                                          |
++-------------------------------------------+---------------+-------------------+------------------------------------------+
+| Route leave backlog and event pulses      | hmk_route     | Voted             | None, counted                            |
++-------------------------------------------+---------------+-------------------+------------------------------------------+
+| Table command, read result, clone walk,   | hmk_table     | Voted             | None, counted                            |
+| scrubber, grant history                   |               |                   |                                          |
++-------------------------------------------+---------------+-------------------+------------------------------------------+
+| Table lookup tags (stages 3 to 5) and     | hmk_table     | Voted             | None, counted                            |
+| maintenance engine per bank               |               |                   |                                          |
++-------------------------------------------+---------------+-------------------+------------------------------------------+
+| Table row register and RAM                | hmk_table     | SEC-DED, scrubbed | Lookup cancelled and repeated, counted   |
++-------------------------------------------+---------------+-------------------+------------------------------------------+
+| Table row held for write-back             | hmk_table     | SEC-DED, decoded  | Row written back correct                 |
+|                                           |               | again on write    |                                          |
++-------------------------------------------+---------------+-------------------+------------------------------------------+
+| Bank arbiter pointer                      | hmk_table     | None needed       | Another port wins one arbitration        |
++-------------------------------------------+---------------+-------------------+------------------------------------------+
+| Cost vector and order matrix              | hmk_costorder | Recomputed every  | Another legal adaptive port for one      |
+|                                           |               | cycle             | cycle                                    |
++-------------------------------------------+---------------+-------------------+------------------------------------------+
+| Input buffer port, allocator and per-VC   | hmk_inbuf     | Voted             | None, counted in IN_ECC_CORRECTED        |
+| state, staging tags                       |               |                   |                                          |
++-------------------------------------------+---------------+-------------------+------------------------------------------+
+| Staging registers and buffer RAMs         | hmk_inbuf     | SEC-DED           | Corrected, counted                       |
++-------------------------------------------+---------------+-------------------+------------------------------------------+
+| Configuration, link state, live ports     | hmk_fault     | Voted             | None, counted                            |
++-------------------------------------------+---------------+-------------------+------------------------------------------+
+| Packet timers and prescaler               | hmk_fault     | Voted             | None, counted                            |
++-------------------------------------------+---------------+-------------------+------------------------------------------+
+| VC0 outstanding counts and group closing  | hmk_fault     | Voted             | None, counted                            |
++-------------------------------------------+---------------+-------------------+------------------------------------------+
+| Register engine, APB slave, table access  | hmk_mgmt      | Voted             | None, counted                            |
+| and interrupt registers, in-band engine,  |               |                   |                                          |
+| table sequencer, event registers          |               |                   |                                          |
++-------------------------------------------+---------------+-------------------+------------------------------------------+
+| Statistics counters                       | hmk_mgmt      | SEC-DED,          | None, counted                            |
+|                                           |               | write-back        |                                          |
++-------------------------------------------+---------------+-------------------+------------------------------------------+
+| Epoch counters                            | hmk_mgmt      | Voted             | None, counted                            |
++-------------------------------------------+---------------+-------------------+------------------------------------------+
+| Receive, transmit, replay and training    | hmk_link      | Voted             | None                                     |
+| state                                     |               |                   |                                          |
++-------------------------------------------+---------------+-------------------+------------------------------------------+
+| Receive word register, transmit word,     | hmk_link      | CRC-8, CRC-16     | Word fails the peer's check and is       |
+| control slot                              |               |                   | replayed                                 |
++-------------------------------------------+---------------+-------------------+------------------------------------------+
+| Receive event registers (credit, ack,     | hmk_link      | Not protected     | A credit or acknowledgement is           |
+| NAK and INIT fields, hint)                |               |                   | miscounted                               |
++-------------------------------------------+---------------+-------------------+------------------------------------------+
+| INIT held-count snapshot, replay write    | hmk_link      | Not protected     | Peer mirror restarted wrong, or a        |
+| number, replay fix register               |               |                   | replayed word sent with a fresh CRC      |
++-------------------------------------------+---------------+-------------------+------------------------------------------+
+| Output check state, send state, credit    | hmk_outq      | Voted, not        | None                                     |
+| mirror                                    |               | counted           |                                          |
++-------------------------------------------+---------------+-------------------+------------------------------------------+
+| Output fix register, staging FIFO and VC0 | hmk_outq      | Not protected     | Flit lost, repeated or altered before    |
+| lane pointers, spend and refund pulses,   |               |                   | its CRC, or a credit miscounted          |
+| pool shares                               |               |                   |                                          |
++-------------------------------------------+---------------+-------------------+------------------------------------------+
+| VC allocator owners, switch allocator     | hmk_switch    | Voted, not        | None                                     |
+| records, crossbar steering and valid      |               | counted           |                                          |
++-------------------------------------------+---------------+-------------------+------------------------------------------+
+| Switch allocator arrival register         | hmk_swalloc   | Not protected     | Age order of one packet changed          |
++-------------------------------------------+---------------+-------------------+------------------------------------------+
+| Crossbar input and output words           | hmk_xbar      | SEC-DED codeword, | Corrected at the output, counted         |
+|                                           |               | index and port    |                                          |
+|                                           |               | check             |                                          |
++-------------------------------------------+---------------+-------------------+------------------------------------------+
+
 Management
 ==========
 
@@ -480,8 +592,8 @@ hmk_mgmt decodes register accesses from two sources, the APB slave and in-band
 request packets that reach port 0. The responses to in-band requests leave
 through port 0. Requests from the two sources are served one at a time in
 arrival order. Configuration lives in the voted register file of hmk_fault.
-Statistics counters are 32 bits, saturate and clear on write, while the epoch
-counters wrap. Table access is indirect through row, entry and command
+Statistics counters are 32 bits, SEC-DED coded, saturate and clear on write,
+while the epoch counters are voted and wrap. Table access is indirect through row, entry and command
 registers. The register map is part of the interface specification.
 
 Memories

@@ -640,8 +640,9 @@ The reference model can rely on the rules below.
 * Flits of two packets never interleave within one VC on any link.
 * VC0 packets that enter on one port and leave on one port leave in the order
   they entered. VC0 packets for one destination also keep their order when the
-  VC0 port of a link group changes, and in a fabric across a table update made
-  with the VC0 hold.
+  VC0 port of a link group changes (section `VC0 across a link group`_, with
+  its one exception), and in a fabric across a table update made with the VC0
+  hold.
 * The order of bulk packets (VC1 to VC3) is free.
 * The order between packets from different input ports is free.
 * For each VC of each link direction, the sender's count[v] equals the VC v
@@ -649,6 +650,51 @@ The reference model can rely on the rules below.
   credits sent back and not yet accepted by the sender. This holds at all
   times between two bring-ups that lose state, while both sides obey the
   credit rule.
+
+VC0 across a link group
+-----------------------
+
+A table-addressed VC0 packet leaves on the VC0 port of its table entry or, when
+that port is not live, on the lowest-numbered live port of the same link group
+(LINK_GROUP). The choice changes only when a port of the group dies or is
+re-enabled, and the rules below then apply.
+
+When a link of the group dies, VC0 moves to the substitute port within 16
+cycles of the death decision, together with the port mask. The packets in the
+dead link's replay buffer are discarded and counted (LINK_REPLAY_TRUNCATED or
+LINK_REPLAY_UNKNOWN), a packet half sent on the dead link is ended at the peer
+with an error end mark (IN_LINK_CLOSE there), and a VC0 packet that already
+holds the dead port's VC0 is truncated by its packet timer and counted
+(IN_TRUNCATION). No later
+VC0 packet of the flow is delivered before an earlier one that is delivered,
+with one exception. A packet that the peer received whole on the dead link and
+still holds when a newer packet of the same flow reaches it through the
+substitute link can be overtaken. The peer has the 256 cycles of the death
+decision to forward such packets, so the exception needs a link that failed in
+the direction toward this router only, or a peer whose VC0 output stays
+blocked for longer than that.
+
+When a masked port of the group is re-enabled (PORT_CTRL bit 1 with its link
+up), the group's VC0 closes from the cycle after the write takes effect. While
+it is closed, every table-addressed VC0 head whose table VC0 port lies in the
+group waits at its input. It is neither dropped nor truncated, because its
+packet timer does not run, and it is counted nowhere. Path-addressed packets,
+VC1 to VC3 and VC0 heads routed to other groups are not affected. The group
+opens after 8 consecutive cycles in which no live port of the group has a VC0
+flit outstanding, that is, every VC0 credit of those ports has returned. VC0
+then uses the re-enabled port where the table names it. A VC0 packet sent
+before the re-enable on the substitute port therefore leaves the neighbor's
+input buffer before any newer packet of its flow is sent on the re-enabled
+port.
+
+A top-level test of these rules can expect the following for one VC0 flow
+from a source to a destination through a group of two links A and B, with A
+its table VC0 port. After both directions of A are cut, the flow continues on
+B no later than 256 + 16 cycles after the last good control word from A. The
+packets of the flow that arrive are in order, each at most once, and every
+missing one is counted by the counters above. After A retrains and is
+re-enabled, the flow returns to A after the VC0 credits of B have returned,
+without loss and in order.
 
 Management
 ==========

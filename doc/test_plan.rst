@@ -37,7 +37,11 @@ exercise them today.
 +----------------------------------+-----------------------------------------------+
 | 4. Upsets corrected or contained | prim_secded, prim_regs, inbuf_ecc_single,     |
 |                                  | inbuf_ecc_double, table_ecc, outq_check,      |
-|                                  | switch_flip (unit level only)                 |
+|                                  | switch_flip, route_upset, fault_upset,        |
+|                                  | mgmt_upset (unit level only)                  |
++----------------------------------+-----------------------------------------------+
+| VC0 across a link group          | route_vc0_return, fault_vc0_return,           |
+|                                  | route_link_group (unit level only)            |
 +----------------------------------+-----------------------------------------------+
 | 6. Link errors retried           | top_bit_errors, link_random_ber6,             |
 |                                  | link_crc_credit, link_alias, link_both_lose   |
@@ -76,11 +80,11 @@ it must show.
 |      | epoch, nothing is lost, VC0 stays in order, and the epoch counters    |
 |      | balance modulo 2^32 across a wrap.                                    |
 +------+-----------------------------------------------------------------------+
-| P5   | Large build: a bulk flit waits in a subswitch output register while  |
+| P5   | Large build: a bulk flit waits in a subswitch output register while   |
 |      | a VC0 packet of the same subswitch output arrives. The separate VC0   |
 |      | output register lets the VC0 tail leave within 60 cycles.             |
 +------+-----------------------------------------------------------------------+
-| P6   | Large build: four subswitches feeding one output each hold a VC with |
+| P6   | Large build: four subswitches feeding one output each hold a VC with  |
 |      | at least 32 flits outstanding while the shared pool has one free      |
 |      | slot. Exactly one flit is granted against it.                         |
 +------+-----------------------------------------------------------------------+
@@ -95,3 +99,68 @@ it must show.
 | P9   | Retrain cases R1 to R3 and the Murphi counterexamples replayed at the |
 |      | top level, through the router ports.                                  |
 +------+-----------------------------------------------------------------------+
+
+Upset targets
+=============
+
+The unit upset tests flip one copy of a voted register, or one bit of a coded
+word, at a falling edge and release it at once, so the flip lasts until the
+next rising edge. route_upset, fault_upset and mgmt_upset flip every group of
+their units under traffic, compare every result with their models and check
+that VOTE_CORRECTED, or the unit's repair output, moves exactly once per flip.
+
+The top-level upset test forces the paths below, given relative to hmk_router
+in the small build. Voted registers hold their copies in the unpacked array
+copy_q[0:2] of hmk_tmr_reg, and one bit of one copy is flipped. A single
+upset alters no packet and adds one to the counter named. Two copies flipped
+alike are outside the fault model.
+
++------------------------------------------------------+------------------------------------+
+| Path                                                 | Counter                            |
++======================================================+====================================+
+| g_group[0].g_member[m].u_route.g_vc[v].u_state       | VOTE_CORRECTED                     |
++------------------------------------------------------+------------------------------------+
+| g_group[0].g_member[m].u_route.u_backlog, u_events   | VOTE_CORRECTED                     |
++------------------------------------------------------+------------------------------------+
+| g_group[0].u_table.u_control, u_events               | VOTE_CORRECTED                     |
++------------------------------------------------------+------------------------------------+
+| g_group[0].u_table.g_bank[b].u_state                 | VOTE_CORRECTED                     |
++------------------------------------------------------+------------------------------------+
+| u_fault.u_config, u_live, u_vc0                      | VOTE_CORRECTED                     |
++------------------------------------------------------+------------------------------------+
+| u_fault.g_port[p].u_state (p from 1)                 | VOTE_CORRECTED                     |
++------------------------------------------------------+------------------------------------+
+| u_fault.u_timeout.u_shared, g_port[p].u_timer        | VOTE_CORRECTED                     |
++------------------------------------------------------+------------------------------------+
+| u_mgmt.u_apb, u_engine, u_registers                  | VOTE_CORRECTED                     |
++------------------------------------------------------+------------------------------------+
+| u_mgmt.u_inband.u_state, u_table.u_sequencer         | VOTE_CORRECTED                     |
++------------------------------------------------------+------------------------------------+
+| u_mgmt.u_counters.u_events, g_epoch[e].g_counter[k]. | VOTE_CORRECTED                     |
+| u_counter                                            |                                    |
++------------------------------------------------------+------------------------------------+
+| g_input[p].u_inbuf.u_port, u_alloc.u_state,          | IN_ECC_CORRECTED of port p         |
+| g_vc[v].u_vc.u_state                                 |                                    |
++------------------------------------------------------+------------------------------------+
+
+Coded words are flipped in one bit of the stored word. The paths and their
+outcomes are listed below.
+
++------------------------------------------------------+------------------------------------+
+| Path                                                 | Outcome of a single flip           |
++======================================================+====================================+
+| u_mgmt.u_counters.g_port[p].g_word[w].g_counter.     | Counter value kept, VOTE_CORRECTED |
+| u_counter.data_q or check_q (w from 2 to 29)         | plus one                           |
++------------------------------------------------------+------------------------------------+
+| u_mgmt.u_counters.g_global[k].u_counter.data_q or    | As above                           |
+| check_q                                              |                                    |
++------------------------------------------------------+------------------------------------+
+| g_group[0].u_table.g_bank[b].row_q, while a lookup   | Lookup cancelled and repeated,     |
+| reads it                                             | LOOKUP_CORRECTED plus one          |
++------------------------------------------------------+------------------------------------+
+| g_group[0].u_table.g_bank[b].held_raw_q[h], during a | Row written back correct           |
+| write-back                                           |                                    |
++------------------------------------------------------+------------------------------------+
+
+A double flip in a coded counter sets it to 0xFFFF_FFFF and raises the
+UNCORRECTABLE interrupt cause.

@@ -177,6 +177,7 @@
 #define HMK_PORT_OUT_FLITS              0x6Cu
 #define HMK_PORT_OUT_PACKETS            0x70u
 #define HMK_PORT_OUT_LEAVE              0x74u
+#define HMK_PORT_LINK_REPLAY_UNKNOWN    0x78u
 
 #define HMK_PORT_CTRL_RESTART           (1u << 0)
 #define HMK_PORT_CTRL_REENABLE          (1u << 1)

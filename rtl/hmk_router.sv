@@ -247,16 +247,34 @@ module hmk_router
   // Fault handling and management
   // ---------------------------------------------------------------------------
 
-  logic                 cfg_we;
-  cfg_t                 cfg_wmask;
-  cfg_t                 cfg_wdata;
-  logic [NUM_PORTS-1:0] port_restart;
-  logic [NUM_PORTS-1:0] port_reenable;
-  logic [NUM_PORTS-1:0] port_masked;
-  logic [NUM_PORTS-1:0] port_dead;
-  logic [NUM_PORTS-1:0] port_up;
-  logic [NUM_PORTS-1:0] port_restarting;
-  logic                 vote_corrected;
+  logic                            cfg_we;
+  cfg_t                            cfg_wmask;
+  cfg_t                            cfg_wdata;
+  logic [NUM_PORTS-1:0]            port_restart;
+  logic [NUM_PORTS-1:0]            port_reenable;
+  logic [NUM_PORTS-1:0]            port_masked;
+  logic [NUM_PORTS-1:0]            port_dead;
+  logic [NUM_PORTS-1:0]            port_up;
+  logic [NUM_PORTS-1:0]            port_restarting;
+  logic                            vote_corrected;
+
+  // Driven by the link units once they report unknown replays
+  logic [NUM_PORTS-1:0][SEQ_W-1:0] link_replay_unknown;
+
+  assign link_replay_unknown = '0;
+
+  // VC0 credit traffic of each output, for the link group rule
+  logic [NUM_PORTS-1:0]             vc0_spend;
+  logic [NUM_PORTS-1:0]             vc0_return;
+  logic [NUM_PORTS-1:0]             vc0_load;
+  logic [NUM_PORTS-1:0][HELD_W-1:0] vc0_held;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_vc0
+    assign vc0_spend[port]  = out_credit[port].spend && out_credit[port].spend_vc == VC_W'(VC_CONTROL);
+    assign vc0_return[port] = rx_credit[port].valid && rx_credit[port].vc == VC_W'(VC_CONTROL);
+    assign vc0_load[port] = mirror[port].load;
+    assign vc0_held[port] = mirror[port].count[VC_CONTROL];
+  end
 
   hmk_fault u_fault (
       .clk            (clk),
@@ -274,6 +292,10 @@ module hmk_router
       .port_up        (port_up),
       .port_restarting(port_restarting),
       .upset_corrected((|route_upset) || (|table_upset)),
+      .vc0_spend      (vc0_spend),
+      .vc0_return     (vc0_return),
+      .vc0_load       (vc0_load),
+      .vc0_held       (vc0_held),
       .vote_corrected (vote_corrected)
   );
 
@@ -307,6 +329,7 @@ module hmk_router
       .port_up        (port_up),
       .port_restarting(port_restarting),
       .vote_corrected (vote_corrected),
+      .replay_unknown (link_replay_unknown),
       .response       (rx_flit[0]),
       .response_credit(return_credit[0]),
       .request        (txq[0]),

@@ -4,22 +4,26 @@
 // =============================================================================
 
 module hmk_fault (
-    input  logic                                           clk,
-    input  logic                                           rst_n,
-           hmk_cfg_if.fault                                cfg,
-           hmk_port_ctrl_if.fault                          port           [hmk_pkg::NUM_PORTS],
-           hmk_timeout_if.fault                            timeout        [hmk_pkg::NUM_PORTS],
-    input  logic                                           cfg_we,
-    input  hmk_pkg::cfg_t                                  cfg_wmask,
-    input  hmk_pkg::cfg_t                                  cfg_wdata,
-    input  logic                  [hmk_pkg::NUM_PORTS-1:0] port_restart,
-    input  logic                  [hmk_pkg::NUM_PORTS-1:0] port_reenable,
-    input  logic                                           upset_corrected,
-    output logic                  [hmk_pkg::NUM_PORTS-1:0] port_masked,
-    output logic                  [hmk_pkg::NUM_PORTS-1:0] port_dead,
-    output logic                  [hmk_pkg::NUM_PORTS-1:0] port_up,
-    output logic                  [hmk_pkg::NUM_PORTS-1:0] port_restarting,
-    output logic                                           vote_corrected
+    input logic clk,
+    input logic rst_n,
+    hmk_cfg_if.fault cfg,
+    hmk_port_ctrl_if.fault port[hmk_pkg::NUM_PORTS],
+    hmk_timeout_if.fault timeout[hmk_pkg::NUM_PORTS],
+    input logic cfg_we,
+    input hmk_pkg::cfg_t cfg_wmask,
+    input hmk_pkg::cfg_t cfg_wdata,
+    input logic [hmk_pkg::NUM_PORTS-1:0] port_restart,
+    input logic [hmk_pkg::NUM_PORTS-1:0] port_reenable,
+    input logic upset_corrected,
+    input logic [hmk_pkg::NUM_PORTS-1:0] vc0_spend,
+    input logic [hmk_pkg::NUM_PORTS-1:0] vc0_return,
+    input logic [hmk_pkg::NUM_PORTS-1:0] vc0_load,
+    input logic [hmk_pkg::NUM_PORTS-1:0][hmk_pkg::HELD_W-1:0] vc0_held,
+    output logic [hmk_pkg::NUM_PORTS-1:0] port_masked,
+    output logic [hmk_pkg::NUM_PORTS-1:0] port_dead,
+    output logic [hmk_pkg::NUM_PORTS-1:0] port_up,
+    output logic [hmk_pkg::NUM_PORTS-1:0] port_restarting,
+    output logic vote_corrected
 );
 
   import hmk_pkg::*;
@@ -27,6 +31,8 @@ module hmk_fault (
   localparam int unsigned CFG_W = $bits(cfg_t);
   localparam int unsigned RESTART_CYCLES = 16;
   localparam int unsigned RESTART_W = $clog2(RESTART_CYCLES + 1);
+  localparam int unsigned QUIET_CYCLES = 8;
+  localparam int unsigned QUIET_W = $clog2(QUIET_CYCLES + 1);
 
   typedef struct packed {
     logic                 masked;
@@ -69,6 +75,8 @@ module hmk_fault (
   logic [NUM_PORTS-1:0] live_d;
   logic [NUM_PORTS-1:0] live_q;
   logic                 corrected_q;
+  logic [NUM_PORTS-1:0] reopen;
+  logic                 vc0_mismatch;
   logic                 live_mismatch;
   logic                 timeout_mismatch;
 
@@ -100,6 +108,7 @@ module hmk_fault (
   assign link_up[0]         = 1'b1;
   assign link_dead[0]       = 1'b0;
   assign port_masked[0]     = 1'b0;
+  assign reopen[0]          = 1'b0;
   assign port_dead[0]       = 1'b0;
   assign port_restarting[0] = 1'b0;
   assign state_mismatch[0]  = 1'b0;
@@ -155,6 +164,7 @@ module hmk_fault (
         .mismatch(state_mismatch[p])
     );
 
+    assign reopen[p]          = state_q.masked && !state_d.masked;
     assign port[p].restart    = (state_q.restart_count != '0);
     assign port_masked[p]     = state_q.masked;
     assign port_dead[p]       = state_q.dead;
@@ -186,6 +196,93 @@ module hmk_fault (
   assign cfg.port_live = live_q;
 
   // ---------------------------------------------------------------------------
+  // VC0 of a link group
+  // ---------------------------------------------------------------------------
+
+  // VC0 flits sent and not yet credited, per port. It follows the same spends,
+  // returns and restarts as the output credit mirror, so it is zero exactly
+  // when every VC0 flit sent on the port has left the neighbor's buffer.
+  typedef struct packed {
+    logic [NUM_PORTS-1:0][HELD_W-1:0]  outstanding;
+    logic [NUM_PORTS-1:0]              closing;
+    logic [NUM_PORTS-1:0][QUIET_W-1:0] quiet_count;
+  } vc0_state_t;
+
+  vc0_state_t                 vc0_q;
+  vc0_state_t                 vc0_d;
+  logic       [NUM_PORTS-1:0] carrier_quiet;
+  logic       [NUM_PORTS-1:0] group_quiet;
+  logic       [NUM_PORTS-1:0] group_reopen;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      vc0_d.outstanding[p] = vc0_q.outstanding[p];
+      if (p == 0) begin
+        vc0_d.outstanding[p] = '0;
+      end else if (vc0_load[p]) begin
+        vc0_d.outstanding[p] = vc0_held[p];
+      end else if (vc0_spend[p] && !vc0_return[p]) begin
+        vc0_d.outstanding[p] = vc0_q.outstanding[p] + 1'b1;
+      end else if (!vc0_spend[p] && vc0_return[p] && vc0_q.outstanding[p] != '0) begin
+        vc0_d.outstanding[p] = vc0_q.outstanding[p] - 1'b1;
+      end
+      carrier_quiet[p] = (vc0_q.outstanding[p] == '0) && !vc0_spend[p];
+    end
+  end
+
+  // A port that is not live carries no VC0, and its count waits for the
+  // restart of its mirror.
+  always_comb begin
+    for (int g = 0; g < NUM_PORTS; g++) begin
+      group_quiet[g]  = 1'b1;
+      group_reopen[g] = 1'b0;
+      for (int p = 1; p < NUM_PORTS; p++) begin
+        if (config_q.link_group[p] == PORT_W'(g)) begin
+          group_quiet[g]  = group_quiet[g] && (carrier_quiet[p] || !live_q[p]);
+          group_reopen[g] = group_reopen[g] || reopen[p];
+        end
+      end
+    end
+  end
+
+  // A re-enable closes the group's VC0 for at least QUIET_CYCLES. It opens
+  // again after that many cycles in a row with no VC0 flit outstanding on any
+  // live port of the group. Heads acknowledged before the hold took effect
+  // are granted within that run, because VC0 wins every switch stage.
+  always_comb begin
+    vc0_d.closing     = vc0_q.closing;
+    vc0_d.quiet_count = vc0_q.quiet_count;
+    for (int g = 0; g < NUM_PORTS; g++) begin
+      if (group_reopen[g]) begin
+        vc0_d.closing[g]     = 1'b1;
+        vc0_d.quiet_count[g] = QUIET_W'(QUIET_CYCLES);
+      end else if (vc0_q.closing[g]) begin
+        if (!group_quiet[g]) begin
+          vc0_d.quiet_count[g] = QUIET_W'(QUIET_CYCLES);
+        end else if (vc0_q.quiet_count[g] != '0) begin
+          vc0_d.quiet_count[g] = vc0_q.quiet_count[g] - 1'b1;
+        end else begin
+          vc0_d.closing[g] = 1'b0;
+        end
+      end
+    end
+  end
+
+  hmk_tmr_reg #(
+      .WIDTH      ($bits(vc0_state_t)),
+      .RESET_VALUE('0)
+  ) u_vc0 (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .d       (vc0_d),
+      .q       (vc0_q),
+      .mismatch(vc0_mismatch)
+  );
+
+  assign cfg.vc0_closing = vc0_q.closing;
+
+  // ---------------------------------------------------------------------------
   // Packet timeout
   // ---------------------------------------------------------------------------
 
@@ -206,7 +303,7 @@ module hmk_fault (
       corrected_q <= 1'b0;
     end else begin
       corrected_q <= config_mismatch || (|state_mismatch) || live_mismatch || timeout_mismatch
-          || upset_corrected;
+          || vc0_mismatch || upset_corrected;
     end
   end
 

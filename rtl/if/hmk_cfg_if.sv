@@ -11,6 +11,10 @@ interface hmk_cfg_if;
   // Enabled, link up and not masked
   logic [NUM_PORTS-1:0] port_live;
 
-  modport fault(output cfg, output port_live);
-  modport unit(input cfg, input port_live);
+  // Indexed by link group: VC0 heads routed into the group are held while a
+  // re-enabled link waits for the group's VC0 to drain
+  logic [NUM_PORTS-1:0] vc0_closing;
+
+  modport fault(output cfg, output port_live, output vc0_closing);
+  modport unit(input cfg, input port_live, input vc0_closing);
 endinterface

@@ -6,39 +6,40 @@
 module hmk_mgmt
   import hmk_pkg::*;
 (
-    input  logic                                     clk,
-    input  logic                                     rst_n,
-    input  logic                                     apb_rst_n,
-    input  logic                                     psel,
-    input  logic                                     penable,
-    input  logic                                     pwrite,
-    input  logic                    [          15:0] paddr,
-    input  logic                    [          31:0] pwdata,
-    output logic                    [          31:0] prdata,
-    output logic                                     pready,
-    output logic                                     pslverr,
-    output logic                                     irq,
-    input  link_events_t            [ NUM_PORTS-1:0] link_events,
-    input  inbuf_events_t           [ NUM_PORTS-1:0] inbuf_events,
-    input  route_events_t           [ NUM_PORTS-1:0] route_events,
-    input  outq_events_t            [ NUM_PORTS-1:0] outq_events,
-    input  table_events_t           [NUM_GROUPS-1:0] table_events,
-           hmk_table_access_if.mgmt                  table_access   [NUM_GROUPS],
-           hmk_cfg_if.unit                           cfg,
-    output logic                                     cfg_we,
-    output cfg_t                                     cfg_wmask,
-    output cfg_t                                     cfg_wdata,
-    output logic                    [ NUM_PORTS-1:0] port_restart,
-    output logic                    [ NUM_PORTS-1:0] port_reenable,
-    input  logic                    [ NUM_PORTS-1:0] port_masked,
-    input  logic                    [ NUM_PORTS-1:0] port_dead,
-    input  logic                    [ NUM_PORTS-1:0] port_up,
-    input  logic                    [ NUM_PORTS-1:0] port_restarting,
-    input  logic                                     vote_corrected,
-           hmk_flit_if.source                        response,
-           hmk_credit_if.sink                        response_credit,
-           hmk_txq_if.sink                           request,
-           hmk_credit_if.source                      request_credit
+    input  logic                                                clk,
+    input  logic                                                rst_n,
+    input  logic                                                apb_rst_n,
+    input  logic                                                psel,
+    input  logic                                                penable,
+    input  logic                                                pwrite,
+    input  logic                    [          15:0]            paddr,
+    input  logic                    [          31:0]            pwdata,
+    output logic                    [          31:0]            prdata,
+    output logic                                                pready,
+    output logic                                                pslverr,
+    output logic                                                irq,
+    input  link_events_t            [ NUM_PORTS-1:0]            link_events,
+    input  inbuf_events_t           [ NUM_PORTS-1:0]            inbuf_events,
+    input  route_events_t           [ NUM_PORTS-1:0]            route_events,
+    input  outq_events_t            [ NUM_PORTS-1:0]            outq_events,
+    input  table_events_t           [NUM_GROUPS-1:0]            table_events,
+           hmk_table_access_if.mgmt                             table_access   [NUM_GROUPS],
+           hmk_cfg_if.unit                                      cfg,
+    output logic                                                cfg_we,
+    output cfg_t                                                cfg_wmask,
+    output cfg_t                                                cfg_wdata,
+    output logic                    [ NUM_PORTS-1:0]            port_restart,
+    output logic                    [ NUM_PORTS-1:0]            port_reenable,
+    input  logic                    [ NUM_PORTS-1:0]            port_masked,
+    input  logic                    [ NUM_PORTS-1:0]            port_dead,
+    input  logic                    [ NUM_PORTS-1:0]            port_up,
+    input  logic                    [ NUM_PORTS-1:0]            port_restarting,
+    input  logic                                                vote_corrected,
+    input  logic                    [ NUM_PORTS-1:0][SEQ_W-1:0] replay_unknown,
+           hmk_flit_if.source                                   response,
+           hmk_credit_if.sink                                   response_credit,
+           hmk_txq_if.sink                                      request,
+           hmk_credit_if.source                                 request_credit
 );
 
   // ---------------------------------------------------------------------------
@@ -64,6 +65,7 @@ module hmk_mgmt
   localparam logic [4:0] W_CTRL = 5'd0;
   localparam logic [4:0] W_STATUS = 5'd1;
   localparam logic [4:0] W_LAST_COUNTER = 5'd29;
+  localparam logic [4:0] W_REPLAY_UNKNOWN = 5'd30;
 
   // Interrupt causes
   localparam int unsigned IRQ_LINK_DEATH = 0;
@@ -175,7 +177,7 @@ module hmk_mgmt
     result.error  = 1'b0;
 
     if (address[1:0] == 2'b00 && address[15:12] == 4'h1) begin
-      if (32'(address[11:7]) < NUM_PORTS && address[6:2] <= W_LAST_COUNTER) begin
+      if (32'(address[11:7]) < NUM_PORTS && address[6:2] <= W_REPLAY_UNKNOWN) begin
         result.target = REG_PORT;
       end
     end else if (address[1:0] == 2'b00 && address[15:12] == 4'h0) begin
@@ -225,7 +227,7 @@ module hmk_mgmt
       REG_ID, REG_VERSION, REG_BUILD, REG_INBAND_STATUS, REG_TABLE_STATUS, REG_EPOCH_COUNTER: begin
         read_only = 1'b1;
       end
-      REG_PORT: read_only = (result.word == W_STATUS);
+      REG_PORT: read_only = (result.word == W_STATUS) || (result.word == W_REPLAY_UNKNOWN);
       default:  read_only = 1'b0;
     endcase
 
@@ -494,6 +496,7 @@ module hmk_mgmt
       port_words[p][W_STATUS] = {
         27'b0, port_restarting[p], port_dead[p], port_masked[p], port_up[p], cfg.port_live[p]
       };
+      port_words[p][W_REPLAY_UNKNOWN] = WORD_W'(replay_unknown[p]);
     end
   end
 

@@ -233,7 +233,9 @@ module hmk_route #(
   end
 
   assign timeout.hold = {
-    {(NUM_VCS - 1) {1'b0}}, state_q[VC_CONTROL] == STATE_IDLE && held[VC_CONTROL]
+    {(NUM_VCS - 1) {1'b0}},
+    (state_q[VC_CONTROL] == STATE_IDLE && held[VC_CONTROL])
+        || (state_q[VC_CONTROL] == STATE_ROUTED && !valid_q[VC_CONTROL])
   };
 
   // ---------------------------------------------------------------------------
@@ -246,6 +248,7 @@ module hmk_route #(
   logic         [NUM_VCS-1:0][ PORT_W-1:0] choice_port;
   logic         [NUM_VCS-1:0][NUM_VCS-1:0] choice_mask;
   logic         [NUM_VCS-1:0]              choice_misroute;
+  logic         [NUM_VCS-1:0]              closed;
 
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_select
     logic [   PORT_W-1:0] fixed_target;
@@ -273,6 +276,9 @@ module hmk_route #(
             && cfg.cfg.link_group[p] == cfg.cfg.link_group[fixed_target];
       end
     end
+
+    // A VC0 head waits while its group moves VC0 back to a re-enabled link
+    assign closed[v]  = (v == VC_CONTROL) && cfg.vc0_closing[cfg.cfg.link_group[fixed_target]];
 
     assign fixed_ok   = cfg.port_live[fixed_target] || (|group_live);
     assign fixed_port = cfg.port_live[fixed_target] ? fixed_target : encode(lowest(group_live));
@@ -411,7 +417,7 @@ module hmk_route #(
               vc_d[v].reason = DROP_NO_PORT;
             end else begin
               vc_d[v].state = STATE_ROUTED;
-              vc_d[v].valid = 1'b1;
+              vc_d[v].valid = !closed[v];
               vc_d[v].port = choice_port[v];
               vc_d[v].mask = choice_mask[v];
               vc_d[v].rewrite = '{
@@ -442,6 +448,7 @@ module hmk_route #(
               vc_d[v].reason = DROP_NO_PORT;
               vc_d[v].valid  = 1'b0;
             end else begin
+              vc_d[v].valid = !closed[v];
               vc_d[v].port = choice_port[v];
               vc_d[v].mask = choice_mask[v];
               vc_d[v].rewrite.set_misroute = choice_misroute[v];

@@ -10,6 +10,7 @@ module hmk_fault_syn_top
     input  logic                              rst_n,
     output cfg_t                              cfg_cfg,
     output logic [NUM_PORTS-1:0]              cfg_port_live,
+    output logic [NUM_PORTS-1:0]              cfg_vc0_closing,
     input  logic [NUM_PORTS-1:0]              link_up,
     input  logic [NUM_PORTS-1:0]              link_dead,
     input  logic [NUM_PORTS-1:0]              link_retrain,
@@ -24,6 +25,11 @@ module hmk_fault_syn_top
     input  cfg_t                              cfg_wdata,
     input  logic [NUM_PORTS-1:0]              port_restart,
     input  logic [NUM_PORTS-1:0]              port_reenable,
+    input  logic                              upset_corrected,
+    input  logic [NUM_PORTS-1:0]              vc0_spend,
+    input  logic [NUM_PORTS-1:0]              vc0_return,
+    input  logic [NUM_PORTS-1:0]              vc0_load,
+    input  logic [NUM_PORTS-1:0][ HELD_W-1:0] vc0_held,
     output logic [NUM_PORTS-1:0]              port_masked,
     output logic [NUM_PORTS-1:0]              port_dead,
     output logic [NUM_PORTS-1:0]              port_up,
@@ -35,8 +41,9 @@ module hmk_fault_syn_top
   hmk_port_ctrl_if port[NUM_PORTS] ();
   hmk_timeout_if timeout[NUM_PORTS] ();
 
-  assign cfg_cfg       = cfg.cfg;
-  assign cfg_port_live = cfg.port_live;
+  assign cfg_cfg         = cfg.cfg;
+  assign cfg_port_live   = cfg.port_live;
+  assign cfg_vc0_closing = cfg.vc0_closing;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     assign port[p].link_up      = link_up[p];
@@ -61,6 +68,11 @@ module hmk_fault_syn_top
       .cfg_wdata      (cfg_wdata),
       .port_restart   (port_restart),
       .port_reenable  (port_reenable),
+      .upset_corrected(upset_corrected),
+      .vc0_spend      (vc0_spend),
+      .vc0_return     (vc0_return),
+      .vc0_load       (vc0_load),
+      .vc0_held       (vc0_held),
       .port_masked    (port_masked),
       .port_dead      (port_dead),
       .port_up        (port_up),

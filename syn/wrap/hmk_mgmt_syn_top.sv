@@ -46,6 +46,7 @@ module hmk_mgmt_syn_top
     input  logic          [ NUM_PORTS-1:0]             port_up,
     input  logic          [ NUM_PORTS-1:0]             port_restarting,
     input  logic                                       vote_corrected,
+    input  logic          [ NUM_PORTS-1:0][ SEQ_W-1:0] replay_unknown,
     output logic                                       response_valid,
     output logic          [      VC_W-1:0]             response_vc,
     output flit_t                                      response_flit,
@@ -82,6 +83,7 @@ module hmk_mgmt_syn_top
 
   assign cfg.cfg               = cfg_cfg;
   assign cfg.port_live         = cfg_port_live;
+  assign cfg.vc0_closing       = '0;
   assign response_valid        = response.valid;
   assign response_vc           = response.vc;
   assign response_flit         = response.flit;
@@ -124,6 +126,7 @@ module hmk_mgmt_syn_top
       .port_up        (port_up),
       .port_restarting(port_restarting),
       .vote_corrected (vote_corrected),
+      .replay_unknown (replay_unknown),
       .response       (response),
       .response_credit(response_credit),
       .request        (request),

@@ -37,7 +37,10 @@ module hmk_route_syn_top
     input  logic          [ NUM_PORTS-1:0][ESTIMATE_W-1:0]              estimate,
     input  logic          [ NUM_PORTS-1:0][    HINT_W-1:0]              hint,
     input  cfg_t                                                        cfg_cfg,
-    input  logic          [ NUM_PORTS-1:0]                              cfg_port_live
+    input  logic          [ NUM_PORTS-1:0]                              cfg_port_live,
+    input  logic          [ NUM_PORTS-1:0]                              cfg_vc0_closing,
+    output logic          [GROUP_SIZE-1:0]                              route_upset,
+    output logic                                                        table_upset
 );
 
   hmk_front_if front[GROUP_SIZE] ();
@@ -52,6 +55,7 @@ module hmk_route_syn_top
 
   assign cfg.cfg                    = cfg_cfg;
   assign cfg.port_live              = cfg_port_live;
+  assign cfg.vc0_closing            = cfg_vc0_closing;
 
   // Table access
   assign access.req                 = access_req;
@@ -88,12 +92,13 @@ module hmk_route_syn_top
   hmk_table #(
       .GROUP(0)
   ) u_table (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .lookup(lookup),
-      .access(access),
-      .cfg   (cfg),
-      .events(table_events)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .lookup         (lookup),
+      .access         (access),
+      .cfg            (cfg),
+      .events         (table_events),
+      .upset_corrected(table_upset)
   );
 
   for (genvar p = 0; p < GROUP_SIZE; p++) begin : g_port
@@ -117,16 +122,17 @@ module hmk_route_syn_top
     hmk_route #(
         .PORT(p)
     ) u_route (
-        .clk    (clk),
-        .rst_n  (rst_n),
-        .front  (front[p]),
-        .lookup (lookup[p]),
-        .route  (route[p]),
-        .timeout(timeout[p]),
-        .cfg    (cfg),
-        .order  (order),
-        .cost   (cost),
-        .events (route_events[p])
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .front          (front[p]),
+        .lookup         (lookup[p]),
+        .route          (route[p]),
+        .timeout        (timeout[p]),
+        .cfg            (cfg),
+        .order          (order),
+        .cost           (cost),
+        .events         (route_events[p]),
+        .upset_corrected(route_upset[p])
     );
 
   end

@@ -69,7 +69,11 @@ module hmk_fault_tb;
     assign truncate[p]              = timeout_bus[p].truncate;
   end
 
-  logic unit_upset;
+  logic [P-1:0]             vc0_spend;
+  logic [P-1:0]             vc0_return;
+  logic [P-1:0]             vc0_load;
+  logic [P-1:0][HELD_W-1:0] vc0_held;
+  logic                     unit_upset;
 
   hmk_fault u_fault (
       .clk            (clk),
@@ -83,6 +87,10 @@ module hmk_fault_tb;
       .port_restart   (port_restart),
       .port_reenable  (port_reenable),
       .upset_corrected(unit_upset),
+      .vc0_spend      (vc0_spend),
+      .vc0_return     (vc0_return),
+      .vc0_load       (vc0_load),
+      .vc0_held       (vc0_held),
       .port_masked    (port_masked),
       .port_dead      (port_dead),
       .port_up        (port_up),
@@ -164,6 +172,10 @@ module hmk_fault_tb;
     forward       = '0;
     hold          = '0;
     unit_upset    = 1'b0;
+    vc0_spend     = '0;
+    vc0_return    = '0;
+    vc0_load      = '0;
+    vc0_held      = '0;
     step(4);
     rst_n = 1'b1;
     step(2);
@@ -542,6 +554,106 @@ module hmk_fault_tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // VC0 return to a re-enabled group link
+  // ---------------------------------------------------------------------------
+
+  localparam int QUIET_RUN = 8;
+
+  // Group 1 holds ports 1 and 2. Port 1 carries VC0 while port 2 is dead.
+  task automatic test_vc0_return();
+    cfg_t mask;
+    cfg_t data;
+    int   waited;
+    mask = '0;
+    data = '0;
+    mask.link_group[1] = '1;
+    mask.link_group[2] = '1;
+    data.link_group[1] = PORT_W'(1);
+    data.link_group[2] = PORT_W'(1);
+    write_config(mask, data);
+    link_up = '1;
+    step(3);
+
+    // Five VC0 flits outstanding on port 1
+    for (int i = 0; i < 5; i++) begin
+      vc0_spend[1] = 1'b1;
+      step();
+    end
+    vc0_spend[1] = 1'b0;
+
+    // A death moves VC0 at once, so the group never closes
+    link_dead[2] = 1'b1;
+    step();
+    link_dead[2] = 1'b0;
+    link_up[2]   = 1'b0;
+    for (int c = 0; c < 40; c++) begin
+      if (cfg_bus.vc0_closing != '0) fail("group closed on a death");
+      step();
+    end
+
+    // Port 2 retrains with three VC0 flits still held by its neighbor
+    link_up[2]  = 1'b1;
+    vc0_load[2] = 1'b1;
+    vc0_held[2] = HELD_W'(3);
+    step();
+    vc0_load[2] = 1'b0;
+    vc0_held[2] = '0;
+    step(2);
+    if (cfg_bus.vc0_closing != '0) fail("group closed before the re-enable");
+
+    // The group is closed no later than the cycle port 2 becomes live
+    port_reenable[2] = 1'b1;
+    step();
+    port_reenable[2] = 1'b0;
+    waited = 0;
+    while (!cfg_bus.port_live[2] && waited < 10) begin
+      if (cfg_bus.port_live[2] && !cfg_bus.vc0_closing[1]) fail("port 2 live before the close");
+      step();
+      waited++;
+    end
+    if (!cfg_bus.vc0_closing[1]) fail("group 1 not closed at the re-enable");
+    if ((cfg_bus.vc0_closing & ~P'(2)) != '0) fail("another group closed");
+
+    // Closed while any VC0 flit is outstanding on a live port of the group
+    for (int i = 0; i < 5; i++) begin
+      step(20);
+      vc0_return[1] = 1'b1;
+      step();
+      vc0_return[1] = 1'b0;
+      if (!cfg_bus.vc0_closing[1])
+        fail($sformatf("opened with %0d flits left on port 1", 4 - i + 3));
+    end
+    for (int i = 0; i < 3; i++) begin
+      step(20);
+      if (!cfg_bus.vc0_closing[1]) fail("opened with flits left on port 2");
+      if (i == 1) begin
+        // A spend in the quiet run restarts it
+        vc0_spend[1] = 1'b1;
+        step();
+        vc0_spend[1] = 1'b0;
+        step(3);
+        vc0_return[1] = 1'b1;
+        step();
+        vc0_return[1] = 1'b0;
+      end
+      vc0_return[2] = 1'b1;
+      step();
+      vc0_return[2] = 1'b0;
+    end
+
+    // Opens after the quiet run and not before
+    waited = 0;
+    while (cfg_bus.vc0_closing[1] && waited < 4 * QUIET_RUN) begin
+      step();
+      waited++;
+    end
+    if (cfg_bus.vc0_closing[1]) fail("group 1 never opened");
+    if (waited < QUIET_RUN - 1 || waited > QUIET_RUN + 2)
+      fail($sformatf(
+           "group opened %0d cycles after the last credit, expected %0d", waited, QUIET_RUN));
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Upsets under packet timing
   // ---------------------------------------------------------------------------
 
@@ -553,7 +665,8 @@ module hmk_fault_tb;
   localparam int GROUP_SHARED = 3;
   localparam int GROUP_TIMER = 4;
   localparam int GROUP_UNIT = 5;
-  localparam int GROUPS = 6;
+  localparam int GROUP_VC0 = 6;
+  localparam int GROUPS = 7;
 
   event         flip_event;
   int           flip_group;
@@ -601,6 +714,7 @@ module hmk_fault_tb;
     if (flip_group == GROUP_CONFIG) `FAULT_TB_FLIP_COPY(u_fault.u_config)
     if (flip_group == GROUP_LIVE) `FAULT_TB_FLIP_COPY(u_fault.u_live)
     if (flip_group == GROUP_SHARED) `FAULT_TB_FLIP_COPY(u_fault.u_timeout.u_shared)
+    if (flip_group == GROUP_VC0) `FAULT_TB_FLIP_COPY(u_fault.u_vc0)
     if (flip_group == GROUP_UNIT) begin
       unit_upset = 1'b1;
       @(negedge clk);
@@ -707,6 +821,7 @@ module hmk_fault_tb;
       "fault_timeout": test_timeout();
       "fault_reset":   test_reset();
       "fault_upset":   test_upset();
+      "fault_vc0_return": test_vc0_return();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -42,6 +42,7 @@ module hmk_mgmt_tb;
   localparam logic [15:0] A_TABLE_STATUS = 16'h0214;
   localparam logic [15:0] A_TABLE_COUNTERS = 16'h0280;
   localparam logic [15:0] A_EPOCH_COUNTERS = 16'h0300;
+  localparam logic [15:0] O_REPLAY_UNKNOWN = 16'h0078;
   localparam logic [15:0] A_PORT_BASE = 16'h1000;
   localparam int unsigned PORT_STRIDE = 128;
   localparam logic [15:0] O_PORT_CTRL = 16'h00;
@@ -74,42 +75,43 @@ module hmk_mgmt_tb;
   // Signals
   // ---------------------------------------------------------------------------
 
-  logic                  clk;
-  logic                  rst_n;
-  logic                  apb_rst_n;
-  logic                  psel;
-  logic                  penable;
-  logic                  pwrite;
-  logic          [ 15:0] paddr;
-  logic          [ 31:0] pwdata;
-  logic          [ 31:0] prdata;
-  logic                  pready;
-  logic                  pslverr;
-  logic                  irq;
+  logic                             clk;
+  logic                             rst_n;
+  logic                             apb_rst_n;
+  logic                             psel;
+  logic                             penable;
+  logic                             pwrite;
+  logic          [ 15:0]            paddr;
+  logic          [ 31:0]            pwdata;
+  logic          [ 31:0]            prdata;
+  logic                             pready;
+  logic                             pslverr;
+  logic                             irq;
 
-  link_events_t  [P-1:0] link_events;
-  inbuf_events_t [P-1:0] inbuf_events;
-  route_events_t [P-1:0] route_events;
-  outq_events_t  [P-1:0] outq_events;
-  table_events_t [G-1:0] table_events;
-  table_events_t [G-1:0] dut_table_events;
+  link_events_t  [P-1:0]            link_events;
+  inbuf_events_t [P-1:0]            inbuf_events;
+  route_events_t [P-1:0]            route_events;
+  outq_events_t  [P-1:0]            outq_events;
+  table_events_t [G-1:0]            table_events;
+  table_events_t [G-1:0]            dut_table_events;
 
-  logic                  cfg_we;
-  cfg_t                  cfg_wmask;
-  cfg_t                  cfg_wdata;
-  logic          [P-1:0] port_restart;
-  logic          [P-1:0] port_reenable;
-  logic          [P-1:0] port_masked;
-  logic          [P-1:0] port_dead;
-  logic          [P-1:0] port_up;
-  logic          [P-1:0] port_restarting;
-  logic                  vote_corrected;
+  logic                             cfg_we;
+  cfg_t                             cfg_wmask;
+  cfg_t                             cfg_wdata;
+  logic          [P-1:0]            port_restart;
+  logic          [P-1:0]            port_reenable;
+  logic          [P-1:0]            port_masked;
+  logic          [P-1:0]            port_dead;
+  logic          [P-1:0]            port_up;
+  logic          [P-1:0]            port_restarting;
+  logic                             vote_corrected;
+  logic          [P-1:0][SEQ_W-1:0] replay_unknown;
 
-  logic          [P-1:0] link_up;
-  logic          [P-1:0] link_dead;
-  logic          [P-1:0] restart_seen;
-  logic          [G-1:0] clone_done;
-  int unsigned           table_errors     [G];
+  logic          [P-1:0]            link_up;
+  logic          [P-1:0]            link_dead;
+  logic          [P-1:0]            restart_seen;
+  logic          [G-1:0]            clone_done;
+  int unsigned                      table_errors     [G];
 
   hmk_cfg_if cfg_bus ();
   hmk_port_ctrl_if port_bus[P] ();
@@ -189,9 +191,17 @@ module hmk_mgmt_tb;
   assign dut_table_events = table_events;
 `endif
 
-  logic unit_upset;
+  logic [P-1:0]             vc0_spend;
+  logic [P-1:0]             vc0_return;
+  logic [P-1:0]             vc0_load;
+  logic [P-1:0][HELD_W-1:0] vc0_held;
+  logic                     unit_upset;
 
   assign unit_upset = 1'b0;
+  assign vc0_spend  = '0;
+  assign vc0_return = '0;
+  assign vc0_load   = '0;
+  assign vc0_held   = '0;
 
   hmk_fault u_fault (
       .clk            (clk),
@@ -205,6 +215,10 @@ module hmk_mgmt_tb;
       .port_restart   (port_restart),
       .port_reenable  (port_reenable),
       .upset_corrected(unit_upset),
+      .vc0_spend      (vc0_spend),
+      .vc0_return     (vc0_return),
+      .vc0_load       (vc0_load),
+      .vc0_held       (vc0_held),
       .port_masked    (port_masked),
       .port_dead      (port_dead),
       .port_up        (port_up),
@@ -242,6 +256,7 @@ module hmk_mgmt_tb;
       .port_up        (port_up),
       .port_restarting(port_restarting),
       .vote_corrected (vote_corrected),
+      .replay_unknown (replay_unknown),
       .response       (response_bus),
       .response_credit(response_credit_bus),
       .request        (request_bus),
@@ -336,6 +351,7 @@ module hmk_mgmt_tb;
       for (logic [15:0] o = O_FIRST_COUNTER; o <= O_LAST_COUNTER; o += 4) begin
         add_register(port_address(p, o), K_RC, '1, '0);
       end
+      add_register(port_address(p, O_REPLAY_UNKNOWN), K_RO, '0, '0);
     end
     foreach (reset_of[a]) model[a] = reset_of[a];
   endtask
@@ -734,6 +750,10 @@ module hmk_mgmt_tb;
       end
     end
 
+    // Port status includes the enable bit, so every port is enabled again
+    apb_write(A_PORT_ENABLE, PORT_MASK);
+    model[A_PORT_ENABLE] = PORT_MASK;
+
     // Write-only, write-one-to-clear and counters
     foreach (mapped[i]) begin
       logic [15:0] a;
@@ -786,7 +806,7 @@ module hmk_mgmt_tb;
         16'h8000,
         16'hFFFC
     };
-    unmapped.push_back(port_address(0, 16'h78));
+    unmapped.push_back(port_address(0, 16'h7C));
     unmapped.push_back(port_address(P - 1, 16'h7C));
     if (P < 32) begin
       unmapped.push_back(A_LINK_GROUP + 16'(4 * P));
@@ -1258,6 +1278,16 @@ module hmk_mgmt_tb;
     apb_write(port_address(2, O_PORT_CTRL), 32'h2);
     check_read(port_address(2, O_PORT_STATUS), 32'h3, "re-enabled");
 
+    // Unknown replay count is a level from the link, read-only
+    for (int p = 0; p < P; p++) replay_unknown[p] = SEQ_W'($urandom);
+    step();
+    for (int p = 0; p < P; p++) begin
+      check_read(port_address(p, O_REPLAY_UNKNOWN), 32'(replay_unknown[p]), "replay unknown");
+    end
+    apb_write(port_address(1, O_REPLAY_UNKNOWN), 32'h0, 1'b1);
+    check_read(port_address(1, O_REPLAY_UNKNOWN), 32'(replay_unknown[1]), "replay unknown kept");
+    replay_unknown = '0;
+
     // Restart of port 3 lasts the stated cycles
     fork
       apb_write(port_address(3, O_PORT_CTRL), 32'h1);
@@ -1548,7 +1578,9 @@ module hmk_mgmt_tb;
   task automatic test_upset();
     flip_enable = 1'b1;
     test_inband();
+`ifndef HMK_MGMT_REAL_TABLE
     test_table();
+`endif
     density   = 0.08;
     events_on = 1'b1;
     step(3000);
@@ -1764,15 +1796,16 @@ module hmk_mgmt_tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
 
-    rst_n     = 1'b0;
-    apb_rst_n = 1'b0;
-    psel      = 1'b0;
-    penable   = 1'b0;
-    pwrite    = 1'b0;
-    paddr     = '0;
-    pwdata    = '0;
-    link_up   = '0;
-    link_dead = '0;
+    rst_n          = 1'b0;
+    apb_rst_n      = 1'b0;
+    psel           = 1'b0;
+    penable        = 1'b0;
+    pwrite         = 1'b0;
+    paddr          = '0;
+    pwdata         = '0;
+    link_up        = '0;
+    link_dead      = '0;
+    replay_unknown = '0;
     clear_events();
     clear_models();
     build_map();

@@ -29,8 +29,9 @@ module costorder_tb;
 
   hmk_cfg_if cfg_bus ();
 
-  assign cfg_bus.cfg       = cfg_value;
-  assign cfg_bus.port_live = '1;
+  assign cfg_bus.cfg         = cfg_value;
+  assign cfg_bus.port_live   = '1;
+  assign cfg_bus.vc0_closing = '0;
 
   hmk_costorder u_costorder (
       .clk     (clk),

@@ -10,6 +10,7 @@ module hmk_route_lint
     input  logic                                                        rst_n,
     input  cfg_t                                                        cfg_value,
     input  logic          [ NUM_PORTS-1:0]                              port_live,
+    input  logic          [ NUM_PORTS-1:0]                              vc0_closing,
     input  logic          [ NUM_PORTS-1:0][ESTIMATE_W-1:0]              estimate,
     input  logic          [ NUM_PORTS-1:0][    HINT_W-1:0]              hint,
     input  logic          [ NUM_PORTS-1:0][   NUM_VCS-1:0]              front_valid,
@@ -56,9 +57,10 @@ module hmk_route_lint
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] order;
   logic [NUM_PORTS-1:0][COST_W-1:0]    cost;
 
-  assign cfg_bus.cfg       = cfg_value;
-  assign cfg_bus.port_live = port_live;
-  assign cfg_echo          = cfg_bus.cfg;
+  assign cfg_bus.cfg         = cfg_value;
+  assign cfg_bus.port_live   = port_live;
+  assign cfg_bus.vc0_closing = vc0_closing;
+  assign cfg_echo            = cfg_bus.cfg;
 
   hmk_costorder u_costorder (
       .clk     (clk),

@@ -62,6 +62,8 @@ module route_tb;
 
   cfg_t                                 cfg_value;
   logic [NUM_PORTS-1:0]                 live;
+  logic [NUM_PORTS-1:0]                 closing;
+  logic [NUM_PORTS-1:0]                 closing_before;
   logic [NUM_PORTS-1:0][ESTIMATE_W-1:0] estimate;
   logic [NUM_PORTS-1:0][    HINT_W-1:0] hint;
   logic [NUM_PORTS-1:0][ NUM_PORTS-1:0] order;
@@ -74,8 +76,9 @@ module route_tb;
   hmk_timeout_if timeout[TP] ();
   hmk_table_access_if access ();
 
-  assign cfg_bus.cfg       = cfg_value;
-  assign cfg_bus.port_live = live;
+  assign cfg_bus.cfg         = cfg_value;
+  assign cfg_bus.port_live   = live;
+  assign cfg_bus.vc0_closing = closing;
 
   hmk_costorder u_costorder (
       .clk     (clk),
@@ -379,6 +382,15 @@ module route_tb;
     return -1;
   endfunction
 
+  // Link group of the VC0 port of a looked-up table head, or -1
+  function automatic int closing_group(input int p, input int v);
+    head_logical_t head;
+    if (v != VC_CONTROL || packets[p][v].size() == 0 || !looked[p][v]) return -1;
+    head = head_logical_t'(packets[p][v][0].header);
+    if (head.path_mode || looked_status[p][v] != LOOKUP_OK) return -1;
+    return int'(cfg_value.link_group[looked_entry[p][v].vc0_port]);
+  endfunction
+
   function automatic expect_t model_route(input int p, input int v, input logic [63:0] header,
                                           input bit escaped);
     expect_t result;
@@ -506,6 +518,8 @@ module route_tb;
   int      clone_done_seen;
   int      clone_done_cycle;
   int      escape_count;
+  bit      closed_seen               [    TP] [NUM_VCS];
+  int      closed_release_count;
   int      nonminimal_count;
   int      grants_per_bank           [     2];
   int      hold_cycles;
@@ -693,6 +707,8 @@ module route_tb;
   // Cycle model
   // ---------------------------------------------------------------------------
 
+  always @(posedge clk) closing_before <= closing;
+
   route_events_t expected_events[TP];
   bit            events_due     [TP];
   bit            run_checks;
@@ -721,6 +737,7 @@ module route_tb;
           head_acked[p][v]  = 0;
           valid_since[p][v] = NO_CYCLE;
           looked[p][v]      = 0;
+          closed_seen[p][v] = 0;
         end
       end
     end else if (run_checks) begin
@@ -790,6 +807,19 @@ module route_tb;
                   p
               ) && valid_since[p][v] == NO_CYCLE && !head_acked[p][v])
             held = 1;
+          // A looked-up VC0 head waits while its group closes, and the
+          // closing is sampled one cycle before the hold shows
+          if (closing_group(
+                  p, v
+              ) >= 0 && valid_since[p][v] == NO_CYCLE && !head_acked[p][v] &&
+                  (closing[closing_group(
+                  p, v
+              )] || closing_before[closing_group(
+                  p, v
+              )])) begin
+            held = 1;
+            if (t_hold[p][v]) closed_seen[p][v] = 1;
+          end
           if (t_hold[p][v] && !held) fail($sformatf("port %0d vc %0d hold without cause", p, v));
           if (held && !t_hold[p][v] && outstanding[p].size() == 0)
             fail($sformatf("port %0d VC0 head not held", p));
@@ -810,7 +840,11 @@ module route_tb;
               if (looked[p][v]) begin
                 int latency;
                 latency = cycle - head_seen[p][v];
-                if (cycle != final_response_cycle[p][v] + 1)
+                if (closed_seen[p][v]) begin
+                  if (closing[closing_group(p, v)])
+                    fail($sformatf("port %0d VC0 routed into a closing group", p));
+                  closed_release_count++;
+                end else if (cycle != final_response_cycle[p][v] + 1)
                   fail($sformatf(
                        "port %0d vc %0d route valid %0d cycles after the row",
                        p,
@@ -877,6 +911,8 @@ module route_tb;
             head_acked[p][v] = 0;
             valid_since[p][v] = NO_CYCLE;
             looked[p][v] = 0;
+            closed_seen[p][v] = 0;
+            closed_seen[p][v] = 0;
             abort_count++;
             foreach (outstanding[p][i]) if (outstanding[p][i].vc == v) outstanding[p][i].orphan = 1;
           end
@@ -901,6 +937,7 @@ module route_tb;
           end
           flit_index[p][v]++;
           looked[p][v] = 0;
+          closed_seen[p][v] = 0;
           if (flit_index[p][v] == packets[p][v][0].length) begin
             void'(packets[p][v].pop_front());
             flit_index[p][v] = 0;
@@ -942,6 +979,8 @@ module route_tb;
             flit_index[p][v] = 0;
             valid_since[p][v] = NO_CYCLE;
             looked[p][v] = 0;
+            closed_seen[p][v] = 0;
+            closed_seen[p][v] = 0;
             granted[p][v] = 0;
             head_noted[p][v] = 0;
           end
@@ -1679,6 +1718,40 @@ module route_tb;
     if (abort_count < 100) fail($sformatf("only %0d aborts", abort_count));
   endtask
 
+  // VC0 heads into a closing link group wait with their timer held, other
+  // groups and other VCs are routed, and the held heads go once it opens
+  task automatic test_vc0_return();
+    load_table(100);
+    for (int round = 0; round < 12; round++) begin
+      int row;
+      int group;
+      route_entry_t entry;
+      row   = $urandom_range(TABLE_ROWS - 1);
+      entry = model_entry[row][0];
+      for (int p = 0; p < NUM_PORTS; p++) cfg_value.link_group[p] = PORT_W'($urandom_range(3));
+      live  = '1;
+      group = int'(cfg_value.link_group[entry.vc0_port]);
+      idle(3);
+      closing        = '0;
+      closing[group] = 1'b1;
+      for (int p = 0; p < TP; p++) begin
+        send(p, VC_CONTROL, logical_header(row, 1'b0, 1'b0), 2);
+        send(p, VC_ESCAPE, logical_header(row, 1'b0, 1'b0), 2);
+        send(p, VC_ADAPTIVE_A, logical_header($urandom_range(TABLE_ROWS - 1), 1'b0, 1'b0), 3);
+      end
+      idle(40 + $urandom_range(200));
+      for (int p = 0; p < TP; p++) begin
+        if (head_acked[p][VC_CONTROL]) fail($sformatf("port %0d VC0 acked while closing", p));
+        if (!t_hold[p][VC_CONTROL]) fail($sformatf("port %0d VC0 timer not held", p));
+        if (packets[p][VC_ESCAPE].size() != 0) fail($sformatf("port %0d VC1 waited", p));
+      end
+      closing = '0;
+      drain(2000);
+    end
+    if (closed_release_count < 12 * TP)
+      fail($sformatf("only %0d VC0 heads released after closing", closed_release_count));
+  endtask
+
   // Voted route and table state flipped under traffic, table commands and
   // scrubbing. Every result must still match the model.
   task automatic test_upset();
@@ -1842,6 +1915,8 @@ module route_tb;
     clone_target_loose    = 0;
     write_pending         = 0;
     flip_enable           = 1'b0;
+    closing               = '0;
+    closed_release_count  = 0;
     held_enable           = 1'b0;
     flips_voted           = 0;
     flips_held            = 0;
@@ -1871,6 +1946,7 @@ module route_tb;
       "table_ecc":        test_ecc();
       "table_clone":      test_clone(1'b1);
       "route_upset":      test_upset();
+      "route_vc0_return": test_vc0_return();
       default:            fail($sformatf("unknown test %s", test_name));
     endcase
     final_checks();
