@@ -64,7 +64,6 @@ module hmk_mgmt
   // Port block words
   localparam logic [4:0] W_CTRL = 5'd0;
   localparam logic [4:0] W_STATUS = 5'd1;
-  localparam logic [4:0] W_LAST_COUNTER = 5'd29;
   localparam logic [4:0] W_REPLAY_UNKNOWN = 5'd30;
 
   // Interrupt causes
@@ -489,12 +488,19 @@ module hmk_mgmt
   // Read values
   // ---------------------------------------------------------------------------
 
+  // The live bit is formed from the same fields as the other status bits,
+  // because the registered live vector of hmk_fault lags the mask by a cycle.
   always_comb begin
     port_words = port_count;
     for (int p = 0; p < NUM_PORTS; p++) begin
       port_words[p][W_CTRL] = '0;
       port_words[p][W_STATUS] = {
-        27'b0, port_restarting[p], port_dead[p], port_masked[p], port_up[p], cfg.port_live[p]
+        27'b0,
+        port_restarting[p],
+        port_dead[p],
+        port_masked[p],
+        port_up[p],
+        cfg.cfg.port_enable[p] && port_up[p] && !port_masked[p] && !port_restarting[p]
       };
       port_words[p][W_REPLAY_UNKNOWN] = WORD_W'(replay_unknown[p]);
     end

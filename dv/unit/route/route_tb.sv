@@ -800,6 +800,8 @@ module route_tb;
         // Hold
         for (int v = 0; v < NUM_VCS; v++) begin
           bit held;
+          bit closing_may;
+          bit closing_must;
           held = 0;
           if (v == VC_CONTROL && f_valid[p][v] && flit_index[p][v] == 0
               && !packets[p][v][0].header[63]
@@ -807,20 +809,21 @@ module route_tb;
                   p
               ) && valid_since[p][v] == NO_CYCLE && !head_acked[p][v])
             held = 1;
-          // A looked-up VC0 head waits while its group closes, and the
-          // closing is sampled one cycle before the hold shows
-          if (closing_group(
-                  p, v
-              ) >= 0 && valid_since[p][v] == NO_CYCLE && !head_acked[p][v] &&
-                  (closing[closing_group(
-                  p, v
-              )] || closing_before[closing_group(
-                  p, v
-              )])) begin
-            held = 1;
-            if (t_hold[p][v]) closed_seen[p][v] = 1;
+          // A looked-up VC0 head waits while its group closes. The route
+          // samples the closing a cycle ahead, so the hold must show for a
+          // closing seen last cycle and may show for one seen this cycle.
+          closing_may  = 0;
+          closing_must = 0;
+          if (closing_group(p, v) >= 0 && !head_acked[p][v]
+              && cycle > final_response_cycle[p][v]) begin
+            closing_may  = closing[closing_group(p, v)] || closing_before[closing_group(p, v)];
+            closing_must = closing_before[closing_group(p, v)] && valid_since[p][v] == NO_CYCLE;
           end
-          if (t_hold[p][v] && !held) fail($sformatf("port %0d vc %0d hold without cause", p, v));
+          if (t_hold[p][v] && closing_may) closed_seen[p][v] = 1;
+          if (closing_must && !t_hold[p][v])
+            fail($sformatf("port %0d VC0 head not held while its group closes", p));
+          if (t_hold[p][v] && !held && !closing_may)
+            fail($sformatf("port %0d vc %0d hold without cause", p, v));
           if (held && !t_hold[p][v] && outstanding[p].size() == 0)
             fail($sformatf("port %0d VC0 head not held", p));
           if (t_hold[p][v]) hold_cycles++;
