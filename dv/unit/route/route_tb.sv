@@ -1751,6 +1751,11 @@ module route_tb;
       closing = '0;
       drain(2000);
     end
+
+    // Every head above met lookup contention, so one head goes alone for the
+    // fastest-route check
+    send(0, VC_ESCAPE, logical_header($urandom_range(TABLE_ROWS - 1), 1'b0, 1'b0), 1);
+    drain(200);
     if (closed_release_count < 12 * TP)
       fail($sformatf("only %0d VC0 heads released after closing", closed_release_count));
   endtask
