@@ -562,11 +562,11 @@ used to force upsets are given in the test plan.
 | Receive word register, transmit word,     | hmk_link      | CRC-8, CRC-16     | Word fails the peer's check and is       |
 | control slot                              |               |                   | replayed                                 |
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
-| Receive event registers (credit, ack,     | hmk_link      | Not protected     | A credit or acknowledgement is           |
-| NAK and INIT fields, hint)                |               |                   | miscounted                               |
+| Receive results (credit, ack, NAK and     | hmk_link      | Voted             | None                                     |
+| INIT fields, hint), control slot and INIT |               |                   |                                          |
+| snapshot, replay fix register, events     |               |                   |                                          |
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
-| INIT held-count snapshot, replay write    | hmk_link      | Not protected     | Peer mirror restarted wrong, or a        |
-| number, replay fix register               |               |                   | replayed word sent with a fresh CRC      |
+| Credit arbiter pointer                    | hmk_link      | None needed       | Another VC returns its credit first      |
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
 | Output check state, send state, credit    | hmk_outq      | Voted, not        | None                                     |
 | mirror                                    |               | counted           |                                          |
