@@ -99,16 +99,52 @@ Cycle Work                                                                      
 3     Table RAM read, row registered                                            hmk_table
 4     Row used as read with the syndrome in parallel, port and class selection  hmk_route
       registered
-5     VC and switch allocation, grant pops staging into the crossbar input      hmk_vcalloc, hmk_swalloc
-      register
-6     Crossbar traversal into the output register                               hmk_xbar
+5     VC allocation, and in parallel the switch input stage, which picks one    hmk_vcalloc, hmk_swalloc
+      VC per input into the pick register
+6     Switch output stage, credit spent, staging popped, crossbar traversal     hmk_swalloc, hmk_xbar
+      from the staging registers into the output register
 7     Output check, head rewrite, word select, CRC, replay write, transmit      hmk_outq, hmk_link
       register
 8     Word on the transmit pins
 ===== ========================================================================= ============================
 
-The total is 8 cycles against the limit of 9. The spare cycle is kept for
-splitting a stage that does not meet timing.
+The total is 8 cycles against the limit of 9. Allocation takes two stages, and
+the cycle for the second one comes from the crossbar, which has no input
+register. The output stage steers the staging register of the winning input
+VC straight into the crossbar output register, and the pick register of cycle
+5 says which VC that is.
+
+A head takes 9 cycles when the transmitter loads a control word in cycle 6,
+because a loaded control word goes out before a flit. The word is an
+acknowledgement or heartbeat due by its timer, or the acknowledgement that
+closes a burst of data words. This is the ninth cycle that top_latency
+measures on some heads (2 of 21 on seed 104). To remove it, every output
+announces a flit one cycle ahead (coming on hmk_xbar_if and hmk_txq_if), taken
+from the registered picks of cycle 6. The transmitter must not load a control
+word that is due only by its timer or the burst rule in a cycle in which a
+flit is coming and none is offered. Such a word is then delayed by at most
+one cycle. NAK, REPLAY and the training words are never held back.
+
+The work of the two allocation stages and the registers they start from are
+listed below. Every input of cycle 5 and every steering input of cycle 6 is a
+register output.
+
+===== ================================================== ========================================
+Cycle Logic                                              Starts from
+===== ================================================== ========================================
+5     VC allocation: candidate mask, one round robin per Route result, allocation records, owner
+      output VC, lower VC kept on a double win, owner    state, credit flags
+      update
+5     Input stage: tier by class, 4-entry age order,     Staging valid and kind, records, credit
+      pick register written                              flags, age matrix
+6     Output stage: one request per input, VC0 first,    Pick registers, records, owner state,
+      32-entry age order, grant, pop, spend, release     credit flags, staging
+6     Crossbar: check bits of the upper fields formed in Staging registers, records, pick
+      parallel with the output stage, 8:1 AND-OR into    registers
+      the output register
+7     Credit flag for the next cycle                     Mirror counts, registered spend, spend of
+                                                         this cycle (late select)
+===== ================================================== ========================================
 
 The large build shares cycles 0 to 4 and then passes the hierarchical
 crossbar, as below.
@@ -385,21 +421,62 @@ Allocation and switching
 ========================
 
 VC allocation is done for a head before any of its flits enters the crossbar.
-hmk_vcalloc of each output port grants a free output VC of the requested
-class. An output VC belongs to one packet from its head to its tail, so flits
-of two packets never interleave within a VC. It is released when the tail wins
-the last arbitration stage before the output, the output stage in the small
-build and the column stage in the large build, because flits stay in order
-after that point.
+hmk_vcalloc of each output port grants an output VC of the requested class.
+An output VC belongs to one packet from its head to its tail, so flits of two
+packets never interleave within a VC. It is released when the tail wins the
+last arbitration stage before the output, the output stage in the small build
+and the column stage in the large build, because flits stay in order after
+that point. An error end mark sent to a dead port needs no credit, so it always
+releases its VC.
 
-Switch allocation is separable. The input stage picks one VC per input port,
-and the output stage picks one input per output. VC0 requests win at each
-stage. Within a class the oldest packet wins. Age is kept as order matrices,
-updated when a packet reaches the front of its VC, one matrix for each group
-of eight ports, so no stage compares timestamps. A head may request the switch
-in the cycle it requests its VC, and the grant is used only if VC allocation
-succeeds. A flit is granted only when it holds a downstream credit, which is
-spent at the grant.
+Each output VC has an owner and one next-owner slot. A head whose class names
+exactly one VC (VC0, and VC1 after an escape) can be granted the next-owner
+slot while the VC is busy. When the tail of the owner wins the output stage in
+cycle t, the next owner owns the VC from cycle t+1 and its head can win the
+output stage in that cycle, so packets from different inputs follow each other
+on one output VC with no idle cycle. A next owner may be picked by its input
+stage in the cycle in which the tail of the owner is in a pick register. Adaptive
+heads (VC2 and VC3) are granted only a free VC, so that they can still fall to
+the escape VC while they wait. An abort of the owner passes the VC to the next
+owner, and an abort of the next owner empties the slot.
+
+Within one output, every output VC arbitrates its candidates by round robin in
+parallel, and a requester that wins two VCs keeps the lower one. A free VC is
+handed out only while its credit flag is set. In the large build each output
+has 128 requesters. They are arbitrated in four groups of 32, one per group of
+eight inputs, each with its own round robin, and a four-way round robin picks
+among the group winners in the same cycle. Each round robin finds its winner
+with a prefix OR of logarithmic depth, so the stage holds about two 32-input
+arbiters and a 4:1 select, within one cycle. A group pointer moves only when
+its group wins.
+
+Switch allocation is separable and speculative. The input stage picks one VC
+per input port in cycle 5 and writes the pick (input VC, output port, class,
+end of packet) into a voted pick register. A head may be picked in the cycle
+it requests its VC, and the output stage in cycle 6 grants it only if VC
+allocation succeeded, which the record then shows. The output stage picks one
+input per output among the registered picks. A pick is granted only when its
+record owns the output VC, the flit is still at the front of its VC, and the
+credit flag of that output VC is set. VC0 requests win at each stage. Within a
+class the oldest packet wins. Age is kept as order matrices, updated when a
+packet reaches the front of its VC, one matrix for each group of eight ports,
+so no stage compares timestamps.
+
+The grant pops the staging register, spends the downstream credit and selects
+the crossbar input. Because the pick for cycle t+1 is made before the grant of
+cycle t is known, the VC already in the pick register may be picked again only
+when its second staging register is valid and its current flit does not end
+the packet. Every input and output can then move one flit per cycle, and an
+end flit that loses the output stage is tried again two cycles later.
+
+Credits are checked against a registered per-output-VC credit flag, computed
+one cycle ahead in hmk_outq. Only the owner spends the credits of an output VC,
+and an output takes at most one flit per cycle, so the flag counts the spend of
+the previous cycle and the spend of the current cycle. The second one arrives
+late and selects between two precomputed results, so it adds one multiplexer.
+No credit can therefore be spent twice. A returned credit is usable one cycle
+later than before, which costs nothing at full rate. The flag is cleared in
+the cycle the mirror is reloaded from a peer's INIT counts.
 
 Large build
 -----------
