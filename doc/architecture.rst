@@ -435,7 +435,10 @@ slot while the VC is busy. When the tail of the owner wins the output stage in
 cycle t, the next owner owns the VC from cycle t+1 and its head can win the
 output stage in that cycle, so packets from different inputs follow each other
 on one output VC with no idle cycle. A next owner may be picked by its input
-stage in the cycle in which the tail of the owner is in a pick register. Adaptive
+stage in the cycle in which the tail of the owner is in a pick register. A
+head that asks for that VC in the same cycle may be picked too, and it owns
+the VC at once if it gets the slot while the end flit wins, which keeps the
+handoff after a single-flit packet free of idle cycles. Adaptive
 heads (VC2 and VC3) are granted only a free VC, so that they can still fall to
 the escape VC while they wait. An abort of the owner passes the VC to the next
 owner, and an abort of the next owner empties the slot.
@@ -465,9 +468,11 @@ so no stage compares timestamps.
 The grant pops the staging register, spends the downstream credit and selects
 the crossbar input. Because the pick for cycle t+1 is made before the grant of
 cycle t is known, the VC already in the pick register may be picked again only
-when its second staging register is valid and its current flit does not end
-the packet. Every input and output can then move one flit per cycle, and an
-end flit that loses the output stage is tried again two cycles later.
+when its current flit does not end the packet. The front in cycle t+1 is then
+that flit or its successor, so every input and output can move one flit per
+cycle. When the successor has not reached staging by then, the pick is lost,
+and such a pick yields to other bulk flits of the input. An end flit that
+loses the output stage is tried again two cycles later.
 
 Credits are checked against a registered per-output-VC credit flag, computed
 one cycle ahead in hmk_outq. Only the owner spends the credits of an output VC,

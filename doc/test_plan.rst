@@ -44,6 +44,10 @@ exercise them today.
 +----------------------------------+-----------------------------------------------+
 | Table and path addressing        | top_table, top_path, route_*, table_*         |
 +----------------------------------+-----------------------------------------------+
+| Switch core and output VC        | switch_*, vcalloc_*, outq_*; switch_handoff   |
+| handoff                          | checks that no idle cycle separates a tail    |
+|                                  | from the next head on one output VC           |
++----------------------------------+-----------------------------------------------+
 | Resets                           | top_core_reset, top_apb_reset,                |
 |                                  | top_port_restart, link_core_reset,            |
 |                                  | mgmt_apb_reset, mgmt_core_reset               |

@@ -17,5 +17,7 @@ bind hmk_switch hmk_switch_chk u_switch_chk (
     .allocated_port(allocated_port),
     .allocated_vc  (allocated_vc),
     .va_busy       (va_busy),
-    .va_owner      (va_owner)
+    .va_owner      (va_owner),
+    .va_next_valid (va_next_valid),
+    .va_next_owner (va_next_owner)
 );

@@ -21,7 +21,9 @@ module hmk_switch_chk #(
     input logic [REQUESTERS-1:0][ hmk_pkg::PORT_W-1:0]                  allocated_port,
     input logic [REQUESTERS-1:0][   hmk_pkg::VC_W-1:0]                  allocated_vc,
     input logic [ NUM_PORTS-1:0][hmk_pkg::NUM_VCS-1:0]                  va_busy,
-    input logic [ NUM_PORTS-1:0][hmk_pkg::NUM_VCS-1:0][REQUESTER_W-1:0] va_owner
+    input logic [ NUM_PORTS-1:0][hmk_pkg::NUM_VCS-1:0][REQUESTER_W-1:0] va_owner,
+    input logic [ NUM_PORTS-1:0][hmk_pkg::NUM_VCS-1:0]                  va_next_valid,
+    input logic [ NUM_PORTS-1:0][hmk_pkg::NUM_VCS-1:0][REQUESTER_W-1:0] va_next_owner
 );
 
   // Checks start after a reset of two cycles or more, because state is
@@ -43,12 +45,14 @@ module hmk_switch_chk #(
   // Output VC ownership
   // ---------------------------------------------------------------------------
 
-  // Every allocation record must match the owner held by its output, which
-  // also rules out two records on one output VC.
+  // Every allocation record must match the owner or the next owner held by
+  // its output, which also rules out three records on one output VC.
   for (genvar r = 0; r < REQUESTERS; r++) begin : g_record
     assert property (@(posedge clk) disable iff (!checking)
-        allocated[r] |-> va_busy[allocated_port[r]][allocated_vc[r]]
-                      && (va_owner[allocated_port[r]][allocated_vc[r]] == REQUESTER_W'(r)))
+        allocated[r] |-> (va_busy[allocated_port[r]][allocated_vc[r]]
+                       && (va_owner[allocated_port[r]][allocated_vc[r]] == REQUESTER_W'(r)))
+                      || (va_next_valid[allocated_port[r]][allocated_vc[r]]
+                       && (va_next_owner[allocated_port[r]][allocated_vc[r]] == REQUESTER_W'(r))))
     else $error("hmk_switch_chk: requester %0d holds an output VC it does not own", r);
   end
 
@@ -61,8 +65,21 @@ module hmk_switch_chk #(
               && (allocated_vc[r] == VC_W'(v));
         end
       end
-      assert property (@(posedge clk) disable iff (!checking) $onehot0(holders))
-      else $error("hmk_switch_chk: output %0d VC %0d has two owners", o, v);
+      assert property (@(posedge clk) disable iff (!checking) $countones(holders) <= 2)
+      else
+        $error("hmk_switch_chk: output %0d VC %0d has more than an owner and a next owner", o, v);
+
+      assert property (@(posedge clk) disable iff (!checking)
+          va_next_valid[o][v] |-> va_busy[o][v] && (va_next_owner[o][v] != va_owner[o][v]))
+      else $error("hmk_switch_chk: output %0d VC %0d next owner without an owner", o, v);
+    end
+
+    // Only the owner of an output VC sends on it
+    for (genvar p = 0; p < NUM_PORTS; p++) begin : g_sender
+      assert property (@(posedge clk) disable iff (!checking)
+          select[o][p] |-> va_busy[o][grant_vc[o]]
+                        && (va_owner[o][grant_vc[o]] == REQUESTER_W'(p * NUM_VCS + int'(pop_vc[p]))))
+      else $error("hmk_switch_chk: input %0d sent on output %0d without owning its VC", p, o);
     end
 
     // One grant per output, and a spend only with a credit

@@ -6,8 +6,14 @@
 interface hmk_outcredit_if;
   import hmk_pkg::*;
 
-  // A flit of VC v may be granted this cycle
+  // A flit of VC v may be granted this cycle, registered a cycle ahead
   logic [NUM_VCS-1:0] available;
+
+  // Staging room in the VC0 lane and in the bulk FIFO. Only the large-build
+  // column stage reads it.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [        1:0] room;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Port is dead: error end marks pass without a credit
   logic               dead;
@@ -16,6 +22,6 @@ interface hmk_outcredit_if;
   logic               spend;
   logic [   VC_W-1:0] spend_vc;
 
-  modport outq(output available, output dead, input spend, input spend_vc);
-  modport alloc(input available, input dead, output spend, output spend_vc);
+  modport outq(output available, output room, output dead, input spend, input spend_vc);
+  modport alloc(input available, input room, input dead, output spend, output spend_vc);
 endinterface

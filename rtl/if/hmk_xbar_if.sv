@@ -9,6 +9,9 @@ interface hmk_xbar_if;
   logic       valid;
   xbar_word_t word;
 
-  modport xbar(output valid, output word);
-  modport outq(input valid, input word);
+  // A flit may arrive in the next cycle
+  logic       coming;
+
+  modport xbar(output valid, output word, output coming);
+  modport outq(input valid, input word, input coming);
 endinterface

@@ -10,7 +10,8 @@ module hmk_outq #(
     parameter int unsigned SHARED     = (PORT == hmk_pkg::MGMT_PORT) ? hmk_pkg::MGMT_SHARED_POOL
                                                                    : hmk_pkg::SHARED_POOL,
     parameter int unsigned FIFO_DEPTH = 8,
-    parameter int unsigned LANE_DEPTH = 4
+    parameter int unsigned LANE_DEPTH = 4,
+    parameter int unsigned IN_FLIGHT = 3
 ) (
     input  logic                                            clk,
     input  logic                                            rst_n,
@@ -31,9 +32,9 @@ module hmk_outq #(
   // is checked against the credit threshold instead of full
   /* verilator lint_off PINCONNECTEMPTY */
 
-  // Grants in the two cycles of crossbar flight and the grant of this cycle
-  // can all land before the queue count shows them.
-  localparam int unsigned IN_FLIGHT = 3;
+  // The flag is registered and the crossbar takes a cycle, so grants of
+  // three cycles can land before the queue count shows them. A build with a
+  // longer path from the grant to this queue raises IN_FLIGHT.
   localparam int unsigned PENDING_W = $clog2(FIFO_DEPTH + LANE_DEPTH + IN_FLIGHT + 3);
   localparam int unsigned TOTAL_W = CREDIT_W + 2;
   localparam int unsigned SOURCES = 2;
@@ -153,7 +154,6 @@ module hmk_outq #(
   logic         [             NUM_VCS-1:0][    CREDIT_W-1:0] over_d;
   logic         [             TOTAL_W-1:0]                   shared_sum;
   logic         [             TOTAL_W-1:0]                   total_sum;
-  logic                                                      shared_room;
   logic         [             NUM_VCS-1:0]                   mirror_ok;
   logic                                                      lane_room;
   logic                                                      fifo_room;
@@ -636,28 +636,58 @@ module hmk_outq #(
   // Available
   // ---------------------------------------------------------------------------
 
-  assign shared_room = (shared_sum + TOTAL_W'(|spend_q)) < TOTAL_W'(SHARED);
+  // The flag is registered for the next cycle. The spend of this cycle comes
+  // late from the output stage, so both outcomes are computed and the spend
+  // selects one. A spend counts against the pool whatever its VC, which is
+  // exact for the reserved part and at most one credit short in the pool.
+  logic [NUM_VCS-1:0] reserved_ok_idle;
+  logic [NUM_VCS-1:0] reserved_ok_spent;
+  logic               pool_ok_idle;
+  logic               pool_ok_spent;
+  logic [NUM_VCS-1:0] spend_now;
+  logic [NUM_VCS-1:0] available_d;
+  logic [NUM_VCS-1:0] available_q;
+
+  assign pool_ok_idle  = (shared_sum + TOTAL_W'(|spend_q)) < TOTAL_W'(SHARED);
+  assign pool_ok_spent = (shared_sum + TOTAL_W'(|spend_q) + TOTAL_W'(1'b1)) < TOTAL_W'(SHARED);
 
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
-      mirror_ok[v] = shared_room
-          || (({2'b00, mirror_q.count[v]} + (CREDIT_W+2)'(spend_q[v])) < (CREDIT_W+2)'(RESERVED));
+      reserved_ok_idle[v] =
+          ({2'b00, mirror_q.count[v]} + (CREDIT_W+2)'(spend_q[v])) < (CREDIT_W+2)'(RESERVED);
+      reserved_ok_spent[v] =
+          ({2'b00, mirror_q.count[v]} + (CREDIT_W+2)'(spend_q[v]) + (CREDIT_W+2)'(1'b1))
+          < (CREDIT_W+2)'(RESERVED);
     end
   end
 
   assign lane_room = lane_count <= ($bits(lane_count))'(LANE_DEPTH - IN_FLIGHT);
   assign fifo_room = fifo_count <= ($bits(fifo_count))'(FIFO_DEPTH - IN_FLIGHT);
 
-  // Nothing is granted in a load cycle, because the counts are replaced at
-  // its end and a grant against the old ones could overdraw the peer
+  // A load replaces the counts at the end of its cycle, so nothing is granted
+  // in it or on a flag computed from the old counts
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
-      credit.available[v] = mirror_ok[v] && !mirror.load
-          && ((v == VC_CONTROL) ? lane_room : fifo_room);
+      spend_now[v] = credit.spend && (credit.spend_vc == VC_W'(v));
+      mirror_ok[v] = (spend_now[v] ? reserved_ok_spent[v] : reserved_ok_idle[v])
+          || (credit.spend ? pool_ok_spent : pool_ok_idle);
+      available_d[v] = mirror_ok[v] && !mirror.load && ((v == VC_CONTROL) ? lane_room : fifo_room);
     end
   end
 
-  assign credit.dead = dead;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      available_q <= '0;
+    end else begin
+      available_q <= available_d;
+    end
+  end
+
+  assign credit.available = available_q & {NUM_VCS{!mirror.load}};
+  assign credit.room      = {fifo_room, lane_room};
+  assign tx.coming        = in.coming;
+
+  assign credit.dead      = dead;
 
   // ===========================================================================
   // Events

@@ -13,6 +13,7 @@ module hmk_swalloc #(
     input logic rst_n,
     // Input VC fronts
     input logic [NUM_INPUTS-1:0][hmk_pkg::NUM_VCS-1:0] front_valid,
+    input logic [NUM_INPUTS-1:0][hmk_pkg::NUM_VCS-1:0] front_next_valid,
     input hmk_pkg::flit_word_t [NUM_INPUTS-1:0][hmk_pkg::NUM_VCS-1:0] front_word,
     input logic [NUM_INPUTS-1:0][hmk_pkg::NUM_VCS-1:0][hmk_pkg::INDEX_W-1:0] front_index,
     input logic [NUM_INPUTS-1:0][hmk_pkg::NUM_VCS-1:0] front_abort,
@@ -21,12 +22,14 @@ module hmk_swalloc #(
     // Route results
     input logic [NUM_INPUTS-1:0][hmk_pkg::NUM_VCS-1:0] route_valid,
     input logic [NUM_INPUTS-1:0][hmk_pkg::NUM_VCS-1:0][OUTPUT_W-1:0] route_port,
+    input logic [NUM_INPUTS-1:0][hmk_pkg::NUM_VCS-1:0][hmk_pkg::NUM_VCS-1:0] route_mask,
     input hmk_pkg::rewrite_t [NUM_INPUTS-1:0][hmk_pkg::NUM_VCS-1:0] route_rewrite,
-    // VC allocation of this cycle
+    // VC allocation of this cycle and ownership
     input logic [REQUESTERS-1:0] va_eligible,
     input logic [REQUESTERS-1:0] va_grant,
     input logic [REQUESTERS-1:0][hmk_pkg::VC_W-1:0] va_grant_vc,
-    // Output credit state
+    input logic [REQUESTERS-1:0] va_active,
+    // Output credit flags
     input logic [NUM_OUTPUTS-1:0][hmk_pkg::NUM_VCS-1:0] available,
     input logic [NUM_OUTPUTS-1:0] dead,
     // Allocation records
@@ -41,6 +44,7 @@ module hmk_swalloc #(
     output logic [NUM_OUTPUTS-1:0] release_valid,
     output logic [NUM_OUTPUTS-1:0][hmk_pkg::VC_W-1:0] grant_vc,
     output logic [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0] select,
+    output logic [NUM_OUTPUTS-1:0] coming,
     // Crossbar input words
     output hmk_pkg::xbar_word_t [NUM_INPUTS-1:0] launch_word
 );
@@ -57,7 +61,14 @@ module hmk_swalloc #(
     rewrite_t            rewrite;
   } record_t;
 
+  typedef struct packed {
+    logic                valid;
+    logic [VC_W-1:0]     vc;
+    logic [OUTPUT_W-1:0] port;
+  } pick_t;
+
   localparam int unsigned RECORD_W = $bits(record_t);
+  localparam int unsigned PICK_W = $bits(pick_t);
   localparam int unsigned GROUPS = (NUM_INPUTS > GROUP_SIZE) ? NUM_INPUTS / GROUP_SIZE : 1;
   localparam int unsigned GROUP_REQUESTERS = REQUESTERS / GROUPS;
 
@@ -74,34 +85,40 @@ module hmk_swalloc #(
   // Declarations
   // ---------------------------------------------------------------------------
 
-  record_t [ NUM_INPUTS-1:0][   NUM_VCS-1:0]               record_q;
-  record_t [ NUM_INPUTS-1:0][   NUM_VCS-1:0]               record_next;
-  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0]               route_valid_q;
-  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0]               arrive;
-  logic    [ REQUESTERS-1:0]                               arrive_flat;
-  kind_e   [ NUM_INPUTS-1:0][   NUM_VCS-1:0]               kind;
-  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0]               is_start;
-  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0]               is_end;
-  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0]               credit_ok;
-  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0]               request_sure;
-  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0]               request_spec;
-  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0][OUTPUT_W-1:0] target;
+  record_t [ NUM_INPUTS-1:0][   NUM_VCS-1:0] record_q;
+  record_t [ NUM_INPUTS-1:0][   NUM_VCS-1:0] record_next;
+  pick_t   [ NUM_INPUTS-1:0]                 pick_q;
+  pick_t   [ NUM_INPUTS-1:0]                 pick_next;
+  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] route_valid_q;
+  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] arrive;
+  logic    [ REQUESTERS-1:0]                 arrive_flat;
+  kind_e   [ NUM_INPUTS-1:0][   NUM_VCS-1:0] kind;
+  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] is_start;
+  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] is_end;
+  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] owned;
+  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] held;
 
-  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0]               input_tier;
-  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0]               input_pick;
-  logic    [ NUM_INPUTS-1:0]                               input_valid;
-  logic    [ NUM_INPUTS-1:0][      VC_W-1:0]               input_vc;
-  logic    [ NUM_INPUTS-1:0][  OUTPUT_W-1:0]               input_port;
-  logic    [ NUM_INPUTS-1:0]                               input_spec;
-  logic    [ NUM_INPUTS-1:0]                               input_control;
+  logic    [NUM_OUTPUTS-1:0][   NUM_VCS-1:0] closing;
+  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] in_pick;
+  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] repick_ok;
+  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] credit_hint;
+  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] request_sure;
+  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] request_next;
+  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] request_spec;
+  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] route_closing;
+  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] input_tier;
+  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] input_pick;
 
-  logic    [NUM_OUTPUTS-1:0][REQUESTERS-1:0]               output_tier;
-  logic    [NUM_OUTPUTS-1:0][REQUESTERS-1:0]               output_pick;
-  logic    [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0]               output_input;
-  logic    [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0]               final_grant;
-
-  logic    [ NUM_INPUTS-1:0][      VC_W-1:0]               launch_vc;
-  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0]               popped;
+  logic    [ NUM_INPUTS-1:0][      VC_W-1:0] picked_vc;
+  record_t [ NUM_INPUTS-1:0]                 picked_record;
+  kind_e   [ NUM_INPUTS-1:0]                 picked_kind;
+  logic    [ NUM_INPUTS-1:0]                 picked_live;
+  logic    [ NUM_INPUTS-1:0]                 picked_control;
+  logic    [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0] credit_ok;
+  logic    [NUM_OUTPUTS-1:0][REQUESTERS-1:0] output_tier;
+  logic    [NUM_OUTPUTS-1:0][REQUESTERS-1:0] output_pick;
+  logic    [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0] final_grant;
+  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] popped;
 
   // ---------------------------------------------------------------------------
   // Front decode
@@ -120,6 +137,9 @@ module hmk_swalloc #(
   assign arrive      = route_valid & ~route_valid_q;
   assign arrive_flat = arrive;
 
+  // The escape hold stops a VC1 packet from an adaptive input VC while its
+  // previous packet still sits downstream in a subswitch buffer. The flat
+  // crossbar has no such buffer and ties it low.
   always_comb begin
     for (int p = 0; p < NUM_INPUTS; p++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
@@ -127,49 +147,86 @@ module hmk_swalloc #(
         is_start[p][v] = (kind[p][v] == KIND_HEAD) || (kind[p][v] == KIND_SINGLE);
         is_end[p][v]   = (kind[p][v] == KIND_TAIL) || (kind[p][v] == KIND_SINGLE)
             || (kind[p][v] == KIND_ERROR);
+        owned[p][v] = record_q[p][v].allocated && va_active[p*NUM_VCS+v];
+        held[p][v] = escape_hold[p][v] && (record_q[p][v].vc == VC_W'(VC_ESCAPE))
+            && (v >= VC_ADAPTIVE_A);
       end
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Requests
-  // ---------------------------------------------------------------------------
+  // ===========================================================================
+  // Input stage
+  // ===========================================================================
 
-  // An error end mark to a dead output needs no credit, so the truncated
-  // packet always releases its VC. The escape hold stops a VC1 packet from
-  // an adaptive input VC while its previous packet still sits downstream in
-  // a subswitch buffer. The flat crossbar has no such buffer and ties it low.
+  // An output VC is closing while the end flit of its owner sits in a pick
+  // register. Its next owner may then pick its head, which can win the
+  // output stage in the cycle after the end flit.
+  always_comb begin
+    closing = '0;
+    for (int q = 0; q < NUM_INPUTS; q++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        if (pick_q[q].valid && (pick_q[q].vc == VC_W'(v)) && front_valid[q][v]
+            && is_end[q][v] && owned[q][v]) begin
+          closing[record_q[q][v].port][record_q[q][v].vc] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // The pick of this cycle is used in the next, before this cycle's grant is
+  // known. A VC whose front may be granted now is picked again only when
+  // that flit does not end its packet, so the next front is the same flit or
+  // its successor. The successor may still be on its way into staging, in
+  // which case the pick is lost.
   always_comb begin
     for (int p = 0; p < NUM_INPUTS; p++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
-        credit_ok[p][v] = available[record_q[p][v].port][record_q[p][v].vc]
+        in_pick[p][v] = pick_q[p].valid && (pick_q[p].vc == VC_W'(v));
+        repick_ok[p][v] = !in_pick[p][v] || !owned[p][v] || !is_end[p][v];
+        credit_hint[p][v] = available[record_q[p][v].port][record_q[p][v].vc]
             || (dead[record_q[p][v].port] && (kind[p][v] == KIND_ERROR));
 
-        request_sure[p][v] = front_valid[p][v] && record_q[p][v].allocated && !front_abort[p][v]
-            && credit_ok[p][v]
-            && !(escape_hold[p][v] && (record_q[p][v].vc == VC_W'(VC_ESCAPE)) && (v >= VC_ADAPTIVE_A));
+        request_sure[p][v] = front_valid[p][v] && !front_abort[p][v] && repick_ok[p][v]
+            && owned[p][v] && credit_hint[p][v] && !held[p][v];
 
-        request_spec[p][v] = front_valid[p][v] && !record_q[p][v].allocated && route_valid[p][v]
-            && !front_abort[p][v] && is_start[p][v] && va_eligible[p*NUM_VCS+v];
+        request_next[p][v] = front_valid[p][v] && !front_abort[p][v]
+            && record_q[p][v].allocated && !va_active[p*NUM_VCS+v] && is_start[p][v]
+            && closing[record_q[p][v].port][record_q[p][v].vc];
 
-        target[p][v] = record_q[p][v].allocated ? record_q[p][v].port : route_port[p][v];
+        // A head asking for a VC that is handed over in this cycle can take
+        // it now and follow the end flit directly, which matters after a
+        // single-flit packet
+        route_closing[p][v] =
+            ((route_mask[p][v] == NUM_VCS'(1) << VC_CONTROL)
+                && closing[route_port[p][v]][VC_CONTROL])
+            || ((route_mask[p][v] == NUM_VCS'(1) << VC_ESCAPE)
+                && closing[route_port[p][v]][VC_ESCAPE]);
+
+        request_spec[p][v] = front_valid[p][v] && !front_abort[p][v]
+            && !record_q[p][v].allocated && route_valid[p][v] && is_start[p][v]
+            && (va_eligible[p*NUM_VCS+v] || route_closing[p][v]);
       end
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Input stage
-  // ---------------------------------------------------------------------------
-
-  // Tiers, highest first: VC0, then allocated bulk flits, then speculative
-  // bulk heads. Within the bulk tiers the oldest packet wins.
+  // Tiers, highest first: VC0, then owned or handed-over bulk flits, then
+  // speculative bulk heads. A VC picked again with no second flit in staging
+  // yields to other bulk flits. Within a tier the oldest packet wins.
   always_comb begin
+    logic [NUM_VCS-1:0] any;
+    logic [NUM_VCS-1:0] owned_requests;
+    logic [NUM_VCS-1:0] lone;
     for (int p = 0; p < NUM_INPUTS; p++) begin
-      input_tier[p] = '0;
-      if (request_sure[p][VC_CONTROL] || request_spec[p][VC_CONTROL]) begin
+      any            = request_sure[p] | request_next[p] | request_spec[p];
+      owned_requests = request_sure[p] | request_next[p];
+      lone           = in_pick[p] & ~front_next_valid[p];
+      input_tier[p]  = '0;
+      if (any[VC_CONTROL]) begin
         input_tier[p][VC_CONTROL] = 1'b1;
-      end else if (|request_sure[p]) begin
-        input_tier[p] = request_sure[p];
+      end else if (|(owned_requests & ~lone)) begin
+        input_tier[p] = owned_requests & ~lone;
+      end else if (|owned_requests) begin
+        input_tier[p] = owned_requests;
       end else begin
         input_tier[p] = request_spec[p];
       end
@@ -190,45 +247,71 @@ module hmk_swalloc #(
 
   always_comb begin
     for (int p = 0; p < NUM_INPUTS; p++) begin
-      input_valid[p]   = |input_pick[p];
-      input_vc[p]      = '0;
-      input_port[p]    = '0;
-      input_spec[p]    = 1'b0;
-      input_control[p] = input_pick[p][VC_CONTROL];
+      pick_next[p] = '0;
       for (int v = 0; v < NUM_VCS; v++) begin
         if (input_pick[p][v]) begin
-          input_vc[p]   = VC_W'(v);
-          input_port[p] = target[p][v];
-          input_spec[p] = !record_q[p][v].allocated;
+          pick_next[p].valid = 1'b1;
+          pick_next[p].vc    = VC_W'(v);
+          pick_next[p].port  = record_q[p][v].allocated ? record_q[p][v].port : route_port[p][v];
         end
       end
     end
   end
 
-  // ---------------------------------------------------------------------------
+  // The pick steers the crossbar, so it is voted like the records
+  hmk_tmr_reg #(
+      .WIDTH      (NUM_INPUTS * PICK_W),
+      .RESET_VALUE('0)
+  ) u_pick (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .d       (pick_next),
+      .q       (pick_q),
+      .mismatch()
+  );
+
+  // ===========================================================================
   // Output stage
-  // ---------------------------------------------------------------------------
+  // ===========================================================================
+
+  // A pick is live when its flit is still at the front and its record owns
+  // the output VC, which a head given a VC in the pick cycle now does
+  always_comb begin
+    for (int p = 0; p < NUM_INPUTS; p++) begin
+      picked_vc[p] = pick_q[p].vc;
+      picked_record[p] = record_q[p][picked_vc[p]];
+      picked_kind[p] = kind[p][picked_vc[p]];
+      picked_control[p] = picked_vc[p] == VC_W'(VC_CONTROL);
+      picked_live[p]    = pick_q[p].valid && front_valid[p][picked_vc[p]]
+          && !front_abort[p][picked_vc[p]] && owned[p][picked_vc[p]] && !held[p][picked_vc[p]];
+    end
+  end
+
+  // Credits are looked up for every output in parallel with the port decode.
+  // An error end mark to a dead output needs no credit, so the truncated
+  // packet always releases its VC.
+  always_comb begin
+    for (int o = 0; o < NUM_OUTPUTS; o++) begin
+      for (int p = 0; p < NUM_INPUTS; p++) begin
+        credit_ok[o][p] = available[o][picked_record[p].vc]
+            || (dead[o] && (picked_kind[p] == KIND_ERROR));
+      end
+    end
+  end
 
   // Every output stage sees the same arrivals, so the order matrices agree.
-  // The request vector is one-hot per input at the VC the input stage chose.
+  // The request vector is one-hot per input at the VC of its pick.
   always_comb begin
-    logic [3:0][REQUESTERS-1:0] tier;
+    logic [1:0][REQUESTERS-1:0] tier;
     for (int o = 0; o < NUM_OUTPUTS; o++) begin
       tier = '0;
       for (int p = 0; p < NUM_INPUTS; p++) begin
-        if (input_valid[p] && (input_port[p] == OUTPUT_W'(o))) begin
-          tier[{!input_control[p], input_spec[p]}][p*NUM_VCS+int'(input_vc[p])] = 1'b1;
+        if (picked_live[p] && (pick_q[p].port == OUTPUT_W'(o)) && credit_ok[o][p]) begin
+          tier[!picked_control[p]][p*NUM_VCS+int'(picked_vc[p])] = 1'b1;
         end
       end
-      if (|tier[0]) begin
-        output_tier[o] = tier[0];
-      end else if (|tier[1]) begin
-        output_tier[o] = tier[1];
-      end else if (|tier[2]) begin
-        output_tier[o] = tier[2];
-      end else begin
-        output_tier[o] = tier[3];
-      end
+      output_tier[o] = (|tier[0]) ? tier[0] : tier[1];
     end
   end
 
@@ -271,39 +354,25 @@ module hmk_swalloc #(
         output_pick[o][g*GROUP_REQUESTERS+:GROUP_REQUESTERS] =
             group_pick[g] & {GROUP_REQUESTERS{group_turn[g]}};
       end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Speculation
-  // ---------------------------------------------------------------------------
-
-  // A speculative winner keeps its grant only if VA gave it a VC this cycle.
-  always_comb begin
-    for (int o = 0; o < NUM_OUTPUTS; o++) begin
       for (int p = 0; p < NUM_INPUTS; p++) begin
-        output_input[o][p] = |output_pick[o][p*NUM_VCS+:NUM_VCS];
-        final_grant[o][p]  = output_input[o][p]
-            && (!input_spec[p] || va_grant[p*NUM_VCS+int'(input_vc[p])]);
+        final_grant[o][p] = |output_pick[o][p*NUM_VCS+:NUM_VCS];
       end
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Grants
+  // ---------------------------------------------------------------------------
+
   always_comb begin
     for (int p = 0; p < NUM_INPUTS; p++) begin
-      pop[p] = 1'b0;
-      pop_vc[p] = input_vc[p];
-      launch_vc[p] = input_spec[p] ? va_grant_vc[p*NUM_VCS+int'(input_vc[p])]
-                                   : record_q[p][input_vc[p]].vc;
+      pop[p]    = 1'b0;
+      pop_vc[p] = picked_vc[p];
       for (int o = 0; o < NUM_OUTPUTS; o++) begin
         pop[p] |= final_grant[o][p];
       end
     end
   end
-
-  // ---------------------------------------------------------------------------
-  // Output grants
-  // ---------------------------------------------------------------------------
 
   // An error end mark sent to a dead output spends nothing, and the output
   // queue refunds no credit when it discards one.
@@ -315,10 +384,20 @@ module hmk_swalloc #(
       select[o]        = final_grant[o];
       for (int p = 0; p < NUM_INPUTS; p++) begin
         if (final_grant[o][p]) begin
-          grant_vc[o]      = launch_vc[p];
-          spend[o]         = !(dead[o] && (kind[p][input_vc[p]] == KIND_ERROR));
-          release_valid[o] = is_end[p][input_vc[p]];
+          grant_vc[o]      = picked_record[p].vc;
+          spend[o]         = !(dead[o] && (picked_kind[p] == KIND_ERROR));
+          release_valid[o] = is_end[p][picked_vc[p]];
         end
+      end
+    end
+  end
+
+  // The transmitter is told a cycle ahead that a flit may arrive
+  always_comb begin
+    coming = '0;
+    for (int p = 0; p < NUM_INPUTS; p++) begin
+      if (pick_q[p].valid) begin
+        coming[pick_q[p].port] = 1'b1;
       end
     end
   end
@@ -333,19 +412,13 @@ module hmk_swalloc #(
     xbar_flit_t                    fields;
     logic       [     UPPER_W-1:0] upper;
     logic       [XBAR_CHECK_W-1:0] upper_check;
-    rewrite_t                      rewrite;
 
     always_comb begin
-      rewrite = '0;
-      if (is_start[p][input_vc[p]]) begin
-        rewrite = record_q[p][input_vc[p]].allocated ? record_q[p][input_vc[p]].rewrite
-                                                     : route_rewrite[p][input_vc[p]];
-      end
-      fields.rewrite = rewrite;
-      fields.vc      = launch_vc[p];
-      fields.port    = PORT_W'(input_port[p]);
-      fields.index   = front_index[p][input_vc[p]];
-      fields.flit    = front_word[p][input_vc[p]].flit;
+      fields.rewrite = is_start[p][picked_vc[p]] ? picked_record[p].rewrite : '0;
+      fields.vc      = picked_record[p].vc;
+      fields.port    = PORT_W'(pick_q[p].port);
+      fields.index   = front_index[p][picked_vc[p]];
+      fields.flit    = front_word[p][picked_vc[p]].flit;
       upper          = fields[XBAR_BITS-1:FLIT_BITS];
     end
 
@@ -358,17 +431,17 @@ module hmk_swalloc #(
     );
 
     assign launch_word[p].flit  = fields;
-    assign launch_word[p].check = upper_check ^ front_word[p][input_vc[p]].check;
+    assign launch_word[p].check = upper_check ^ front_word[p][picked_vc[p]].check;
   end
 
-  // ---------------------------------------------------------------------------
+  // ===========================================================================
   // Allocation records
-  // ---------------------------------------------------------------------------
+  // ===========================================================================
 
   always_comb begin
     for (int p = 0; p < NUM_INPUTS; p++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
-        popped[p][v]      = pop[p] && (pop_vc[p] == VC_W'(v));
+        popped[p][v]      = pop[p] && (picked_vc[p] == VC_W'(v));
         record_next[p][v] = record_q[p][v];
         if (va_grant[p*NUM_VCS+v]) begin
           record_next[p][v].allocated = 1'b1;

@@ -23,6 +23,7 @@ module hmk_switch (
   // ---------------------------------------------------------------------------
 
   logic       [ NUM_PORTS-1:0][   NUM_VCS-1:0]                  front_valid;
+  logic       [ NUM_PORTS-1:0][   NUM_VCS-1:0]                  front_next_valid;
   flit_word_t [ NUM_PORTS-1:0][   NUM_VCS-1:0]                  front_word;
   logic       [ NUM_PORTS-1:0][   NUM_VCS-1:0][    INDEX_W-1:0] front_index;
   logic       [ NUM_PORTS-1:0][   NUM_VCS-1:0]                  front_abort;
@@ -46,10 +47,14 @@ module hmk_switch (
   logic       [ NUM_PORTS-1:0][REQUESTERS-1:0][       VC_W-1:0] va_grant_vc_port;
   logic       [ NUM_PORTS-1:0][   NUM_VCS-1:0]                  va_busy;
   logic       [ NUM_PORTS-1:0][   NUM_VCS-1:0][REQUESTER_W-1:0] va_owner;
+  logic       [ NUM_PORTS-1:0][   NUM_VCS-1:0]                  va_next_valid;
+  logic       [ NUM_PORTS-1:0][   NUM_VCS-1:0][REQUESTER_W-1:0] va_next_owner;
+  logic       [ NUM_PORTS-1:0][REQUESTERS-1:0]                  va_active_port;
   /* verilator lint_on UNUSEDSIGNAL */
   logic       [REQUESTERS-1:0]                                  va_eligible;
   logic       [REQUESTERS-1:0]                                  va_grant;
   logic       [REQUESTERS-1:0][      VC_W-1:0]                  va_grant_vc;
+  logic       [REQUESTERS-1:0]                                  va_active;
 
   logic       [ NUM_PORTS-1:0]                                  pop;
   logic       [ NUM_PORTS-1:0][      VC_W-1:0]                  pop_vc;
@@ -57,6 +62,7 @@ module hmk_switch (
   logic       [ NUM_PORTS-1:0]                                  release_valid;
   logic       [ NUM_PORTS-1:0][      VC_W-1:0]                  grant_vc;
   logic       [ NUM_PORTS-1:0][ NUM_PORTS-1:0]                  select;
+  logic       [ NUM_PORTS-1:0]                                  coming;
   xbar_word_t [ NUM_PORTS-1:0]                                  launch_word;
   logic       [ NUM_PORTS-1:0]                                  out_valid;
   xbar_word_t [ NUM_PORTS-1:0]                                  out_word;
@@ -66,26 +72,28 @@ module hmk_switch (
   // ---------------------------------------------------------------------------
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    assign front_valid[p]     = front[p].valid;
-    assign front_word[p]      = front[p].word;
-    assign front_index[p]     = front[p].index;
-    assign front_abort[p]     = front[p].abort;
-    assign front[p].pop       = pop[p];
-    assign front[p].pop_vc    = pop_vc[p];
+    assign front_valid[p]      = front[p].valid;
+    assign front_next_valid[p] = front[p].next_valid;
+    assign front_word[p]       = front[p].word;
+    assign front_index[p]      = front[p].index;
+    assign front_abort[p]      = front[p].abort;
+    assign front[p].pop        = pop[p];
+    assign front[p].pop_vc     = pop_vc[p];
 
-    assign route_valid[p]     = route[p].valid;
-    assign route_port[p]      = route[p].port;
-    assign route_mask[p]      = route[p].vc_mask;
-    assign route_rewrite[p]   = route[p].rewrite;
-    assign route[p].ack       = va_grant[p*NUM_VCS+:NUM_VCS];
+    assign route_valid[p]      = route[p].valid;
+    assign route_port[p]       = route[p].port;
+    assign route_mask[p]       = route[p].vc_mask;
+    assign route_rewrite[p]    = route[p].rewrite;
+    assign route[p].ack        = va_grant[p*NUM_VCS+:NUM_VCS];
 
-    assign available[p]       = credit[p].available;
-    assign dead[p]            = credit[p].dead;
-    assign credit[p].spend    = spend[p];
-    assign credit[p].spend_vc = grant_vc[p];
+    assign available[p]        = credit[p].available;
+    assign dead[p]             = credit[p].dead;
+    assign credit[p].spend     = spend[p];
+    assign credit[p].spend_vc  = grant_vc[p];
 
-    assign out[p].valid       = out_valid[p];
-    assign out[p].word        = out_word[p];
+    assign out[p].valid        = out_valid[p];
+    assign out[p].word         = out_word[p];
+    assign out[p].coming       = coming[p];
   end
 
   // ---------------------------------------------------------------------------
@@ -130,17 +138,23 @@ module hmk_switch (
         .grant        (va_grant_port[o]),
         .grant_vc     (va_grant_vc_port[o]),
         .busy         (va_busy[o]),
-        .owner        (va_owner[o])
+        .owner        (va_owner[o]),
+        .next_valid   (va_next_valid[o]),
+        .next_owner   (va_next_owner[o]),
+        .active       (va_active_port[o])
     );
   end
 
-  // Each requester asks one output port, so the per-port results merge by OR
+  // Each requester asks one output port and owns at most one output VC, so
+  // the per-port results merge by OR
   for (genvar r = 0; r < REQUESTERS; r++) begin : g_merge
     always_comb begin
       va_eligible[r] = 1'b0;
       va_grant[r]    = 1'b0;
       va_grant_vc[r] = '0;
+      va_active[r]   = 1'b0;
       for (int o = 0; o < NUM_PORTS; o++) begin
+        va_active[r] |= va_active_port[o][r];
         va_eligible[r] |= va_eligible_port[o][r];
         va_grant[r] |= va_grant_port[o][r];
         va_grant_vc[r] |= va_grant_vc_port[o][r] & {VC_W{va_grant_port[o][r]}};
@@ -156,31 +170,35 @@ module hmk_switch (
       .NUM_INPUTS (NUM_PORTS),
       .NUM_OUTPUTS(NUM_PORTS)
   ) u_swalloc (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .front_valid   (front_valid),
-      .front_word    (front_word),
-      .front_index   (front_index),
-      .front_abort   (front_abort),
-      .escape_hold   ('0),
-      .route_valid   (route_valid),
-      .route_port    (route_port),
-      .route_rewrite (route_rewrite),
-      .va_eligible   (va_eligible),
-      .va_grant      (va_grant),
-      .va_grant_vc   (va_grant_vc),
-      .available     (available),
-      .dead          (dead),
-      .allocated     (allocated),
-      .allocated_port(allocated_port),
-      .allocated_vc  (allocated_vc),
-      .pop           (pop),
-      .pop_vc        (pop_vc),
-      .spend         (spend),
-      .release_valid (release_valid),
-      .grant_vc      (grant_vc),
-      .select        (select),
-      .launch_word   (launch_word)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .front_valid     (front_valid),
+      .front_next_valid(front_next_valid),
+      .front_word      (front_word),
+      .front_index     (front_index),
+      .front_abort     (front_abort),
+      .escape_hold     ('0),
+      .route_valid     (route_valid),
+      .route_port      (route_port),
+      .route_mask      (route_mask),
+      .route_rewrite   (route_rewrite),
+      .va_eligible     (va_eligible),
+      .va_grant        (va_grant),
+      .va_grant_vc     (va_grant_vc),
+      .va_active       (va_active),
+      .available       (available),
+      .dead            (dead),
+      .allocated       (allocated),
+      .allocated_port  (allocated_port),
+      .allocated_vc    (allocated_vc),
+      .pop             (pop),
+      .pop_vc          (pop_vc),
+      .spend           (spend),
+      .release_valid   (release_valid),
+      .grant_vc        (grant_vc),
+      .select          (select),
+      .coming          (coming),
+      .launch_word     (launch_word)
   );
 
   // ---------------------------------------------------------------------------
@@ -193,7 +211,6 @@ module hmk_switch (
   ) u_xbar (
       .clk        (clk),
       .rst_n      (rst_n),
-      .launch     (pop),
       .launch_word(launch_word),
       .select     (select),
       .out_valid  (out_valid),

@@ -6,6 +6,7 @@
 module hmk_vcalloc #(
     parameter  int unsigned PORT        = 0,
     parameter  int unsigned NUM_INPUTS  = hmk_pkg::NUM_PORTS,
+    parameter  bit          NEXT_OWNER  = 1'b1,
     localparam int unsigned REQUESTERS  = NUM_INPUTS * hmk_pkg::NUM_VCS,
     localparam int unsigned REQUESTER_W = $clog2(REQUESTERS)
 ) (
@@ -22,7 +23,10 @@ module hmk_vcalloc #(
     output logic [      REQUESTERS-1:0]                       grant,
     output logic [      REQUESTERS-1:0][   hmk_pkg::VC_W-1:0] grant_vc,
     output logic [hmk_pkg::NUM_VCS-1:0]                       busy,
-    output logic [hmk_pkg::NUM_VCS-1:0][     REQUESTER_W-1:0] owner
+    output logic [hmk_pkg::NUM_VCS-1:0][     REQUESTER_W-1:0] owner,
+    output logic [hmk_pkg::NUM_VCS-1:0]                       next_valid,
+    output logic [hmk_pkg::NUM_VCS-1:0][     REQUESTER_W-1:0] next_owner,
+    output logic [      REQUESTERS-1:0]                       active
 );
 
   import hmk_pkg::*;
@@ -30,9 +34,15 @@ module hmk_vcalloc #(
   // Vote mismatches are repaired in place and not counted by this unit
   /* verilator lint_off PINCONNECTEMPTY */
 
+  localparam int unsigned GROUP_REQUESTERS = (REQUESTERS > GROUP_SIZE * NUM_VCS)
+      ? GROUP_SIZE * NUM_VCS : REQUESTERS;
+  localparam int unsigned GROUPS = REQUESTERS / GROUP_REQUESTERS;
+
   typedef struct packed {
     logic [NUM_VCS-1:0]                  busy;
     logic [NUM_VCS-1:0][REQUESTER_W-1:0] owner;
+    logic [NUM_VCS-1:0]                  next_valid;
+    logic [NUM_VCS-1:0][REQUESTER_W-1:0] next_owner;
   } state_t;
 
   localparam int unsigned STATE_W = $bits(state_t);
@@ -41,37 +51,81 @@ module hmk_vcalloc #(
     $error("hmk_vcalloc: PORT out of range");
   end
 
+  if (GROUPS * GROUP_REQUESTERS != REQUESTERS) begin : g_group_check
+    $error("hmk_vcalloc: inputs beyond one group must fill whole groups");
+  end
+
+  // Lowest set bit, found with a prefix OR of logarithmic depth
+  function automatic logic [GROUP_REQUESTERS-1:0] first_in_group(
+      input logic [GROUP_REQUESTERS-1:0] bits);
+    logic [GROUP_REQUESTERS-1:0] below;
+    below = bits << 1;
+    for (int shift = 1; shift < GROUP_REQUESTERS; shift = shift * 2) begin
+      below = below | (below << shift);
+    end
+    return bits & ~below;
+  endfunction
+
+  function automatic logic [GROUP_REQUESTERS-1:0] above_in_group(
+      input logic [GROUP_REQUESTERS-1:0] bits);
+    logic [GROUP_REQUESTERS-1:0] above;
+    above = bits << 1;
+    for (int shift = 1; shift < GROUP_REQUESTERS; shift = shift * 2) begin
+      above = above | (above << shift);
+    end
+    return above;
+  endfunction
+
+  function automatic logic [GROUPS-1:0] first_group(input logic [GROUPS-1:0] bits);
+    logic [GROUPS-1:0] below;
+    below = bits << 1;
+    for (int shift = 1; shift < GROUPS; shift = shift * 2) begin
+      below = below | (below << shift);
+    end
+    return bits & ~below;
+  endfunction
+
+  function automatic logic [GROUPS-1:0] above_group(input logic [GROUPS-1:0] bits);
+    logic [GROUPS-1:0] above;
+    above = bits << 1;
+    for (int shift = 1; shift < GROUPS; shift = shift * 2) begin
+      above = above | (above << shift);
+    end
+    return above;
+  endfunction
+
   state_t                                  state_q;
   state_t                                  state_next;
   logic   [   NUM_VCS-1:0]                 free;
+  logic   [   NUM_VCS-1:0]                 queue_open;
+  logic   [REQUESTERS-1:0]                 single;
   logic   [   NUM_VCS-1:0][REQUESTERS-1:0] candidate;
   logic   [   NUM_VCS-1:0][REQUESTERS-1:0] pick;
   logic   [   NUM_VCS-1:0][REQUESTERS-1:0] taken;
   logic   [REQUESTERS-1:0]                 picked_lower;
   logic   [   NUM_VCS-1:0]                 released;
+  logic   [   NUM_VCS-1:0]                 next_aborted;
 
   // ---------------------------------------------------------------------------
   // Candidates per output VC
   // ---------------------------------------------------------------------------
 
-  // A VC with no credit is not handed out, so the speculative switch grant of
-  // the winner always finds a credit on the VC it was given. Nothing is
-  // granted in reset, because the units around may still show stale fronts.
+  // A free VC is handed out only with a credit, so its first flit can leave
+  // at once. A head whose class names one VC may also take the next-owner
+  // slot of that VC while it is busy. Nothing is granted in reset, because
+  // the units around may still show stale fronts.
   assign free = ~state_q.busy & available & {NUM_VCS{live && rst_n}};
-
-  always_comb begin
-    for (int o = 0; o < NUM_VCS; o++) begin
-      for (int r = 0; r < REQUESTERS; r++) begin
-        candidate[o][r] = request[r] && !abort[r] && vc_mask[r][o] && free[o];
-      end
-    end
-  end
+  assign queue_open = state_q.busy & ~state_q.next_valid & {NUM_VCS{NEXT_OWNER && live && rst_n}};
 
   always_comb begin
     for (int r = 0; r < REQUESTERS; r++) begin
+      single[r] = (vc_mask[r] == NUM_VCS'(1) << VC_CONTROL)
+          || (vc_mask[r] == NUM_VCS'(1) << VC_ESCAPE);
       eligible[r] = 1'b0;
       for (int o = 0; o < NUM_VCS; o++) begin
-        eligible[r] |= candidate[o][r];
+        candidate[o][r] = request[r] && !abort[r] && vc_mask[r][o]
+            && (free[o] || (queue_open[o] && single[r]));
+        eligible[r] |= request[r] && !abort[r] && vc_mask[r][o] && free[o];
       end
     end
   end
@@ -80,21 +134,68 @@ module hmk_vcalloc #(
   // Round robin per output VC
   // ---------------------------------------------------------------------------
 
-  // Only VC0-class heads ask for output VC0, so class priority needs no logic
-  // here. The adaptive pair arbitrates in parallel, and a requester that wins
-  // both keeps the lower VC. The other VC stays free for the next cycle.
+  // Each group of eight inputs has its own round robin, and a second one
+  // picks among the group winners in the same cycle. Both find the first
+  // requester at or above a registered mask, else the first of all.
   for (genvar o = 0; o < NUM_VCS; o++) begin : g_vc
-    hmk_rr_arb #(
-        .N(REQUESTERS)
-    ) u_arb (
-        .clk    (clk),
-        .rst_n  (rst_n),
-        .req    (candidate[o]),
-        .advance(|taken[o]),
-        .gnt    (pick[o])
-    );
+    logic [GROUPS-1:0][GROUP_REQUESTERS-1:0] group_mask_q;
+    logic [GROUPS-1:0][GROUP_REQUESTERS-1:0] group_pick;
+    // Read only when there is more than one group
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [GROUPS-1:0]                       group_request;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [GROUPS-1:0]                       turn;
+
+    for (genvar g = 0; g < GROUPS; g++) begin : g_group
+      logic [GROUP_REQUESTERS-1:0] slice;
+      logic [GROUP_REQUESTERS-1:0] upper_pick;
+      logic [GROUP_REQUESTERS-1:0] lower_pick;
+
+      assign slice            = candidate[o][g*GROUP_REQUESTERS+:GROUP_REQUESTERS];
+      assign upper_pick       = first_in_group(slice & group_mask_q[g]);
+      assign lower_pick       = first_in_group(slice);
+      assign group_pick[g]    = (|(slice & group_mask_q[g])) ? upper_pick : lower_pick;
+      assign group_request[g] = |slice;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          group_mask_q[g] <= '1;
+        end else if (|taken[o][g*GROUP_REQUESTERS+:GROUP_REQUESTERS]) begin
+          group_mask_q[g] <= above_in_group(group_pick[g]);
+        end
+      end
+    end
+
+    if (GROUPS == 1) begin : g_single
+      assign turn = 1'b1;
+    end else begin : g_turns
+      logic [GROUPS-1:0] turn_mask_q;
+      logic [GROUPS-1:0] upper_turn;
+      logic [GROUPS-1:0] lower_turn;
+
+      assign upper_turn = first_group(group_request & turn_mask_q);
+      assign lower_turn = first_group(group_request);
+      assign turn       = (|(group_request & turn_mask_q)) ? upper_turn : lower_turn;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          turn_mask_q <= '1;
+        end else if (|taken[o]) begin
+          turn_mask_q <= above_group(turn);
+        end
+      end
+    end
+
+    always_comb begin
+      for (int g = 0; g < GROUPS; g++) begin
+        pick[o][g*GROUP_REQUESTERS+:GROUP_REQUESTERS] = group_pick[g] & {GROUP_REQUESTERS{turn[g]}};
+      end
+    end
   end
 
+  // Only VC0-class heads ask for output VC0, so class priority needs no logic
+  // here. A requester that wins two VCs keeps the lower one, and the other
+  // stays free for the next cycle.
   always_comb begin
     picked_lower = '0;
     for (int o = 0; o < NUM_VCS; o++) begin
@@ -121,27 +222,38 @@ module hmk_vcalloc #(
   // ---------------------------------------------------------------------------
 
   // A tail, single or error end mark that wins the output stage releases its
-  // VC at once. An abort releases a VC whose head never left.
+  // VC at once, and the next owner takes it over. An abort releases a VC
+  // whose head never left, or empties the next-owner slot.
   always_comb begin
     for (int o = 0; o < NUM_VCS; o++) begin
       released[o] = (release_valid && (release_vc == VC_W'(o)))
           || (state_q.busy[o] && abort[state_q.owner[o]]);
+      next_aborted[o] = state_q.next_valid[o] && abort[state_q.next_owner[o]];
     end
   end
 
   always_comb begin
     state_next = state_q;
     for (int o = 0; o < NUM_VCS; o++) begin
-      if (|taken[o]) begin
-        state_next.busy[o] = 1'b1;
-        for (int r = 0; r < REQUESTERS; r++) begin
-          if (taken[o][r]) begin
+      if (released[o]) begin
+        state_next.busy[o]       = state_q.next_valid[o] && !next_aborted[o];
+        state_next.owner[o]      = state_q.next_owner[o];
+        state_next.next_valid[o] = 1'b0;
+      end else if (next_aborted[o]) begin
+        state_next.next_valid[o] = 1'b0;
+      end
+
+      // A grant into the slot of a VC released in the same cycle owns it
+      for (int r = 0; r < REQUESTERS; r++) begin
+        if (taken[o][r]) begin
+          if (state_next.busy[o]) begin
+            state_next.next_valid[o] = 1'b1;
+            state_next.next_owner[o] = REQUESTER_W'(r);
+          end else begin
+            state_next.busy[o]  = 1'b1;
             state_next.owner[o] = REQUESTER_W'(r);
           end
         end
-      end
-      if (released[o]) begin
-        state_next.busy[o] = 1'b0;
       end
     end
   end
@@ -158,7 +270,18 @@ module hmk_vcalloc #(
       .mismatch()
   );
 
-  assign busy  = state_q.busy;
-  assign owner = state_q.owner;
+  assign busy       = state_q.busy;
+  assign owner      = state_q.owner;
+  assign next_valid = state_q.next_valid;
+  assign next_owner = state_q.next_owner;
+
+  always_comb begin
+    for (int r = 0; r < REQUESTERS; r++) begin
+      active[r] = 1'b0;
+      for (int o = 0; o < NUM_VCS; o++) begin
+        active[r] |= state_q.busy[o] && (state_q.owner[o] == REQUESTER_W'(r));
+      end
+    end
+  end
 
 endmodule

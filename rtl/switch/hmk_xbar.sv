@@ -1,6 +1,6 @@
 // =============================================================================
 // hmk_xbar.sv
-// Flat crossbar with input and output registers
+// Flat crossbar into the output registers
 // =============================================================================
 
 module hmk_xbar #(
@@ -9,7 +9,6 @@ module hmk_xbar #(
 ) (
     input  logic                                                  clk,
     input  logic                                                  rst_n,
-    input  logic                [ NUM_INPUTS-1:0]                 launch,
     input  hmk_pkg::xbar_word_t [ NUM_INPUTS-1:0]                 launch_word,
     input  logic                [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0] select,
     output logic                [NUM_OUTPUTS-1:0]                 out_valid,
@@ -21,50 +20,23 @@ module hmk_xbar #(
   // Vote mismatches are repaired in place and not counted by this unit
   /* verilator lint_off PINCONNECTEMPTY */
 
-  localparam int unsigned SELECT_W = NUM_OUTPUTS * NUM_INPUTS;
-
-  xbar_word_t [ NUM_INPUTS-1:0]                 in_word_q;
-  logic       [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0] select_q;
-  xbar_word_t [NUM_OUTPUTS-1:0]                 out_word_d;
-  xbar_word_t [NUM_OUTPUTS-1:0]                 out_word_q;
-  logic       [NUM_OUTPUTS-1:0]                 out_valid_d;
-
-  // ---------------------------------------------------------------------------
-  // Input registers
-  // ---------------------------------------------------------------------------
-
-  // Words are covered by their codeword and are not reset. The steering
-  // state is voted, so an upset cannot misdeliver a flit.
-  always_ff @(posedge clk) begin
-    for (int p = 0; p < NUM_INPUTS; p++) begin
-      if (launch[p]) begin
-        in_word_q[p] <= launch_word[p];
-      end
-    end
-  end
-
-  hmk_tmr_reg #(
-      .WIDTH      (SELECT_W),
-      .RESET_VALUE('0)
-  ) u_select (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .we      (1'b1),
-      .d       (select),
-      .q       (select_q),
-      .mismatch()
-  );
+  xbar_word_t [NUM_OUTPUTS-1:0] out_word_d;
+  xbar_word_t [NUM_OUTPUTS-1:0] out_word_q;
+  logic       [NUM_OUTPUTS-1:0] out_valid_d;
 
   // ---------------------------------------------------------------------------
   // Traversal
   // ---------------------------------------------------------------------------
 
+  // The words come straight from the staging registers, and the select from
+  // the output stage of this cycle. Words are covered by their codeword and
+  // are not reset. The valid bits are voted.
   always_comb begin
     for (int o = 0; o < NUM_OUTPUTS; o++) begin
       out_word_d[o]  = '0;
-      out_valid_d[o] = |select_q[o];
+      out_valid_d[o] = |select[o];
       for (int p = 0; p < NUM_INPUTS; p++) begin
-        out_word_d[o] |= in_word_q[p] & {$bits(xbar_word_t) {select_q[o][p]}};
+        out_word_d[o] |= launch_word[p] & {$bits(xbar_word_t) {select[o][p]}};
       end
     end
   end

@@ -10,7 +10,9 @@ module hmk_outq_syn_top
     input  logic                                      rst_n,
     input  logic                                      in_valid,
     input  xbar_word_t                                in_word,
+    input  logic                                      in_coming,
     output logic         [   NUM_VCS-1:0]             credit_available,
+    output logic         [           1:0]             credit_room,
     output logic                                      credit_dead,
     input  logic                                      credit_spend,
     input  logic         [      VC_W-1:0]             credit_spend_vc,
@@ -21,6 +23,7 @@ module hmk_outq_syn_top
     output logic                                      tx_valid,
     output logic         [      VC_W-1:0]             tx_vc,
     output flit_t                                     tx_flit,
+    output logic                                      tx_coming,
     input  logic                                      tx_ready,
     input  cfg_t                                      cfg_cfg,
     input  logic         [ NUM_PORTS-1:0]             cfg_port_live,
@@ -40,7 +43,9 @@ module hmk_outq_syn_top
 
   assign in.valid         = in_valid;
   assign in.word          = in_word;
+  assign in.coming        = in_coming;
   assign credit_available = credit.available;
+  assign credit_room      = credit.room;
   assign credit_dead      = credit.dead;
   assign credit.spend     = credit_spend;
   assign credit.spend_vc  = credit_spend_vc;
@@ -51,6 +56,7 @@ module hmk_outq_syn_top
   assign tx_valid         = tx.valid;
   assign tx_vc            = tx.vc;
   assign tx_flit          = tx.flit;
+  assign tx_coming        = tx.coming;
   assign tx.ready         = tx_ready;
   assign cfg.cfg          = cfg_cfg;
   assign cfg.port_live    = cfg_port_live;

@@ -27,6 +27,7 @@ module hmk_switch_syn_top
     output logic         [NUM_PORTS-1:0]                              tx_valid,
     output logic         [NUM_PORTS-1:0][      VC_W-1:0]              tx_vc,
     output flit_t        [NUM_PORTS-1:0]                              tx_flit,
+    output logic         [NUM_PORTS-1:0]                              tx_coming,
     input  logic         [NUM_PORTS-1:0]                              tx_ready,
     input  cfg_t                                                      cfg_cfg,
     input  logic         [NUM_PORTS-1:0]                              cfg_port_live,
@@ -79,6 +80,7 @@ module hmk_switch_syn_top
     assign tx_valid[p]         = tx[p].valid;
     assign tx_vc[p]            = tx[p].vc;
     assign tx_flit[p]          = tx[p].flit;
+    assign tx_coming[p]        = tx[p].coming;
     assign tx[p].ready         = tx_ready[p];
 
     // Output queue

@@ -9,7 +9,7 @@ module hmk_outq_tb;
 
   localparam int unsigned PORT = 3;
   localparam int unsigned MAX_PACKETS = 8192;
-  localparam int unsigned FLIGHT = 2;
+  localparam int unsigned FLIGHT = 1;
   localparam int unsigned WATCHDOG = 400000;
 
   typedef enum int {
@@ -170,7 +170,7 @@ module hmk_outq_tb;
   // ---------------------------------------------------------------------------
 
   // One grant per cycle to a VC with a credit, spent at the grant; the flit
-  // reaches the queue two cycles later, as through the crossbar.
+  // reaches the queue in the next cycle, as through the crossbar.
   task automatic drive();
     item_t item;
     bit    granted;

@@ -79,6 +79,7 @@ module hmk_switch_tb;
   // ---------------------------------------------------------------------------
 
   logic       [NP-1:0][NUM_VCS-1:0]              front_valid;
+  logic       [NP-1:0][NUM_VCS-1:0]              front_next_valid;
   flit_word_t [NP-1:0][NUM_VCS-1:0]              front_word;
   logic       [NP-1:0][NUM_VCS-1:0][INDEX_W-1:0] front_index;
   logic       [NP-1:0][NUM_VCS-1:0]              front_abort;
@@ -104,7 +105,7 @@ module hmk_switch_tb;
 
   for (genvar p = 0; p < NP; p++) begin : g_port
     assign front[p].valid      = front_valid[p];
-    assign front[p].next_valid = '0;
+    assign front[p].next_valid = front_next_valid[p];
     assign front[p].word       = front_word[p];
     assign front[p].index      = front_index[p];
     assign front[p].abort      = front_abort[p];
@@ -168,8 +169,11 @@ module hmk_switch_tb;
   int                  route_timer       [         NP] [NUM_VCS];
   bit                  hold_front        [         NP] [NUM_VCS];
 
-  // Output VC0 ownership seen at the interfaces
+  // Output VC0 owner and next owner seen at the interfaces, and how long an
+  // owned VC0 flit with a credit has waited
   int                  control_owner     [         NP];
+  int                  control_next      [         NP];
+  int                  control_wait      [         NP];
 
   // Downstream buffers
   int                  down_count        [         NP] [NUM_VCS];
@@ -191,6 +195,9 @@ module hmk_switch_tb;
   longint              rate_first;
   longint              rate_last;
   int                  rate_flits;
+  longint              rate_end;
+  int                  rate_gaps;
+  int                  rate_handoffs;
   int                  order_port;
   longint              head_latency;
   int                  order_log         [          $];
@@ -270,7 +277,8 @@ module hmk_switch_tb;
       end
       for (int v = 0; v < NUM_VCS; v++) begin
         front_valid[p][v] = (queue[p][v].size() > 0) && !hold_front[p][v];
-        front_word[p][v]  = '0;
+        front_next_valid[p][v] = (queue[p][v].size() > 1) && !hold_front[p][v];
+        front_word[p][v] = '0;
         front_index[p][v] = '0;
         if (queue[p][v].size() > 0) begin
           front_word[p][v]  = make_front_word(flit_of(queue[p][v][0]));
@@ -325,8 +333,7 @@ module hmk_switch_tb;
                 || (route_phase[p][v] == ROUTE_VALID && route_ack[p][v]))) begin
             fail($sformatf("head of packet %0d left without a VC", entry.packet));
           end
-          if (v == VC_CONTROL && control_owner[packet_dest[entry.packet]] >= 0
-              && control_owner[packet_dest[entry.packet]] != entry.packet) begin
+          if (v == VC_CONTROL && control_owner[packet_dest[entry.packet]] != entry.packet) begin
             fail($sformatf(
                  "packet %0d took output VC0 held by %0d",
                  entry.packet,
@@ -340,21 +347,8 @@ module hmk_switch_tb;
       if (toward[o] > 1) fail($sformatf("output %0d granted %0d flits", o, toward[o]));
     end
 
-    // VC0 strictly first: an allocated VC0 flit with a credit always moves
-    for (int o = 0; o < NP; o++) begin
-      int owner;
-      owner = control_owner[o];
-      if (owner >= 0 && !packet_done[owner]) begin
-        int p;
-        p = packet_source[owner];
-        if (front_valid[p][VC_CONTROL] && queue[p][VC_CONTROL][0].packet == owner
-            && available[o][VC_CONTROL] && !control_toward[o]) begin
-          fail($sformatf("output %0d passed over an allocated VC0 flit", o));
-        end
-      end
-    end
-
-    // Acknowledged routes
+    // Acknowledged routes. A VC0 head acknowledged while the output VC is
+    // owned becomes its next owner.
     for (int p = 0; p < NP; p++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
         if (route_ack[p][v]) begin
@@ -363,10 +357,35 @@ module hmk_switch_tb;
           if (v == VC_CONTROL) begin
             int o;
             o = packet_dest[queue[p][v][0].packet];
-            if (control_owner[o] >= 0) fail($sformatf("output %0d VC0 given twice", o));
-            control_owner[o] = queue[p][v][0].packet;
+            if (control_owner[o] < 0) begin
+              control_owner[o] = queue[p][v][0].packet;
+            end else if (control_next[o] < 0) begin
+              control_next[o] = queue[p][v][0].packet;
+            end else begin
+              fail($sformatf("output %0d VC0 given to a third packet", o));
+            end
           end
         end
+      end
+    end
+
+    // VC0 strictly first: an owned VC0 flit with a credit leaves within two
+    // cycles, one to be picked at its input and one to win its output
+    for (int o = 0; o < NP; o++) begin
+      int owner;
+      owner = control_owner[o];
+      if (owner >= 0 && !packet_done[owner]) begin
+        int p;
+        p = packet_source[owner];
+        if (front_valid[p][VC_CONTROL] && queue[p][VC_CONTROL][0].packet == owner
+            && available[o][VC_CONTROL] && !control_toward[o]) begin
+          control_wait[o]++;
+          if (control_wait[o] > 2) fail($sformatf("output %0d passed over an owned VC0 flit", o));
+        end else begin
+          control_wait[o] = 0;
+        end
+      end else begin
+        control_wait[o] = 0;
       end
     end
 
@@ -381,7 +400,8 @@ module hmk_switch_tb;
         if (is_end(
                 entry.kind
             ) && v == VC_CONTROL && control_owner[packet_dest[entry.packet]] == entry.packet) begin
-          control_owner[packet_dest[entry.packet]] = -1;
+          control_owner[packet_dest[entry.packet]] = control_next[packet_dest[entry.packet]];
+          control_next[packet_dest[entry.packet]]  = -1;
         end
       end
     end
@@ -435,10 +455,17 @@ module hmk_switch_tb;
     end
     down_count[o][w]++;
 
+    // A head that follows an end flit on the measured output must come in
+    // the next cycle when the link and the credits never stall
     if (o == rate_port) begin
       if (rate_first < 0) rate_first = cycle;
       rate_last = cycle;
       rate_flits++;
+      if (is_start(flit.kind) && rate_end >= 0) begin
+        rate_handoffs++;
+        if (cycle != rate_end + 1) rate_gaps++;
+      end
+      if (is_end(flit.kind)) rate_end = cycle;
     end
 
     id    = int'(flit.data[31:16]);
@@ -587,6 +614,24 @@ module hmk_switch_tb;
     if (rate < 0.97) fail($sformatf("back-to-back rate %.3f", rate));
   endtask
 
+  // Seven inputs send VC0 packets to one output, which must stay busy
+  task automatic test_handoff();
+    real utilization;
+    rate_port = 3;
+    for (int n = 0; n < 30; n++) begin
+      for (int p = 0; p < NP; p++) begin
+        if (p != 3) void'(add_packet(p, VC_CONTROL, 3, 4'b0001, $urandom_range(1, 16)));
+      end
+    end
+    drain(40000);
+    utilization = real'(rate_flits) / real'(rate_last - rate_first + 1);
+    $display("FIGURE switch_hotspot_output_utilization %.3f", utilization);
+    $display("FIGURE switch_handoff_idle_cycles %0d of %0d handoffs", rate_gaps, rate_handoffs);
+    if (rate_handoffs < 200) fail($sformatf("only %0d handoffs seen", rate_handoffs));
+    if (rate_gaps != 0) fail($sformatf("%0d handoffs left an idle cycle", rate_gaps));
+    if (utilization < 0.999) fail($sformatf("output busy %.3f of the time", utilization));
+  endtask
+
   // Every input sends VC0 to one output, with bulk competing
   task automatic test_conflict();
     for (int n = 0; n < 20; n++) begin
@@ -733,7 +778,8 @@ module hmk_switch_tb;
     queue[1][VC_CONTROL].delete();
     hold_front[1][VC_CONTROL]  = 0;
     route_phase[1][VC_CONTROL] = ROUTE_NONE;
-    control_owner[3]           = -1;
+    control_owner[3]           = control_next[3];
+    control_next[3]            = -1;
     step();
     drain(cycle + 2000);
     if (!packet_done[second]) fail("abort did not release output VC0");
@@ -755,6 +801,7 @@ module hmk_switch_tb;
     for (int id = 0; id < packet_count; id++) packet_may_cut[id] = 1;
     for (int p = 0; p < NP; p++) begin
       control_owner[p] = -1;
+      control_next[p]  = -1;
       for (int v = 0; v < NUM_VCS; v++) begin
         queue[p][v].delete();
         route_phase[p][v] = ROUTE_NONE;
@@ -816,12 +863,17 @@ module hmk_switch_tb;
     rate_first        = -1;
     rate_last         = 0;
     rate_flits        = 0;
+    rate_end          = -1;
+    rate_gaps         = 0;
+    rate_handoffs     = 0;
     front_abort       = '0;
     load              = '0;
     load_count        = '0;
     live              = '1;
     for (int p = 0; p < NP; p++) begin
       control_owner[p] = -1;
+      control_next[p]  = -1;
+      control_wait[p]  = 0;
       credit_rate[p]   = 100;
       ready_rate[p]    = 100;
       for (int v = 0; v < NUM_VCS; v++) begin
@@ -840,6 +892,7 @@ module hmk_switch_tb;
     case (test_name)
       "switch_random":   test_random();
       "switch_rate":     test_rate();
+      "switch_handoff":  test_handoff();
       "switch_conflict": test_conflict();
       "switch_age":      test_age();
       "switch_flip":     test_flip();

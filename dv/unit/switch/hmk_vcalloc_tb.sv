@@ -3,11 +3,12 @@
 // VC allocator against a reference ownership model
 // =============================================================================
 
-module hmk_vcalloc_tb;
+module hmk_vcalloc_tb #(
+    parameter int unsigned NUM_INPUTS = hmk_pkg::NUM_PORTS
+);
   import hmk_pkg::*;
 
   localparam int unsigned PORT = 3;
-  localparam int unsigned NUM_INPUTS = NUM_PORTS;
   localparam int unsigned REQUESTERS = NUM_INPUTS * NUM_VCS;
   localparam int unsigned REQUESTER_W = $clog2(REQUESTERS);
   localparam int unsigned CYCLES = 20000;
@@ -17,6 +18,7 @@ module hmk_vcalloc_tb;
   typedef enum int {
     IDLE,
     ASKING,
+    QUEUED,
     HOLDING
   } phase_e;
 
@@ -34,6 +36,9 @@ module hmk_vcalloc_tb;
   logic [REQUESTERS-1:0][       VC_W-1:0] grant_vc;
   logic [   NUM_VCS-1:0]                  busy;
   logic [   NUM_VCS-1:0][REQUESTER_W-1:0] owner;
+  logic [   NUM_VCS-1:0]                  next_valid;
+  logic [   NUM_VCS-1:0][REQUESTER_W-1:0] next_owner;
+  logic [REQUESTERS-1:0]                  active;
 
   hmk_vcalloc #(
       .PORT      (PORT),
@@ -52,18 +57,24 @@ module hmk_vcalloc_tb;
       .grant        (grant),
       .grant_vc     (grant_vc),
       .busy         (busy),
-      .owner        (owner)
+      .owner        (owner),
+      .next_valid   (next_valid),
+      .next_owner   (next_owner),
+      .active       (active)
   );
 
   // ---------------------------------------------------------------------------
   // Reference model
   // ---------------------------------------------------------------------------
 
-  phase_e                    phase      [REQUESTERS];
-  int                        held_vc    [REQUESTERS];
-  int unsigned               waited     [REQUESTERS];
+  phase_e                    phase           [REQUESTERS];
+  int                        held_vc         [REQUESTERS];
+  int unsigned               waited          [REQUESTERS];
   logic        [NUM_VCS-1:0] model_busy;
-  int                        model_owner[   NUM_VCS];
+  int                        model_owner     [   NUM_VCS];
+  logic        [NUM_VCS-1:0] model_next;
+  int                        model_next_owner[   NUM_VCS];
+  int unsigned               handoffs;
   int unsigned               errors;
   int unsigned               grants;
   int unsigned               max_wait;
@@ -121,21 +132,35 @@ module hmk_vcalloc_tb;
   // Check
   // ---------------------------------------------------------------------------
 
+  // A free VC with a credit goes to any requester of its class. A busy VC
+  // with an empty next-owner slot goes only to a requester of VC0 or VC1.
   task automatic check();
     logic [NUM_VCS-1:0][REQUESTERS-1:0] candidate;
+    logic [NUM_VCS-1:0][REQUESTERS-1:0] free_candidate;
     logic [NUM_VCS-1:0]                 vc_granted;
     for (int o = 0; o < NUM_VCS; o++) begin
       for (int r = 0; r < REQUESTERS; r++) begin
-        candidate[o][r] = request[r] && !abort[r] && vc_mask[r][o] && !model_busy[o]
+        bit single;
+        single = (vc_mask[r] == 4'b0001) || (vc_mask[r] == 4'b0010);
+        free_candidate[o][r] = request[r] && !abort[r] && vc_mask[r][o] && !model_busy[o]
             && available[o] && live;
+        candidate[o][r] = free_candidate[o][r]
+            || (request[r] && !abort[r] && vc_mask[r][o] && model_busy[o] && !model_next[o]
+                && single && live);
       end
     end
     vc_granted = '0;
     for (int r = 0; r < REQUESTERS; r++) begin
       logic expect_eligible;
+      logic expect_active;
       expect_eligible = 1'b0;
-      for (int o = 0; o < NUM_VCS; o++) expect_eligible |= candidate[o][r];
+      expect_active   = 1'b0;
+      for (int o = 0; o < NUM_VCS; o++) begin
+        expect_eligible |= free_candidate[o][r];
+        expect_active |= model_busy[o] && model_owner[o] == r;
+      end
       if (eligible[r] !== expect_eligible) fail($sformatf("eligible[%0d] mismatch", r));
+      if (active[r] !== expect_active) fail($sformatf("active[%0d] mismatch", r));
       if (grant[r]) begin
         if (!candidate[grant_vc[r]][r]) begin
           fail($sformatf("requester %0d granted VC %0d it cannot take", r, grant_vc[r]));
@@ -149,37 +174,63 @@ module hmk_vcalloc_tb;
     end
     if (|candidate[3] && !vc_granted[3] && !vc_granted[2]) fail("VC 3 left idle with requests");
     if (busy !== model_busy) fail($sformatf("busy %b expected %b", busy, model_busy));
+    if (next_valid !== model_next) fail($sformatf("next %b expected %b", next_valid, model_next));
     for (int o = 0; o < NUM_VCS; o++) begin
       if (model_busy[o] && owner[o] != REQUESTER_W'(model_owner[o])) begin
         fail($sformatf("VC %0d owner %0d expected %0d", o, owner[o], model_owner[o]));
+      end
+      if (model_next[o] && next_owner[o] != REQUESTER_W'(model_next_owner[o])) begin
+        fail($sformatf("VC %0d next owner %0d expected %0d", o, next_owner[o], model_next_owner[o]
+             ));
       end
     end
   endtask
 
   task automatic update();
-    for (int r = 0; r < REQUESTERS; r++) begin
-      if (abort[r] && phase[r] == HOLDING) begin
-        model_busy[held_vc[r]] = 1'b0;
+    logic [NUM_VCS-1:0] released;
+    released = '0;
+    for (int o = 0; o < NUM_VCS; o++) begin
+      if (model_busy[o] && abort[model_owner[o]]) released[o] = 1'b1;
+      if (release_valid && int'(release_vc) == o) released[o] = 1'b1;
+    end
+    for (int o = 0; o < NUM_VCS; o++) begin
+      bit next_gone;
+      next_gone = model_next[o] && abort[model_next_owner[o]];
+      if (released[o]) begin
+        if (model_busy[o] && phase[model_owner[o]] == HOLDING) phase[model_owner[o]] = IDLE;
+        model_busy[o] = model_next[o] && !next_gone;
+        if (model_busy[o]) begin
+          model_owner[o] = model_next_owner[o];
+          phase[model_owner[o]] = HOLDING;
+          handoffs++;
+        end
+        model_next[o] = 1'b0;
+      end else if (next_gone) begin
+        model_next[o] = 1'b0;
       end
+    end
+    for (int r = 0; r < REQUESTERS; r++) begin
       if (abort[r]) begin
         phase[r]  = IDLE;
         waited[r] = 0;
       end
     end
-    if (release_valid) begin
-      for (int r = 0; r < REQUESTERS; r++) begin
-        if (phase[r] == HOLDING && held_vc[r] == int'(release_vc)) phase[r] = IDLE;
-      end
-      model_busy[release_vc] = 1'b0;
-    end
     for (int r = 0; r < REQUESTERS; r++) begin
       if (grant[r]) begin
-        phase[r]                 = HOLDING;
-        held_vc[r]               = int'(grant_vc[r]);
-        model_busy[grant_vc[r]]  = 1'b1;
-        model_owner[grant_vc[r]] = r;
+        int o;
+        o          = int'(grant_vc[r]);
+        held_vc[r] = o;
         grants++;
         waited[r] = 0;
+        if (model_busy[o]) begin
+          phase[r]            = QUEUED;
+          model_next[o]       = 1'b1;
+          model_next_owner[o] = r;
+        end else begin
+          phase[r]       = HOLDING;
+          model_busy[o]  = 1'b1;
+          model_owner[o] = r;
+        end
       end else if (phase[r] == ASKING) begin
         waited[r]++;
         if (waited[r] > max_wait) max_wait = waited[r];
@@ -199,6 +250,8 @@ module hmk_vcalloc_tb;
     grants        = 0;
     max_wait      = 0;
     model_busy    = '0;
+    model_next    = '0;
+    handoffs      = 0;
     live          = 1'b1;
     request       = '0;
     vc_mask       = '0;
@@ -220,8 +273,10 @@ module hmk_vcalloc_tb;
       @(posedge clk);
       update();
     end
-    $display("vcalloc: %0d grants, longest wait %0d cycles", grants, max_wait);
+    $display("vcalloc: %0d grants, %0d handoffs to a next owner, longest wait %0d cycles", grants,
+             handoffs, max_wait);
     if (grants < CYCLES / 4) fail("too few grants");
+    if (handoffs == 0) fail("no handoff to a next owner seen");
     if (errors == 0) begin
       $display("TEST PASSED vcalloc_random");
       $finish;

@@ -24,5 +24,6 @@ rtl/assert/hmk_outq_chk.sv
 rtl/assert/hmk_outq_bind.sv
 dv/unit/switch/hmk_switch_tb_pkg.sv
 dv/unit/switch/hmk_vcalloc_tb.sv
+dv/unit/switch/hmk_vcalloc_large_tb.sv
 dv/unit/switch/hmk_switch_tb.sv
 dv/unit/switch/hmk_outq_tb.sv
