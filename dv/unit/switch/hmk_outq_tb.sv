@@ -480,6 +480,28 @@ module hmk_outq_tb;
     settle(cycle + 5000);
   endtask
 
+  // Two VCs race for the last slots of the shared pool with no credit back.
+  // The rule must never be broken, and the pool must still fill completely.
+  task automatic test_pool();
+    int held;
+    allow_stalls = 0;
+    ready_rate   = 100;
+    credit_rate  = 0;
+    for (int n = 0; n < 300; n++) begin
+      void'(add_packet(VC_ADAPTIVE_A, 1));
+      void'(add_packet(VC_ADAPTIVE_B, 1));
+    end
+    repeat (1500) step();
+    held = down_count[VC_ADAPTIVE_A] + down_count[VC_ADAPTIVE_B];
+    $display("outq_pool: VC2 holds %0d, VC3 holds %0d downstream", down_count[VC_ADAPTIVE_A],
+             down_count[VC_ADAPTIVE_B]);
+    if (held != 2 * VC_RESERVED + SHARED_POOL) begin
+      fail($sformatf("downstream holds %0d flits, expected %0d", held, 2 * VC_RESERVED + SHARED_POOL
+           ));
+    end
+    settle(cycle + 20000);
+  endtask
+
   // A dead port discards, refunds spent credits and never sends
   task automatic test_dead();
     int id;
@@ -594,6 +616,7 @@ module hmk_outq_tb;
       "outq_check": test_check();
       "outq_lane": test_lane();
       "outq_dead": test_dead();
+      "outq_pool": test_pool();
       "outq_reset": test_reset();
       default: fail({"unknown test ", test_name});
     endcase

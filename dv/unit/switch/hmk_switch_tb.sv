@@ -168,6 +168,8 @@ module hmk_switch_tb;
   route_phase_e        route_phase       [         NP] [NUM_VCS];
   int                  route_timer       [         NP] [NUM_VCS];
   bit                  hold_front        [         NP] [NUM_VCS];
+  bit                  refill_gap;
+  longint              last_pop          [         NP] [NUM_VCS];
 
   // Output VC0 owner and next owner seen at the interfaces, and how long an
   // owned VC0 flit with a credit has waited
@@ -277,7 +279,9 @@ module hmk_switch_tb;
       end
       for (int v = 0; v < NUM_VCS; v++) begin
         front_valid[p][v] = (queue[p][v].size() > 0) && !hold_front[p][v];
-        front_next_valid[p][v] = (queue[p][v].size() > 1) && !hold_front[p][v];
+        // Staging may refill its second register a cycle after a pop
+        front_next_valid[p][v] = (queue[p][v].size() > 1) && !hold_front[p][v]
+            && !(refill_gap && last_pop[p][v] == cycle - 1);
         front_word[p][v] = '0;
         front_index[p][v] = '0;
         if (queue[p][v].size() > 0) begin
@@ -394,8 +398,9 @@ module hmk_switch_tb;
       if (pop[p] && queue[p][int'(pop_vc[p])].size() > 0) begin
         queued_t entry;
         int      v;
-        v     = int'(pop_vc[p]);
-        entry = queue[p][v].pop_front();
+        v              = int'(pop_vc[p]);
+        entry          = queue[p][v].pop_front();
+        last_pop[p][v] = cycle;
         if (is_start(entry.kind)) route_phase[p][v] = ROUTE_NONE;
         if (is_end(
                 entry.kind
@@ -612,6 +617,28 @@ module hmk_switch_tb;
     rate = real'(rate_flits) / real'(rate_last - rate_first + 1);
     $display("FIGURE back_to_back_one_output_vc %.3f flits/cycle", rate);
     if (rate < 0.97) fail($sformatf("back-to-back rate %.3f", rate));
+  endtask
+
+  // One input VC streams 32-flit packets with a slow staging refill, and
+  // every packet must leave at one flit per cycle
+  task automatic test_stream();
+    refill_gap = 1;
+    rate_port  = 3;
+    for (int round = 0; round < 2; round++) begin
+      int vc;
+      vc = (round == 0) ? VC_CONTROL : VC_ADAPTIVE_A;
+      rate_first = -1;
+      rate_flits = 0;
+      void'(add_packet(1, vc, 3, (vc == VC_CONTROL) ? 4'b0001 : 4'b1100, 32));
+      drain(cycle + 2000);
+      $display("FIGURE switch_stream_vc%0d %0d flits in %0d cycles", vc, rate_flits,
+               rate_last - rate_first + 1);
+      if (rate_flits != 32 || rate_last - rate_first + 1 != 32)
+        fail(
+            $sformatf(
+            "VC%0d stream took %0d cycles for %0d flits", vc, rate_last - rate_first + 1, rate_flits
+            ));
+    end
   endtask
 
   // Seven inputs send VC0 packets to one output, which must stay busy
@@ -866,6 +893,7 @@ module hmk_switch_tb;
     rate_end          = -1;
     rate_gaps         = 0;
     rate_handoffs     = 0;
+    refill_gap        = 0;
     front_abort       = '0;
     load              = '0;
     load_count        = '0;
@@ -879,6 +907,7 @@ module hmk_switch_tb;
       for (int v = 0; v < NUM_VCS; v++) begin
         route_phase[p][v] = ROUTE_NONE;
         hold_front[p][v]  = 0;
+        last_pop[p][v]    = -10;
         down_count[p][v]  = 0;
         down_open[p][v]   = -1;
       end
@@ -893,6 +922,7 @@ module hmk_switch_tb;
       "switch_random":   test_random();
       "switch_rate":     test_rate();
       "switch_handoff":  test_handoff();
+      "switch_stream":   test_stream();
       "switch_conflict": test_conflict();
       "switch_age":      test_age();
       "switch_flip":     test_flip();

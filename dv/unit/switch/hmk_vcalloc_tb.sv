@@ -75,6 +75,7 @@ module hmk_vcalloc_tb #(
   logic        [NUM_VCS-1:0] model_next;
   int                        model_next_owner[   NUM_VCS];
   int unsigned               handoffs;
+  int unsigned               release_grants;
   int unsigned               errors;
   int unsigned               grants;
   int unsigned               max_wait;
@@ -193,6 +194,12 @@ module hmk_vcalloc_tb #(
       if (model_busy[o] && abort[model_owner[o]]) released[o] = 1'b1;
       if (release_valid && int'(release_vc) == o) released[o] = 1'b1;
     end
+    for (int r = 0; r < REQUESTERS; r++) begin
+      if (grant[r] && released[grant_vc[r]] && model_busy[grant_vc[r]]
+          && !model_next[grant_vc[r]]) begin
+        release_grants++;
+      end
+    end
     for (int o = 0; o < NUM_VCS; o++) begin
       bit next_gone;
       next_gone = model_next[o] && abort[model_next_owner[o]];
@@ -246,19 +253,20 @@ module hmk_vcalloc_tb #(
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    errors        = 0;
-    grants        = 0;
-    max_wait      = 0;
-    model_busy    = '0;
-    model_next    = '0;
-    handoffs      = 0;
-    live          = 1'b1;
-    request       = '0;
-    vc_mask       = '0;
-    abort         = '0;
-    available     = '0;
-    release_valid = 1'b0;
-    release_vc    = '0;
+    errors         = 0;
+    grants         = 0;
+    max_wait       = 0;
+    model_busy     = '0;
+    model_next     = '0;
+    handoffs       = 0;
+    release_grants = 0;
+    live           = 1'b1;
+    request        = '0;
+    vc_mask        = '0;
+    abort          = '0;
+    available      = '0;
+    release_valid  = 1'b0;
+    release_vc     = '0;
     for (int r = 0; r < REQUESTERS; r++) begin
       phase[r]  = IDLE;
       waited[r] = 0;
@@ -277,6 +285,9 @@ module hmk_vcalloc_tb #(
              handoffs, max_wait);
     if (grants < CYCLES / 4) fail("too few grants");
     if (handoffs == 0) fail("no handoff to a next owner seen");
+    // A slot granted in the cycle its VC is released must own the VC at once
+    if (release_grants == 0) fail("no slot grant in a release cycle seen");
+    $display("vcalloc: %0d slot grants in a release cycle", release_grants);
     if (errors == 0) begin
       $display("TEST PASSED vcalloc_random");
       $finish;
