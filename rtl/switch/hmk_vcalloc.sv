@@ -76,22 +76,18 @@ module hmk_vcalloc #(
     return above;
   endfunction
 
-  function automatic logic [GROUPS-1:0] first_group(input logic [GROUPS-1:0] bits);
-    logic [GROUPS-1:0] below;
-    below = bits << 1;
-    for (int shift = 1; shift < GROUPS; shift = shift * 2) begin
-      below = below | (below << shift);
-    end
-    return bits & ~below;
-  endfunction
-
+  // Groups are few, so a plain chain is short enough
   function automatic logic [GROUPS-1:0] above_group(input logic [GROUPS-1:0] bits);
     logic [GROUPS-1:0] above;
-    above = bits << 1;
-    for (int shift = 1; shift < GROUPS; shift = shift * 2) begin
-      above = above | (above << shift);
+    above = '0;
+    for (int i = 1; i < GROUPS; i++) begin
+      above[i] = above[i-1] | bits[i-1];
     end
     return above;
+  endfunction
+
+  function automatic logic [GROUPS-1:0] first_group(input logic [GROUPS-1:0] bits);
+    return bits & ~above_group(bits);
   endfunction
 
   state_t                                  state_q;
