@@ -110,25 +110,36 @@ Cycle Work                                                                      
 The total is 8 cycles against the limit of 9. The spare cycle is kept for
 splitting a stage that does not meet timing.
 
-The large build shares cycles 0 to 4 and then passes the hierarchical
-crossbar, as below.
+The large build shares cycles 0 to 4 with the small build and then passes the
+hierarchical crossbar, as below. VC allocation gets a cycle of its own,
+because the allocator of an output port chooses among 128 input VCs, and the
+switch is not requested speculatively.
 
-===== =========================================================================
-Cycle Work
-===== =========================================================================
+===== ========================================================================= ============================
+Cycle Work                                                                      Unit
+===== ========================================================================= ============================
 0-4   As in the small build
-5     VA request registered toward the 32 output allocators
-6     VA grant and input stage, launch on the row bus
-7     Subswitch output stage, taken from the row bus register when the
-      subswitch buffer is empty
-8     Column stage
-9     Output check, head rewrite, CRC, replay write, transmit register
-10    Word on the transmit pins
-===== =========================================================================
+5     Route result decoded into a request per output port and registered with   hmk_switch_large
+      its port, VC mask and rewrite
+6     VC allocation among 128 input VCs, grant written into the allocation      hmk_vcalloc
+      record
+7     Input stage, subswitch credit spent, staging popped, codeword and         hmk_switch_large
+      sideband into the launch register
+8     Row bus wire into the row-bus register of the subswitch                   hmk_subswitch
+9     Subswitch output stage from the row-bus register or a buffer head,        hmk_subswitch
+      downstream credit spent, flit into the VC0 or bulk output register
+10    Column stage across the four rows into the column register, VC released   hmk_column
+      by a tail
+11    Output check, head rewrite, word select, CRC, replay write, transmit      hmk_outq, hmk_link
+      register
+12    Word on the transmit pins
+===== ========================================================================= ============================
 
-The total is 10 cycles against the limit of 14. The spare cycles are meant for
-wire stages on the row buses and columns. The large build is not built yet, so
-this table is a budget rather than a measurement.
+The total is 12 cycles against the limit of 14. The two spare cycles are kept
+for a wire stage on the columns or for splitting VC allocation. A wire stage
+on a row bus also lengthens the subswitch credit loop, and it needs a fifth
+buffer slot per VC (section `Large build`_). The table is a plan until the
+large build is measured at the top level.
 
 A stage must fit 1.667 ns at the slow corner, including clock-to-output, setup
 and wire, which leaves about one 32-bit add of logic. SEC-DED correction is
@@ -404,26 +415,187 @@ spent at the grant.
 Large build
 -----------
 
-The hierarchical crossbar of the large build is not built yet. Its design is
-as follows. Input port i sends on its row bus to subswitch (i/8, o/8). Each
-subswitch holds a 4-flit buffer for each VC of each of its eight inputs. Its
-output stage picks among its inputs, spends the downstream credit and moves
-the flit into a one-flit output register. Each subswitch output also has a
-separate VC0 output register, and the column stage serves it first, so a bulk
-flit waiting in the shared output register cannot block VC0. The output port's
-4:1 column stage picks among the four subswitches that feed it, VC0 first, and
-breaks ties between rows with a coarse age field.
+The crossbar of the large build is a grid of four rows and four columns of
+8x8 subswitches. Subswitch (r, c) joins the inputs of row r (ports 8r to
+8r+7) to the outputs of column c (ports 8c to 8c+7). Input port i sends on
+its row bus to subswitch (i/8, o/8), and output port o takes its flits from
+the four subswitches of its column through a 4:1 column stage. The units are
+listed below.
 
-Only the subswitch of a packet's row spends credits of its output VC, because
-the VC has one owner. The shared pool of an output is owned by hmk_outq, which
-assigns each pool credit to one subswitch before that subswitch can spend it,
-so two subswitches cannot spend the same pool credit. Each output exports its
-credit state to the four subswitches that feed it.
+================= ========= ===========================================================
+Unit              Instances Content
+================= ========= ===========================================================
+hmk_switch_large  one       VA request registers, 32 hmk_vcalloc, the input stage of
+                            every port with its subswitch credit counters
+hmk_xbar_hier     one       Row-bus registers, subswitches, column stages and credit
+                            assigners
+hmk_subswitch     16        Input buffers, output stage, output registers, downstream
+                            credit holders
+hmk_column        32        Column stage, column register, VC release
+hmk_credit_assign 32        Draws downstream credits from hmk_outq and assigns them to
+                            the subswitches of its column
+================= ========= ===========================================================
 
-A packet from input VC2 or VC3 that was given VC1 does not enter a subswitch
-buffer that still holds flits of the previous packet of its input VC.
-Otherwise an escape packet could wait behind an adaptive packet that is
-blocked downstream, which the escape rule forbids.
+Allocation and input stage
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The route result of each input VC is decoded into a request for one output
+port and registered together with its port, VC mask and rewrite. hmk_vcalloc
+of each output port grants one free VC per cycle among the 128 input VCs, and
+the grant is written into the voted allocation record of the input VC. The
+registered request is masked by that record from the next cycle on, so a head
+is never granted twice. An abort clears the record and releases a VC that was
+already granted, as in the small build.
+
+The input stage of each port picks one of its VCs per cycle, VC0 first and
+then the oldest packet. A VC may send when its staging head is valid, it holds
+an allocation and it holds a credit for its buffer at the target subswitch.
+The flit is encoded into the crossbar codeword as in the small build. A voted
+sideband travels with it and carries the input VC, the output port and VC,
+the first-flit and last-flit marks, and the error end mark. The subswitch and
+the column stage steer on the sideband only, because they do not decode the
+codeword, and a single upset in the codeword fields would otherwise
+misdeliver a flit.
+
+Subswitch buffers
+~~~~~~~~~~~~~~~~~
+
+Each subswitch input holds a 4-flit FIFO for each input VC, 32 per subswitch.
+The input port keeps 4 credits for each of the 16 buffers in its row, one per
+column and VC. A credit is spent when the input stage launches a flit and
+comes back when that flit wins the subswitch output stage. When its buffer is
+empty, a flit takes part in the output stage straight from the row-bus
+register, and it is written into the buffer only if it loses. The loop of a
+single VC streaming through one subswitch is shown below, for flits f0 to f4
+launched in cycles t to t+4.
+
+======= ================================ ===================== =================== ==================
+Cycle   Input stage                      Row-bus register      Output stage        Credits at start
+======= ================================ ===================== =================== ==================
+t       Launches f0                      (empty)               (idle)              4
+t+1     Launches f1                      f0                    (idle)              3
+t+2     Launches f2                      f1                    f0 wins, slot freed 2
+t+3     Launches f3, return of f0 seen   f2                    f1 wins             1
+t+4     Launches f4 on the credit of f0  f3                    f2 wins             1
+======= ================================ ===================== =================== ==================
+
+The return is registered at the subswitch and added to the counter at the
+input one cycle later, so the loop closes in four cycles and one VC streams
+at one flit per cycle with exactly four slots. A wire stage on the row bus or
+on the return adds a cycle to the loop and needs a fifth slot.
+
+Buffers are kept per input VC, so one buffer can hold the tail of an adaptive
+packet and the head of the next packet of the same input VC. A head from
+input VC2 or VC3 that was given VC1 is therefore launched only when all 4
+credits of its target buffer are back. This waits for credits still in
+flight as well, which costs at most four cycles and keeps the rule local to
+the input.
+
+Subswitch output stage
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each of the eight outputs of a subswitch chooses among the heads of the 32
+buffers that target it, VC0 first and then the oldest packet. One order
+matrix per subswitch covers its 32 input VCs, and a head becomes the youngest
+when it reaches the front of its buffer. Each buffer gives at most one flit
+per cycle, and different buffers of one input can feed different outputs in
+the same cycle. A head may win when its output VC holds a downstream credit at
+this subswitch, or when it is an error end mark for a dead port, and when its
+output register has room.
+
+Each subswitch output has a VC0 output register and a bulk output register,
+each two flits deep. The column stage serves the VC0 register first, so a bulk
+flit waiting at the column cannot delay a VC0 flit. The second slot is needed
+because the column grant is registered before it reaches the subswitch. A
+class may be granted while its register holds at most one flit, which keeps
+one flit per cycle flowing.
+
+Column stage
+~~~~~~~~~~~~
+
+The column stage of output port o chooses among the four VC0 registers first
+and then among the four bulk registers. Within a class the flit with the
+oldest coarse age wins, and round robin breaks ties. The coarse age is the
+time the flit entered its output register, counted in units of 8 cycles in a
+3-bit field. A flit is taken only when hmk_outq signals room in its lane (VC0
+lane or bulk FIFO). The winner goes into the column register, which feeds
+hmk_outq. A tail, single flit or error end mark that wins releases its output
+VC in the same cycle. hmk_vcalloc can give the VC out again from the next
+cycle on, never in the release cycle.
+
+Downstream credits
+~~~~~~~~~~~~~~~~~~
+
+hmk_outq keeps the credit mirror, the reserved counts and the shared pool as
+in the small build. The credit assigner of each output draws at most one
+credit per cycle from it through the spend port, and hmk_outq counts the
+credit as spent at that moment. Each credit drawn goes to exactly one holder.
+A holder is a counter for one output VC at one subswitch, and a subswitch
+grants only against the credits in its own holders. An output VC has a single
+owner packet, so only the subswitch in the row of its owner holds credits for
+it. Credits are assigned while the VC is busy in hmk_vcalloc and its tail has
+not yet passed the subswitch, up to 4 per holder, VC0 first among the VCs
+that need one.
+
+When the tail passes the subswitch output stage, or when the VC is released
+by an abort, the assigner stops assigning and sends a recall to the holder.
+The recall follows every assignment on the same registered wire, so it finds
+all of them, and the holder sends its remaining credits back. Returned
+credits stay with the assigner for the same output VC and are assigned before
+any new credit is drawn. A returned credit therefore serves the next packet
+of that VC, whichever row it comes from, and no credit is spent twice. The
+loop of one VC streaming to one output is shown below.
+
+======= ================================== ====================================== ==========
+Cycle   Assigner                           Holder at the subswitch                Assigned
+======= ================================== ====================================== ==========
+t       Draws c0 from hmk_outq             (empty)                                1
+t+1     Draws c1                           c0 arrives, f0 wins on it              2
+t+2     Sees the spend of f0, draws c2     c1 arrives, f1 wins on it              2
+t+3     Sees the spend of f1, draws c3     c2 arrives, f2 wins on it              2
+======= ================================== ====================================== ==========
+
+The last column counts the credits assigned and not yet seen spent at the end
+of each cycle. A credit can be used in the cycle it arrives, and the spend is
+registered on its way back, so the loop closes in two cycles. With up to 4
+credits per holder, one VC keeps one flit per cycle, and two credits are
+spare for a wire stage each way on the column. The handoff of an output VC from one packet
+to the next is shown below, where the tail of packet A passes the subswitch in
+cycle t and the head of packet B comes from another row.
+
+======= ================================================================================
+Cycle   Event
+======= ================================================================================
+t       Tail of A wins the subswitch output stage and reports its last spend
+t+1     Tail of A wins the column stage and releases the VC. The assigner sees the tail,
+        stops assigning and sends the recall
+t+2     hmk_vcalloc grants the VC to B. The holder of row A returns its credits
+t+3     The assigner sees B as owner and assigns from its returned credits or draws a new
+        one. The input stage launches the head of B
+t+4     The credit reaches the holder of row B. The head of B is on the row bus
+t+5     The head of B wins the subswitch output stage
+t+6     The head of B wins the column stage
+======= ================================================================================
+
+An output VC that passes from one packet to the next therefore leaves its
+output idle for four cycles. Credits that an idle VC keeps at the assigner
+stay counted as spent in the mirror, at most 8 for each VC.
+
+Escape rule and faults
+~~~~~~~~~~~~~~~~~~~~~~
+
+An error end mark for a dead port passes the subswitch without a credit and
+spends nothing, as in the small build. Other flits for a dead port still need
+a credit, and hmk_outq discards them and refunds their credits. A packet whose
+flits wait in a subswitch for a dead port whose mirror is full therefore
+waits until the link retrains or the port comes back. Its input VC can still
+send to the other three columns.
+
+The control state of the crossbar is voted: the launch and row-bus sideband,
+the buffer pointers and sideband of every slot, the holders and assigners, the
+output and column register valid bits and the order matrices. Flits stay in
+their codeword from the input stage to hmk_outq, which checks them as in the
+small build. An upset in an order matrix can only change which request wins.
 
 Output queue
 ------------
