@@ -581,6 +581,49 @@ An output VC that passes from one packet to the next therefore leaves its
 output idle for four cycles. Credits that an idle VC keeps at the assigner
 stay counted as spent in the mirror, at most 8 for each VC.
 
+Crossbar ports
+~~~~~~~~~~~~~~
+
+hmk_xbar_hier has the flat ports below, and its own testbench drives them.
+Arrays are indexed by port number, and a column c holds ports 8c to 8c+7.
+
+================== ===== ====================== =============================================
+Signal             Dir   Width                  Function
+================== ===== ====================== =============================================
+launch_valid       in    [32]                   A flit is on the row bus of input port p
+launch_word        in    [32] xbar_word_t       Crossbar codeword
+launch_in_vc       in    [32][2]                Input VC, which selects the buffer
+launch_port        in    [32][5]                Output port
+launch_out_vc      in    [32][2]                Output VC
+launch_start       in    [32]                   Head or single flit
+launch_end         in    [32]                   Tail, single flit or error end mark
+launch_error       in    [32]                   Error end mark
+slot_free          out   [32][4][4]             One slot of buffer (column, input VC) of
+                                                input port p was freed
+available          in    [32][4]                hmk_outq has a credit for VC v of port o
+dead               in    [32]                   Output port o is dead
+room               in    [32][2]                hmk_outq can take a flit in its VC0 lane [0]
+                                                or bulk FIFO [1]
+spend, spend_vc    out   [32], [32][2]          A credit of that VC is drawn from hmk_outq
+vc_busy            in    [32][4]                Output VC v of port o is allocated
+vc_owner_row       in    [32][4][2]             Row of the input that owns it
+out_valid          out   [32]                   Column register holds a flit for hmk_outq
+out_word           out   [32] xbar_word_t       Column register word
+release_valid      out   [32]                   A tail won the column stage of port o
+release_vc         out   [32][2]                Output VC it releases
+================== ===== ====================== =============================================
+
+A flit on the launch ports in cycle u is in the row-bus register in cycle
+u+1 and can win the subswitch output stage then. Its slot_free pulse comes
+in cycle u+2 at the earliest, and out_valid in cycle u+3. The release pulse
+comes in the cycle the tail wins the column stage, one cycle before the tail
+is in the column register. The sender must keep at most 4 flits outstanding
+per buffer, counting a flit from its launch to its slot_free pulse. It must
+launch flits for output VC (o, v) only while vc_busy is set with the owner row
+of the sender, and vc_busy must be low for at least one cycle between two
+owners. A spend is counted by hmk_outq in the cycle it is asserted and only
+when available was set for that VC in the same cycle.
+
 Escape rule and faults
 ~~~~~~~~~~~~~~~~~~~~~~
 
