@@ -188,15 +188,30 @@ module hmk_router
   // Switch core
   // ---------------------------------------------------------------------------
 
-  hmk_switch u_switch (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .front (front),
-      .route (route),
-      .credit(out_credit),
-      .out   (xbar_out),
-      .cfg   (cfg_bus)
-  );
+  // The large build has no room signal from hmk_outq yet, so its column
+  // stages see room always and rely on the output queue depth.
+  if (NUM_PORTS > GROUP_SIZE) begin : g_switch
+    hmk_switch_large u_switch (
+        .clk   (clk),
+        .rst_n (rst_n),
+        .front (front),
+        .route (route),
+        .credit(out_credit),
+        .out   (xbar_out),
+        .cfg   (cfg_bus),
+        .room  ('1)
+    );
+  end else begin : g_switch
+    hmk_switch u_switch (
+        .clk   (clk),
+        .rst_n (rst_n),
+        .front (front),
+        .route (route),
+        .credit(out_credit),
+        .out   (xbar_out),
+        .cfg   (cfg_bus)
+    );
+  end
 
   // ---------------------------------------------------------------------------
   // Output side

@@ -1,0 +1,496 @@
+// =============================================================================
+// hmk_subswitch.sv
+// One 8x8 subswitch of the hierarchical crossbar
+// =============================================================================
+
+module hmk_subswitch
+  import hmk_pkg::*;
+#(
+    parameter  int unsigned DEPTH   = 4,
+    parameter  int unsigned HOLD    = 4,
+    parameter  int unsigned AGE_W   = 3,
+    localparam int unsigned LOCAL_W = $clog2(GROUP_SIZE),
+    localparam int unsigned HOLD_W  = $clog2(HOLD + 1),
+    localparam int unsigned LANES   = 2
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Row bus of each input, already filtered for this column
+    input logic       [GROUP_SIZE-1:0]              bus_valid,
+    input xbar_word_t [GROUP_SIZE-1:0]              bus_word,
+    input logic       [GROUP_SIZE-1:0][   VC_W-1:0] bus_in_vc,
+    input logic       [GROUP_SIZE-1:0][LOCAL_W-1:0] bus_target,
+    input logic       [GROUP_SIZE-1:0][   VC_W-1:0] bus_out_vc,
+    input logic       [GROUP_SIZE-1:0]              bus_first,
+    input logic       [GROUP_SIZE-1:0]              bus_last,
+    input logic       [GROUP_SIZE-1:0]              bus_error,
+
+    output logic [GROUP_SIZE-1:0][NUM_VCS-1:0] slot_free,
+
+    // Downstream credit holders of the eight outputs
+    input  logic [GROUP_SIZE-1:0]                          dead,
+    input  logic [GROUP_SIZE-1:0][NUM_VCS-1:0]             assign_credit,
+    input  logic [GROUP_SIZE-1:0][NUM_VCS-1:0]             recall,
+    output logic [GROUP_SIZE-1:0][NUM_VCS-1:0]             spent,
+    output logic [GROUP_SIZE-1:0][NUM_VCS-1:0]             tail_passed,
+    output logic [GROUP_SIZE-1:0][NUM_VCS-1:0][HOLD_W-1:0] returned,
+
+    // Output registers toward the column stages, lane 0 for VC0
+    input  logic                                              age_tick,
+    input  logic       [GROUP_SIZE-1:0][LANES-1:0]            take,
+    output logic       [GROUP_SIZE-1:0][LANES-1:0]            head_valid,
+    output xbar_word_t [GROUP_SIZE-1:0][LANES-1:0]            head_word,
+    output logic       [GROUP_SIZE-1:0][LANES-1:0][ VC_W-1:0] head_vc,
+    output logic       [GROUP_SIZE-1:0][LANES-1:0]            head_last,
+    output logic       [GROUP_SIZE-1:0][LANES-1:0][AGE_W-1:0] head_age
+);
+
+  // Vote mismatches are repaired in place and not counted by this unit
+  /* verilator lint_off PINCONNECTEMPTY */
+
+  localparam int unsigned INPUTS = GROUP_SIZE;
+  localparam int unsigned OUTPUTS = GROUP_SIZE;
+  localparam int unsigned REQUESTERS = INPUTS * NUM_VCS;
+  localparam int unsigned BUFFER_SLOT_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
+  localparam int unsigned PAIRS = REQUESTERS * (REQUESTERS - 1) / 2;
+  localparam int unsigned TIE_W = $clog2(REQUESTERS);
+  localparam int unsigned OUT_DEPTH = 2;
+  localparam int unsigned LANE_CONTROL = 0;
+
+  typedef struct packed {
+    logic [LOCAL_W-1:0] target;
+    logic [VC_W-1:0]    vc;
+    logic               first;
+    logic               last;
+    logic               error;
+  } tag_t;
+
+  typedef struct packed {
+    logic            valid;
+    logic [VC_W-1:0] in_vc;
+    tag_t            tag;
+  } bus_t;
+
+  typedef struct packed {
+    tag_t [NUM_VCS-1:0][DEPTH-1:0] tag;
+    logic [NUM_VCS-1:0][BUFFER_SLOT_W-1:0] read;
+    logic [NUM_VCS-1:0][COUNT_W-1:0] count;
+  } buffer_t;
+
+  typedef struct packed {
+    logic [OUT_DEPTH-1:0][VC_W-1:0] vc;
+    logic [OUT_DEPTH-1:0]           last;
+    logic                           read;
+    logic [1:0]                     count;
+  } out_state_t;
+
+  // ---------------------------------------------------------------------------
+  // Declarations
+  // ---------------------------------------------------------------------------
+
+  bus_t       [    INPUTS-1:0]                                           bus_d;
+  bus_t       [    INPUTS-1:0]                                           bus_q;
+  xbar_word_t [    INPUTS-1:0]                                           bus_word_q;
+  buffer_t    [    INPUTS-1:0]                                           buffer_q;
+  buffer_t    [    INPUTS-1:0]                                           buffer_next;
+  xbar_word_t [    INPUTS-1:0][   NUM_VCS-1:0][    DEPTH-1:0]            slot_word_q;
+  logic       [    INPUTS-1:0][   NUM_VCS-1:0]                           push;
+
+  logic       [REQUESTERS-1:0]                                           front_valid;
+  tag_t       [REQUESTERS-1:0]                                           front_tag;
+  xbar_word_t [REQUESTERS-1:0]                                           front_word;
+  logic       [REQUESTERS-1:0]                                           front_buffered;
+  logic       [REQUESTERS-1:0]                                           front_held_q;
+  logic       [REQUESTERS-1:0]                                           arrive;
+  logic       [REQUESTERS-1:0]                                           pop;
+
+  logic       [   OUTPUTS-1:0][   NUM_VCS-1:0][   HOLD_W-1:0]            hold_q;
+  logic       [   OUTPUTS-1:0][   NUM_VCS-1:0][   HOLD_W-1:0]            hold_next;
+  logic       [   OUTPUTS-1:0][   NUM_VCS-1:0][   HOLD_W-1:0]            returned_d;
+  logic       [   OUTPUTS-1:0][   NUM_VCS-1:0]                           spent_d;
+  logic       [   OUTPUTS-1:0][   NUM_VCS-1:0]                           tail_d;
+  logic       [   OUTPUTS-1:0][   NUM_VCS-1:0]                           credit_ok;
+
+  logic       [   OUTPUTS-1:0][REQUESTERS-1:0]                           request;
+  logic       [   OUTPUTS-1:0][REQUESTERS-1:0]                           tier;
+  logic       [   OUTPUTS-1:0][REQUESTERS-1:0]                           oldest;
+  logic       [   OUTPUTS-1:0][REQUESTERS-1:0]                           grant;
+  logic       [   OUTPUTS-1:0]                                           granted;
+  tag_t       [   OUTPUTS-1:0]                                           granted_tag;
+  xbar_word_t [   OUTPUTS-1:0]                                           granted_word;
+
+  logic       [     PAIRS-1:0]                                           older_q;
+  logic       [     PAIRS-1:0]                                           older_next;
+  logic       [REQUESTERS-1:0][REQUESTERS-1:0]                           older;
+  logic       [     TIE_W-1:0]                                           tie_q;
+
+  out_state_t [   OUTPUTS-1:0][     LANES-1:0]                           out_q;
+  out_state_t [   OUTPUTS-1:0][     LANES-1:0]                           out_next;
+  xbar_word_t [   OUTPUTS-1:0][     LANES-1:0][OUT_DEPTH-1:0]            out_word_q;
+  logic       [   OUTPUTS-1:0][     LANES-1:0][OUT_DEPTH-1:0][AGE_W-1:0] out_age_q;
+  logic       [   OUTPUTS-1:0][     LANES-1:0]                           out_room;
+  logic       [   OUTPUTS-1:0][     LANES-1:0]                           out_push;
+
+  // ===========================================================================
+  // Row-bus registers
+  // ===========================================================================
+
+  always_comb begin
+    for (int i = 0; i < INPUTS; i++) begin
+      bus_d[i].valid      = bus_valid[i];
+      bus_d[i].in_vc      = bus_in_vc[i];
+      bus_d[i].tag.target = bus_target[i];
+      bus_d[i].tag.vc     = bus_out_vc[i];
+      bus_d[i].tag.first  = bus_first[i];
+      bus_d[i].tag.last   = bus_last[i];
+      bus_d[i].tag.error  = bus_error[i];
+    end
+  end
+
+  hmk_tmr_reg #(
+      .WIDTH      ($bits(bus_q)),
+      .RESET_VALUE('0)
+  ) u_bus (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .d       (bus_d),
+      .q       (bus_q),
+      .mismatch()
+  );
+
+  // Words stay in their codeword and are not reset
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < INPUTS; i++) begin
+      if (bus_valid[i]) begin
+        bus_word_q[i] <= bus_word[i];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Input buffers
+  // ===========================================================================
+
+  // A flit in the row-bus register is the front of its buffer when the
+  // buffer is empty, and it is written only if it loses the output stage.
+  always_comb begin
+    for (int i = 0; i < INPUTS; i++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        front_buffered[i*NUM_VCS+v] = buffer_q[i].count[v] != '0;
+        if (front_buffered[i*NUM_VCS+v]) begin
+          front_valid[i*NUM_VCS+v] = 1'b1;
+          front_tag[i*NUM_VCS+v]   = buffer_q[i].tag[v][buffer_q[i].read[v]];
+          front_word[i*NUM_VCS+v]  = slot_word_q[i][v][buffer_q[i].read[v]];
+        end else begin
+          front_valid[i*NUM_VCS+v] = bus_q[i].valid && (bus_q[i].in_vc == VC_W'(v));
+          front_tag[i*NUM_VCS+v]   = bus_q[i].tag;
+          front_word[i*NUM_VCS+v]  = bus_word_q[i];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < INPUTS; i++) begin
+      buffer_next[i] = buffer_q[i];
+      for (int v = 0; v < NUM_VCS; v++) begin
+        logic [BUFFER_SLOT_W-1:0] write_slot;
+        logic                     drain;
+        write_slot = buffer_q[i].read[v] + BUFFER_SLOT_W'(buffer_q[i].count[v]);
+        drain = pop[i*NUM_VCS+v] && front_buffered[i*NUM_VCS+v];
+        push[i][v] = bus_q[i].valid && (bus_q[i].in_vc == VC_W'(v))
+            && !(pop[i*NUM_VCS+v] && !front_buffered[i*NUM_VCS+v]);
+        if (push[i][v]) begin
+          buffer_next[i].tag[v][write_slot] = bus_q[i].tag;
+        end
+        if (drain) begin
+          buffer_next[i].read[v] = buffer_q[i].read[v] + BUFFER_SLOT_W'(1'b1);
+        end
+        buffer_next[i].count[v] = buffer_q[i].count[v] + COUNT_W'(push[i][v]) - COUNT_W'(drain);
+      end
+    end
+  end
+
+  for (genvar i = 0; i < INPUTS; i++) begin : g_buffer
+    hmk_tmr_reg #(
+        .WIDTH      ($bits(buffer_t)),
+        .RESET_VALUE('0)
+    ) u_state (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .we      (1'b1),
+        .d       (buffer_next[i]),
+        .q       (buffer_q[i]),
+        .mismatch()
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < INPUTS; i++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        if (push[i][v]) begin
+          slot_word_q[i][v][buffer_q[i].read[v]+BUFFER_SLOT_W'(buffer_q[i].count[v])] <= bus_word_q[i];
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Order matrix
+  // ===========================================================================
+
+  // A head becomes the youngest when it reaches the front of its buffer.
+  // The matrix is antisymmetric by construction, and an upset that breaks
+  // transitivity is caught by the lowest-index fallback of the grant.
+  always_comb begin
+    for (int n = 0; n < REQUESTERS; n++) begin
+      arrive[n] = front_valid[n] && front_tag[n].first && !front_held_q[n];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      front_held_q <= '0;
+    end else begin
+      front_held_q <= front_valid & ~pop;
+    end
+  end
+
+  always_comb begin
+    int unsigned k;
+    k     = 0;
+    older = '1;
+    for (int a = 0; a < REQUESTERS; a++) begin
+      for (int b = a + 1; b < REQUESTERS; b++) begin
+        older[a][b] = older_q[k];
+        older[b][a] = !older_q[k];
+        k++;
+      end
+    end
+  end
+
+  always_comb begin
+    int unsigned k;
+    k          = 0;
+    older_next = older_q;
+    for (int a = 0; a < REQUESTERS; a++) begin
+      for (int b = a + 1; b < REQUESTERS; b++) begin
+        if (arrive[a] && arrive[b]) begin
+          older_next[k] = !((tie_q > TIE_W'(a)) && (tie_q <= TIE_W'(b)));
+        end else if (arrive[a]) begin
+          older_next[k] = 1'b0;
+        end else if (arrive[b]) begin
+          older_next[k] = 1'b1;
+        end
+        k++;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      older_q <= '1;
+      tie_q   <= '0;
+    end else begin
+      older_q <= older_next;
+      if (|arrive) begin
+        tie_q <= tie_q + TIE_W'(1'b1);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Output stage
+  // ===========================================================================
+
+  // An arriving credit can be spent in the cycle it arrives. An error end
+  // mark for a dead port passes without one, as hmk_outq expects.
+  always_comb begin
+    for (int j = 0; j < OUTPUTS; j++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        credit_ok[j][v] = (hold_q[j][v] != '0) || assign_credit[j][v];
+      end
+      for (int k = 0; k < LANES; k++) begin
+        out_room[j][k] = out_q[j][k].count < 2'd2;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int j = 0; j < OUTPUTS; j++) begin
+      for (int n = 0; n < REQUESTERS; n++) begin
+        logic bulk;
+        bulk = front_tag[n].vc != VC_W'(VC_CONTROL);
+        request[j][n] = front_valid[n] && (front_tag[n].target == LOCAL_W'(j))
+            && out_room[j][bulk] && ((dead[j] && front_tag[n].error) || credit_ok[j][front_tag[n].vc]);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int j = 0; j < OUTPUTS; j++) begin
+      logic [REQUESTERS-1:0] control;
+      for (int n = 0; n < REQUESTERS; n++) begin
+        control[n] = request[j][n] && (front_tag[n].vc == VC_W'(VC_CONTROL));
+      end
+      tier[j] = (|control) ? control : request[j];
+      for (int n = 0; n < REQUESTERS; n++) begin
+        oldest[j][n] = tier[j][n] && (&(older[n] | ~tier[j]));
+      end
+      grant[j] = (|oldest[j]) ? oldest[j] : (tier[j] & ~(tier[j] - REQUESTERS'(1'b1)));
+    end
+  end
+
+  always_comb begin
+    pop = '0;
+    for (int j = 0; j < OUTPUTS; j++) begin
+      granted[j]      = |grant[j];
+      granted_tag[j]  = '0;
+      granted_word[j] = '0;
+      pop             = pop | grant[j];
+      for (int n = 0; n < REQUESTERS; n++) begin
+        if (grant[j][n]) begin
+          granted_tag[j]  = front_tag[n];
+          granted_word[j] = front_word[n];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_free <= '0;
+    end else begin
+      slot_free <= pop;
+    end
+  end
+
+  // ===========================================================================
+  // Downstream credit holders
+  // ===========================================================================
+
+  // A recall follows every assignment on the same wire, so the holder
+  // returns everything it has and starts again from zero.
+  always_comb begin
+    for (int j = 0; j < OUTPUTS; j++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        logic              use_credit;
+        logic [HOLD_W-1:0] level;
+        use_credit = granted[j] && (granted_tag[j].vc == VC_W'(v))
+            && !(dead[j] && granted_tag[j].error);
+        spent_d[j][v] = use_credit;
+        tail_d[j][v] = granted[j] && (granted_tag[j].vc == VC_W'(v)) && granted_tag[j].last;
+        level = hold_q[j][v] + HOLD_W'(assign_credit[j][v]) - HOLD_W'(use_credit);
+        hold_next[j][v] = recall[j][v] ? '0 : level;
+        returned_d[j][v] = recall[j][v] ? level : '0;
+      end
+    end
+  end
+
+  hmk_tmr_reg #(
+      .WIDTH      ($bits(hold_q)),
+      .RESET_VALUE('0)
+  ) u_hold (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .d       (hold_next),
+      .q       (hold_q),
+      .mismatch()
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      spent       <= '0;
+      tail_passed <= '0;
+      returned    <= '0;
+    end else begin
+      spent       <= spent_d;
+      tail_passed <= tail_d;
+      returned    <= returned_d;
+    end
+  end
+
+  // ===========================================================================
+  // Output registers
+  // ===========================================================================
+
+  // Two slots per lane, because the output stage sees the column grant of
+  // the previous cycle only
+  always_comb begin
+    for (int j = 0; j < OUTPUTS; j++) begin
+      for (int k = 0; k < LANES; k++) begin
+        logic write_slot;
+        out_push[j][k] = granted[j]
+            && ((granted_tag[j].vc == VC_W'(VC_CONTROL)) == (k == LANE_CONTROL));
+        out_next[j][k] = out_q[j][k];
+        write_slot = out_q[j][k].read + out_q[j][k].count[0];
+        if (out_push[j][k]) begin
+          out_next[j][k].vc[write_slot]   = granted_tag[j].vc;
+          out_next[j][k].last[write_slot] = granted_tag[j].last;
+        end
+        if (take[j][k]) begin
+          out_next[j][k].read = !out_q[j][k].read;
+        end
+        out_next[j][k].count = out_q[j][k].count + 2'(out_push[j][k]) - 2'(take[j][k]);
+      end
+    end
+  end
+
+  hmk_tmr_reg #(
+      .WIDTH      ($bits(out_q)),
+      .RESET_VALUE('0)
+  ) u_out (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .d       (out_next),
+      .q       (out_q),
+      .mismatch()
+  );
+
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < OUTPUTS; j++) begin
+      for (int k = 0; k < LANES; k++) begin
+        if (out_push[j][k]) begin
+          out_word_q[j][k][out_q[j][k].read+out_q[j][k].count[0]] <= granted_word[j];
+        end
+      end
+    end
+  end
+
+  // Coarse age saturates rather than wraps, so a long wait never looks young
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_age_q <= '0;
+    end else begin
+      for (int j = 0; j < OUTPUTS; j++) begin
+        for (int k = 0; k < LANES; k++) begin
+          for (int s = 0; s < OUT_DEPTH; s++) begin
+            if (out_push[j][k] && (1'(s) == 1'(out_q[j][k].read + out_q[j][k].count[0]))) begin
+              out_age_q[j][k][s] <= '0;
+            end else if (age_tick && (out_age_q[j][k][s] != '1)) begin
+              out_age_q[j][k][s] <= out_age_q[j][k][s] + AGE_W'(1'b1);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int j = 0; j < OUTPUTS; j++) begin
+      for (int k = 0; k < LANES; k++) begin
+        head_valid[j][k] = out_q[j][k].count != 2'd0;
+        head_word[j][k]  = out_word_q[j][k][out_q[j][k].read];
+        head_vc[j][k]    = out_q[j][k].vc[out_q[j][k].read];
+        head_last[j][k]  = out_q[j][k].last[out_q[j][k].read];
+        head_age[j][k]   = out_age_q[j][k][out_q[j][k].read];
+      end
+    end
+  end
+
+endmodule
