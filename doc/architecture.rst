@@ -484,12 +484,17 @@ input one cycle later, so the loop closes in four cycles and one VC streams
 at one flit per cycle with exactly four slots. A wire stage on the row bus or
 on the return adds a cycle to the loop and needs a fifth slot.
 
-Buffers are kept per input VC, so one buffer can hold the tail of an adaptive
-packet and the head of the next packet of the same input VC. A head from
-input VC2 or VC3 that was given VC1 is therefore launched only when all 4
-credits of its target buffer are back. This waits for credits still in
-flight as well, which costs at most four cycles and keeps the rule local to
-the input.
+The buffers of a subswitch input are numbered like the VCs. A packet given
+VC1 uses buffer 1, whatever its input VC, and every other packet uses the
+buffer of its input VC. An escape packet therefore never waits behind an
+adaptive packet in a subswitch. A head that asks for VC0 or VC1 does so only
+when its target buffer is empty, with all 4 credits back, and when no other
+packet of its input port has claimed that buffer. The claim is taken at the
+VC grant and dropped when the last flit of the packet leaves the input. A
+control or escape packet thus never holds an output VC while it waits behind
+another packet, which would add a dependency between two escape channels that
+the up*/down* routes do not have. Adaptive packets may hold an output VC
+while they wait behind an earlier adaptive packet of their input VC.
 
 Subswitch output stage
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -592,7 +597,8 @@ Signal             Dir   Width                  Function
 ================== ===== ====================== =============================================
 launch_valid       in    [32]                   A flit is on the row bus of input port p
 launch_word        in    [32] xbar_word_t       Crossbar codeword
-launch_in_vc       in    [32][2]                Input VC, which selects the buffer
+launch_in_vc       in    [32][2]                Buffer, the input VC or 1 for a packet
+                                                given VC1
 launch_port        in    [32][5]                Output port
 launch_out_vc      in    [32][2]                Output VC
 launch_start       in    [32]                   Head or single flit
