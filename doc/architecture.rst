@@ -470,7 +470,7 @@ single VC streaming through one subswitch is shown below, for flits f0 to f4
 launched in cycles t to t+4.
 
 ======= ================================ ===================== =================== ==================
-Cycle   Input stage                      Row-bus register      Output stage        Credits at start
+Cycle   Input stage                      Launch register       Output stage        Credits at start
 ======= ================================ ===================== =================== ==================
 t       Launches f0                      (empty)               (idle)              4
 t+1     Launches f1                      f0                    (idle)              3
@@ -479,22 +479,24 @@ t+3     Launches f3, return of f0 seen   f2                    f1 wins          
 t+4     Launches f4 on the credit of f0  f3                    f2 wins             1
 ======= ================================ ===================== =================== ==================
 
-The return is registered at the subswitch and added to the counter at the
-input one cycle later, so the loop closes in four cycles and one VC streams
+A flit in the launch register in cycle t+1 is in the row-bus register in
+cycle t+2, where it takes part in the output stage. The return is registered
+at the subswitch and added to the counter at the input one cycle later, so
+the loop closes in four cycles and one VC streams
 at one flit per cycle with exactly four slots. A wire stage on the row bus or
 on the return adds a cycle to the loop and needs a fifth slot.
 
-The buffers of a subswitch input are numbered like the VCs. A packet given
-VC1 uses buffer 1, whatever its input VC, and every other packet uses the
-buffer of its input VC. An escape packet therefore never waits behind an
-adaptive packet in a subswitch. A head that asks for VC0 or VC1 does so only
-when its target buffer is empty, with all 4 credits back, and when no other
-packet of its input port has claimed that buffer. The claim is taken at the
-VC grant and dropped when the last flit of the packet leaves the input. A
-control or escape packet thus never holds an output VC while it waits behind
-another packet, which would add a dependency between two escape channels that
-the up*/down* routes do not have. Adaptive packets may hold an output VC
-while they wait behind an earlier adaptive packet of their input VC.
+Buffers are kept per input VC. A head that asks for VC0 or VC1, including a
+bulk head that falls to the escape VC, does so only when its target buffer
+is empty, with all 4 credits back, and when no other packet of its input port
+has claimed that buffer. The claim is taken at the VC grant and dropped when
+the last flit of the packet leaves the input or the packet is aborted. Only
+one claim per buffer and port is requested in a cycle, lowest VC first, so
+two allocators cannot grant the same buffer at once. A control or escape
+packet thus never holds an output VC while it waits behind another packet in
+a subswitch, and an escape packet never waits behind an adaptive one. Adaptive
+packets may hold an output VC while they wait behind an earlier packet of
+their input VC.
 
 Subswitch output stage
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -505,15 +507,16 @@ matrix per subswitch covers its 32 input VCs, and a head becomes the youngest
 when it reaches the front of its buffer. Each buffer gives at most one flit
 per cycle, and different buffers of one input can feed different outputs in
 the same cycle. A head may win when its output VC holds a downstream credit at
-this subswitch, or when it is an error end mark for a dead port, and when its
-output register has room.
+this subswitch, or when its output port is dead, and when its output register
+has room.
 
 Each subswitch output has a VC0 output register and a bulk output register,
 each two flits deep. The column stage serves the VC0 register first, so a bulk
 flit waiting at the column cannot delay a VC0 flit. The second slot is needed
-because the column grant is registered before it reaches the subswitch. A
-class may be granted while its register holds at most one flit, which keeps
-one flit per cycle flowing.
+because the output stage sees the occupancy of the previous cycle. A class
+may be granted while its register holds at most one flit, which keeps one
+flit per cycle flowing. A wire stage on the column would lengthen this loop
+to three cycles and need four slots.
 
 Column stage
 ~~~~~~~~~~~~
@@ -597,8 +600,7 @@ Signal             Dir   Width                  Function
 ================== ===== ====================== =============================================
 launch_valid       in    [32]                   A flit is on the row bus of input port p
 launch_word        in    [32] xbar_word_t       Crossbar codeword
-launch_in_vc       in    [32][2]                Buffer, the input VC or 1 for a packet
-                                                given VC1
+launch_in_vc       in    [32][2]                Input VC, which selects the buffer
 launch_port        in    [32][5]                Output port
 launch_out_vc      in    [32][2]                Output VC
 launch_start       in    [32]                   Head or single flit
@@ -630,19 +632,27 @@ of the sender, and vc_busy must be low for at least one cycle between two
 owners. A spend is counted by hmk_outq in the cycle it is asserted and only
 when available was set for that VC in the same cycle.
 
-Escape rule and faults
-~~~~~~~~~~~~~~~~~~~~~~
+Faults
+~~~~~~
 
-An error end mark for a dead port passes the subswitch without a credit and
-spends nothing, as in the small build. Other flits for a dead port still need
-a credit, and hmk_outq discards them and refunds their credits. A packet whose
-flits wait in a subswitch for a dead port whose mirror is full therefore
-waits until the link retrains or the port comes back. Its input VC can still
-send to the other three columns.
+Every flit for a dead port passes the subswitch output stage without a
+credit, and hmk_outq drops it. A packet cut by a link death therefore drains
+from the subswitch even when the mirror of the dead port is full, and its
+error end mark releases the output VC. hmk_outq refunds the flits it drops,
+which can take its counts below the true value while the port is dead, and
+the bring-up that follows a death reloads them from the peer's INIT.
 
-The control state of the crossbar is voted: the launch and row-bus sideband,
-the buffer pointers and sideband of every slot, the holders and assigners, the
-output and column register valid bits and the order matrices. Flits stay in
+On a reload of the mirror (a bring-up that lost state), credits still held
+by the assigner or the holders stay valid. hmk_outq counts every credit drawn
+and not yet retired in its pending count, and the reload sets each count to
+the peer's held count plus that pending count, so the held credits are still
+counted as spent.
+
+The control state of the crossbar is voted: the VA request registers and
+allocation records, the subswitch credit counters and claims at the inputs,
+the launch and row-bus sideband, the buffer pointers and sideband of every
+slot, the holders and assigners, and the output and column register control.
+The order matrices are reset but not voted. Flits stay in
 their codeword from the input stage to hmk_outq, which checks them as in the
 small build. An upset in an order matrix can only change which request wins.
 

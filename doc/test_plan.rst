@@ -48,6 +48,20 @@ exercise them today.
 |                                  | top_port_restart, link_core_reset,            |
 |                                  | mgmt_apb_reset, mgmt_core_reset               |
 +----------------------------------+-----------------------------------------------+
+| Large-build crossbar, unit level | xbar_hier_random, xbar_hier_random_s2,        |
+|                                  | xbar_hier_rate, xbar_hier_control             |
++----------------------------------+-----------------------------------------------+
+
+The large-build crossbar tests drive hmk_xbar_hier alone from a packet model
+that plays the input stages, the VC allocators and hmk_outq. They check that
+every flit arrives once, unaltered and in order on its output VC, that no flit
+passes without a credit drawn from hmk_outq, that each output VC is released
+once, by its tail, and that no subswitch buffer slot is returned twice. The
+random tests add backpressure on the room signals (30% of cycles low).
+xbar_hier_rate streams 32-flit packets from one input VC to one output and
+must reach one flit per cycle. xbar_hier_control checks that a VC0 head
+reaches the column register three cycles after launch under bulk load. The
+subswitch checker of rtl/assert is bound in these tests.
 
 Planned tests
 =============
@@ -76,11 +90,11 @@ it must show.
 |      | epoch, nothing is lost, VC0 stays in order, and the epoch counters    |
 |      | balance modulo 2^32 across a wrap.                                    |
 +------+-----------------------------------------------------------------------+
-| P5   | Large build: a bulk flit waits in a subswitch output register while  |
+| P5   | Large build: a bulk flit waits in a subswitch output register while   |
 |      | a VC0 packet of the same subswitch output arrives. The separate VC0   |
 |      | output register lets the VC0 tail leave within 60 cycles.             |
 +------+-----------------------------------------------------------------------+
-| P6   | Large build: four subswitches feeding one output each hold a VC with |
+| P6   | Large build: four subswitches feeding one output each hold a VC with  |
 |      | at least 32 flits outstanding while the shared pool has one free      |
 |      | slot. Exactly one flit is granted against it.                         |
 +------+-----------------------------------------------------------------------+

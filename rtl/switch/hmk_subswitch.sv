@@ -133,6 +133,29 @@ module hmk_subswitch
   logic       [   OUTPUTS-1:0][     LANES-1:0]                           out_room;
   logic       [   OUTPUTS-1:0][     LANES-1:0]                           out_push;
 
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [    INPUTS-1:0][   NUM_VCS-1:0][  COUNT_W-1:0]            buffer_count;
+  logic       [   OUTPUTS-1:0][     LANES-1:0][          1:0]            out_count;
+  logic       [REQUESTERS-1:0]                                           front_error;
+  logic       [REQUESTERS-1:0]                                           front_last;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int i = 0; i < INPUTS; i++) begin
+      buffer_count[i] = buffer_q[i].count;
+    end
+    for (int j = 0; j < OUTPUTS; j++) begin
+      for (int k = 0; k < LANES; k++) begin
+        out_count[j][k] = out_q[j][k].count;
+      end
+    end
+    for (int n = 0; n < REQUESTERS; n++) begin
+      front_error[n] = front_tag[n].error;
+      front_last[n]  = front_tag[n].last;
+    end
+  end
+
   // ===========================================================================
   // Row-bus registers
   // ===========================================================================
@@ -306,8 +329,9 @@ module hmk_subswitch
   // Output stage
   // ===========================================================================
 
-  // An arriving credit can be spent in the cycle it arrives. An error end
-  // mark for a dead port passes without one, as hmk_outq expects.
+  // An arriving credit can be spent in the cycle it arrives. Every flit for
+  // a dead port passes without one, because hmk_outq drops it and a full
+  // mirror would otherwise strand it here until the link came back.
   always_comb begin
     for (int j = 0; j < OUTPUTS; j++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
@@ -325,7 +349,7 @@ module hmk_subswitch
         logic bulk;
         bulk = front_tag[n].vc != VC_W'(VC_CONTROL);
         request[j][n] = front_valid[n] && (front_tag[n].target == LOCAL_W'(j))
-            && out_room[j][bulk] && ((dead[j] && front_tag[n].error) || credit_ok[j][front_tag[n].vc]);
+            && out_room[j][bulk] && (dead[j] || credit_ok[j][front_tag[n].vc]);
       end
     end
   end
@@ -379,8 +403,7 @@ module hmk_subswitch
       for (int v = 0; v < NUM_VCS; v++) begin
         logic              use_credit;
         logic [HOLD_W-1:0] level;
-        use_credit = granted[j] && (granted_tag[j].vc == VC_W'(v))
-            && !(dead[j] && granted_tag[j].error);
+        use_credit = granted[j] && (granted_tag[j].vc == VC_W'(v)) && !dead[j];
         spent_d[j][v] = use_credit;
         tail_d[j][v] = granted[j] && (granted_tag[j].vc == VC_W'(v)) && granted_tag[j].last;
         level = hold_q[j][v] + HOLD_W'(assign_credit[j][v]) - HOLD_W'(use_credit);

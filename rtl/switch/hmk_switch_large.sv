@@ -31,7 +31,6 @@ module hmk_switch_large
   localparam int unsigned BUFFER_DEPTH = 4;
   localparam int unsigned SLOT_COUNT_W = $clog2(BUFFER_DEPTH + 1);
   localparam int unsigned UPPER_W = XBAR_BITS - FLIT_BITS;
-  localparam int unsigned STRICT_BUFFERS = VC_ESCAPE + 1;
 
   if (XBAR_CHECK_W != FLIT_CHECK_W) begin : g_check_width
     $error("hmk_switch_large: crossbar check bits are formed by linearity and need equal widths");
@@ -48,7 +47,7 @@ module hmk_switch_large
     logic              allocated;
     logic [PORT_W-1:0] port;
     logic [VC_W-1:0]   vc;
-    logic [VC_W-1:0]   buffer;
+    logic              strict;
     rewrite_t          rewrite;
   } record_t;
 
@@ -107,12 +106,11 @@ module hmk_switch_large
   logic [NUM_PORTS-1:0][NUM_VCS-1:0][COLUMN_W-1:0] column;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0][SLOT_COUNT_W-1:0] target_slots;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0][COLUMN_W-1:0] request_column;
-  logic [NUM_PORTS-1:0][NUM_VCS-1:0][VC_W-1:0] request_buffer;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] request_strict;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] request_ready;
-  logic [NUM_PORTS-1:0][NUM_COLUMNS-1:0][STRICT_BUFFERS-1:0] claimed_q;
-  logic [NUM_PORTS-1:0][NUM_COLUMNS-1:0][STRICT_BUFFERS-1:0] claimed_next;
-  logic [NUM_PORTS-1:0][NUM_COLUMNS-1:0][STRICT_BUFFERS-1:0] claim_now;
+  logic [NUM_PORTS-1:0][NUM_COLUMNS-1:0][NUM_VCS-1:0] claimed_q;
+  logic [NUM_PORTS-1:0][NUM_COLUMNS-1:0][NUM_VCS-1:0] claimed_next;
+  logic [NUM_PORTS-1:0][NUM_COLUMNS-1:0][NUM_VCS-1:0] claim_now;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] input_request;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] input_tier;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] input_pick;
@@ -137,6 +135,23 @@ module hmk_switch_large
   xbar_word_t [NUM_PORTS-1:0] out_word;
   logic [NUM_PORTS-1:0] release_valid;
   logic [NUM_PORTS-1:0][VC_W-1:0] release_vc;
+
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [REQUESTERS-1:0] allocated;
+  logic [REQUESTERS-1:0][PORT_W-1:0] allocated_port;
+  logic [REQUESTERS-1:0][VC_W-1:0] allocated_vc;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        allocated[p*NUM_VCS+v]      = record_q[p][v].allocated;
+        allocated_port[p*NUM_VCS+v] = record_q[p][v].port;
+        allocated_vc[p*NUM_VCS+v]   = record_q[p][v].vc;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Interface unpacking
@@ -180,26 +195,23 @@ module hmk_switch_large
   // VC allocation
   // ===========================================================================
 
-  // A head bound for VC0 or VC1 uses buffer 0 or 1 at the subswitch, and it
-  // asks for its VC only when that buffer is empty and no other packet of the
-  // port has claimed it. A control or escape packet then never holds an
-  // output VC while it waits behind another packet, and an escape packet
-  // never shares a buffer with an adaptive one.
+  // Each input VC has its own buffer at every subswitch. A head that asks for
+  // VC0 or VC1 does so only when its buffer is empty and no other packet of
+  // the port has claimed it, so a control or escape packet never holds an
+  // output VC while it waits behind another packet. One claim per buffer is
+  // resolved here, lowest VC first.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      logic [NUM_COLUMNS-1:0][STRICT_BUFFERS-1:0] taken;
+      logic [NUM_COLUMNS-1:0][NUM_VCS-1:0] taken;
       taken = claimed_q[p] | claim_now[p];
       for (int v = 0; v < NUM_VCS; v++) begin
         request_column[p][v] = COLUMN_W'(route_port[p][v] >> LOCAL_W);
-        request_buffer[p][v] = route_mask[p][v][VC_ESCAPE] ? VC_W'(VC_ESCAPE) : VC_W'(v);
-        request_strict[p][v] = request_buffer[p][v] < VC_W'(STRICT_BUFFERS);
+        request_strict[p][v] = (v == VC_CONTROL) || route_mask[p][v][VC_ESCAPE];
         request_ready[p][v] = !request_strict[p][v]
-            || ((slots_q[p][request_column[p][v]][request_buffer[p][v]]
-                 == SLOT_COUNT_W'(BUFFER_DEPTH))
-                && !taken[request_column[p][v]][request_buffer[p][v][0]]);
-        // One strict request per buffer and port, lowest VC first
+            || ((slots_q[p][request_column[p][v]][v] == SLOT_COUNT_W'(BUFFER_DEPTH))
+                && !taken[request_column[p][v]][v]);
         if (request_ready[p][v] && request_strict[p][v]) begin
-          taken[request_column[p][v]][request_buffer[p][v][0]] = 1'b1;
+          taken[request_column[p][v]][v] = 1'b1;
         end
       end
     end
@@ -295,8 +307,8 @@ module hmk_switch_large
           record_next[p][v].allocated = 1'b1;
           record_next[p][v].port = request_q[p*NUM_VCS+v].port;
           record_next[p][v].vc = va_grant_vc[p*NUM_VCS+v];
-          record_next[p][v].buffer    = (va_grant_vc[p*NUM_VCS+v] == VC_W'(VC_ESCAPE))
-              ? VC_W'(VC_ESCAPE) : VC_W'(v);
+          record_next[p][v].strict    = (va_grant_vc[p*NUM_VCS+v] == VC_W'(VC_ESCAPE))
+              || (v == VC_CONTROL);
           record_next[p][v].rewrite = request_q[p*NUM_VCS+v].rewrite;
         end
         if ((pop[p] && (pop_vc[p] == VC_W'(v)) && is_end[p][v]) || front_abort[p][v]) begin
@@ -332,17 +344,12 @@ module hmk_switch_large
       claimed_next[p] = claimed_q[p];
       for (int v = 0; v < NUM_VCS; v++) begin
         logic [COLUMN_W-1:0] granted_column;
-        logic                granted_strict;
-        logic                granted_buffer;
         granted_column = COLUMN_W'(request_q[p*NUM_VCS+v].port >> LOCAL_W);
-        granted_strict = (va_grant_vc[p*NUM_VCS+v] == VC_W'(VC_ESCAPE)) || (v == VC_CONTROL);
-        granted_buffer = va_grant_vc[p*NUM_VCS+v] == VC_W'(VC_ESCAPE);
-        if (record_q[p][v].allocated && (record_q[p][v].buffer < VC_W'(STRICT_BUFFERS))
-            && !record_next[p][v].allocated) begin
-          claimed_next[p][column[p][v]][record_q[p][v].buffer[0]] = 1'b0;
+        if (record_q[p][v].allocated && record_q[p][v].strict && !record_next[p][v].allocated) begin
+          claimed_next[p][column[p][v]][v] = 1'b0;
         end
-        if (va_grant[p*NUM_VCS+v] && granted_strict) begin
-          claim_now[p][granted_column][granted_buffer] = 1'b1;
+        if (va_grant[p*NUM_VCS+v] && record_next[p][v].strict) begin
+          claim_now[p][granted_column][v] = 1'b1;
         end
       end
       claimed_next[p] = claimed_next[p] | claim_now[p];
@@ -351,7 +358,7 @@ module hmk_switch_large
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_claim
     hmk_tmr_reg #(
-        .WIDTH      (NUM_COLUMNS * STRICT_BUFFERS),
+        .WIDTH      (NUM_COLUMNS * NUM_VCS),
         .RESET_VALUE('0)
     ) u_claim (
         .clk     (clk),
@@ -380,7 +387,7 @@ module hmk_switch_large
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
         column[p][v] = COLUMN_W'(record_q[p][v].port >> LOCAL_W);
-        target_slots[p][v] = slots_q[p][column[p][v]][record_q[p][v].buffer];
+        target_slots[p][v] = slots_q[p][column[p][v]][v];
         input_request[p][v] = front_valid[p][v] && record_q[p][v].allocated
             && !front_abort[p][v] && (target_slots[p][v] != '0);
       end
@@ -421,8 +428,7 @@ module hmk_switch_large
       for (int c = 0; c < NUM_COLUMNS; c++) begin
         for (int v = 0; v < NUM_VCS; v++) begin
           slots_next[p][c][v] = slots_q[p][c][v] + SLOT_COUNT_W'(slot_free[p][c][v])
-              - SLOT_COUNT_W'(pop[p] && (column[p][pop_vc[p]] == COLUMN_W'(c))
-                              && (record_q[p][pop_vc[p]].buffer == VC_W'(v)));
+              - SLOT_COUNT_W'(input_pick[p][v] && (column[p][v] == COLUMN_W'(c)));
         end
       end
     end
@@ -474,7 +480,7 @@ module hmk_switch_large
     assign launch_word_d[p].check = upper_check ^ front_word[p][pop_vc[p]].check;
 
     assign launch_d[p].valid      = pop[p];
-    assign launch_d[p].in_vc      = record_q[p][pop_vc[p]].buffer;
+    assign launch_d[p].in_vc      = pop_vc[p];
     assign launch_d[p].port       = fields.port;
     assign launch_d[p].out_vc     = fields.vc;
     assign launch_d[p].first      = is_start[p][pop_vc[p]];
