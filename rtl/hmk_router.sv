@@ -193,8 +193,6 @@ module hmk_router
   // Switch core
   // ---------------------------------------------------------------------------
 
-  // The large build has no room signal from hmk_outq yet, so its column
-  // stages see room always and rely on the output queue depth.
   if (NUM_PORTS > GROUP_SIZE) begin : g_switch
     hmk_switch_large u_switch (
         .clk   (clk),
@@ -203,8 +201,7 @@ module hmk_router
         .route (route),
         .credit(out_credit),
         .out   (xbar_out),
-        .cfg   (cfg_bus),
-        .room  ('1)
+        .cfg   (cfg_bus)
     );
   end else begin : g_switch
     hmk_switch u_switch (

@@ -14,8 +14,7 @@ module hmk_switch_large
           hmk_route_if.alloc                                  route [NUM_PORTS],
           hmk_outcredit_if.alloc                              credit[NUM_PORTS],
           hmk_xbar_if.xbar                                    out   [NUM_PORTS],
-          hmk_cfg_if.unit                                     cfg,
-    input logic                    [NUM_PORTS-1:0][LANES-1:0] room
+          hmk_cfg_if.unit                                     cfg
 );
 
   // Vote mismatches are repaired in place and not counted by this unit
@@ -23,6 +22,8 @@ module hmk_switch_large
 
   localparam int unsigned REQUESTERS = NUM_PORTS * NUM_VCS;
   localparam int unsigned REQUESTER_W = $clog2(REQUESTERS);
+
+  logic [NUM_PORTS-1:0][LANES-1:0] room;
   localparam int unsigned NUM_ROWS = NUM_PORTS / GROUP_SIZE;
   localparam int unsigned NUM_COLUMNS = NUM_PORTS / GROUP_SIZE;
   localparam int unsigned GRID_ROW_W = (NUM_ROWS > 1) ? $clog2(NUM_ROWS) : 1;
@@ -176,8 +177,13 @@ module hmk_switch_large
     assign credit[p].spend    = spend[p];
     assign credit[p].spend_vc = spend_vc[p];
 
+    assign room[p]            = credit[p].room;
+
+    // The column register gives no early warning, so a timer-driven control
+    // word can still take the transmit slot ahead of a head
     assign out[p].valid       = out_valid[p];
     assign out[p].word        = out_word[p];
+    assign out[p].coming      = 1'b0;
   end
 
   always_comb begin
@@ -260,7 +266,8 @@ module hmk_switch_large
 
     hmk_vcalloc #(
         .PORT      (o),
-        .NUM_INPUTS(NUM_PORTS)
+        .NUM_INPUTS(NUM_PORTS),
+        .NEXT_OWNER(1'b0)
     ) u_vcalloc (
         .clk          (clk),
         .rst_n        (rst_n),
@@ -275,7 +282,10 @@ module hmk_switch_large
         .grant        (va_grant_port[o]),
         .grant_vc     (va_grant_vc_port[o]),
         .busy         (va_busy[o]),
-        .owner        (va_owner[o])
+        .owner        (va_owner[o]),
+        .next_valid   (),
+        .next_owner   (),
+        .active       ()
     );
 
     for (genvar v = 0; v < NUM_VCS; v++) begin : g_owner
