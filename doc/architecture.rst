@@ -202,6 +202,12 @@ CRC bit could alias. Control words carry a CRC-16 of their own, which is the
 only check applied to them while the receiver discards, so both ends can read
 each other's NAKs even when both directions failed within one round trip.
 
+ACKs go out every 32 accepted words. Each transmitter also times the
+acknowledgement of one word at a time, and a side whose loop is too long for
+that cadence acknowledges sooner, so the peer's 128-word window stays open up
+to a serializer latency of 58 cycles. The NAK timer of 160 cycles covers the
+replay round trip of the longest supported link.
+
 Each data word can return one credit. Pending credits wait in per-VC counters
 at the transmitter and leave on the next data word, a null word when no flit
 is waiting. Credits are replayed with their words and taken only from accepted

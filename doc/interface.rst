@@ -268,8 +268,9 @@ word with a reserved ctype is ignored. A good INIT is handled as in UP.
 
 After the one NAK, further NAKs are suppressed until the matching REPLAY
 arrives or the NAK timer expires. On expiry NAK(expected) is sent again and
-the timer restarts. The NAK timer is a design constant of 128 cycles, which
-must be longer than the replay round trip of the link.
+the timer restarts. The NAK timer is a design constant of 160 cycles, longer
+than the replay round trip at every supported serializer latency (section
+`Link rate and round trip`_).
 
 Two reasons lie behind these rules. After a failure the receiver no longer
 knows the context the sender used, so a later word with one flipped CRC bit
@@ -311,12 +312,61 @@ A NAK received during a replay restarts the replay from its own n.
 
 Each ACK, NAK and REPLAY carries the ack of the local receiver and the local
 congestion hint. While the link is up, a control word is sent at least once
-every heartbeat period (HEARTBEAT_PERIOD). An ACK is also sent once 32
-accepted words are unacknowledged, and 32 cycles after the last control word
-when any accepted word is unacknowledged. When the transmitter has sent data
+every heartbeat period (HEARTBEAT_PERIOD). An ACK is also sent once K
+accepted words are unacknowledged, and K cycles after the last control word
+when any accepted word is unacknowledged. The ACK cadence K is 32 words, and
+it is shortened on long links as given in section `Link rate and round
+trip`_. When the transmitter has sent data
 words and then has nothing more to send, it sends one ACK in the next free
 cycle. A lost last word is then found by that ACK, whose context no longer
 matches, rather than by the next heartbeat.
+
+Link rate and round trip
+------------------------
+
+The serializer latency L is the number of cycles from a word on link_tx_word
+to the same word on link_rx_word of the peer, and it is assumed equal in both
+directions. The acknowledgement loop D is the number of cycles from the cycle
+in which the transmitter decides to send a data word to the first cycle in
+which an ACK covering it frees its place in the window. It is D = 2L + 8,
+made of L in each direction and 8 cycles of the two pipelines (receive
+register, expected number, ACK slot, transmit register, receive register,
+decoded ack and window update).
+
+A transmitter keeps sending at full rate as long as its window never holds
+128 words. With an ACK every K words the window peaks at D + K - 1 words, and
+4 words are kept in reserve for control words that delay an ACK, so full rate
+needs D + K <= 125. With K = 32 this holds for L <= 42.
+
+Each transmitter measures D on its own link. It times one data word at a time
+from its send to the cycle its acknowledgement frees the window, keeps the
+shortest time seen since the link last came up, and sets the cadence of its
+own ACKs to K = 124 - D, limited to 1 to 32 words. The two directions have
+the same D, so each side acknowledges the peer's words before the peer's
+window fills. The window therefore stays open up to L = 58, and from L = 43
+on the shorter cadence takes a growing share (1 in K + 1) of the words of the
+direction that carries the ACKs.
+
+The replay round trip R is the number of cycles from a corrupted data word
+leaving the transmitter pins to the first cycle its resend leaves them, when
+both control slots are free. It is R = 2L + 11, and a receiver sees the resend
+R cycles after the corrupted word. A flit delayed by one replay is delivered
+at most R cycles later than on an error-free link. The NAK timer of 160 cycles
+exceeds R for every L up to 74 cycles.
+
+The figures measured in the link testbench (make test) are listed below.
+
+============ ==================== ============ ========================= =======================
+Latency L    Test                 R measured   Flits per cycle, both     Window closed
+                                               directions saturated
+============ ==================== ============ ========================= =======================
+4            link_efficiency,     19           0.970                     never
+             link_replay_rtt
+20           link_efficiency_20,  51           0.970                     never
+             link_replay_rtt_20
+40           link_efficiency_40,  91           0.970                     never
+             link_replay_rtt_40
+============ ==================== ============ ========================= =======================
 
 Credits
 -------

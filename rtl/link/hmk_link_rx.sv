@@ -6,7 +6,7 @@
 module hmk_link_rx
   import hmk_pkg::*;
 #(
-    parameter int unsigned NAK_TIMEOUT = 128
+    parameter int unsigned NAK_TIMEOUT = 160
 ) (
     input  logic                    clk,
     input  logic                    rst_n,

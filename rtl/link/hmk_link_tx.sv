@@ -6,8 +6,8 @@
 module hmk_link_tx
   import hmk_pkg::*;
 #(
-    parameter int unsigned ACK_BATCH = 32,
-    parameter int unsigned ACK_DELAY = 32
+    parameter int unsigned ACK_BATCH  = 32,
+    parameter int unsigned ACK_BUDGET = 124
 ) (
     input  logic                                     clk,
     input  logic                                     rst_n,
@@ -57,6 +57,8 @@ module hmk_link_tx
 );
 
   localparam int unsigned HEARTBEAT_W = 9;
+  localparam int unsigned LOOP_W = 7;
+  localparam int unsigned BATCH_W = $clog2(ACK_BATCH + 1);
 
   typedef enum logic [1:0] {
     SLOT_LINK,
@@ -81,6 +83,12 @@ module hmk_link_tx
     slot_e                          slot_type;
     logic [HEARTBEAT_W-1:0]         since_control;
     logic [NUM_VCS-1:0][HELD_W-1:0] pending;
+    logic                           probe_valid;
+    logic [SEQ_W-1:0]               probe_seq;
+    logic [LOOP_W-1:0]              probe_age;
+    logic                           loop_valid;
+    logic [LOOP_W-1:0]              loop_cycles;
+    logic [BATCH_W-1:0]             ack_batch;
   } tx_state_t;
 
   localparam int unsigned STATE_W = $bits(tx_state_t);
@@ -92,9 +100,11 @@ module hmk_link_tx
   logic      state_mismatch;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  localparam tx_state_t RESET_STATE = '{ack_batch: BATCH_W'(ACK_BATCH), slot_type: SLOT_LINK, default: '0};
+
   hmk_tmr_reg #(
       .WIDTH      (STATE_W),
-      .RESET_VALUE('0)
+      .RESET_VALUE(RESET_STATE)
   ) u_state (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -257,8 +267,8 @@ module hmk_link_tx
   assign slot_free = !state_q.slot_valid || slot_send;
   assign ack_lag = rx_expected - state_q.last_ack_sent;
   assign heartbeat_due = (state_q.since_control + HEARTBEAT_W'(1) >= {1'b0, heartbeat_period});
-  assign ack_due       = (ack_lag != '0)
-      && ((ack_lag >= SEQ_W'(ACK_BATCH)) || (state_q.since_control >= HEARTBEAT_W'(ACK_DELAY)));
+  assign ack_due       = (ack_lag != '0) && ((ack_lag >= SEQ_W'(state_q.ack_batch))
+      || (state_q.since_control >= HEARTBEAT_W'(state_q.ack_batch)));
 
   // After a burst of data words an ACK follows in the first free cycle. Its
   // context reveals a lost last word without waiting for the heartbeat.
@@ -478,6 +488,36 @@ module hmk_link_tx
       state_d.since_control = '0;
     end else if (state_q.since_control != '1) begin
       state_d.since_control = state_q.since_control + HEARTBEAT_W'(1);
+    end
+
+    // Loop probe. One word at a time is timed from its send to the cycle its
+    // acknowledgement frees the window, and the shortest time is kept.
+    if (!link_up) begin
+      state_d.probe_valid = 1'b0;
+      state_d.loop_valid  = 1'b0;
+    end else if (state_q.probe_valid) begin
+      if (SEQ_W'(state_q.probe_seq - state_q.ack) >= window_size) begin
+        state_d.probe_valid = 1'b0;
+        state_d.loop_valid  = 1'b1;
+        if (!state_q.loop_valid || (state_q.probe_age < state_q.loop_cycles)) begin
+          state_d.loop_cycles = state_q.probe_age;
+        end
+      end else if (state_q.probe_age != '1) begin
+        state_d.probe_age = state_q.probe_age + LOOP_W'(1);
+      end
+    end else if (write_valid_d) begin
+      state_d.probe_valid = 1'b1;
+      state_d.probe_seq   = state_q.next_seq;
+      state_d.probe_age   = LOOP_W'(1);
+    end
+
+    // ACK cadence, shortened so that the peer's window never fills
+    if (!state_q.loop_valid || (state_q.loop_cycles <= LOOP_W'(ACK_BUDGET - ACK_BATCH))) begin
+      state_d.ack_batch = BATCH_W'(ACK_BATCH);
+    end else if (state_q.loop_cycles >= LOOP_W'(ACK_BUDGET - 1)) begin
+      state_d.ack_batch = BATCH_W'(1);
+    end else begin
+      state_d.ack_batch = BATCH_W'(LOOP_W'(ACK_BUDGET) - state_q.loop_cycles);
     end
 
     // Pending credits

@@ -12,6 +12,12 @@ module tb_link;
   localparam int SIDES = 2;
   localparam int DEFAULT_CYCLES = 200000;
   localparam int DRAIN_CYCLES = 40000;
+  localparam int LATENCY_FULL_RATE = 42;
+
+  // Serializer latency each way to replay round trip in cycles
+  function automatic int replay_round_trip(int latency);
+    return 2 * latency + 11;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Clock, resets and watchdog
@@ -355,6 +361,16 @@ module tb_link;
       port.link_events = events[s];
       port.up = ctrl[s].link_up;
       observe(s, port);
+    end
+  end
+
+  // Cycles in which a flit was offered while the replay window was full
+  longint window_stalls[SIDES] = '{0, 0};
+
+  always @(posedge clk) begin
+    for (int s = 0; s < SIDES; s++) begin
+      if (link_up[s] && `PICK(s, u_link.u_tx.flit_valid) && !`PICK(s, u_link.u_tx.window_open))
+        window_stalls[s]++;
     end
   end
 

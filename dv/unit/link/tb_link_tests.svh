@@ -76,27 +76,46 @@ task automatic test_basic();
   drain_and_check();
 endtask
 
-task automatic test_efficiency();
+// Flits delivered per cycle over a window, one or both directions loaded
+task automatic measure_efficiency(int latency, bit both_ways);
   longint start[SIDES];
+  longint stalls[SIDES];
+  if (latency == 0) latency = `PICK(0, u_serializer.latency);
+  for (int s = 0; s < SIDES; s++) `SET(s, u_serializer.latency, latency)
   wait_up();
   for (int s = 0; s < SIDES; s++) begin
     `SET(s, u_source.min_length, 8)
     `SET(s, u_source.max_length, 32)
   end
-  traffic(1, 100);
+  `SET(0, u_source.enable, 1)
+  `SET(0, u_source.rate_percent, 100)
+  if (both_ways) begin
+    `SET(1, u_source.enable, 1)
+    `SET(1, u_source.rate_percent, 100)
+  end
   wait_cycles(2000);
-  for (int s = 0; s < SIDES; s++) start[s] = delivered_total[s];
-  wait_cycles(20000);
   for (int s = 0; s < SIDES; s++) begin
+    start[s]  = delivered_total[s];
+    stalls[s] = window_stalls[s];
+  end
+  wait_cycles(20000);
+  for (int s = 0; s < (both_ways ? SIDES : 1); s++) begin
     $display(
-        "FIGURE link_efficiency side %0d to %0d: %0.1f %% of words carry flits (both directions saturated, 8-32 flit packets)",
-        s, 1 - s, 100.0 * real'(delivered_total[s] - start[s]) / 20000.0);
+        "FIGURE link_efficiency side %0d to %0d: %0.1f %% of cycles carry a flit, %0d cycles with the window closed, peer ACKs every %0d words (serializer latency %0d, %s, 8-32 flit packets)",
+        s, 1 - s, 100.0 * real'(delivered_total[s] - start[s]) / 20000.0,
+        window_stalls[s] - stalls[s], `PICK(1 - s, u_link.u_tx.state_q.ack_batch), latency,
+        both_ways ? "both directions saturated" : "one direction saturated");
+    if (window_stalls[s] != stalls[s] && latency <= LATENCY_FULL_RATE)
+      fail($sformatf("side %0d window closed at serializer latency %0d", s, latency));
   end
   drain_and_check();
 endtask
 
-task automatic test_replay_rtt();
+// Replay round trip, from a corrupted word leaving the transmitter pins to
+// its resend leaving them, against REPLAY_ROUND_TRIP
+task automatic test_replay_rtt(int latency);
   longint round_trip;
+  for (int s = 0; s < SIDES; s++) `SET(s, u_serializer.latency, latency)
   wait_up();
   traffic(1, 50);
   wait_cycles(500);
@@ -105,8 +124,11 @@ task automatic test_replay_rtt();
   while (`PICK(0, u_serializer.resend_cycle) < 0 && cycle < max_cycles - 1000) @(negedge clk);
   round_trip = `PICK(0, u_serializer.resend_cycle) - `PICK(0, u_serializer.last_fault_cycle);
   $display(
-      "FIGURE replay_round_trip %0d cycles from corrupted word to its resend at the transmitter pins (serializer latency %0d cycles each way)",
-      round_trip, `PICK(0, u_serializer.latency));
+      "FIGURE replay_round_trip %0d cycles from corrupted word to its resend at the transmitter pins (serializer latency %0d cycles each way, limit %0d)",
+      round_trip, latency, replay_round_trip(latency));
+  if (round_trip > replay_round_trip(latency))
+    fail($sformatf("replay round trip %0d cycles at serializer latency %0d, limit %0d", round_trip,
+                   latency, replay_round_trip(latency)));
   expect_detected(1, "corrupted word");
   drain_and_check();
 endtask
@@ -501,8 +523,14 @@ endtask
 task automatic run_test(string name);
   case (name)
     "basic":              test_basic();
-    "efficiency":         test_efficiency();
-    "replay_rtt":         test_replay_rtt();
+    "efficiency":         measure_efficiency(4, 1);
+    "efficiency_20":      measure_efficiency(20, 1);
+    "efficiency_40":      measure_efficiency(40, 1);
+    "efficiency_one_way_40": measure_efficiency(40, 0);
+    "efficiency_sweep":   measure_efficiency(0, 0);
+    "replay_rtt":         test_replay_rtt(4);
+    "replay_rtt_20":      test_replay_rtt(20);
+    "replay_rtt_40":      test_replay_rtt(40);
     "crc_credit":         test_crc_credit();
     "nak_lost":           test_nak_lost();
     "ack_lost":           test_ack_lost();
