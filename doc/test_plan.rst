@@ -49,6 +49,118 @@ exercise them today.
 |                                  | mgmt_apb_reset, mgmt_core_reset               |
 +----------------------------------+-----------------------------------------------+
 
+Top-level fault tests
+=====================
+
+The fault tests of the small build run in the top-level testbench
+(dv/top/hmk_top_fault_tests.svh) on fixed seeds. Faults are made in three
+ways: the serializer models cut, drop or corrupt link words, the endpoint
+models restart their own link, and the testbench flips stored bits through
+hierarchical paths for upsets. An upset is applied once, by writing the
+stored word or register copy, and is never held.
+
+Expected outcomes come from doc/interface.rst and two bench models. The link
+word tracker follows the sequence numbers on the pins of each link in both
+directions, so at each entry into training it knows which packets had a word
+in the replay window of either side and which packets were open at each
+receiver. The receive check model applies the receiver rules of the interface
+to every word at the router pins and counts the words that must fail the
+check.
+
+The tests are listed below.
+
++------------------------+----------------------------------------------------------------+
+| Test                   | Stimulus and checks                                            |
++========================+================================================================+
+| top_death_escape       | Both directions of port 5 are cut while a 32-flit VC1 packet   |
+|                        | is in flight in each direction. Mask within 256 + 16 cycles of |
+|                        | the cut, truncation 2,048 to 2,110 cycles after the last flit  |
+|                        | of the cut packet left, every other packet delivered once, and |
+|                        | the death ledger below.                                        |
++------------------------+----------------------------------------------------------------+
+| top_group_death        | Ports 5 and 6 form one link group that carries VC0 and VC1 for |
+|                        | one row. Port 5 dies and recovers under VC0, VC1 and bulk      |
+|                        | traffic. VC0 for the row entering after the mask leaves on     |
+|                        | port 6, within 60 cycles once the packet timeout has passed,   |
+|                        | VC0 order per source and row holds, and the death ledger.      |
++------------------------+----------------------------------------------------------------+
+| top_group_vc0_order    | As top_group_death with a VC0 backlog behind port 5 (its       |
+|                        | endpoint withholds 85% of VC0 credits), so VC0 packets are in  |
+|                        | the replay buffer and queued in the router when it dies.       |
++------------------------+----------------------------------------------------------------+
+| top_upset_inbuf        | Port 2 withholds VC2 credits so packets from port 1 wait in    |
+|                        | its buffer. One bit in a head and in a body is corrected       |
+|                        | (IN_ECC_CORRECTED 2), two bits in a head discard the packet    |
+|                        | (IN_HEAD_DISCARD 1), two bits in flit 3 cut the packet after   |
+|                        | flit 2 (IN_BODY_ERROR 1). Then one bit is flipped in every     |
+|                        | word of the data, next-pointer and free-list RAMs, and no      |
+|                        | packet is altered.                                             |
++------------------------+----------------------------------------------------------------+
+| top_upset_next_double, | Two bits flipped in every next-pointer (or free-list) word of  |
+| top_upset_free_double  | port 1 while packets wait. The port is flushed and restarted,  |
+|                        | FLUSH is raised, held packets are discarded (IN_FLUSH) or cut  |
+|                        | (IN_LINK_CLOSE), and traffic resumes.                          |
++------------------------+----------------------------------------------------------------+
+| top_upset_table        | One bit in each half of a route table row under traffic is     |
+|                        | corrected and written back by the scrubber. Two bits in each   |
+|                        | half drop every packet to the row (DROP_UNCORRECTABLE equal to |
+|                        | the packets sent) until the row is rewritten.                  |
++------------------------+----------------------------------------------------------------+
+| top_upset_xbar         | The crossbar output register is hit while flit 5 of a packet   |
+|                        | passes: one data bit and one check bit are corrected           |
+|                        | (OUT_ECC_CORRECTED 2), two bits cut the packet after flit 4    |
+|                        | (OUT_XBAR_ERROR 2).                                            |
++------------------------+----------------------------------------------------------------+
+| top_upset_voted        | 390 single-copy flips in voted registers of the configuration, |
+|                        | link state, buffer, crossbar, output queue, VC allocator and   |
+|                        | link receiver under traffic. No packet is altered or lost,     |
+|                        | IN_ECC_CORRECTED counts each buffer flip and VOTE_CORRECTED    |
+|                        | each configuration and link-state flip.                        |
++------------------------+----------------------------------------------------------------+
+| top_ber_stress         | Word error rate 2e-4 in both directions of every link. Nothing |
+|                        | lost or duplicated, and LINK_CRC_ERROR of each port equals the |
+|                        | failures of the receive check model.                           |
++------------------------+----------------------------------------------------------------+
+| top_ber_vc0_bound      | Bit error rate 1e-6 under the use case 1 load. Every VC0 tail  |
+|                        | within 60 cycles plus one replay round trip, taken as the      |
+|                        | 19 cycles of link_replay_rtt at serializer latency 4, adjusted |
+|                        | to the latencies of the run.                                   |
++------------------------+----------------------------------------------------------------+
+| top_crc_credit         | Twelve words carrying a credit are corrupted in each direction |
+|                        | of port 3. Each credit counts once (credit probes and endpoint |
+|                        | counts at rest) and LINK_CRC_ERROR is 12.                      |
++------------------------+----------------------------------------------------------------+
+| top_retrain_held       | R1. Port 3 restarts while its endpoint holds 150 VC2 flits,    |
+|                        | and the router may then fill exactly 416. The endpoint then    |
+|                        | restarts while the router buffer holds its flits, and no       |
+|                        | credit violation is counted. The credit rule is checked at     |
+|                        | every flit by the endpoints.                                   |
++------------------------+----------------------------------------------------------------+
+| top_drop_exactly_once  | R2. A 200-cycle cut of both directions, a lost data word in    |
+|                        | each direction and four lost ACKs, under traffic. Nothing      |
+|                        | lost, repeated or counted, and no death.                       |
++------------------------+----------------------------------------------------------------+
+| top_peer_restart       | R3. The endpoint of port 6 restarts, idle and then under       |
+|                        | traffic, so the router receives an INIT expecting 0 while up.  |
+|                        | The first INIT_ACK of the router is lost. The link retrains    |
+|                        | each time (LINK_RETRAIN), without a death, and the ledger      |
+|                        | holds.                                                         |
++------------------------+----------------------------------------------------------------+
+
+The death ledger applies the counting rules of a bring-up that lost state.
+LINK_REPLAY_TRUNCATED of the port must equal the packets with a word in the
+router replay window, the endpoint count must equal those of the endpoint
+window, and IN_LINK_CLOSE must equal the packets open at the router input. A
+packet delivered intact must not be counted as truncated. Every other lost
+packet must have been routed toward the dead port, and their number must not
+exceed the IN_TRUNCATION and DROP_NO_PORT counts of the other ports.
+
+Each test runs a few tens of thousands of cycles, so rare events are reached
+only once or a few times per run. Longer runs with more seeds would add cuts
+at every phase of a packet and of a replay, upsets on every state group at
+every pipeline phase, error rates down to 1e-6 for millions of cycles with a
+measured tail distribution, and deaths of several links of one group.
+
 Planned tests
 =============
 

@@ -63,7 +63,7 @@ module hmk_top_endpoint
     for (int v = 0; v < NUM_VCS; v++) ctrl.held[v] = HELD_W'(buffered[v]);
   end
 
-  assign ctrl.restart = 1'b0;
+  assign ctrl.restart = endpoint_restart[PORT];
   assign ctrl.restart_req = 1'b0;
 
   function automatic bit buffer_over_rule(input int unsigned count[NUM_VCS]);

@@ -1416,6 +1416,10 @@ module hmk_top_tb;
       fail($sformatf("link death: %0d packets lost but only %0d counted", lost_total, counted));
   endtask
 
+`ifdef HMK_TOP_FAULT_TESTS
+`include "dv/top/hmk_top_fault_tests.svh"
+`endif
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -1451,6 +1455,15 @@ module hmk_top_tb;
     apb.read_expect(BUILD, BUILD_SMALL, "BUILD");
     wait_links_up("bring-up");
 
+    // The fault tests build separately, because every test task is inlined
+    // into this process and one build of all of them compiles too slowly
+`ifdef HMK_TOP_FAULT_TESTS
+    begin
+      bit found;
+      run_fault_test(test_name, found);
+      if (!found) fail($sformatf("unknown test %s", test_name));
+    end
+`else
     case (test_name)
       "top_loopback":     test_loopback();
       "top_table":        test_table();
@@ -1465,6 +1478,7 @@ module hmk_top_tb;
       "top_link_death":   test_link_death();
       default:            fail($sformatf("unknown test %s", test_name));
     endcase
+`endif
     finish_test();
   end
 

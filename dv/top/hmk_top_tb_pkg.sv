@@ -117,6 +117,7 @@ package hmk_top_tb_pkg;
     // Observed
     int unsigned            delivered;
     bit                     truncated;
+    int unsigned            cut_index;
     int unsigned            out_port;
     int unsigned            out_vc;
     longint unsigned        queued_cycle;
@@ -573,6 +574,7 @@ package hmk_top_tb_pkg;
           end
           packet = open_packet[port][vc];
           packet.truncated = 1;
+          packet.cut_index = open_index[port][vc];
           truncated_count++;
           packets_out[port]++;
           if (!packet.at_risk) fail($sformatf("%s cut with an error end mark", packet.describe()));
@@ -655,6 +657,7 @@ package hmk_top_tb_pkg;
   int unsigned endpoint_buffered[NUM_PORTS][NUM_VCS];
   bit endpoint_idle[NUM_PORTS];
   bit endpoint_up[NUM_PORTS];
+  bit endpoint_restart[NUM_PORTS];
 
   // Packets queued while risk_port is set may be lost: -1 every port, -2 none
   int risk_port;
@@ -668,6 +671,7 @@ package hmk_top_tb_pkg;
       vc0_sequence[p] = 0;
       endpoint_replay_truncated[p] = 0;
       endpoint_tx_cut[p] = 0;
+      endpoint_restart[p] = 0;
       for (int v = 0; v < NUM_VCS; v++) begin
         tx_queue[p][v].delete();
         credit_hold_percent[p][v] = 0;
