@@ -74,15 +74,17 @@ The tests are listed below.
 +========================+================================================================+
 | top_death_escape       | Both directions of port 5 are cut while a 32-flit VC1 packet   |
 |                        | is in flight in each direction. Mask within 256 + 16 cycles of |
-|                        | the cut, truncation 2,048 to 2,110 cycles after the last flit  |
-|                        | of the cut packet left, every other packet delivered once, and |
-|                        | the death ledger below.                                        |
+|                        | the cut. The VC1 packet still open on the port at its death is |
+|                        | truncated 2,048 to 2,110 cycles after its last flit left.      |
+|                        | Every other packet is delivered once, and the death ledger     |
+|                        | below holds.                                                   |
 +------------------------+----------------------------------------------------------------+
 | top_group_death        | Ports 5 and 6 form one link group that carries VC0 and VC1 for |
 |                        | one row. Port 5 dies and recovers under VC0, VC1 and bulk      |
-|                        | traffic. VC0 for the row entering after the mask leaves on     |
-|                        | port 6, within 60 cycles once the packet timeout has passed,   |
-|                        | VC0 order per source and row holds, and the death ledger.      |
+|                        | traffic. VC0 for the row entering after the mask is delivered  |
+|                        | on port 6, and once the packet timeout has passed its tails    |
+|                        | stay far below the timeout. VC0 order per source and row holds |
+|                        | across the move and the move back, and the death ledger holds. |
 +------------------------+----------------------------------------------------------------+
 | top_group_vc0_order    | As top_group_death with a VC0 backlog behind port 5 (its       |
 |                        | endpoint withholds 85% of VC0 credits), so VC0 packets are in  |
@@ -111,20 +113,23 @@ The tests are listed below.
 |                        | (OUT_ECC_CORRECTED 2), two bits cut the packet after flit 4    |
 |                        | (OUT_XBAR_ERROR 2).                                            |
 +------------------------+----------------------------------------------------------------+
-| top_upset_voted        | 390 single-copy flips in voted registers of the configuration, |
-|                        | link state, buffer, crossbar, output queue, VC allocator and   |
-|                        | link receiver under traffic. No packet is altered or lost,     |
-|                        | IN_ECC_CORRECTED counts each buffer flip and VOTE_CORRECTED    |
-|                        | each configuration and link-state flip.                        |
+| top_upset_voted        | 390 single-copy flips in the voted configuration, link state   |
+|                        | and input buffer registers under traffic. No packet is altered |
+|                        | or lost, VOTE_CORRECTED counts each configuration and          |
+|                        | link-state flip and IN_ECC_CORRECTED each buffer flip.         |
 +------------------------+----------------------------------------------------------------+
-| top_ber_stress         | Word error rate 2e-4 in both directions of every link. Nothing |
+| top_upset_voted_other  | The same for the voted registers of the crossbar, output       |
+|                        | queue, VC allocator and link receiver, whose repaired copies   |
+|                        | are expected in VOTE_CORRECTED.                                |
++------------------------+----------------------------------------------------------------+
+| top_ber_stress         | Word error rate 1e-3 in both directions of every link. Nothing |
 |                        | lost or duplicated, and LINK_CRC_ERROR of each port equals the |
 |                        | failures of the receive check model.                           |
 +------------------------+----------------------------------------------------------------+
 | top_ber_vc0_bound      | Bit error rate 1e-6 under the use case 1 load. Every VC0 tail  |
 |                        | within 60 cycles plus one replay round trip, taken as the      |
 |                        | 19 cycles of link_replay_rtt at serializer latency 4, adjusted |
-|                        | to the latencies of the run.                                   |
+|                        | to the latencies of the run. At least one word must be hit.    |
 +------------------------+----------------------------------------------------------------+
 | top_crc_credit         | Twelve words carrying a credit are corrupted in each direction |
 |                        | of port 3. Each credit counts once (credit probes and endpoint |
