@@ -152,13 +152,16 @@ The tests are listed below.
 |                        | holds.                                                         |
 +------------------------+----------------------------------------------------------------+
 
-The death ledger applies the counting rules of a bring-up that lost state.
-LINK_REPLAY_TRUNCATED of the port must equal the packets with a word in the
-router replay window, the endpoint count must equal those of the endpoint
-window, and IN_LINK_CLOSE must equal the packets open at the router input. A
-packet delivered intact must not be counted as truncated. Every other lost
-packet must have been routed toward the dead port, and their number must not
-exceed the IN_TRUNCATION and DROP_NO_PORT counts of the other ports.
+The death ledger applies the counting rule of a retrain after a death. A side
+whose peer kept its state counts in LINK_REPLAY_TRUNCATED exactly the packets
+with a word at or after the expected number carried by the peer INIT, and a
+side whose peer was restarted counts its whole replay window. The endpoint
+link is held to the same rule. IN_LINK_CLOSE must equal the packets open at
+the router input at the death. A packet delivered intact must not be counted
+when the peer kept its state, and a lost packet must not lie wholly before the
+expected number. Every other lost packet must have been routed toward the dead
+port, and their number must not exceed the IN_TRUNCATION and DROP_NO_PORT
+counts of the router.
 
 Each test runs a few tens of thousands of cycles, so rare events are reached
 only once or a few times per run. Longer runs with more seeds would add cuts

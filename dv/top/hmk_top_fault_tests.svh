@@ -47,6 +47,10 @@
   longint unsigned track_death_cycle [SIDES] [NUM_PORTS];
   longint unsigned track_last_word   [int unsigned];
   int unsigned     death_send_open   [SIDES] [NUM_PORTS] [NUM_VCS];
+  int unsigned     death_acked       [SIDES] [NUM_PORTS];
+  int unsigned     death_next        [SIDES] [NUM_PORTS];
+  bit              count_pending     [SIDES] [NUM_PORTS];
+  int unsigned     count_set         [SIDES] [NUM_PORTS] [$];
   int unsigned     replay_set        [SIDES] [NUM_PORTS] [$];
   int unsigned     open_set          [SIDES] [NUM_PORTS] [$];
 
@@ -97,6 +101,9 @@
       if (track_receive_open[side][port][v] != 0)
         open_set[side][port].push_back(track_receive_open[side][port][v]);
     end
+    death_acked[side][port] = track_acked[side][port];
+    death_next[side][port] = track_next_seq[side][port];
+    count_pending[side][port] = 1;
     track_armed[side][port] = 0;
     track_death_cycle[side][port] = cycle;
     note($sformatf(
@@ -106,6 +113,25 @@
          replay_set[side][port].size(),
          open_set[side][port].size()
          ));
+  endfunction
+
+  // Packets with a word at or after the expected number in the peer INIT
+  // are counted as truncated. An expected number outside the window counts
+  // the whole window.
+  function automatic void count_from_expected(input int unsigned side, input int unsigned port);
+    int unsigned seq;
+    int unsigned id;
+    int unsigned span;
+    int unsigned offset;
+    count_set[side][port].delete();
+    span = (death_next[side][port] - death_acked[side][port] + SEQ_SPACE) % SEQ_SPACE;
+    offset = (track_peer_expected[side][port] - death_acked[side][port] + SEQ_SPACE) % SEQ_SPACE;
+    seq = offset <= span ? track_peer_expected[side][port] : death_acked[side][port];
+    while (seq != death_next[side][port]) begin
+      id = track_word_id[side][port][seq];
+      if (id != 0 && !holds(count_set[side][port], id)) count_set[side][port].push_back(id);
+      seq = (seq + 1) % SEQ_SPACE;
+    end
   endfunction
 
   function automatic void track_send(input int unsigned side, input int unsigned port,
@@ -126,6 +152,10 @@
     if (word.kind == KIND_RESERVED) return;
 
     // Transmit resumes at the number the peer expects
+    if (track_training[side][port] && count_pending[side][port]) begin
+      count_from_expected(side, port);
+      count_pending[side][port] = 0;
+    end
     if (track_training[side][port]) begin
       track_training[side][port] = 0;
       track_next_seq[side][port] = track_peer_expected[side][port];
@@ -197,6 +227,8 @@
       track_death_cycle[s][port] = NO_CYCLE;
       replay_set[s][port].delete();
       open_set[s][port].delete();
+      count_set[s][port].delete();
+      count_pending[s][port] = 0;
       for (int v = 0; v < NUM_VCS; v++) death_send_open[s][port][v] = 0;
     end
   endfunction
@@ -369,7 +401,11 @@
 
   // Every packet is delivered once, or lost or cut and counted on the side
   // where the spec places it
-  task automatic death_ledger(input string label, input int unsigned port);
+  // A side whose peer kept its state counts the packets at or after the
+  // expected number of the peer INIT. A side whose peer was restarted
+  // counts its whole window and may count delivered packets.
+  task automatic death_ledger(input string label, input int unsigned port,
+                              input bit router_peer_kept, input bit endpoint_peer_kept);
     logic [31:0] replay_counted;
     logic [31:0] closed;
     int unsigned truncations;
@@ -378,6 +414,8 @@
     int unsigned unattributed;
     int unsigned timeout_class;
     int unsigned lost;
+    int unsigned expected_router;
+    int unsigned expected_endpoint;
 
     for (int p = 1; p < NUM_PORTS; p++) begin
       logic [31:0] timeouts;
@@ -388,6 +426,10 @@
     end
     apb.read(port_reg(port, LINK_REPLAY_TRUNCATED), replay_counted);
     apb.read(port_reg(port, IN_LINK_CLOSE), closed);
+    expected_router = router_peer_kept ? count_set[SIDE_ROUTER][port].size() :
+        replay_set[SIDE_ROUTER][port].size();
+    expected_endpoint = endpoint_peer_kept ? count_set[SIDE_ENDPOINT][port].size() :
+        replay_set[SIDE_ENDPOINT][port].size();
     read_sum(IN_TRUNCATION, -1, truncations);
     read_sum(DROP_NO_PORT, -1, no_port);
 
@@ -405,13 +447,15 @@
       bit            toward;
       packet = scoreboard.sent[i];
       intact = packet.delivered == 1 && !packet.truncated;
-      in_router = holds(replay_set[SIDE_ROUTER][port], packet.id);
-      in_endpoint = holds(replay_set[SIDE_ENDPOINT][port], packet.id);
+      if (router_peer_kept) in_router = holds(count_set[SIDE_ROUTER][port], packet.id);
+      else in_router = holds(replay_set[SIDE_ROUTER][port], packet.id);
+      if (endpoint_peer_kept) in_endpoint = holds(count_set[SIDE_ENDPOINT][port], packet.id);
+      else in_endpoint = holds(replay_set[SIDE_ENDPOINT][port], packet.id);
       in_open = holds(open_set[SIDE_ROUTER][port], packet.id);
       in_peer_open = holds(open_set[SIDE_ENDPOINT][port], packet.id);
       toward = 0;
       foreach (packet.legal_port[k]) if (packet.legal_port[k] == port) toward = 1;
-      if (intact && (in_router || in_endpoint)) begin
+      if (intact && ((in_router && router_peer_kept) || (in_endpoint && endpoint_peer_kept))) begin
         over_count++;
         if (over_count <= 5)
           note($sformatf("%s: %s delivered and also in the discarded %s replay buffer", label,
@@ -420,6 +464,14 @@
       if (intact || packet.fate != FATE_DELIVER) continue;
       lost++;
       if (in_router || in_endpoint || in_open || in_peer_open) continue;
+      if (holds(replay_set[SIDE_ROUTER][port], packet.id) ||
+          holds(replay_set[SIDE_ENDPOINT][port], packet.id)) begin
+        unattributed++;
+        if (unattributed <= 5)
+          fail($sformatf("%s: %s lost before the expected number of the peer", label,
+                         packet.describe()));
+        continue;
+      end
       if (toward) begin
         timeout_class++;
         if (timeout_class <= 6)
@@ -442,20 +494,20 @@
     end
 
     $display(
-        "SUMMARY %s: %0d packets lost or cut; discarded replay windows hold %0d (router) and %0d (endpoint) packets, counted %0d and %0d; %0d open at the router input, %0d closed; %0d timed out or dropped toward the port, %0d counted elsewhere; %0d delivered packets counted as truncated",
+        "SUMMARY %s: %0d packets lost or cut; replay windows at death hold %0d (router) and %0d (endpoint) packets, %0d and %0d to be counted, counted %0d and %0d; %0d open at the router input, %0d closed; %0d timed out or dropped toward the port, %0d counted; %0d delivered packets counted as truncated",
         label, lost, replay_set[SIDE_ROUTER][port].size(), replay_set[SIDE_ENDPOINT][port].size(),
-        replay_counted, endpoint_replay_truncated[port], open_set[SIDE_ROUTER][port].size(),
-        closed, timeout_class, truncations + no_port, over_count);
+        expected_router, expected_endpoint, replay_counted, endpoint_replay_truncated[port],
+        open_set[SIDE_ROUTER][port].size(), closed, timeout_class, truncations + no_port,
+        over_count);
     $display("FIGURE %s_delivered_but_counted_truncated %0d", label, over_count);
     if (track_death_cycle[SIDE_ROUTER][port] == NO_CYCLE)
       fail($sformatf("%s: router port %0d never retrained", label, port));
-    if (replay_counted != replay_set[SIDE_ROUTER][port].size())
-      fail($sformatf("%s: LINK_REPLAY_TRUNCATED[%0d] is %0d, replay window held %0d packets",
-                     label, port, replay_counted, replay_set[SIDE_ROUTER][port].size()));
-    if (endpoint_replay_truncated[port] != replay_set[SIDE_ENDPOINT][port].size())
-      fail($sformatf("%s: endpoint %0d counted %0d replay truncations, window held %0d packets",
-                     label, port, endpoint_replay_truncated[port],
-                     replay_set[SIDE_ENDPOINT][port].size()));
+    if (replay_counted != expected_router)
+      fail($sformatf("%s: LINK_REPLAY_TRUNCATED[%0d] is %0d, expected %0d", label, port,
+                     replay_counted, expected_router));
+    if (endpoint_replay_truncated[port] != expected_endpoint)
+      fail($sformatf("%s: endpoint %0d counted %0d replay truncations, expected %0d", label, port,
+                     endpoint_replay_truncated[port], expected_endpoint));
     if (closed != open_set[SIDE_ROUTER][port].size())
       fail($sformatf("%s: IN_LINK_CLOSE[%0d] is %0d, %0d packets were open at the input", label,
                      port, closed, open_set[SIDE_ROUTER][port].size()));
@@ -629,7 +681,7 @@
     model.flap_port = -1;
     drain("death_escape");
     check_delivery("death_escape", lost_total);
-    death_ledger("death_escape", PORT);
+    death_ledger("death_escape", PORT, 1, 1);
     apb.read_expect(port_reg(PORT, LINK_DEATH), 1, "LINK_DEATH");
     apb.read(IRQ_STATUS, value);
     if (value[1:0] != 2'b11 || !value[IRQ_BIT_TRUNCATION])
@@ -732,7 +784,7 @@
     if (early_worst > TIMEOUT_CYCLES + TIMEOUT_RESOLUTION + 200)
       fail($sformatf("%s: VC0 packet waited %0d cycles after the mask", label, early_worst));
     check_vc0_order(label);
-    death_ledger(label, GROUP_FIRST);
+    death_ledger(label, GROUP_FIRST, 1, 1);
     credit_probe(1, GROUP_FIRST, label);
   endtask
 
@@ -1503,7 +1555,7 @@
     check_delivery("peer_restart", lost_total);
     apb.read_expect(port_reg(PORT, LINK_RETRAIN), retrains + 2, "LINK_RETRAIN");
     apb.read_expect(port_reg(PORT, LINK_DEATH), 0, "LINK_DEATH");
-    death_ledger("peer_restart", PORT);
+    death_ledger("peer_restart", PORT, 0, 1);
     credit_probe(1, PORT, "peer_restart");
   endtask
 
