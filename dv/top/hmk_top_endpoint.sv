@@ -53,6 +53,9 @@ module hmk_top_endpoint
 
   assign link_up = ctrl.link_up;
 
+  // The endpoint gives the link no early warning of its flits
+  assign tx_flit.coming = 1'b0;
+
   // ---------------------------------------------------------------------------
   // Receive buffer and credit return
   // ---------------------------------------------------------------------------
