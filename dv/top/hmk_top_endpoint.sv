@@ -7,7 +7,8 @@ module hmk_top_endpoint
   import hmk_pkg::*;
   import hmk_top_tb_pkg::*;
 #(
-    parameter int unsigned PORT = 1
+    parameter int unsigned PORT = 1,
+    parameter int unsigned SLOT = PORT
 ) (
     input  logic       clk,
     input  logic       rst_n,
@@ -89,10 +90,10 @@ module hmk_top_endpoint
       if (return_credit.valid) next[return_credit.vc]--;
 
       // Peer or own state lost: packets open here are closed
-      if (mirror.load) scoreboard.close_open(PORT);
+      if (mirror.load) scoreboard.close_open(SLOT);
 
       if (rx_flit.valid) begin
-        scoreboard.receive(PORT, rx_flit.vc, rx_flit.flit);
+        scoreboard.receive(SLOT, rx_flit.vc, rx_flit.flit);
         next[rx_flit.vc]++;
         if (buffer_over_rule(next))
           fail($sformatf(
@@ -112,8 +113,8 @@ module hmk_top_endpoint
       for (int k = 0; k < NUM_VCS; k++) begin
         int unsigned v;
         v = (k == 0) ? 0 : 1 + ((start + k) % (NUM_VCS - 1));
-        if (pick >= 0 || next[v] == 0 || credit_freeze[PORT][v]) continue;
-        if (credit_hold_percent[PORT][v] != 0 && ($urandom % 100) < credit_hold_percent[PORT][v])
+        if (pick >= 0 || next[v] == 0 || credit_freeze[SLOT][v]) continue;
+        if (credit_hold_percent[SLOT][v] != 0 && ($urandom % 100) < credit_hold_percent[SLOT][v])
           continue;
         pick = v;
       end
@@ -141,7 +142,7 @@ module hmk_top_endpoint
   endfunction
 
   function automatic bit has_flit(input int unsigned vc);
-    return current[vc] != null || tx_queue[PORT][vc].size() != 0;
+    return current[vc] != null || tx_queue[SLOT][vc].size() != 0;
   endfunction
 
   always @(posedge clk) begin
@@ -188,7 +189,7 @@ module hmk_top_endpoint
             fail($sformatf("endpoint %0d: mirror load vc %0d with %0d", PORT, v, count[v]));
           if (current[v] != null && index[v] != 0) begin
             current[v].at_risk = 1;
-            endpoint_tx_cut[PORT]++;
+            if (SLOT < NUM_PORTS) endpoint_tx_cut[SLOT]++;
             current[v] = null;
             index[v]   = 0;
           end
@@ -206,7 +207,7 @@ module hmk_top_endpoint
         end
         if (pick >= 0) begin
           if (current[pick] == null) begin
-            current[pick] = tx_queue[PORT][pick].pop_front();
+            current[pick] = tx_queue[SLOT][pick].pop_front();
             index[pick]   = 0;
           end
           tx_flit.valid <= 1'b1;
@@ -230,7 +231,7 @@ module hmk_top_endpoint
   // ---------------------------------------------------------------------------
 
   always @(posedge clk) begin
-    if (rst_n && events.replay_truncated) endpoint_replay_truncated[PORT]++;
+    if (SLOT < NUM_PORTS && rst_n && events.replay_truncated) endpoint_replay_truncated[SLOT]++;
   end
 
   // ---------------------------------------------------------------------------
@@ -241,12 +242,12 @@ module hmk_top_endpoint
     bit quiet;
     quiet = !tx_flit.valid;
     for (int v = 0; v < NUM_VCS; v++) begin
-      if (current[v] != null || tx_queue[PORT][v].size() != 0) quiet = 1'b0;
-      endpoint_count[PORT][v] = count[v];
-      endpoint_buffered[PORT][v] = buffered[v];
+      if (current[v] != null || tx_queue[SLOT][v].size() != 0) quiet = 1'b0;
+      endpoint_count[SLOT][v] = count[v];
+      endpoint_buffered[SLOT][v] = buffered[v];
     end
-    endpoint_idle[PORT] = quiet;
-    endpoint_up[PORT]   = ctrl.link_up;
+    endpoint_idle[SLOT] = quiet;
+    endpoint_up[SLOT]   = ctrl.link_up;
   end
 
 endmodule

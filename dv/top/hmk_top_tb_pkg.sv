@@ -11,6 +11,9 @@ package hmk_top_tb_pkg;
   // ---------------------------------------------------------------------------
 
   localparam int unsigned MAX_ERRORS_SHOWN = 1000;
+
+  // Endpoint and serializer slots, enough for a fabric of four routers
+  localparam int unsigned BENCH_SLOTS = 4 * NUM_PORTS;
   localparam int unsigned NO_CYCLE = 32'hFFFF_FFFF;
 
   // Packet ids have bit 31 set, so a head whose low word has bit 31 clear is a
@@ -387,7 +390,7 @@ package hmk_top_tb_pkg;
     endfunction
 
     // A link lost its state: packets open at this receiver are closed as cut
-    function void close_open(input int unsigned port);
+    virtual function void close_open(input int unsigned port);
       for (int v = 0; v < NUM_VCS; v++) begin
         if (!open[port][v]) continue;
         if (open_is_response[port][v]) begin
@@ -406,7 +409,8 @@ package hmk_top_tb_pkg;
       end
     endfunction
 
-    function void receive(input int unsigned port, input int unsigned vc, input flit_t flit);
+    virtual function void receive(input int unsigned port, input int unsigned vc,
+                                  input flit_t flit);
       hmk_top_packet   packet;
       hmk_top_response response;
       int              choice;
@@ -633,28 +637,28 @@ package hmk_top_tb_pkg;
   hmk_top_model model;
   hmk_top_scoreboard scoreboard;
 
-  hmk_top_packet tx_queue[NUM_PORTS][NUM_VCS][$];
-  int unsigned credit_hold_percent[NUM_PORTS][NUM_VCS];
-  bit credit_freeze[NUM_PORTS][NUM_VCS];
-  int unsigned vc0_sequence[NUM_PORTS];
+  hmk_top_packet tx_queue[BENCH_SLOTS][NUM_VCS][$];
+  int unsigned credit_hold_percent[BENCH_SLOTS][NUM_VCS];
+  bit credit_freeze[BENCH_SLOTS][NUM_VCS];
+  int unsigned vc0_sequence[BENCH_SLOTS];
   int unsigned next_id;
 
   // Serializer faults, index 0 toward the router, 1 toward the endpoint
-  int unsigned serdes_latency[2][NUM_PORTS];
-  int unsigned serdes_flip_per_billion[2][NUM_PORTS];
-  bit serdes_cut[2][NUM_PORTS];
-  int unsigned serdes_drop_words[2][NUM_PORTS];
-  link_word_t serdes_inject_word[2][NUM_PORTS][$];
-  longint unsigned serdes_inject_cycle[2][NUM_PORTS][$];
-  int unsigned serdes_flips[2][NUM_PORTS];
+  int unsigned serdes_latency[2][BENCH_SLOTS];
+  int unsigned serdes_flip_per_billion[2][BENCH_SLOTS];
+  bit serdes_cut[2][BENCH_SLOTS];
+  int unsigned serdes_drop_words[2][BENCH_SLOTS];
+  link_word_t serdes_inject_word[2][BENCH_SLOTS][$];
+  longint unsigned serdes_inject_cycle[2][BENCH_SLOTS][$];
+  int unsigned serdes_flips[2][BENCH_SLOTS];
 
   // Endpoint state and events
   int unsigned endpoint_replay_truncated[NUM_PORTS];
   int unsigned endpoint_tx_cut[NUM_PORTS];
-  int endpoint_count[NUM_PORTS][NUM_VCS];
-  int unsigned endpoint_buffered[NUM_PORTS][NUM_VCS];
-  bit endpoint_idle[NUM_PORTS];
-  bit endpoint_up[NUM_PORTS];
+  int endpoint_count[BENCH_SLOTS][NUM_VCS];
+  int unsigned endpoint_buffered[BENCH_SLOTS][NUM_VCS];
+  bit endpoint_idle[BENCH_SLOTS];
+  bit endpoint_up[BENCH_SLOTS];
 
   // Packets queued while risk_port is set may be lost: -1 every port, -2 none
   int risk_port;
@@ -665,9 +669,11 @@ package hmk_top_tb_pkg;
     next_id = 0;
     risk_port = -2;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      vc0_sequence[p] = 0;
       endpoint_replay_truncated[p] = 0;
       endpoint_tx_cut[p] = 0;
+    end
+    for (int p = 0; p < BENCH_SLOTS; p++) begin
+      vc0_sequence[p] = 0;
       for (int v = 0; v < NUM_VCS; v++) begin
         tx_queue[p][v].delete();
         credit_hold_percent[p][v] = 0;
