@@ -13,7 +13,7 @@ export HMK_BUILD := $(abspath $(BUILD))
 export TMPDIR    := /tmp
 export TERM      ?= dumb
 
-.PHONY: ci lint elab test mutants model clean
+.PHONY: ci lint elab test mutants model fabric clean
 
 ci: lint elab test mutants
 
@@ -36,6 +36,20 @@ test:
 
 mutants:
 	$(PYTHON) scripts/mutants.py run -j $(JOBS)
+
+# Full-length fabric runs, outside CI, on the binary that make test builds
+FABRIC_SIM := $(HMK_BUILD)/tests/hmk_fabric_tb/fabric_tb/sim
+
+fabric:
+	$(PYTHON) scripts/run_tests.py -j $(JOBS) -k fab_
+	@mkdir -p $(HMK_BUILD)/tests/logs; status=0; \
+	while read -r name top filelist args; do \
+	  seed=$${args#*+seed=}; seed=$${seed%% *}; \
+	  log=$(HMK_BUILD)/tests/logs/$$name.log; \
+	  $(FABRIC_SIM) +verilator+rand+reset+2 +verilator+seed+$$seed +test=$$name $$args > $$log 2>&1; \
+	  grep -h '^FIGURE\|^TEST' $$log; \
+	  grep -q "^TEST PASSED $$name" $$log || { echo "$$name failed, see $$log"; status=1; }; \
+	done < <(grep -v '^#' dv/fabric/tests.txt | grep .); exit $$status
 
 # The Murphi models run outside CI
 model:

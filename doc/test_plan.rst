@@ -49,6 +49,111 @@ exercise them today.
 |                                  | mgmt_apb_reset, mgmt_core_reset               |
 +----------------------------------+-----------------------------------------------+
 
+Fabric tests
+============
+
+Topologies
+----------
+
+The fabric testbench (dv/fabric) joins four small-build routers link to link.
+Each link passes through two serializer models of the top-level testbench,
+one per direction, with a latency of 2 to 6 cycles. Every free port carries an
+endpoint model, and the endpoint on port 1 of router 0 also acts as the flight
+computer. The two topologies are listed below.
+
++----------+----------------------------------------------+---------------------+
+| Name     | Links                                        | Endpoints           |
++==========+==============================================+=====================+
+| Pairs    | Two links between every pair of routers      | Port 1 of each      |
+|          | (ports 2 to 7)                               | router              |
++----------+----------------------------------------------+---------------------+
+| Mixed    | Two links on pairs (0,1) and (2,3) on ports  | Ports 1 to 3 of     |
+|          | 4 and 5, one link on the other four pairs on | each router         |
+|          | ports 6 and 7                                |                     |
++----------+----------------------------------------------+---------------------+
+
+Routers 0 to 3 of the testbench are routers 1 to 4 of the interface
+specification. The route row of an endpoint is its slot number (8 times the
+router plus the port). Escape routes are the direct link to the router of the
+destination, which is an up*/down* route from root router 0 in a fully
+connected fabric. VC0 follows the lowest port of the link group toward the
+destination.
+
+Bring-up and checks
+-------------------
+
+Every test starts from reset with empty tables. The flight computer brings up
+each router with path-addressed in-band requests only: identification, link
+groups, edge ports, both epochs of every row in use, and a read of
+PORT_STATUS until every link port is live. The requests to one router are
+issued in order, and the four routers are brought up in parallel.
+
+A monitor on the transmit pins of every router checks each flit as follows.
+
+* A table-addressed head leaves on a port and VC that the reference model
+  allows for its arrival port, VC and header, under the epoch it carries, or
+  on its ingress router under an epoch that was active while it was there.
+* Its epoch bit never changes after the ingress router, and a path head
+  leaves stripped.
+* Flits of two packets never interleave within a VC on any link.
+* A router never sends beyond the credit rule. Flits sent less credits
+  returned, counted at the pins, never go below zero and are zero on every VC
+  of every link once the fabric is idle.
+
+The endpoints check that each packet arrives once, intact, at the endpoint it
+was addressed to, and that VC0 packets of one source and destination keep
+their order. At the end of an update test the epoch counters of every router
+are read in band and compared with the packets the monitor saw stamped and
+leaving there.
+
+Tests
+-----
+
+The fabric tests are listed below. ``make test`` runs the cut versions named
+in dv/top/tests.txt, and ``make fabric`` runs them and then the full-length
+versions of dv/fabric/tests.txt, which are too long for CI.
+
++--------------------+--------------------------------------------------------+
+| Test               | Stimulus and expected outcome                          |
++====================+========================================================+
+| fab_uc2_pairs      | Pairs topology, each endpoint sends 8- to 32-flit      |
+|                    | packets on VC2 and VC3 to the endpoint of another      |
+|                    | router, first with minimal rows and then with          |
+|                    | non-minimal ports added. The accepted rate of both and |
+|                    | their ratio are printed, and the ratio is checked      |
+|                    | against 1.5.                                           |
++--------------------+--------------------------------------------------------+
+| fab_uc2_mixed      | Mixed topology, the same traffic from every endpoint   |
+|                    | of router r to the same port of router                 |
+|                    | (2, 3, 1, 0)[r], which crosses a single-link pair.     |
+|                    | The ratio must reach 1.5. The hint each router heard   |
+|                    | on each link, its flits outstanding there and the      |
+|                    | shares of bulk packets that took a non-minimal hop or  |
+|                    | fell to VC1 are printed.                               |
++--------------------+--------------------------------------------------------+
+| fab_update         | Mixed topology, uniform traffic on all four VCs with   |
+|                    | PACKET_TIMEOUT 512. The flight computer runs the       |
+|                    | update procedure of the architecture, moving VC0 and   |
+|                    | the minimal ports of router 0 toward router 2 onto the |
+|                    | links to router 1. Requests to routers 0 and 2 travel  |
+|                    | on VC1 and those to routers 1 and 3 on VC0, all        |
+|                    | path-addressed. The hold is kept 1,224 cycles past     |
+|                    | the balance, longer than the timeout. A bulk row of    |
+|                    | router 1 is then rewritten in its active half under    |
+|                    | traffic. Bring-up time, update time and time to        |
+|                    | balance are printed.                                   |
++--------------------+--------------------------------------------------------+
+
+Not covered
+-----------
+
+The epoch counters cannot be brought near their wrap from the ports, because
+they are never cleared and a write to them is an error, so the balance across
+a wrap is not tested in the fabric. A double-bit error in a head flit during
+an update, link deaths and bit errors on fabric links are not run. The pin
+monitor stops the test on a NAK, REPLAY or INIT after bring-up, because it
+counts each word once.
+
 Planned tests
 =============
 

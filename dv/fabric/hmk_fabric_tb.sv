@@ -1,0 +1,1002 @@
+// =============================================================================
+// hmk_fabric_tb.sv
+// Four small-build routers joined link to link
+// =============================================================================
+
+module hmk_fabric_tb;
+  import hmk_pkg::*;
+  import hmk_top_tb_pkg::*;
+  import hmk_top_regs_pkg::*;
+  import hmk_fabric_tb_pkg::*;
+
+  localparam int unsigned RESET_CYCLES = 10;
+  localparam int unsigned RESPONSE_LIMIT = 20000;
+  localparam int unsigned DRAIN_LIMIT = 60000;
+  localparam int unsigned QUIET_CYCLES = 400;
+  localparam int unsigned TARGET_RATIO_PERCENT = 150;
+  localparam int unsigned HELD_TIMEOUT = 512;
+
+  // CLONE_DONE of table copy 0
+  localparam logic [15:0] TABLE_CLONE_DONE = 16'h028C;
+
+  // ---------------------------------------------------------------------------
+  // Clock, resets and routers
+  // ---------------------------------------------------------------------------
+
+  logic clk;
+  logic rst_core_n;
+  logic endpoint_rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  logic       router_tx_valid  [BENCH_SLOTS];
+  link_word_t router_tx_word   [BENCH_SLOTS];
+  logic       router_rx_valid  [BENCH_SLOTS];
+  link_word_t router_rx_word   [BENCH_SLOTS];
+  logic       from_router_valid[BENCH_SLOTS];
+  link_word_t from_router_word [BENCH_SLOTS];
+  logic       to_router_valid  [BENCH_SLOTS];
+  link_word_t to_router_word   [BENCH_SLOTS];
+  logic       endpoint_tx_valid[BENCH_SLOTS];
+  link_word_t endpoint_tx_word [BENCH_SLOTS];
+  logic       endpoint_rx_valid[BENCH_SLOTS];
+  link_word_t endpoint_rx_word [BENCH_SLOTS];
+
+  for (genvar r = 0; r < ROUTERS; r++) begin : gen_router
+    logic [NUM_PORTS-1:1]             rx_valid;
+    logic [NUM_PORTS-1:1][LINK_W-1:0] rx_word;
+    logic [NUM_PORTS-1:1]             tx_valid;
+    logic [NUM_PORTS-1:1][LINK_W-1:0] tx_word;
+    logic                             irq;
+
+    hmk_top_apb_if apb (.clk(clk));
+
+    hmk_router router (
+        .clk          (clk),
+        .rst_core_n   (rst_core_n),
+        .rst_apb_n    (rst_core_n),
+        .link_rx_valid(rx_valid),
+        .link_rx_word (rx_word),
+        .link_tx_valid(tx_valid),
+        .link_tx_word (tx_word),
+        .psel         (apb.psel),
+        .penable      (apb.penable),
+        .pwrite       (apb.pwrite),
+        .paddr        (apb.paddr),
+        .pwdata       (apb.pwdata),
+        .prdata       (apb.prdata),
+        .pready       (apb.pready),
+        .pslverr      (apb.pslverr),
+        .irq          (irq)
+    );
+
+    // -------------------------------------------------------------------------
+    // Serializers both ways and an endpoint on every port
+    // -------------------------------------------------------------------------
+
+    for (genvar p = 1; p < NUM_PORTS; p++) begin : gen_port
+      localparam int unsigned SLOT = r * NUM_PORTS + p;
+      logic up;
+
+      assign rx_valid[p] = router_rx_valid[SLOT];
+      assign rx_word[p] = router_rx_word[SLOT];
+      assign router_tx_valid[SLOT] = tx_valid[p];
+      assign router_tx_word[SLOT] = tx_word[p];
+
+      hmk_top_serializer #(
+          .PORT     (SLOT),
+          .DIRECTION(1)
+      ) from_router (
+          .clk      (clk),
+          .in_valid (tx_valid[p]),
+          .in_word  (tx_word[p]),
+          .out_valid(from_router_valid[SLOT]),
+          .out_word (from_router_word[SLOT])
+      );
+
+      hmk_top_serializer #(
+          .PORT     (SLOT),
+          .DIRECTION(0)
+      ) to_router (
+          .clk      (clk),
+          .in_valid (endpoint_tx_valid[SLOT]),
+          .in_word  (endpoint_tx_word[SLOT]),
+          .out_valid(to_router_valid[SLOT]),
+          .out_word (to_router_word[SLOT])
+      );
+
+      hmk_top_endpoint #(
+          .PORT(p),
+          .SLOT(SLOT)
+      ) endpoint (
+          .clk     (clk),
+          .rst_n   (endpoint_rst_n),
+          .rx_valid(endpoint_rx_valid[SLOT]),
+          .rx_word (endpoint_rx_word[SLOT]),
+          .tx_valid(endpoint_tx_valid[SLOT]),
+          .tx_word (endpoint_tx_word[SLOT]),
+          .link_up (up)
+      );
+    end
+  end
+
+  // Port 0 slots have no link
+  for (genvar r = 0; r < ROUTERS; r++) begin : gen_no_link
+    assign router_tx_valid[r*NUM_PORTS] = 1'b0;
+    assign router_tx_word[r*NUM_PORTS] = '0;
+    assign from_router_valid[r*NUM_PORTS] = 1'b0;
+    assign from_router_word[r*NUM_PORTS] = '0;
+    assign to_router_valid[r*NUM_PORTS] = 1'b0;
+    assign to_router_word[r*NUM_PORTS] = '0;
+    assign endpoint_tx_valid[r*NUM_PORTS] = 1'b0;
+    assign endpoint_tx_word[r*NUM_PORTS] = '0;
+  end
+
+  // Router to router where the topology joins two ports, endpoint otherwise
+  always_comb begin
+    for (int s = 0; s < BENCH_SLOTS; s++) begin
+      if (peer_slot[s] >= 0) begin
+        router_rx_valid[s]   = from_router_valid[peer_slot[s]];
+        router_rx_word[s]    = from_router_word[peer_slot[s]];
+        endpoint_rx_valid[s] = 1'b0;
+        endpoint_rx_word[s]  = '0;
+      end else begin
+        router_rx_valid[s]   = to_router_valid[s];
+        router_rx_word[s]    = to_router_word[s];
+        endpoint_rx_valid[s] = from_router_valid[s];
+        endpoint_rx_word[s]  = from_router_word[s];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pin monitor: hops, credits and hints
+  // ---------------------------------------------------------------------------
+
+  hmk_fabric_scoreboard fabric;
+
+  int                   outstanding    [BENCH_SLOTS] [NUM_VCS];
+  longint unsigned      outstanding_sum[BENCH_SLOTS];
+  longint unsigned      hint_sum       [BENCH_SLOTS];
+  int unsigned          hint_words     [BENCH_SLOTS];
+  longint unsigned      sample_cycles;
+  bit                   sampling;
+  bit                   links_settled;
+
+  function automatic bit over_rule(input int unsigned slot);
+    int unsigned excess;
+    excess = 0;
+    for (int v = 0; v < NUM_VCS; v++)
+    if (outstanding[slot][v] > VC_RESERVED) excess += outstanding[slot][v] - VC_RESERVED;
+    return excess > SHARED_POOL;
+  endfunction
+
+  always @(posedge clk) begin
+    link_word_t word;
+    ctrl_msg_t  message;
+    flit_t      flit;
+    if (rst_core_n && fabric != null) begin
+      for (int s = 0; s < BENCH_SLOTS; s++) begin
+        if (port_of(s) == 0) continue;
+
+        // Credits back to the router on its receive pins
+        if (router_rx_valid[s]) begin
+          word = router_rx_word[s];
+          if (word.kind <= KIND_ERROR && word.credit_valid) begin
+            outstanding[s][word.credit_vc]--;
+            if (outstanding[s][word.credit_vc] < 0)
+              fail($sformatf(
+                   "slot %0d vc %0d: credit returned with no flit outstanding", s, word.credit_vc));
+          end
+        end
+
+        if (!router_tx_valid[s]) continue;
+        word = router_tx_word[s];
+        if (word.kind >= KIND_BODY && word.kind <= KIND_ERROR) begin
+          outstanding[s][word.vc]++;
+          if (outstanding[s][word.vc] > VC_RESERVED && over_rule(s))
+            fail($sformatf(
+                 "router %0d port %0d sent vc %0d beyond the credit rule",
+                 router_of(
+                     s
+                 ),
+                 port_of(
+                     s
+                 ),
+                 word.vc
+                 ));
+          flit.data = word.payload;
+          flit.kind = word.kind;
+          fabric.hop(router_of(s), port_of(s), word.vc, flit);
+        end else if (word.kind == KIND_CONTROL) begin
+          message = word.payload;
+          // INIT_ACK goes on until the peer's first data word, so it is allowed
+          if (links_settled && (message.ctype == CTRL_NAK || message.ctype == CTRL_REPLAY ||
+                                message.ctype == CTRL_INIT))
+            fail($sformatf(
+                 "router %0d port %0d sent control type %0d on an error-free link",
+                 router_of(
+                     s
+                 ),
+                 port_of(
+                     s
+                 ),
+                 message.ctype
+                 ));
+          if (sampling && message.ctype <= CTRL_REPLAY) begin
+            hint_sum[s] += message.hint;
+            hint_words[s]++;
+          end
+        end
+      end
+      if (sampling) begin
+        sample_cycles++;
+        for (int s = 0; s < BENCH_SLOTS; s++)
+        for (int v = 0; v < NUM_VCS; v++) outstanding_sum[s] += outstanding[s][v];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Flight computer: path-addressed requests from the endpoint at FC_SLOT
+  // ---------------------------------------------------------------------------
+
+  int unsigned next_tag;
+
+  function automatic logic [31:0] route_to(input int unsigned router);
+    int unsigned hops[PATH_HOPS];
+    int unsigned ports[$];
+    for (int h = 0; h < PATH_HOPS; h++) hops[h] = 0;
+    if (router == FC_ROUTER) return path_header(0, hops);
+    ports_toward(FC_ROUTER, router, ports);
+    hops[0] = ports[0];
+    return path_header(1, hops);
+  endfunction
+
+  function automatic logic [31:0] route_back(input int unsigned router, output int unsigned count);
+    int unsigned hops[PATH_HOPS];
+    int unsigned ports[$];
+    for (int h = 0; h < PATH_HOPS; h++) hops[h] = 0;
+    if (router == FC_ROUTER) begin
+      hops[0] = FC_PORT;
+      count   = 1;
+    end else begin
+      ports_toward(router, FC_ROUTER, ports);
+      hops[0] = ports[0];
+      hops[1] = FC_PORT;
+      count   = 2;
+    end
+    return path_header(count, hops);
+  endfunction
+
+  function automatic hmk_fabric_response fc_post(input int unsigned router, input bit write,
+                                                 input logic [15:0] offset,
+                                                 input logic [31:0] wdata, input int unsigned vc);
+    hmk_top_packet             packet;
+    hmk_fabric_response        response;
+    logic               [31:0] reply;
+    logic               [31:0] stripped;
+    logic               [ 3:0] opcode;
+    logic               [ 7:0] tag;
+    int unsigned               count;
+
+    do begin
+      tag = 8'(next_tag);
+      next_tag++;
+    end while (fabric.pending.exists(
+        tag
+    ) && !fabric.pending[tag].done);
+    opcode = write ? MSG_OP_WRITE : MSG_OP_READ;
+    reply = route_back(router, count);
+    stripped = reply;
+    for (int h = 0; h < count; h++) stripped = strip_hop(stripped);
+
+    packet = make_packet(FC_SLOT, vc, route_to(router), 2);
+    packet.vc0_ordered = 0;
+    packet.fate = FATE_MGMT;
+    packet.data[0] = {route_to(router), opcode, tag, 4'b0, offset};
+    packet.data[1] = {reply, wdata};
+
+    response = new();
+    response.tag = tag;
+    response.router = router;
+    response.head = {stripped, opcode, tag, 4'b0, offset};
+    response.done = 0;
+    fabric.pending[tag] = response;
+    tx_queue[FC_SLOT][vc].push_back(packet);
+    return response;
+  endfunction
+
+  task automatic fc_wait(hmk_fabric_response response, output logic [31:0] data);
+    int unsigned waited;
+    waited = 0;
+    while (!response.done && waited < RESPONSE_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    data = response.tail[31:0];
+    if (!response.done)
+      fail($sformatf(
+           "router %0d: no response to request %0d (offset %04h) in %0d cycles",
+           response.router,
+           response.tag,
+           response.head[15:0],
+           RESPONSE_LIMIT
+           ));
+    else if (response.head[19:18] != MSG_STATUS_DONE)
+      fail($sformatf(
+           "router %0d: request %0d (offset %04h) answered with status %0d",
+           response.router,
+           response.tag,
+           response.head[15:0],
+           response.head[19:18]
+           ));
+  endtask
+
+  task automatic fc_write(input int unsigned router, input logic [15:0] offset,
+                          input logic [31:0] data, input int unsigned vc = VC_CONTROL);
+    logic [31:0] ignored;
+    fc_wait(fc_post(router, 1, offset, data, vc), ignored);
+  endtask
+
+  task automatic fc_read(input int unsigned router, input logic [15:0] offset,
+                         output logic [31:0] data, input int unsigned vc = VC_CONTROL);
+    fc_wait(fc_post(router, 0, offset, 0, vc), data);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tables through the flight computer
+  // ---------------------------------------------------------------------------
+
+  task automatic table_wait(input int unsigned router, input string label,
+                            input int unsigned vc = VC_CONTROL);
+    logic [31:0] status;
+    int unsigned tries;
+    tries = 0;
+    do begin
+      fc_read(router, TABLE_STATUS, status, vc);
+      tries++;
+    end while ((status[TABLE_STATUS_BUSY] || !status[TABLE_STATUS_DONE] ||
+                status[TABLE_STATUS_CLONE_ACTIVE]) && tries < 100);
+    if (status[TABLE_STATUS_BUSY] || !status[TABLE_STATUS_DONE] ||
+        status[TABLE_STATUS_CLONE_ACTIVE])
+      fail($sformatf(
+           "router %0d %s: table busy after %0d reads, status %08h", router, label, tries, status));
+    if (status[TABLE_STATUS_REJECTED])
+      fail($sformatf("router %0d %s: table command rejected, status %08h", router, label, status));
+  endtask
+
+  // The row registers and command are posted back to back, because the
+  // engine serves them in arrival order
+  task automatic write_row(input int unsigned router, input int unsigned row,
+                           input int unsigned epoch, input route_entry_t entry,
+                           input int unsigned vc = VC_CONTROL);
+    hmk_fabric_response        responses[$];
+    logic               [31:0] ignored;
+    longint unsigned           start;
+    responses.push_back(fc_post(
+                        router, 1, TABLE_ROW, (32'(epoch) << TABLE_ROW_EPOCH_BIT) | 32'(row), vc));
+    responses.push_back(fc_post(
+                        router,
+                        1,
+                        TABLE_ENTRY,
+                        (32'(entry.valid) << TABLE_ENTRY_VALID_BIT) |
+                                (32'(entry.escape_port) << TABLE_ENTRY_ESCAPE_LSB) |
+                                32'(entry.vc0_port),
+                        vc
+                        ));
+    responses.push_back(fc_post(router, 1, TABLE_MINIMAL, 32'(entry.minimal), vc));
+    responses.push_back(fc_post(router, 1, TABLE_NONMINIMAL, 32'(entry.nonminimal), vc));
+    responses.push_back(fc_post(router, 1, TABLE_CMD, TABLE_CMD_WRITE, vc));
+    start = cycle;
+    fabric.old_half[router][epoch][row] = fabric.router_model[router].half[epoch][row];
+    fabric.old_half_until[router][epoch][row] = 64'hFFFF_FFFF_FFFF_FFFF;
+    fabric.router_model[router].half[epoch][row] = entry;
+    foreach (responses[i]) fc_wait(responses[i], ignored);
+    table_wait(router, $sformatf("row %0d epoch %0d", row, epoch), vc);
+    if (fabric.router_model[router].programmed[epoch][row])
+      fabric.old_half_until[router][epoch][row] = cycle;
+    else fabric.old_half_until[router][epoch][row] = 0;
+    fabric.router_model[router].programmed[epoch][row] = 1;
+  endtask
+
+  task automatic write_tables(input int unsigned router, input bit nonminimal,
+                              input bit both_epochs);
+    foreach (endpoint_slots[i])
+      for (int e = 0; e < 2; e++)
+        if (both_epochs || e == fabric.router_model[router].active_epoch)
+          write_row(router, endpoint_slots[i], e, fabric_entry(router, endpoint_slots[i], nonminimal
+                    ));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Bring-up from reset, in band only
+  // ---------------------------------------------------------------------------
+
+  longint unsigned reset_end_cycle;
+  longint unsigned bring_up_cycles;
+
+  task automatic configure_router(input int unsigned router, input bit nonminimal,
+                                  input int unsigned packet_timeout);
+    logic         [NUM_PORTS-1:0] edges;
+    int unsigned                  ports [$];
+    hmk_top_model                 model;
+
+    model = fabric.router_model[router];
+    fc_read_expect(router, ID, ID_VALUE, "ID");
+    fc_read_expect(router, BUILD, BUILD_SMALL, "BUILD");
+
+    // Link groups of parallel links, then edge ports
+    for (int n = 0; n < ROUTERS; n++) begin
+      if (n == router) continue;
+      ports_toward(router, n, ports);
+      foreach (ports[i]) begin
+        fc_write(router, link_group(ports[i]), ports[0]);
+        model.link_group[ports[i]] = ports[0];
+      end
+    end
+    edges = endpoint_mask(router);
+    fc_write(router, EDGE_PORT, 32'(edges));
+    model.edge_port = edges;
+    if (packet_timeout != 0) fc_write(router, PACKET_TIMEOUT, packet_timeout);
+
+    write_tables(router, nonminimal, 1);
+
+    // Every link port up and live
+    for (int p = 1; p < NUM_PORTS; p++) wait_live(router, p);
+  endtask
+
+  task automatic fc_read_expect(input int unsigned router, input logic [15:0] offset,
+                                input logic [31:0] expected, input string label);
+    logic [31:0] data;
+    fc_read(router, offset, data);
+    if (data !== expected)
+      fail($sformatf(
+           "router %0d %s: read %04h = %08h, expected %08h", router, label, offset, data, expected
+           ));
+  endtask
+
+  task automatic wait_live(input int unsigned router, input int unsigned port);
+    logic [31:0] status;
+    int unsigned tries;
+    tries = 0;
+    do begin
+      fc_read(router, port_reg(port, PORT_STATUS), status);
+      tries++;
+    end while (!status[PORT_STATUS_LIVE] && tries < 100);
+    if (!status[PORT_STATUS_LIVE])
+      fail($sformatf("router %0d port %0d not live, status %08h", router, port, status));
+  endtask
+
+  task automatic bring_up(input bit nonminimal, input int unsigned packet_timeout);
+    int unsigned finished;
+    finished = 0;
+    for (int r = 0; r < ROUTERS; r++) begin
+      fork
+        automatic int unsigned router = r;
+        begin
+          configure_router(router, nonminimal, packet_timeout);
+          finished++;
+        end
+      join_none
+    end
+    while (finished < ROUTERS) @(posedge clk);
+    bring_up_cycles = cycle - reset_end_cycle;
+    $display("FIGURE %s_bring_up_cycles %0d", test_name, bring_up_cycles);
+    note($sformatf("fabric up %0d cycles after reset, %0d requests sent", bring_up_cycles, next_tag
+         ));
+    links_settled = 1;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Traffic
+  // ---------------------------------------------------------------------------
+
+  string       test_name;
+  int unsigned seed;
+  int unsigned watchdog_cycles;
+  int unsigned window_cycles;
+  bit          traffic_on;
+  int unsigned generators_done;
+
+  // Destination of each endpoint under the permutation, or -1 for uniform
+  int          permutation     [BENCH_SLOTS];
+  int unsigned vc0_percent;
+  int unsigned vc1_percent;
+  int unsigned gap_limit;
+
+  function automatic int unsigned pick_dest(input int unsigned source);
+    int unsigned dest;
+    if (permutation[source] >= 0) return permutation[source];
+    do dest = endpoint_slots[$urandom%endpoint_slots.size()]; while (dest == source);
+    return dest;
+  endfunction
+
+  // The flight computer sends no table-addressed VC0 packets, because a held
+  // one would block its own VC0 requests queued behind it at router 0
+  function automatic int unsigned pick_vc(input int unsigned source);
+    int unsigned roll;
+    roll = $urandom % 100;
+    if (roll < vc0_percent && source != FC_SLOT) return VC_CONTROL;
+    if (roll < vc0_percent + vc1_percent) return VC_ESCAPE;
+    return (($urandom % 2) == 0) ? VC_ADAPTIVE_A : VC_ADAPTIVE_B;
+  endfunction
+
+  task automatic send_data(input int unsigned source, input int unsigned dest,
+                           input int unsigned vc, input int unsigned length);
+    hmk_top_packet packet;
+    packet = make_packet(source, vc, logical_header(1'($urandom), 1'b0, 12'(dest), 16'($urandom)),
+                         length);
+    packet.queued_cycle = cycle;
+    fabric.add_data_packet(packet, dest);
+    tx_queue[source][vc].push_back(packet);
+  endtask
+
+  task automatic generator(input int unsigned source, input int unsigned min_length,
+                           input int unsigned max_length, input int unsigned target_flits);
+    while (traffic_on) begin
+      if (queued_flits(source) > target_flits) begin
+        @(posedge clk);
+        continue;
+      end
+      send_data(source, pick_dest(source), pick_vc(source),
+                min_length + $urandom % (max_length - min_length + 1));
+      if (gap_limit != 0) wait_cycles($urandom % gap_limit);
+    end
+    generators_done++;
+  endtask
+
+  task automatic start_traffic(input int unsigned min_length, input int unsigned max_length,
+                               input int unsigned target_flits);
+    traffic_on = 1;
+    generators_done = 0;
+    foreach (endpoint_slots[i]) begin
+      fork
+        automatic int unsigned source = endpoint_slots[i];
+        generator(source, min_length, max_length, target_flits);
+      join_none
+    end
+  endtask
+
+  task automatic stop_traffic();
+    traffic_on = 0;
+    while (generators_done < endpoint_slots.size()) @(posedge clk);
+  endtask
+
+  task automatic drain(input string label);
+    int unsigned waited;
+    bit          busy;
+    stop_traffic();
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+      busy = fabric.outstanding() != 0 || cycle - fabric.last_flit_cycle < QUIET_CYCLES;
+      foreach (endpoint_slots[i]) if (!endpoint_idle[endpoint_slots[i]]) busy = 1;
+    end while (busy && waited < DRAIN_LIMIT);
+    if (busy)
+      fail($sformatf(
+           "%s: not drained in %0d cycles, %0d packets outstanding",
+           label,
+           DRAIN_LIMIT,
+           fabric.outstanding()
+           ));
+    else note($sformatf("%s: drained in %0d cycles", label, waited));
+  endtask
+
+  // Every sent packet delivered once, and every credit home on every link
+  task automatic check_rest(input string label);
+    int unsigned missing;
+    missing = 0;
+    foreach (fabric.sent[i]) begin
+      hmk_top_packet packet;
+      packet = fabric.sent[i];
+      if (packet.fate != FATE_DELIVER || packet.delivered == 1 || packet.at_risk) continue;
+      missing++;
+      if (missing <= 10) fail($sformatf("%s: %s never delivered", label, packet.describe()));
+    end
+    if (missing > 10) error_count += missing - 10;
+    wait_cycles(200);
+    for (int s = 0; s < BENCH_SLOTS; s++) begin
+      if (port_of(s) == 0) continue;
+      for (int v = 0; v < NUM_VCS; v++) begin
+        if (outstanding[s][v] != 0)
+          fail($sformatf(
+               "%s: router %0d port %0d vc %0d has %0d credits out at rest",
+               label,
+               router_of(
+                   s
+               ),
+               port_of(
+                   s
+               ),
+               v,
+               outstanding[s][v]
+               ));
+        if (!is_link(s) && endpoint_count[s][v] != 0)
+          fail($sformatf(
+               "%s: endpoint slot %0d vc %0d credit count %0d at rest",
+               label,
+               s,
+               v,
+               endpoint_count[s][v]
+               ));
+        if (fabric.link_open[s][v] || fabric.slot_open[s][v])
+          fail($sformatf("%s: packet left open at slot %0d vc %0d", label, s, v));
+      end
+    end
+    $display("SUMMARY %s: %0d packets sent, %0d delivered, %0d cut, %0d hops checked", label,
+             fabric.sent.size(), fabric.delivered_count, fabric.truncated_count, fabric.hop_checks);
+  endtask
+
+  task automatic wait_cycles(input int unsigned count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Use case 2: permutation throughput, minimal tables against adaptive ones
+  // ---------------------------------------------------------------------------
+
+  // Router-level permutation along single-link pairs where there are any
+  function automatic void set_permutation();
+    int unsigned target[ROUTERS];
+    if (topology == TOPOLOGY_MIXED) target = '{2, 3, 1, 0};
+    else target = '{1, 0, 3, 2};
+    for (int s = 0; s < BENCH_SLOTS; s++) permutation[s] = -1;
+    foreach (endpoint_slots[i])
+    permutation[endpoint_slots[i]] =
+        slot_of(target[router_of(endpoint_slots[i])], port_of(endpoint_slots[i]));
+  endfunction
+
+  task automatic measure(input string label, output real rate);
+    real escape_share;
+    real misroute_share;
+    int unsigned bulk_start;
+    int unsigned escaped_start;
+    int unsigned misrouted_start;
+
+    for (int s = 0; s < BENCH_SLOTS; s++) begin
+      outstanding_sum[s] = 0;
+      hint_sum[s] = 0;
+      hint_words[s] = 0;
+    end
+    sample_cycles = 0;
+    start_traffic(8, 32, 96);
+    wait_cycles(window_cycles / 4);
+    bulk_start = fabric.bulk_delivered;
+    escaped_start = fabric.bulk_escaped;
+    misrouted_start = fabric.bulk_misrouted;
+    fabric.window_flits = 0;
+    fabric.window_open = 1;
+    sampling = 1;
+    wait_cycles(window_cycles);
+    fabric.window_open = 0;
+    sampling = 0;
+    rate = real'(fabric.window_flits) / real'(window_cycles) / real'(endpoint_slots.size());
+    escape_share = real'(fabric.bulk_escaped - escaped_start) /
+        real'(fabric.bulk_delivered - bulk_start + 1);
+    misroute_share = real'(fabric.bulk_misrouted - misrouted_start) /
+        real'(fabric.bulk_delivered - bulk_start + 1);
+    $display("FIGURE %s_%s_rate %0.3f", test_name, label, rate);
+    $display("FIGURE %s_%s_escape_share %0.3f", test_name, label, escape_share);
+    $display("FIGURE %s_%s_misroute_share %0.3f", test_name, label, misroute_share);
+
+    // Hint each router heard from its neighbors and its credits out per link
+    for (int r = 0; r < ROUTERS; r++)
+      for (int p = 1; p < NUM_PORTS; p++) begin
+        int unsigned s;
+        int unsigned heard;
+        s = slot_of(r, p);
+        if (!is_link(s)) continue;
+        heard = peer_slot[s];
+        $display(
+            "SUMMARY %s %s: router %0d port %0d to router %0d, mean hint heard %0.2f, mean flits out %0.1f",
+            test_name, label, r, p, router_of(heard),
+            hint_words[heard] == 0 ? 0.0 : real'(hint_sum[heard]) / real'(hint_words[heard]),
+            real'(outstanding_sum[s]) / real'(sample_cycles));
+      end
+    drain(label);
+    check_rest(label);
+  endtask
+
+  task automatic test_permutation(input topology_e kind);
+    real minimal_rate;
+    real adaptive_rate;
+    real ratio;
+
+    vc0_percent = 0;
+    vc1_percent = 0;
+    gap_limit   = 0;
+    set_permutation();
+    bring_up(0, 0);
+    measure("minimal", minimal_rate);
+
+    // Same fabric, rows rewritten with the non-minimal ports added
+    for (int r = 0; r < ROUTERS; r++) write_tables(r, 1, 0);
+    measure("adaptive", adaptive_rate);
+
+    ratio = adaptive_rate / minimal_rate;
+    $display("FIGURE %s_ratio %0.2f", test_name, ratio);
+    if (ratio * 100.0 < real'(TARGET_RATIO_PERCENT))
+      fail($sformatf(
+           "adaptive tables give %0.2f times the minimal throughput, target %0.2f",
+           ratio,
+           real'(TARGET_RATIO_PERCENT) / 100.0
+           ));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Use case 5: bring-up and a hitless table update under traffic
+  // ---------------------------------------------------------------------------
+
+  // Rows of router 0 for the endpoints of router 2 move their VC0 and minimal
+  // ports to the two links toward router 1, which forwards on its own rows
+  function automatic route_entry_t detour_entry(input int unsigned dest_slot);
+    route_entry_t entry;
+    int unsigned  ports [$];
+    entry = fabric_entry(FC_ROUTER, dest_slot, 1);
+    ports_toward(FC_ROUTER, 1, ports);
+    entry.vc0_port = PORT_W'(ports[0]);
+    entry.minimal  = '0;
+    foreach (ports[i]) entry.minimal[ports[i]] = 1'b1;
+    entry.nonminimal = '0;
+    return entry;
+  endfunction
+
+  task automatic fabric_sum(input int unsigned epoch, output longint unsigned stamped,
+                            output longint unsigned left, input int unsigned vc);
+    logic [31:0] value;
+    logic [31:0] stamped_sum;
+    logic [31:0] left_sum;
+    stamped_sum = 0;
+    left_sum = 0;
+    for (int r = 0; r < ROUTERS; r++) begin
+      fc_read(r, epoch_counter(epoch, EC_STAMPED_VC0), value, (r % 2 == 0) ? VC_ESCAPE : vc);
+      stamped_sum += value;
+      fc_read(r, epoch_counter(epoch, EC_LEFT_VC0), value, (r % 2 == 0) ? VC_ESCAPE : vc);
+      left_sum += value;
+    end
+    stamped = stamped_sum;
+    left = left_sum;
+  endtask
+
+  task automatic read_fault_counters(output int unsigned total);
+    logic [31:0] value;
+    total = 0;
+    for (int r = 0; r < ROUTERS; r++)
+      for (int p = 1; p < NUM_PORTS; p++) begin
+        fc_read(r, port_reg(p, IN_HEAD_DISCARD), value);
+        total += value;
+        fc_read(r, port_reg(p, IN_FLUSH), value);
+        total += value;
+        fc_read(r, port_reg(p, LINK_REPLAY_TRUNCATED), value);
+        total += value;
+      end
+  endtask
+
+  int unsigned clones;
+
+  task automatic clone_wait(input int unsigned router);
+    logic [31:0] status;
+    int unsigned tries;
+    tries = 0;
+    do begin
+      fc_read(router, TABLE_STATUS, status);
+      tries++;
+    end while ((status[TABLE_STATUS_BUSY] || status[TABLE_STATUS_CLONE_ACTIVE]) && tries < 200);
+    if (status[TABLE_STATUS_BUSY] || status[TABLE_STATUS_CLONE_ACTIVE] ||
+        status[TABLE_STATUS_REJECTED])
+      fail($sformatf(
+           "router %0d: clone walk not finished after %0d reads, status %08h", router, tries, status
+           ));
+    fc_read_expect(router, TABLE_CLONE_DONE, clones, "CLONE_DONE");
+  endtask
+
+  task automatic table_update(input int unsigned wait_limit, input int unsigned hold_extra);
+    logic            old_epoch;
+    logic            new_epoch;
+    longint unsigned start;
+    longint unsigned flip_start      [ROUTERS];
+    longint unsigned stamped;
+    longint unsigned left;
+    longint unsigned hold_set;
+    longint unsigned balanced;
+    int unsigned     requests_before;
+    int unsigned     reads;
+    int unsigned     faults;
+    hmk_top_model    model;
+
+    start = cycle;
+    old_epoch = fabric.router_model[0].active_epoch;
+    new_epoch = !old_epoch;
+
+    // Clone walk, then the changed rows into the inactive half
+    for (int r = 0; r < ROUTERS; r++) fc_write(r, TABLE_CMD, TABLE_CMD_CLONE);
+    clones++;
+    for (int r = 0; r < ROUTERS; r++) begin
+      clone_wait(r);
+      model = fabric.router_model[r];
+      for (int row = 0; row < TABLE_ROWS; row++) begin
+        model.half[new_epoch][row] = model.half[old_epoch][row];
+        model.programmed[new_epoch][row] = model.programmed[old_epoch][row];
+      end
+    end
+    for (int dest = 1; dest <= 3; dest++)
+      write_row(FC_ROUTER, slot_of(2, dest), new_epoch, detour_entry(slot_of(2, dest)));
+
+    // Hold, flip, wait for the old epoch's VC0 packets, release. Even routers
+    // get their requests on VC1 and odd ones on VC0, both path-addressed.
+    for (int r = 0; r < ROUTERS; r++)
+      fc_write(r, VC0_HOLD, 1, (r % 2 == 0) ? VC_ESCAPE : VC_CONTROL);
+    hold_set = cycle;
+    for (int r = 0; r < ROUTERS; r++) begin
+      flip_start[r] = cycle;
+      fc_write(r, ACTIVE_EPOCH, 32'(new_epoch), (r % 2 == 0) ? VC_ESCAPE : VC_CONTROL);
+      fabric.epochs[r].change(flip_start[r], cycle, new_epoch);
+      fabric.router_model[r].active_epoch = new_epoch;
+    end
+
+    requests_before = next_tag;
+    reads = 0;
+    balanced = 0;
+    do begin
+      fabric_sum(old_epoch, stamped, left, VC_CONTROL);
+      reads++;
+      if (stamped == left) balanced = cycle;
+    end while (balanced == 0 && cycle - hold_set < wait_limit);
+    if (balanced == 0) begin
+      read_fault_counters(faults);
+      fail($sformatf(
+           "update: old epoch VC0 stamped %0d, left %0d after %0d cycles, fault counters %0d",
+           stamped,
+           left,
+           wait_limit,
+           faults
+           ));
+    end
+
+    // Keep the hold past the packet timeout, so held heads would be cut if the
+    // timer ran under the hold
+    wait_cycles(hold_extra);
+    for (int r = 0; r < ROUTERS; r++)
+      fc_write(r, VC0_HOLD, 0, (r % 2 == 0) ? VC_ESCAPE : VC_CONTROL);
+    $display("FIGURE %s_update_cycles %0d", test_name, cycle - start);
+    $display("FIGURE %s_hold_cycles %0d", test_name, cycle - hold_set);
+    $display("FIGURE %s_vc0_balance_cycles %0d", test_name, balanced - hold_set);
+    $display("SUMMARY %s: %0d balance rounds, %0d requests answered during the hold", test_name,
+             reads, next_tag - requests_before);
+  endtask
+
+  // A bulk row rewritten in its active half while packets target it
+  task automatic rewrite_active_row();
+    route_entry_t entry;
+    int unsigned  dest;
+    int unsigned  ports [$];
+    dest  = slot_of(3, 1);
+    entry = fabric.router_model[1].half[fabric.router_model[1].active_epoch][dest];
+    ports_toward(1, 0, ports);
+    entry.minimal = '0;
+    foreach (ports[i]) entry.minimal[ports[i]] = 1'b1;
+    entry.nonminimal = '0;
+    write_row(1, dest, fabric.router_model[1].active_epoch, entry);
+  endtask
+
+  task automatic check_epoch_counters();
+    logic [31:0] value;
+    for (int r = 0; r < ROUTERS; r++)
+      for (int e = 0; e < 2; e++) begin
+        fc_read_expect(r, epoch_counter(e, EC_STAMPED_ALL), fabric.stamped_expected[r][e][0],
+                       $sformatf("STAMPED_ALL epoch %0d", e));
+        fc_read_expect(r, epoch_counter(e, EC_STAMPED_VC0), fabric.stamped_expected[r][e][1],
+                       $sformatf("STAMPED_VC0 epoch %0d", e));
+        fc_read_expect(r, epoch_counter(e, EC_LEFT_ALL), fabric.left_expected[r][e][0], $sformatf(
+                       "LEFT_ALL epoch %0d", e));
+        fc_read_expect(r, epoch_counter(e, EC_LEFT_VC0), fabric.left_expected[r][e][1], $sformatf(
+                       "LEFT_VC0 epoch %0d", e));
+      end
+    for (int r = 0; r < ROUTERS; r++)
+      for (int p = 1; p < NUM_PORTS; p++)
+        fc_read_expect(r, port_reg(p, IN_TRUNCATION), 0, $sformatf("IN_TRUNCATION port %0d", p));
+  endtask
+
+  task automatic test_update(input int unsigned updates);
+    vc0_percent = 30;
+    vc1_percent = 15;
+    gap_limit   = 32;
+    for (int s = 0; s < BENCH_SLOTS; s++) permutation[s] = -1;
+    bring_up(1, HELD_TIMEOUT);
+    start_traffic(1, 16, 32);
+    wait_cycles(window_cycles / 2);
+    for (int u = 0; u < updates; u++) begin
+      table_update(20000, 2 * HELD_TIMEOUT + 200);
+      wait_cycles(window_cycles / 4);
+      rewrite_active_row();
+      wait_cycles(window_cycles / 4);
+    end
+    drain("update");
+    check_rest("update");
+    check_epoch_counters();
+    check_held();
+  endtask
+
+  // Some held VC0 heads must have outlasted the packet timeout at ingress
+  function automatic void check_held();
+    int unsigned held;
+    held = 0;
+    foreach (fabric.sent[i])
+    if (fabric.sent[i].vc == VC_CONTROL && fabric.sent[i].tx_head_cycle != NO_CYCLE &&
+        fabric.sent[i].tx_head_cycle > fabric.sent[i].queued_cycle + HELD_TIMEOUT + 62)
+      held++;
+    $display("SUMMARY %s: %0d VC0 packets waited past PACKET_TIMEOUT at ingress, %0d cut",
+             test_name, held, fabric.truncated_count);
+    if (held == 0)
+      fail("update: no VC0 head was held past PACKET_TIMEOUT, so the hold is untested");
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    int unsigned updates;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "fab_update";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("watchdog=%d", watchdog_cycles)) watchdog_cycles = 400000;
+    if (!$value$plusargs("window=%d", window_cycles)) window_cycles = 4000;
+    if (!$value$plusargs("updates=%d", updates)) updates = 1;
+    void'($urandom(seed));
+    reset_bench();
+    fabric = new();
+    scoreboard = fabric;
+    build_topology(test_name.substr(0, 12) == "fab_uc2_pairs" ? TOPOLOGY_PAIRS : TOPOLOGY_MIXED);
+    for (int s = 0; s < BENCH_SLOTS; s++)
+    for (int d = 0; d < 2; d++) serdes_latency[d][s] = 2 + $urandom % 5;
+    for (int s = 0; s < BENCH_SLOTS; s++) for (int v = 0; v < NUM_VCS; v++) outstanding[s][v] = 0;
+    cycle = 0;
+    error_count = 0;
+    next_tag = 0;
+    clones = 0;
+    traffic_on = 0;
+    sampling = 0;
+    links_settled = 0;
+
+    rst_core_n = 1'b0;
+    endpoint_rst_n = 1'b0;
+    wait_cycles(RESET_CYCLES);
+    rst_core_n <= 1'b1;
+    endpoint_rst_n <= 1'b1;
+    reset_end_cycle = cycle;
+
+    case (test_name)
+      "fab_uc2_pairs", "fab_uc2_pairs_full": test_permutation(TOPOLOGY_PAIRS);
+      "fab_uc2_mixed", "fab_uc2_mixed_full": test_permutation(TOPOLOGY_MIXED);
+      "fab_update", "fab_update_full": test_update(updates);
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    finish_test();
+  end
+
+  task automatic finish_test();
+    note($sformatf("%s ends after %0d cycles", test_name, cycle));
+    if (error_count == 0) begin
+      $display("TEST PASSED %s", test_name);
+      $finish;
+    end else begin
+      $display("TEST FAILED %s: %s (%0d errors)", test_name, first_error, error_count);
+      $fatal(1, "failed");
+    end
+  endtask
+
+  initial begin
+    wait_cycles(RESET_CYCLES);
+    wait_cycles(watchdog_cycles);
+    fail($sformatf("watchdog: %0d cycles", watchdog_cycles));
+    finish_test();
+  end
+
+endmodule
