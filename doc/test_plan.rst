@@ -144,6 +144,44 @@ versions of dv/fabric/tests.txt, which are too long for CI.
 |                    | balance are printed.                                   |
 +--------------------+--------------------------------------------------------+
 
+Results
+-------
+
+The fabric binary compiled here in 41 minutes under shared load, and a later
+build of the bench as committed did not finish, so the tests of
+dv/top/tests.txt and dv/fabric/tests.txt have not yet run to a verdict on the
+committed bench. The figures below come from an earlier build of the same
+bench, which differed in three ways: the permutation traffic carried 20%
+VC1 packets, the flight computer also sent table-addressed VC0 packets, and
+the monitor also refused INIT_ACK after bring-up. They are measured with
+fab_uc2_mixed (seed 202, window 2,000 cycles) and fab_update (seed 203).
+
++--------------------------------------------+-----------+--------------------+
+| Figure                                     | Value     | Target             |
++============================================+===========+====================+
+| Bring-up of four routers from reset, in    | 4,339 to  |                    |
+| band, 632 to 636 requests                  | 4,500     |                    |
+|                                            | cycles    |                    |
++--------------------------------------------+-----------+--------------------+
+| Permutation rate per endpoint, minimal     | 0.309     |                    |
+| rows (flits per cycle)                     |           |                    |
++--------------------------------------------+-----------+--------------------+
+| Same, non-minimal ports added              | 0.461     |                    |
++--------------------------------------------+-----------+--------------------+
+| Ratio                                      | 1.49      | At least 1.5       |
++--------------------------------------------+-----------+--------------------+
+| Bulk packets that fell to VC1, minimal and | 0.52 and  |                    |
+| non-minimal rows                           | 0.20      |                    |
++--------------------------------------------+-----------+--------------------+
+| Bulk packets with a non-minimal hop        | 0.58      |                    |
++--------------------------------------------+-----------+--------------------+
+
+In the minimal run the single link from router 0 to router 2 held 77 flits
+outstanding on average and the other links of router 0 none. With non-minimal
+ports the links toward routers 1 and 3 carried 67 to 89 flits outstanding and
+the direct link 138, with mean hints of 3.6 to 4.5. No update ran to its end
+on the earlier build (see dv/known_issues.txt), so no update time is given.
+
 Not covered
 -----------
 
