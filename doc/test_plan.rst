@@ -179,7 +179,8 @@ fab_uc2_mixed (seed 202, window 2,000 cycles) and fab_update (seed 203).
 In the minimal run the single link from router 0 to router 2 held 77 flits
 outstanding on average and the other links of router 0 none. With non-minimal
 ports the links toward routers 1 and 3 carried 67 to 89 flits outstanding and
-the direct link 138, with mean hints of 3.6 to 4.5. No update ran to its end
+the direct link 138, and the hints router 0 sent on those links averaged 3.6
+to 4.5. No update ran to its end
 on the earlier build (see dv/known_issues.txt), so no update time is given.
 
 Not covered
