@@ -153,35 +153,38 @@ dv/top/tests.txt and dv/fabric/tests.txt have not yet run to a verdict on the
 committed bench. The figures below come from an earlier build of the same
 bench, which differed in three ways: the permutation traffic carried 20%
 VC1 packets, the flight computer also sent table-addressed VC0 packets, and
-the monitor also refused INIT_ACK after bring-up. They are measured with
-fab_uc2_mixed (seed 202, window 2,000 cycles) and fab_update (seed 203).
+the monitor also refused INIT_ACK after bring-up. Apart from that INIT_ACK
+check, fab_uc2_mixed found no fault. The figures are from fab_uc2_mixed with
+seed 212 and a 6,000-cycle window, which is the full-length run less a third.
 
 +--------------------------------------------+-----------+--------------------+
 | Figure                                     | Value     | Target             |
 +============================================+===========+====================+
-| Bring-up of four routers from reset, in    | 4,339 to  |                    |
-| band, 632 to 636 requests                  | 4,500     |                    |
-|                                            | cycles    |                    |
+| Bring-up of four routers from reset, in    | 4,479     |                    |
+| band, about 630 requests                   | cycles    |                    |
 +--------------------------------------------+-----------+--------------------+
-| Permutation rate per endpoint, minimal     | 0.309     |                    |
+| Permutation rate per endpoint, minimal     | 0.312     |                    |
 | rows (flits per cycle)                     |           |                    |
 +--------------------------------------------+-----------+--------------------+
-| Same, non-minimal ports added              | 0.461     |                    |
+| Same, non-minimal ports added              | 0.533     |                    |
 +--------------------------------------------+-----------+--------------------+
-| Ratio                                      | 1.49      | At least 1.5       |
+| Ratio                                      | 1.71      | At least 1.5       |
 +--------------------------------------------+-----------+--------------------+
-| Bulk packets that fell to VC1, minimal and | 0.52 and  |                    |
-| non-minimal rows                           | 0.20      |                    |
+| Bulk packets that fell to VC1, minimal and | 0.50 and  |                    |
+| non-minimal rows                           | 0.16      |                    |
 +--------------------------------------------+-----------+--------------------+
-| Bulk packets with a non-minimal hop        | 0.58      |                    |
+| Bulk packets with a non-minimal hop        | 0.63      |                    |
 +--------------------------------------------+-----------+--------------------+
 
-In the minimal run the single link from router 0 to router 2 held 77 flits
-outstanding on average and the other links of router 0 none. With non-minimal
-ports the links toward routers 1 and 3 carried 67 to 89 flits outstanding and
-the direct link 138, and the hints router 0 sent on those links averaged 3.6
-to 4.5. No update ran to its end
-on the earlier build (see dv/known_issues.txt), so no update time is given.
+With minimal rows only the single link from router 0 to router 2 carried
+traffic, with 161 flits outstanding on average. With non-minimal ports the two
+links toward router 1 held 194 flits outstanding each, the link toward router
+3 held 303 and the direct link 272, and router 0 sent hints of 9.5 to 10.1 on
+them, against 4.8 in the minimal run. With a 2,000-cycle window (seed 202) the
+ratio was 1.49, because the warm-up is a quarter of the window, so the CI
+versions run a 4,000-cycle window. No update ran
+to its end on the earlier build (see dv/known_issues.txt), so no update time
+is given.
 
 Not covered
 -----------
