@@ -561,7 +561,8 @@ module hmk_top_tb;
     logic [11:0] dest;
     int unsigned roll;
     roll = $urandom % 100;
-    if (errors && roll < 4) dest = 12'(TABLE_ROWS + $urandom % (4096 - TABLE_ROWS));
+    if (errors && roll < 4 && TABLE_ROWS < 4096)
+      dest = 12'(TABLE_ROWS + $urandom % (4096 - TABLE_ROWS));
     else dest = 12'($urandom % ROWS_USED);
     if (!errors && !model.half[0][dest].valid) dest = dest - 1;
     return make_packet(
@@ -582,7 +583,7 @@ module hmk_top_tb;
     hops[0] = 1 + $urandom % LINKS;
     count = 1 + $urandom % PATH_HOPS;
     roll = $urandom % 100;
-    if (errors && roll < 3) hops[0] = NUM_PORTS + $urandom % (32 - NUM_PORTS);
+    if (errors && roll < 3 && NUM_PORTS < 32) hops[0] = NUM_PORTS + $urandom % (32 - NUM_PORTS);
     else if (errors && roll < 5) count = 6 + $urandom % 2;
     return make_packet(source, random_vc(), path_header(count, hops), random_length());
   endfunction
@@ -1416,6 +1417,8 @@ module hmk_top_tb;
       fail($sformatf("link death: %0d packets lost but only %0d counted", lost_total, counted));
   endtask
 
+`include "hmk_top_large_tests.svh"
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -1448,7 +1451,7 @@ module hmk_top_tb;
     wait_cycles(4);
 
     apb.read_expect(ID, ID_VALUE, "ID");
-    apb.read_expect(BUILD, BUILD_SMALL, "BUILD");
+    apb.read_expect(BUILD, NUM_PORTS == 32 ? BUILD_LARGE : BUILD_SMALL, "BUILD");
     wait_links_up("bring-up");
 
     case (test_name)
@@ -1463,7 +1466,7 @@ module hmk_top_tb;
       "top_apb_reset":    test_apb_reset();
       "top_port_restart": test_port_restart();
       "top_link_death":   test_link_death();
-      default:            fail($sformatf("unknown test %s", test_name));
+      default:            run_large_test(test_name);
     endcase
     finish_test();
   end

@@ -1,3 +1,4 @@
++incdir+dv/top
 -f rtl/hmk_small.f
 -f rtl/hmk_assert.f
 dv/top/hmk_top_regs_pkg.sv

@@ -1,0 +1,749 @@
+// =============================================================================
+// hmk_top_large_tests.svh
+// Top-level tests of the 32-port build
+// =============================================================================
+
+  localparam int unsigned LARGE_IDLE_LATENCY_LIMIT = 14;
+  localparam int unsigned SUBSWITCH_SIZE = 8;
+  localparam int unsigned SUBSWITCH_ROWS = NUM_PORTS / SUBSWITCH_SIZE;
+  localparam int unsigned DIRECT_ROW_BASE = 200;
+  localparam int unsigned ESCAPE_ROW = 310;
+  localparam int unsigned BULK_ROW = 320;
+  localparam int unsigned ESCAPE_WAIT_CYCLES = 64;
+  localparam int unsigned STREAM_BACKLOG = 24;
+  localparam real UNIFORM_LOAD_TARGET = 0.80;
+  localparam real STREAM_RATE_TARGET = 0.99;
+
+  // Full-length runs are selected with +full; CI runs the short lengths
+  bit full_length;
+
+  function automatic int unsigned length_or_full(input int unsigned short_value,
+                                                 input int unsigned full_value);
+    return full_length ? full_value : short_value;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Pin counters
+  // ---------------------------------------------------------------------------
+
+  bit          pin_counting;
+  int unsigned rx_data_words   [NUM_PORTS];
+  int unsigned tx_data_words   [NUM_PORTS];
+  int unsigned tx_control_words[NUM_PORTS];
+
+  // Stream into each output, with its switch bubbles
+  int unsigned stream_from     [NUM_PORTS];
+  int unsigned stream_bubbles  [NUM_PORTS];
+  int unsigned stream_backlog  [NUM_PORTS];
+  int unsigned stream_deepest  [NUM_PORTS];
+  int unsigned stream_handoff  [NUM_PORTS];
+  bit          stream_open     [NUM_PORTS];
+
+  function automatic bit is_flit(input link_word_t word);
+    return word.kind inside {KIND_BODY, KIND_HEAD, KIND_TAIL, KIND_SINGLE, KIND_ERROR};
+  endfunction
+
+  function automatic void clear_pin_counts();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      rx_data_words[p]    = 0;
+      tx_data_words[p]    = 0;
+      tx_control_words[p] = 0;
+      stream_bubbles[p]   = 0;
+      stream_backlog[p]   = 0;
+      stream_deepest[p]   = 0;
+      stream_handoff[p]   = 0;
+      stream_open[p]      = 0;
+    end
+  endfunction
+
+  // A cycle with no flit and no control word on the output while more than
+  // STREAM_BACKLOG flits of its stream are inside the router is a switch bubble.
+  // Bubbles between the tail of one packet and the next head are counted apart.
+  always @(posedge clk) begin
+    link_word_t  word;
+    int unsigned in_flight;
+    if (pin_counting) begin
+      for (int p = 1; p < NUM_PORTS; p++) begin
+        if (stream_from[p] == 0) continue;
+        in_flight = rx_data_words[stream_from[p]] - tx_data_words[p];
+        word = link_tx_word[p];
+        if (in_flight > stream_deepest[p]) stream_deepest[p] = in_flight;
+        if (in_flight > STREAM_BACKLOG) begin
+          stream_backlog[p]++;
+          if (!link_tx_valid[p] || !(is_flit(word) || word.kind == KIND_CONTROL)) begin
+            if (stream_open[p]) stream_bubbles[p]++;
+            else stream_handoff[p]++;
+          end
+        end
+        if (link_tx_valid[p] && word.kind == KIND_HEAD) stream_open[p] = 1;
+        else if (link_tx_valid[p] && word.kind inside {KIND_TAIL, KIND_SINGLE, KIND_ERROR})
+          stream_open[p] = 0;
+      end
+
+      for (int p = 1; p < NUM_PORTS; p++) begin
+        word = link_rx_word[p];
+        if (link_rx_valid[p] && is_flit(word)) rx_data_words[p]++;
+        word = link_tx_word[p];
+        if (link_tx_valid[p] && is_flit(word)) tx_data_words[p]++;
+        else if (link_tx_valid[p] && word.kind == KIND_CONTROL) tx_control_words[p]++;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tables and packets
+  // ---------------------------------------------------------------------------
+
+  // Subswitch row of an input, or column of an output
+  function automatic int unsigned group_of(input int unsigned port);
+    return port / SUBSWITCH_SIZE;
+  endfunction
+
+  // Row DIRECT_ROW_BASE + p sends every class to port p only, epoch 0
+  task automatic direct_tables();
+    route_entry_t entry;
+    for (int p = 1; p < NUM_PORTS; p++) begin
+      entry = '0;
+      entry.valid = 1'b1;
+      entry.vc0_port = PORT_W'(p);
+      entry.escape_port = PORT_W'(p);
+      entry.minimal[p] = 1'b1;
+      write_row(DIRECT_ROW_BASE + p, 0, entry);
+    end
+  endtask
+
+  function automatic logic [31:0] direct_header(input int unsigned port);
+    return logical_header(0, 0, 12'(DIRECT_ROW_BASE + port), 16'($urandom));
+  endfunction
+
+  function automatic logic [31:0] one_hop(input int unsigned port);
+    int unsigned hops[PATH_HOPS];
+    for (int h = 0; h < PATH_HOPS; h++) hops[h] = 0;
+    hops[0] = port;
+    return path_header(1, hops);
+  endfunction
+
+  task automatic wait_delivered(input hmk_top_packet packet, input int unsigned limit,
+                                output bit delivered);
+    int unsigned waited;
+    waited = 0;
+    while (packet.delivered == 0 && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    delivered = packet.delivered != 0;
+  endtask
+
+  task automatic wait_buffered(input int unsigned port, input int unsigned expected[NUM_VCS],
+                               input int unsigned limit, input string label);
+    int unsigned waited;
+    bit          reached;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+      reached = 1;
+      for (int v = 0; v < NUM_VCS; v++) if (endpoint_buffered[port][v] != expected[v]) reached = 0;
+    end while (!reached && waited < limit);
+    if (!reached)
+      fail($sformatf(
+           "%s: endpoint %0d holds %0d %0d %0d %0d flits, expected %0d %0d %0d %0d",
+           label,
+           port,
+           endpoint_buffered[port][0],
+           endpoint_buffered[port][1],
+           endpoint_buffered[port][2],
+           endpoint_buffered[port][3],
+           expected[0],
+           expected[1],
+           expected[2],
+           expected[3]
+           ));
+  endtask
+
+  function automatic int unsigned buffered_total(input int unsigned port);
+    int unsigned total;
+    total = 0;
+    for (int v = 0; v < NUM_VCS; v++) total += endpoint_buffered[port][v];
+    return total;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Idle VC0 latency
+  // ---------------------------------------------------------------------------
+
+  // Each round shifts every source to a different target, so one round is a
+  // permutation. Within a round one source per subswitch row is launched at a
+  // time, which keeps every table copy, subswitch and column idle for it.
+  task automatic test_large_latency();
+    int unsigned   offsets [$];
+    hmk_top_packet launched[$];
+    int unsigned   histogram[LARGE_IDLE_LATENCY_LIMIT + 2];
+    int unsigned   worst;
+    int unsigned   samples;
+    longint        total_cycles;
+    string         worst_pair;
+
+    direct_tables();
+    wait_cycles(200);
+
+    if (full_length) for (int k = 0; k < LINKS; k++) offsets.push_back(k);
+    else offsets = '{0, 5, 8, 13, 16, 22, 24, 30};
+
+    foreach (offsets[r]) begin
+      for (int slot = 0; slot < SUBSWITCH_SIZE; slot++) begin
+        for (int row = 0; row < SUBSWITCH_ROWS; row++) begin
+          int unsigned   source;
+          int unsigned   target;
+          hmk_top_packet packet;
+          source = row * SUBSWITCH_SIZE + slot;
+          if (source == MGMT_PORT) continue;
+          target = 1 + (source - 1 + offsets[r]) % LINKS;
+          case ((source + r) % 3)
+            0: packet = make_packet(source, VC_CONTROL, direct_header(target), 1);
+            1: packet = make_packet(source, VC_CONTROL, direct_header(target), 8);
+            default: packet = make_packet(source, VC_CONTROL, one_hop(target), 4);
+          endcase
+          send(packet);
+          launched.push_back(packet);
+        end
+        wait_cycles(40);
+      end
+    end
+    wait_cycles(200);
+
+    foreach (histogram[i]) histogram[i] = 0;
+    worst = 0;
+    samples = 0;
+    total_cycles = 0;
+    foreach (launched[i]) begin
+      int unsigned latency;
+      if (launched[i].rx_pin_cycle == NO_CYCLE || launched[i].tx_head_cycle == NO_CYCLE) begin
+        fail($sformatf("large latency: %s not seen on the pins", launched[i].describe()));
+        continue;
+      end
+      latency = int'(launched[i].tx_head_cycle - launched[i].rx_pin_cycle);
+      samples++;
+      total_cycles += latency;
+      histogram[latency > LARGE_IDLE_LATENCY_LIMIT ? LARGE_IDLE_LATENCY_LIMIT + 1 : latency]++;
+      if (latency > worst) begin
+        worst = latency;
+        worst_pair = $sformatf("%0d to %0d", launched[i].source, launched[i].legal_port[0]);
+      end
+      if (latency > LARGE_IDLE_LATENCY_LIMIT)
+        fail($sformatf(
+             "large latency: %s head took %0d cycles to port %0d, limit %0d",
+             launched[i].describe(),
+             latency,
+             launched[i].legal_port[0],
+             LARGE_IDLE_LATENCY_LIMIT
+             ));
+    end
+    $display("FIGURE large_vc0_idle_latency_pairs %0d", samples);
+    $display("FIGURE large_vc0_idle_latency_cycles %0d", worst);
+    if (samples != 0)
+      $display("FIGURE large_vc0_idle_latency_mean_cycles %0.2f", real'(total_cycles) / samples);
+    for (int i = 0; i <= LARGE_IDLE_LATENCY_LIMIT; i++)
+    if (histogram[i] != 0) $display("FIGURE large_vc0_idle_latency_histogram_%0d %0d", i, histogram[i]);
+    if (histogram[LARGE_IDLE_LATENCY_LIMIT+1] != 0)
+      $display("FIGURE large_vc0_idle_latency_histogram_over %0d",
+               histogram[LARGE_IDLE_LATENCY_LIMIT+1]);
+    $display("SUMMARY large_latency: %0d port pairs, worst %0d cycles (%s)", samples, worst,
+             worst_pair);
+    drain("large_latency");
+    check_delivery("large_latency", lost_total);
+    if (lost_total != 0) fail($sformatf("large latency: %0d packets lost", lost_total));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Use case 1: VC0 under full bulk load
+  // ---------------------------------------------------------------------------
+
+  task automatic test_large_vc0_load();
+    vc0_under_bulk("large_vc0_load", length_or_full(3000, 20000), "large_vc0_tail_under_bulk",
+                   VC0_TAIL_LIMIT);
+    check_counters("large_vc0_load", 1);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Use case 2: uniform random bulk traffic
+  // ---------------------------------------------------------------------------
+
+  task automatic run_uniform(input int unsigned source);
+    int unsigned target;
+    while (traffic_on) begin
+      if (queued_flits(source) < 96) begin
+        do target = 1 + $urandom % LINKS; while (target == source);
+        send(make_packet(source, VC_ESCAPE + $urandom % 3, direct_header(target),
+                         8 + $urandom % 25));
+      end else begin
+        @(posedge clk);
+      end
+    end
+  endtask
+
+  task automatic test_large_uniform();
+    int unsigned window;
+    real         load;
+    real         lowest;
+    real         total;
+    int unsigned lowest_port;
+    string       line;
+
+    window = length_or_full(3000, 20000);
+    direct_tables();
+    traffic_on = 1;
+    for (int p = 1; p < NUM_PORTS; p++) begin
+      fork
+        automatic int unsigned source = p;
+        run_uniform(source);
+      join_none
+    end
+
+    // Steady state before the window opens
+    wait_cycles(1500);
+    clear_pin_counts();
+    pin_counting = 1;
+    wait_cycles(window);
+    pin_counting = 0;
+    traffic_on = 0;
+
+    lowest = 2.0;
+    lowest_port = 0;
+    total = 0.0;
+    line = "";
+    for (int p = 1; p < NUM_PORTS; p++) begin
+      load = real'(tx_data_words[p]) / window;
+      total += load;
+      line = {line, $sformatf(" %0d:%0.3f", p, load)};
+      if (load < lowest) begin
+        lowest = load;
+        lowest_port = p;
+      end
+    end
+    $display("SUMMARY large_uniform: flits per cycle by output over %0d cycles:%s", window, line);
+    line = "";
+    for (int p = 1; p < NUM_PORTS; p++)
+    line = {line, $sformatf(" %0d:%0.3f", p, real'(rx_data_words[p]) / window)};
+    $display("SUMMARY large_uniform: flits per cycle by input:%s", line);
+    $display("FIGURE large_uniform_output_load_min %0.3f", lowest);
+    $display("FIGURE large_uniform_output_load_mean %0.3f", total / LINKS);
+    if (lowest < UNIFORM_LOAD_TARGET)
+      fail($sformatf(
+           "large uniform: output %0d carried %0.3f flits per cycle, target %0.2f",
+           lowest_port,
+           lowest,
+           UNIFORM_LOAD_TARGET
+           ));
+
+    drain("large_uniform");
+    check_delivery("large_uniform", lost_total);
+    if (lost_total != 0) fail($sformatf("large uniform: %0d packets lost", lost_total));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // All inputs sending VC0 to one output
+  // ---------------------------------------------------------------------------
+
+  task automatic test_large_hotspot();
+    localparam int unsigned TARGET = 20;
+    int unsigned     per_source;
+    int unsigned     latencies[$];
+    longint unsigned first_head;
+    longint unsigned last_tail;
+    int unsigned     flits;
+    int unsigned     first_id;
+    route_entry_t    entry;
+
+    entry = '0;
+    entry.valid = 1'b1;
+    entry.vc0_port = PORT_W'(TARGET);
+    entry.escape_port = PORT_W'(TARGET);
+    entry.minimal[TARGET] = 1'b1;
+    write_row(100, 0, entry);
+    wait_cycles(100);
+    per_source = length_or_full(6, 40);
+
+    // Burst with a free-running sink
+    for (int n = 0; n < per_source; n++)
+      for (int p = 1; p < NUM_PORTS; p++)
+        send(make_packet(p, VC_CONTROL, logical_header(0, 0, 12'd100, 16'(n)), 1 + $urandom % 16));
+    drain("large_hotspot");
+    check_delivery("large_hotspot", lost_total);
+    if (lost_total != 0) fail($sformatf("large hotspot: %0d packets lost", lost_total));
+
+    first_head = NO_CYCLE;
+    last_tail = 0;
+    flits = 0;
+    foreach (scoreboard.sent[i]) begin
+      hmk_top_packet packet;
+      packet = scoreboard.sent[i];
+      if (packet.delivered != 1 || packet.tx_tail_cycle == NO_CYCLE) continue;
+      latencies.push_back(int'(packet.tx_tail_cycle - packet.rx_pin_cycle));
+      if (packet.rx_pin_cycle < first_head) first_head = packet.rx_pin_cycle;
+      if (packet.tx_tail_cycle > last_tail) last_tail = packet.tx_tail_cycle;
+      flits += packet.length();
+      if (packet.out_port != TARGET)
+        fail($sformatf("large hotspot: %s left on port %0d", packet.describe(), packet.out_port));
+    end
+    tail_figures("large_hotspot_burst_vc0_tail", latencies);
+    if (last_tail > first_head)
+      $display(
+          "FIGURE large_hotspot_output_utilization %0.3f",
+          real'(flits) / real'(last_tail - first_head)
+      );
+
+    // Paced traffic into a sink that withholds VC0 credits
+    first_id = next_id;
+    credit_hold_percent[TARGET][VC_CONTROL] = 30;
+    traffic_on = 1;
+    for (int p = 1; p < NUM_PORTS; p++) begin
+      fork
+        automatic int unsigned source = p;
+        for (int n = 0; n < per_source; n++) begin
+          wait_cycles(150 + $urandom % 200);
+          send(make_packet(source, VC_CONTROL, logical_header(0, 0, 12'd100, 16'(n)), 8));
+        end
+      join_none
+    end
+    for (int k = 0; k < per_source / 2; k++) begin
+      wait_cycles(200 + $urandom % 200);
+      credit_freeze[TARGET][VC_CONTROL] = 1;
+      wait_cycles(50 + $urandom % 100);
+      credit_freeze[TARGET][VC_CONTROL] = 0;
+    end
+    wait fork;
+    drain("large_hotspot backpressure");
+    check_delivery("large_hotspot backpressure", lost_total);
+    if (lost_total != 0) fail($sformatf("large hotspot: %0d packets lost", lost_total));
+    tail_latencies(VC_CONTROL, 8, first_id, latencies);
+    tail_figures("large_hotspot_backpressure_vc0_tail", latencies);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // One input VC streaming through each subswitch
+  // ---------------------------------------------------------------------------
+
+  task automatic test_large_stream();
+    int unsigned source[SUBSWITCH_ROWS];
+    int unsigned target[SUBSWITCH_ROWS];
+    int unsigned start [SUBSWITCH_ROWS];
+    int unsigned window;
+    int unsigned flits;
+    int unsigned bubbles;
+    real         rate;
+    real         lowest;
+    real         overall;
+
+    window = length_or_full(1000, 6000);
+    lowest = 2.0;
+    overall = 2.0;
+    for (int phase = 0; phase < SUBSWITCH_ROWS; phase++) begin
+      for (int p = 0; p < NUM_PORTS; p++) stream_from[p] = 0;
+      for (int s = 0; s < SUBSWITCH_ROWS; s++) begin
+        source[s] = s * SUBSWITCH_SIZE + 3;
+        target[s] = ((s + phase) % SUBSWITCH_ROWS) * SUBSWITCH_SIZE + 5;
+        stream_from[target[s]] = source[s];
+      end
+      clear_pin_counts();
+      traffic_on = 1;
+      for (int s = 0; s < SUBSWITCH_ROWS; s++) begin
+        fork
+          automatic int unsigned from = source[s];
+          automatic int unsigned to = target[s];
+          while (traffic_on) begin
+            if (queued_packets(from, VC_ADAPTIVE_A) < 3)
+              send(make_packet(from, VC_ADAPTIVE_A, one_hop(to), MAX_PACKET_FLITS));
+            else @(posedge clk);
+          end
+        join_none
+      end
+      pin_counting = 1;
+      wait_cycles(200);
+      for (int s = 0; s < SUBSWITCH_ROWS; s++) begin
+        stream_bubbles[target[s]] = 0;
+        stream_handoff[target[s]] = 0;
+        stream_backlog[target[s]] = 0;
+        tx_control_words[target[s]] = 0;
+      end
+      for (int s = 0; s < SUBSWITCH_ROWS; s++) start[s] = tx_data_words[target[s]];
+      wait_cycles(window);
+      pin_counting = 0;
+      traffic_on = 0;
+
+      for (int s = 0; s < SUBSWITCH_ROWS; s++) begin
+        int unsigned to;
+        to = target[s];
+        flits = tx_data_words[to] - start[s];
+        bubbles = stream_bubbles[to];
+        rate = real'(flits) / real'(flits + bubbles);
+        if (real'(flits) / real'(flits + bubbles + stream_handoff[to]) < overall)
+          overall = real'(flits) / real'(flits + bubbles + stream_handoff[to]);
+        if (rate < lowest) lowest = rate;
+        $display(
+            "SUMMARY large_stream: port %0d to %0d (subswitch %0d,%0d) %0d flits, %0d control words, %0d bubbles in packets and %0d between packets in %0d backlogged cycles, deepest %0d, rate %0.3f, pin rate %0.3f",
+            stream_from[to], to, group_of(stream_from[to]), group_of(to), flits,
+            tx_control_words[to], bubbles, stream_handoff[to], stream_backlog[to],
+            stream_deepest[to], rate, real'(flits) / window);
+        if (rate < STREAM_RATE_TARGET)
+          fail($sformatf(
+               "large stream: port %0d to %0d streamed %0.3f flits per cycle within packets, target %0.2f",
+               stream_from[to],
+               to,
+               rate,
+               STREAM_RATE_TARGET
+               ));
+      end
+      drain($sformatf("large_stream phase %0d", phase));
+    end
+    for (int p = 0; p < NUM_PORTS; p++) stream_from[p] = 0;
+    $display("FIGURE large_stream_rate_in_packet_min %0.3f", lowest);
+    $display("FIGURE large_stream_rate_with_handoff_min %0.3f", overall);
+    check_delivery("large_stream", lost_total);
+    if (lost_total != 0) fail($sformatf("large stream: %0d packets lost", lost_total));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // VC0 past bulk flits held in a subswitch output stage
+  // ---------------------------------------------------------------------------
+
+  task automatic test_large_vc0_past_bulk();
+    localparam int unsigned TARGET = 20;
+    localparam int unsigned BULK_SOURCES[5] = '{17, 18, 3, 10, 28};
+    localparam int unsigned VC0_SOURCES[3] = '{19, 21, 5};
+    route_entry_t entry;
+    int unsigned  latencies[$];
+    int unsigned  first_id;
+    int unsigned  worst;
+    int unsigned  phases;
+
+    entry = '0;
+    entry.valid = 1'b1;
+    entry.vc0_port = PORT_W'(TARGET);
+    entry.escape_port = PORT_W'(TARGET);
+    entry.minimal[TARGET] = 1'b1;
+    write_row(BULK_ROW, 0, entry);
+    wait_cycles(100);
+    phases = length_or_full(3, 12);
+    first_id = next_id;
+
+    traffic_on = 1;
+    foreach (BULK_SOURCES[i]) begin
+      fork
+        automatic int unsigned from = BULK_SOURCES[i];
+        while (traffic_on) begin
+          for (int v = VC_ESCAPE; v < NUM_VCS; v++)
+          if (queued_packets(from, v) < 2)
+            send(make_packet(from, v, logical_header(0, 0, 12'(BULK_ROW), 16'($urandom)),
+                             8 + $urandom % 25));
+          @(posedge clk);
+        end
+      join_none
+    end
+    foreach (VC0_SOURCES[i]) begin
+      fork
+        automatic int unsigned from = VC0_SOURCES[i];
+        while (traffic_on) begin
+          wait_cycles(100 + $urandom % 100);
+          if (traffic_on)
+            send(make_packet(from, VC_CONTROL, logical_header(0, 0, 12'(BULK_ROW), 16'($urandom)),
+                             8));
+        end
+      join_none
+    end
+
+    // Bulk credits at the target stopped, throttled and free in turn
+    for (int k = 0; k < phases; k++) begin
+      for (int v = VC_ESCAPE; v < NUM_VCS; v++) credit_freeze[TARGET][v] = 1;
+      wait_cycles(300);
+      for (int v = VC_ESCAPE; v < NUM_VCS; v++) begin
+        credit_freeze[TARGET][v] = 0;
+        credit_hold_percent[TARGET][v] = 85;
+      end
+      wait_cycles(300);
+      for (int v = VC_ESCAPE; v < NUM_VCS; v++) credit_hold_percent[TARGET][v] = 0;
+      wait_cycles(300);
+    end
+    drain("large_vc0_past_bulk");
+    check_delivery("large_vc0_past_bulk", lost_total);
+    if (lost_total != 0) fail($sformatf("large vc0 past bulk: %0d packets lost", lost_total));
+
+    tail_latencies(VC_CONTROL, 8, first_id, latencies);
+    tail_figures("large_vc0_past_bulk_tail", latencies);
+    worst = 0;
+    foreach (latencies[i]) if (latencies[i] > worst) worst = latencies[i];
+    if (worst > VC0_TAIL_LIMIT)
+      fail($sformatf(
+           "large vc0 past bulk: VC0 tail took %0d cycles, limit %0d", worst, VC0_TAIL_LIMIT));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Shared-pool credits contested by four subswitches
+  // ---------------------------------------------------------------------------
+
+  // Each VC of the target is fed from a different subswitch row. The endpoint
+  // fails any flit beyond the credit rule, and a full pool must be filled
+  // exactly, so a lost pool credit shows as well as a doubly spent one.
+  task automatic test_large_pool_credits();
+    localparam int unsigned TARGET = 13;
+    localparam int unsigned SOURCES[NUM_VCS] = '{2, 9, 17, 26};
+    int unsigned rounds;
+    int unsigned packets;
+    int unsigned total;
+    int unsigned worst_total;
+
+    rounds = length_or_full(40, 400);
+    packets = 6 + rounds / 16;
+    clear_pin_counts();
+    pin_counting = 1;
+    for (int v = 0; v < NUM_VCS; v++) credit_freeze[TARGET][v] = 1;
+    for (int v = 0; v < NUM_VCS; v++)
+      for (int n = 0; n < packets; n++)
+        send(make_packet(SOURCES[v], v, one_hop(TARGET), MAX_PACKET_FLITS));
+    wait_cycles(1200);
+    total = buffered_total(TARGET);
+    $display("SUMMARY large_pool_credits: stalled port %0d filled with %0d %0d %0d %0d flits",
+             TARGET, endpoint_buffered[TARGET][0], endpoint_buffered[TARGET][1],
+             endpoint_buffered[TARGET][2], endpoint_buffered[TARGET][3]);
+    if (total != NUM_VCS * VC_RESERVED + SHARED_POOL)
+      fail($sformatf(
+           "large pool credits: %0d flits in the stalled port, expected %0d",
+           total,
+           NUM_VCS * VC_RESERVED + SHARED_POOL
+           ));
+
+    // Release one or two credits at a time, each raced for by four subswitches
+    worst_total = 0;
+    for (int k = 0; k < rounds; k++) begin
+      int unsigned vc;
+      vc = $urandom % NUM_VCS;
+      credit_freeze[TARGET][vc] = 0;
+      wait_cycles(1 + $urandom % 2);
+      credit_freeze[TARGET][vc] = 1;
+      wait_cycles(60);
+      total = buffered_total(TARGET);
+      if (total > worst_total) worst_total = total;
+      if (total != NUM_VCS * VC_RESERVED + SHARED_POOL &&
+          tx_data_words[TARGET] + 2 <= NUM_VCS * packets * MAX_PACKET_FLITS)
+        fail($sformatf(
+             "large pool credits: round %0d, %0d flits in the stalled port, expected %0d",
+             k,
+             total,
+             NUM_VCS * VC_RESERVED + SHARED_POOL
+             ));
+    end
+    pin_counting = 0;
+    $display("FIGURE large_pool_credits_most_held %0d", worst_total);
+    drain("large_pool_credits");
+    check_delivery("large_pool_credits", lost_total);
+    if (lost_total != 0) fail($sformatf("large pool credits: %0d packets lost", lost_total));
+    check_counters("large_pool_credits", 1);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Escape packet behind a blocked adaptive packet of its input VC
+  // ---------------------------------------------------------------------------
+
+  // Packet A (input 3, VC2) holds output VC2 of port 13 and is stopped by the
+  // sink with its last flits past the input buffer. Packet B behind it finds
+  // both adaptive VCs of port 13 owned and escapes to port 14 on VC1, which
+  // sits in the same subswitch column. B must leave while A is still stopped.
+  task automatic test_large_escape_hold();
+    localparam int unsigned SOURCE = 3;
+    localparam int unsigned BLOCKED = 13;
+    localparam int unsigned ESCAPE = 14;
+    localparam int unsigned FILLER = 25;
+    localparam int unsigned SPARE = 5;
+    localparam int unsigned LENGTH = 8;
+    localparam int unsigned ESCAPE_LIMIT = ESCAPE_WAIT_CYCLES + 200;
+    route_entry_t  entry;
+    hmk_top_packet fillers[$];
+    hmk_top_packet owner;
+    hmk_top_packet blocked;
+    hmk_top_packet escaping;
+    int unsigned   expected[NUM_VCS];
+    bit            delivered;
+
+    entry = '0;
+    entry.valid = 1'b1;
+    entry.vc0_port = PORT_W'(BLOCKED);
+    entry.escape_port = PORT_W'(ESCAPE);
+    entry.minimal[BLOCKED] = 1'b1;
+    write_row(ESCAPE_ROW, 0, entry);
+    wait_cycles(100);
+
+    // Pool and VC1 full, VC2 and VC3 each SPARE credits short of the reserve
+    for (int v = VC_ESCAPE; v < NUM_VCS; v++) credit_freeze[BLOCKED][v] = 1;
+    for (int n = 0; n < (VC_RESERVED + SHARED_POOL) / MAX_PACKET_FLITS; n++)
+      send(make_packet(FILLER, VC_ESCAPE, one_hop(BLOCKED), MAX_PACKET_FLITS));
+    send(make_packet(FILLER, VC_ADAPTIVE_A, one_hop(BLOCKED), VC_RESERVED - SPARE));
+    send(make_packet(FILLER, VC_ADAPTIVE_B, one_hop(BLOCKED), VC_RESERVED - SPARE));
+    expected = '{0, VC_RESERVED + SHARED_POOL, VC_RESERVED - SPARE, VC_RESERVED - SPARE};
+    wait_buffered(BLOCKED, expected, 2000, "large escape hold fill");
+
+    // VC3 owned by a stopped packet from another row, VC2 by A
+    owner = make_packet(FILLER, VC_ADAPTIVE_B, one_hop(BLOCKED), LENGTH);
+    send(owner);
+    blocked = make_packet(SOURCE, VC_ADAPTIVE_A, one_hop(BLOCKED), LENGTH);
+    send(blocked);
+    expected = '{0, VC_RESERVED + SHARED_POOL, VC_RESERVED, VC_RESERVED};
+    wait_buffered(BLOCKED, expected, 400, "large escape hold owners");
+    wait_cycles(50);
+    if (blocked.tx_head_cycle == NO_CYCLE || blocked.delivered != 0)
+      fail($sformatf("large escape hold: %s not stopped at port %0d as set up", blocked.describe(),
+                     BLOCKED));
+
+    escaping = make_packet(SOURCE, VC_ADAPTIVE_A, logical_header(0, 0, 12'(ESCAPE_ROW), 16'h0),
+                           LENGTH);
+    send(escaping);
+    wait_delivered(escaping, ESCAPE_LIMIT + 100, delivered);
+    if (!delivered)
+      fail($sformatf(
+           "large escape hold: escape %s not delivered %0d cycles after %s stopped",
+           escaping.describe(),
+           ESCAPE_LIMIT + 100,
+           blocked.describe()
+           ));
+    else begin
+      $display("FIGURE large_escape_hold_tail_cycles %0d",
+               escaping.tx_tail_cycle - escaping.rx_pin_cycle);
+      if (escaping.out_port != ESCAPE || escaping.out_vc != VC_ESCAPE)
+        fail($sformatf("large escape hold: %s left on port %0d vc %0d", escaping.describe(),
+                       escaping.out_port, escaping.out_vc));
+      if (escaping.tx_tail_cycle - escaping.rx_pin_cycle > ESCAPE_LIMIT)
+        fail($sformatf(
+             "large escape hold: escape packet took %0d cycles, limit %0d",
+             escaping.tx_tail_cycle - escaping.rx_pin_cycle,
+             ESCAPE_LIMIT
+             ));
+    end
+    if (blocked.delivered != 0) fail("large escape hold: packet A completed before the release");
+
+    for (int v = VC_ESCAPE; v < NUM_VCS; v++) credit_freeze[BLOCKED][v] = 0;
+    drain("large_escape_hold");
+    check_delivery("large_escape_hold", lost_total);
+    if (lost_total != 0) fail($sformatf("large escape hold: %0d packets lost", lost_total));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Dispatch
+  // ---------------------------------------------------------------------------
+
+  task automatic run_large_test(input string name);
+    full_length = $test$plusargs("full");
+    if (NUM_PORTS != 32 && name.substr(0, 5) == "large_") begin
+      fail($sformatf("%s needs the large build", name));
+      return;
+    end
+    case (name)
+      "large_latency":        test_large_latency();
+      "large_vc0_load":       test_large_vc0_load();
+      "large_uniform":        test_large_uniform();
+      "large_hotspot":        test_large_hotspot();
+      "large_stream":         test_large_stream();
+      "large_vc0_past_bulk":  test_large_vc0_past_bulk();
+      "large_pool_credits":   test_large_pool_credits();
+      "large_escape_hold":    test_large_escape_hold();
+      default:                fail($sformatf("unknown test %s", name));
+    endcase
+  endtask

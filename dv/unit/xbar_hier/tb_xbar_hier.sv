@@ -1,0 +1,863 @@
+// =============================================================================
+// tb_xbar_hier.sv
+// Hierarchical crossbar against a transaction model
+// =============================================================================
+
+module tb_xbar_hier;
+  import hmk_pkg::*;
+
+  localparam int unsigned COLUMNS = NUM_PORTS / GROUP_SIZE;
+  localparam int unsigned ROWS = NUM_PORTS / GROUP_SIZE;
+  localparam int unsigned ROW_BITS = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int unsigned LANES = 2;
+  localparam int unsigned LANE_VC0 = 0;
+  localparam int unsigned LANE_BULK = 1;
+  localparam int unsigned BUFFER_SLOTS = 4;
+  localparam int unsigned LANE_DEPTH = 4;
+  localparam int unsigned IDLE_CREDITS_LIMIT = 8;
+  localparam int unsigned FIRST_OUT_DELAY = 3;
+  localparam int unsigned VC0_LATENCY_LIMIT = 12;
+  localparam int unsigned MAX_ERRORS_SHOWN = 40;
+
+  // ---------------------------------------------------------------------------
+  // Packets
+  // ---------------------------------------------------------------------------
+
+  class xh_packet;
+    int unsigned     id;
+    int unsigned     in_port;
+    int unsigned     in_vc;
+    int unsigned     out_port;
+    int unsigned     out_vc;
+    bit              escape;
+    bit              cut;
+    xbar_word_t      words          [$];
+    longint unsigned launch_cycle   [$];
+    int unsigned     launched;
+    int unsigned     delivered;
+    bit              granted;
+    bit              released;
+    longint unsigned created;
+    longint unsigned release_cycle;
+    longint unsigned first_out_cycle;
+    longint unsigned done_cycle;
+
+    function int unsigned length();
+      return words.size();
+    endfunction
+
+    function string describe();
+      return $sformatf(
+          "packet %0d (in %0d vc %0d, out %0d vc %0d, %0d flits)",
+          id,
+          in_port,
+          in_vc,
+          out_port,
+          out_vc,
+          words.size()
+      );
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Bench state
+  // ---------------------------------------------------------------------------
+
+  logic            clk;
+  logic            rst_n;
+  longint unsigned cycle;
+  int unsigned     error_count;
+  string           first_error;
+  string           test_name;
+  int unsigned     seed;
+
+  function automatic void fail(input string message);
+    if (error_count == 0) first_error = message;
+    if (error_count < MAX_ERRORS_SHOWN) $display("ERROR %0d: %s", cycle, message);
+    error_count++;
+  endfunction
+
+  // Traffic settings of the running test
+  int unsigned reserved;
+  int unsigned pool;
+  int unsigned launch_gap_percent;
+  int unsigned lane_stall_percent[NUM_PORTS];
+  int unsigned return_percent;
+  bit          credit_block[NUM_PORTS][NUM_VCS];
+  bit          lane_block[NUM_PORTS][LANES];
+
+  xh_packet        pending     [NUM_PORTS][NUM_VCS][$];
+  xh_packet        owner       [NUM_PORTS][NUM_VCS];
+  xh_packet        out_order   [NUM_PORTS][NUM_VCS][$];
+  xh_packet        all_packets [$];
+  int unsigned     next_id;
+
+  // Buffers of a subswitch input are numbered like the VCs
+  int              credits     [NUM_PORTS][COLUMNS][NUM_VCS];
+  xh_packet        claim       [NUM_PORTS][COLUMNS][NUM_VCS];
+  int              spent       [NUM_PORTS][NUM_VCS];
+  int unsigned     spends      [NUM_PORTS][NUM_VCS];
+  int unsigned     paid_flits  [NUM_PORTS][NUM_VCS];
+  int unsigned     held        [NUM_PORTS][NUM_VCS];
+  xbar_word_t      lane        [NUM_PORTS][LANES][$];
+  int unsigned     out_flits   [NUM_PORTS];
+  int unsigned     vc0_worst;
+
+  // ---------------------------------------------------------------------------
+  // Unit under test
+  // ---------------------------------------------------------------------------
+
+  logic       [NUM_PORTS-1:0]                              launch_valid;
+  xbar_word_t [NUM_PORTS-1:0]                              launch_word;
+  logic       [NUM_PORTS-1:0][     VC_W-1:0]               launch_in_vc;
+  logic       [NUM_PORTS-1:0][   PORT_W-1:0]               launch_port;
+  logic       [NUM_PORTS-1:0][     VC_W-1:0]               launch_out_vc;
+  logic       [NUM_PORTS-1:0]                              launch_start;
+  logic       [NUM_PORTS-1:0]                              launch_end;
+  logic       [NUM_PORTS-1:0]                              launch_error;
+  logic       [NUM_PORTS-1:0][  COLUMNS-1:0][NUM_VCS-1:0]  slot_free;
+  logic       [NUM_PORTS-1:0][  NUM_VCS-1:0]               available;
+  logic       [NUM_PORTS-1:0]                              dead;
+  logic       [NUM_PORTS-1:0][    LANES-1:0]               room;
+  logic       [NUM_PORTS-1:0]                              spend;
+  logic       [NUM_PORTS-1:0][     VC_W-1:0]               spend_vc;
+  logic       [NUM_PORTS-1:0][  NUM_VCS-1:0]               vc_busy;
+  logic       [NUM_PORTS-1:0][  NUM_VCS-1:0][ROW_BITS-1:0] vc_owner_row;
+  logic       [NUM_PORTS-1:0]                              out_valid;
+  xbar_word_t [NUM_PORTS-1:0]                              out_word;
+  logic       [NUM_PORTS-1:0]                              release_valid;
+  logic       [NUM_PORTS-1:0][     VC_W-1:0]               release_vc;
+
+  hmk_xbar_hier dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .launch_valid (launch_valid),
+      .launch_word  (launch_word),
+      .launch_in_vc (launch_in_vc),
+      .launch_port  (launch_port),
+      .launch_out_vc(launch_out_vc),
+      .launch_start (launch_start),
+      .launch_end   (launch_end),
+      .launch_error (launch_error),
+      .slot_free    (slot_free),
+      .available    (available),
+      .dead         (dead),
+      .room         (room),
+      .spend        (spend),
+      .spend_vc     (spend_vc),
+      .vc_busy      (vc_busy),
+      .vc_owner_row (vc_owner_row),
+      .out_valid    (out_valid),
+      .out_word     (out_word),
+      .release_valid(release_valid),
+      .release_vc   (release_vc)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Packet construction
+  // ---------------------------------------------------------------------------
+
+  function automatic kind_e kind_of(input int unsigned index, input int unsigned length,
+                                    input bit cut);
+    if (cut && index == length - 1) return KIND_ERROR;
+    if (length == 1) return KIND_SINGLE;
+    if (index == 0) return KIND_HEAD;
+    if (index == length - 1) return KIND_TAIL;
+    return KIND_BODY;
+  endfunction
+
+  // The crossbar steers on the sideband and never decodes the codeword, so
+  // the check bits carry random data here and must come out unchanged
+  function automatic xh_packet make_packet(input int unsigned in_port, input int unsigned in_vc,
+                                           input int unsigned out_port, input bit escape,
+                                           input int unsigned length, input bit cut);
+    xh_packet   packet;
+    xbar_word_t word;
+    packet = new();
+    packet.id = next_id++;
+    packet.in_port = in_port;
+    packet.in_vc = in_vc;
+    packet.out_port = out_port;
+    packet.escape = escape;
+    packet.cut = cut;
+    packet.created = cycle;
+    for (int i = 0; i < length; i++) begin
+      word = '0;
+      word.check = XBAR_CHECK_W'({$urandom, $urandom});
+      word.flit.rewrite = 4'($urandom);
+      word.flit.port = PORT_W'(out_port);
+      word.flit.index = INDEX_W'(i);
+      word.flit.flit.kind = kind_of(i, length, cut);
+      word.flit.flit.data = {packet.id, 8'(i), 24'($urandom)};
+      packet.words.push_back(word);
+    end
+    all_packets.push_back(packet);
+    pending[in_port][in_vc].push_back(packet);
+    return packet;
+  endfunction
+
+  function automatic int unsigned random_length();
+    int unsigned roll;
+    roll = $urandom % 100;
+    if (roll < 25) return 1;
+    if (roll < 60) return 2 + $urandom % 7;
+    return 9 + $urandom % 24;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Downstream credit rule
+  // ---------------------------------------------------------------------------
+
+  function automatic bit rule_allows(input int unsigned port, input int unsigned vc);
+    int unsigned excess;
+    if (spent[port][vc] < reserved) return 1'b1;
+    excess = 0;
+    for (int v = 0; v < NUM_VCS; v++) if (spent[port][v] > reserved) excess += spent[port][v] - reserved;
+    return excess < pool;
+  endfunction
+
+  function automatic bit buffer_within_rule(input int unsigned port);
+    int unsigned excess;
+    excess = 0;
+    for (int v = 0; v < NUM_VCS; v++) if (held[port][v] > reserved) excess += held[port][v] - reserved;
+    return excess <= pool;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Outputs of the unit, as seen at the end of each cycle
+  // ---------------------------------------------------------------------------
+
+  task automatic observe();
+    for (int p = 0; p < NUM_PORTS; p++)
+      for (int c = 0; c < COLUMNS; c++)
+        for (int v = 0; v < NUM_VCS; v++)
+        if (slot_free[p][c][v]) begin
+          if (credits[p][c][v] >= BUFFER_SLOTS)
+            fail($sformatf("slot of input %0d column %0d vc %0d freed with none in use", p, c, v));
+          else credits[p][c][v]++;
+        end
+
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      if (spend[o]) begin
+        if (!available[o][spend_vc[o]])
+          fail($sformatf("credit of port %0d vc %0d drawn while none was available", o, spend_vc[o]));
+        spent[o][spend_vc[o]]++;
+        spends[o][spend_vc[o]]++;
+      end
+      if (out_valid[o]) observe_flit(o, out_word[o]);
+      if (release_valid[o]) observe_release(o, release_vc[o]);
+    end
+  endtask
+
+  task automatic observe_release(input int unsigned port, input int unsigned vc);
+    xh_packet packet;
+    packet = owner[port][vc];
+    if (packet == null) begin
+      fail($sformatf("release of port %0d vc %0d, which has no owner", port, vc));
+      return;
+    end
+    if (packet.launched != packet.length())
+      fail($sformatf("%s released with %0d flits launched", packet.describe(), packet.launched));
+    if (packet.delivered != packet.length() - 1)
+      fail($sformatf(
+           "%s released with %0d flits out, expected all but the last",
+           packet.describe(),
+           packet.delivered
+           ));
+    packet.released = 1;
+    packet.release_cycle = cycle;
+    owner[port][vc] = null;
+  endtask
+
+  task automatic observe_flit(input int unsigned port, input xbar_word_t word);
+    xh_packet    packet;
+    int unsigned vc;
+    int unsigned lane_index;
+    bit          free_pass;
+
+    vc = word.flit.vc;
+    lane_index = (vc == VC_CONTROL) ? LANE_VC0 : LANE_BULK;
+    if (lane[port][lane_index].size() >= LANE_DEPTH)
+      fail($sformatf("port %0d lane %0d taken a flit with no room", port, lane_index));
+    if (word.flit.port != PORT_W'(port))
+      fail($sformatf("flit for port %0d came out of port %0d", word.flit.port, port));
+    if (out_order[port][vc].size() == 0) begin
+      fail($sformatf("port %0d vc %0d: flit %016h of no granted packet", port, vc,
+                     word.flit.flit.data));
+      return;
+    end
+
+    packet = out_order[port][vc][0];
+    if (packet.delivered >= packet.launched) begin
+      fail($sformatf("%s: flit %016h out before it was launched", packet.describe(),
+                     word.flit.flit.data));
+      return;
+    end
+    if (word !== packet.words[packet.delivered])
+      fail($sformatf(
+           "port %0d vc %0d: flit %016h out, expected flit %0d of %s (%016h)",
+           port,
+           vc,
+           word.flit.flit.data,
+           packet.delivered,
+           packet.describe(),
+           packet.words[packet.delivered].flit.flit.data
+           ));
+    if (vc == VC_CONTROL) begin
+      longint unsigned latency;
+      latency = cycle - packet.launch_cycle[packet.delivered];
+      if (latency > vc0_worst) vc0_worst = int'(latency);
+    end
+    if (cycle < packet.launch_cycle[packet.delivered] + FIRST_OUT_DELAY)
+      fail($sformatf("%s flit %0d out %0d cycles after launch", packet.describe(),
+                     packet.delivered, cycle - packet.launch_cycle[packet.delivered]));
+
+    // Every flit spends one credit, except an error end mark to a dead port
+    free_pass = dead[port] && word.flit.flit.kind == KIND_ERROR;
+    if (!free_pass) begin
+      paid_flits[port][vc]++;
+      if (paid_flits[port][vc] > spends[port][vc])
+        fail($sformatf(
+             "port %0d vc %0d: %0d flits out on %0d credits drawn",
+             port,
+             vc,
+             paid_flits[port][vc],
+             spends[port][vc]
+             ));
+    end
+    lane[port][lane_index].push_back(word);
+    out_flits[port]++;
+    if (packet.delivered == 0) packet.first_out_cycle = cycle;
+    packet.delivered++;
+
+    if (packet.delivered == packet.length()) begin
+      if (!packet.released || packet.release_cycle + 1 != cycle)
+        fail($sformatf("%s: last flit out without a release in the cycle before", packet.describe()));
+      packet.done_cycle = cycle;
+      void'(out_order[port][vc].pop_front());
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Output queue and downstream buffer
+  // ---------------------------------------------------------------------------
+
+  task automatic step_downstream();
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      xbar_word_t  word;
+      int unsigned vc;
+      int          pick;
+
+      // VC0 lane first, one flit per cycle onto the link
+      pick = -1;
+      if (lane[o][LANE_VC0].size() != 0) pick = LANE_VC0;
+      else if (lane[o][LANE_BULK].size() != 0) pick = LANE_BULK;
+      if (pick >= 0 && ($urandom % 100) >= lane_stall_percent[o] && !lane_block[o][pick]) begin
+        word = lane[o][pick].pop_front();
+        vc = word.flit.vc;
+        if (dead[o]) begin
+          if (word.flit.flit.kind != KIND_ERROR) spent[o][vc]--;
+        end else begin
+          held[o][vc]++;
+          if (!buffer_within_rule(o) || held[o][vc] > reserved + pool)
+            fail($sformatf(
+                 "port %0d: downstream buffer overflow, vc %0d holds %0d",
+                 o,
+                 vc,
+                 held[o][vc]
+                 ));
+        end
+      end
+
+      // One credit back per cycle
+      if (($urandom % 100) < return_percent) begin
+        int unsigned start;
+        start = $urandom % NUM_VCS;
+        for (int k = 0; k < NUM_VCS; k++) begin
+          int unsigned v;
+          v = (start + k) % NUM_VCS;
+          if (held[o][v] != 0 && !credit_block[o][v]) begin
+            held[o][v]--;
+            if (spent[o][v] == 0) fail($sformatf("port %0d vc %0d: credit back with none spent", o, v));
+            else spent[o][v]--;
+            break;
+          end
+        end
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // VC allocation
+  // ---------------------------------------------------------------------------
+
+  // A packet given VC1 uses buffer 1, every other one the buffer of its input VC
+  function automatic int unsigned buffer_of(input xh_packet packet, input int unsigned vc);
+    return (vc == VC_ESCAPE) ? VC_ESCAPE : packet.in_vc;
+  endfunction
+
+  // A head asking for VC0 or VC1 needs its buffer empty and unclaimed
+  function automatic bit buffer_ready(input xh_packet packet, input int unsigned vc);
+    int unsigned column;
+    int unsigned buffer;
+    if (vc != VC_CONTROL && vc != VC_ESCAPE) return 1'b1;
+    column = packet.out_port / GROUP_SIZE;
+    buffer = buffer_of(packet, vc);
+    return credits[packet.in_port][column][buffer] == BUFFER_SLOTS &&
+        claim[packet.in_port][column][buffer] == null;
+  endfunction
+
+  function automatic bit wants(input xh_packet packet, input int unsigned port,
+                               input int unsigned vc);
+    if (packet.granted || packet.out_port != port) return 1'b0;
+    if (packet.in_vc == VC_CONTROL) return vc == VC_CONTROL;
+    if (packet.in_vc == VC_ESCAPE || packet.escape) return vc == VC_ESCAPE;
+    return vc == VC_ADAPTIVE_A || vc == VC_ADAPTIVE_B;
+  endfunction
+
+  // One grant per output per cycle, oldest request first; a VC released in
+  // this cycle is not given out before the next one
+  task automatic allocate(input bit released[NUM_PORTS][NUM_VCS]);
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      xh_packet best;
+      int       best_vc;
+      best = null;
+      best_vc = -1;
+      for (int v = 0; v < NUM_VCS; v++) begin
+        if (owner[o][v] != null || released[o][v]) continue;
+        for (int p = 0; p < NUM_PORTS; p++)
+          for (int iv = 0; iv < NUM_VCS; iv++) begin
+            xh_packet front;
+            if (pending[p][iv].size() == 0) continue;
+            front = pending[p][iv][0];
+            if (!wants(front, o, v) || !buffer_ready(front, v)) continue;
+            if (best == null || front.created < best.created ||
+                (front.created == best.created && front.id < best.id)) begin
+              best = front;
+              best_vc = v;
+            end
+          end
+      end
+      if (best != null) begin
+        best.granted = 1;
+        best.out_vc = best_vc;
+        foreach (best.words[i]) best.words[i].flit.vc = VC_W'(best_vc);
+        owner[o][best_vc] = best;
+        out_order[o][best_vc].push_back(best);
+        if (best_vc == VC_CONTROL || best_vc == VC_ESCAPE)
+          claim[best.in_port][o / GROUP_SIZE][buffer_of(best, best_vc)] = best;
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Input stage
+  // ---------------------------------------------------------------------------
+
+  task automatic launch();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      xh_packet    best;
+      int          best_vc;
+      int unsigned column;
+      int unsigned buffer;
+      launch_valid[p] <= 1'b0;
+      if (($urandom % 100) < launch_gap_percent) continue;
+      best = null;
+      best_vc = -1;
+      for (int v = 0; v < NUM_VCS; v++) begin
+        xh_packet front;
+        if (pending[p][v].size() == 0) continue;
+        front = pending[p][v][0];
+        if (!front.granted || front.launched == front.length()) continue;
+        column = front.out_port / GROUP_SIZE;
+        if (credits[p][column][buffer_of(front, front.out_vc)] <= 0) continue;
+        if (best == null || (v == VC_CONTROL) ||
+            (best_vc != VC_CONTROL && front.created < best.created)) begin
+          best = front;
+          best_vc = v;
+        end
+      end
+      if (best == null) continue;
+
+      column = best.out_port / GROUP_SIZE;
+      buffer = buffer_of(best, best.out_vc);
+      credits[p][column][buffer]--;
+      launch_valid[p] <= 1'b1;
+      launch_word[p] <= best.words[best.launched];
+      launch_in_vc[p] <= VC_W'(buffer);
+      launch_port[p] <= PORT_W'(best.out_port);
+      launch_out_vc[p] <= VC_W'(best.out_vc);
+      launch_start[p] <= best.launched == 0;
+      launch_end[p] <= best.launched == best.length() - 1;
+      launch_error[p] <= best.cut && best.launched == best.length() - 1;
+      best.launch_cycle.push_back(cycle + 1);
+      best.launched++;
+      if (best.launched == best.length()) begin
+        void'(pending[p][best_vc].pop_front());
+        if (claim[p][column][buffer] == best) claim[p][column][buffer] = null;
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Cycle loop
+  // ---------------------------------------------------------------------------
+
+  bit running;
+
+  always @(posedge clk) begin
+    bit released[NUM_PORTS][NUM_VCS];
+    cycle <= cycle + 1;
+    if (running) begin
+      for (int o = 0; o < NUM_PORTS; o++)
+        for (int v = 0; v < NUM_VCS; v++) released[o][v] = release_valid[o] && release_vc[o] == v;
+      observe();
+      step_downstream();
+      allocate(released);
+      launch();
+      for (int o = 0; o < NUM_PORTS; o++) begin
+        for (int v = 0; v < NUM_VCS; v++) begin
+          available[o][v] <= !credit_block[o][v] && rule_allows(o, v);
+          vc_busy[o][v] <= owner[o][v] != null;
+          vc_owner_row[o][v] <= (owner[o][v] != null) ?
+              ROW_BITS'(owner[o][v].in_port / GROUP_SIZE) : '0;
+        end
+        for (int l = 0; l < LANES; l++)
+          room[o][l] <= !lane_block[o][l] && lane[o][l].size() + 2 <= LANE_DEPTH;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Test helpers
+  // ---------------------------------------------------------------------------
+
+  task automatic wait_cycles(input int unsigned count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  function automatic int unsigned undelivered();
+    int unsigned count;
+    count = 0;
+    foreach (all_packets[i]) if (all_packets[i].delivered != all_packets[i].length()) count++;
+    return count;
+  endfunction
+
+  task automatic drain(input string label, input int unsigned limit);
+    int unsigned waited;
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      lane_stall_percent[o] = 0;
+      for (int v = 0; v < NUM_VCS; v++) credit_block[o][v] = 0;
+      for (int l = 0; l < LANES; l++) lane_block[o][l] = 0;
+    end
+    launch_gap_percent = 0;
+    return_percent = 100;
+    waited = 0;
+    while (undelivered() != 0 && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    wait_cycles(40);
+    if (undelivered() != 0) begin
+      int unsigned shown;
+      shown = 0;
+      fail($sformatf("%s: %0d packets not delivered after %0d cycles", label, undelivered(), limit));
+      foreach (all_packets[i])
+      if (all_packets[i].delivered != all_packets[i].length() && shown++ < 8)
+        $display("NOTE  stuck %s: %0d launched, %0d out, granted %0d", all_packets[i].describe(),
+                 all_packets[i].launched, all_packets[i].delivered, all_packets[i].granted);
+    end
+  endtask
+
+  // Every buffer slot back, every credit either used or kept idle at the assigner
+  task automatic check_rest(input string label);
+    for (int p = 0; p < NUM_PORTS; p++)
+      for (int c = 0; c < COLUMNS; c++)
+        for (int v = 0; v < NUM_VCS; v++)
+        if (credits[p][c][v] != BUFFER_SLOTS)
+          fail($sformatf("%s: input %0d column %0d vc %0d has %0d of %0d slots back", label, p, c, v,
+                         credits[p][c][v], BUFFER_SLOTS));
+    for (int o = 0; o < NUM_PORTS; o++)
+      for (int v = 0; v < NUM_VCS; v++) begin
+        if (owner[o][v] != null) fail($sformatf("%s: port %0d vc %0d still owned", label, o, v));
+        if (spends[o][v] < paid_flits[o][v] || spends[o][v] - paid_flits[o][v] > IDLE_CREDITS_LIMIT)
+          fail($sformatf(
+               "%s: port %0d vc %0d drew %0d credits for %0d flits, at most %0d may stay idle",
+               label,
+               o,
+               v,
+               spends[o][v],
+               paid_flits[o][v],
+               IDLE_CREDITS_LIMIT
+               ));
+        if (held[o][v] != 0) fail($sformatf("%s: port %0d vc %0d holds %0d at rest", label, o, v, held[o][v]));
+      end
+  endtask
+
+  task automatic finish_test();
+    $display("NOTE  %s ends after %0d cycles", test_name, cycle);
+    if (error_count == 0) begin
+      $display("TEST PASSED %s", test_name);
+      $finish;
+    end else begin
+      $display("TEST FAILED %s: %s (%0d errors)", test_name, first_error, error_count);
+      $fatal(1, "failed");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+
+  // Random traffic from every input with backpressure at both ends
+  task automatic test_random(input int unsigned packets_per_port, input int unsigned hot_ports);
+    for (int o = 0; o < NUM_PORTS; o++) lane_stall_percent[o] = 10 + $urandom % 40;
+    launch_gap_percent = 10;
+    return_percent = 60;
+    for (int n = 0; n < packets_per_port; n++) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        int unsigned vc;
+        int unsigned target;
+        int unsigned roll;
+        roll = $urandom % 100;
+        vc = roll < 20 ? VC_CONTROL : roll < 40 ? VC_ESCAPE : roll < 70 ? VC_ADAPTIVE_A : VC_ADAPTIVE_B;
+        target = (hot_ports != 0) ? ($urandom % hot_ports) * (NUM_PORTS / hot_ports) + 3 :
+            $urandom % NUM_PORTS;
+        void'(make_packet(p, vc, target, vc >= VC_ADAPTIVE_A && ($urandom % 100) < 15,
+                          random_length(), 0));
+      end
+      wait_cycles(20 + $urandom % 20);
+      if (n % 8 == 7) begin
+        int unsigned o;
+        int unsigned v;
+        o = $urandom % NUM_PORTS;
+        v = $urandom % NUM_VCS;
+        credit_block[o][v] = 1;
+        wait_cycles(50 + $urandom % 100);
+        credit_block[o][v] = 0;
+      end
+    end
+    drain("random", 100000);
+    check_rest("random");
+    $display("FIGURE xbar_hier_vc0_worst_cycles %0d", vc0_worst);
+  endtask
+
+  // One VC of one input streams to one output per subswitch, four at a time.
+  // The rate within packets shows the subswitch credit loop, and the rate
+  // over the window adds the handoff of the output VC between packets.
+  task automatic test_stream();
+    localparam int unsigned WINDOW = 600;
+    real         lowest;
+    real         overall;
+    int unsigned start    [ROWS];
+    int unsigned first_id;
+    int unsigned body_flits;
+    longint      body_cycles;
+    lowest = 2.0;
+    overall = 2.0;
+    for (int phase = 0; phase < COLUMNS; phase++) begin
+      first_id = next_id;
+      for (int r = 0; r < ROWS; r++) begin
+        int unsigned source;
+        int unsigned target;
+        source = r * GROUP_SIZE + 2;
+        target = ((r + phase) % COLUMNS) * GROUP_SIZE + 6;
+        for (int n = 0; n < 40; n++) void'(make_packet(source, VC_ADAPTIVE_A, target, 0, 32, 0));
+      end
+      wait_cycles(100);
+      for (int r = 0; r < ROWS; r++) start[r] = out_flits[((r + phase) % COLUMNS) * GROUP_SIZE + 6];
+      wait_cycles(WINDOW);
+      for (int r = 0; r < ROWS; r++) begin
+        int unsigned target;
+        real         rate;
+        target = ((r + phase) % COLUMNS) * GROUP_SIZE + 6;
+        rate = real'(out_flits[target] - start[r]) / WINDOW;
+        if (rate < overall) overall = rate;
+        $display("SUMMARY stream: input %0d to output %0d, %0.3f flits per cycle over the window",
+                 r * GROUP_SIZE + 2, target, rate);
+      end
+      drain($sformatf("stream phase %0d", phase), 20000);
+
+      body_flits  = 0;
+      body_cycles = 0;
+      foreach (all_packets[i]) begin
+        if (all_packets[i].id < first_id || all_packets[i].delivered != all_packets[i].length())
+          continue;
+        body_flits += all_packets[i].length() - 1;
+        body_cycles += longint'(all_packets[i].done_cycle - all_packets[i].first_out_cycle);
+      end
+      if (body_cycles != 0 && real'(body_flits) / body_cycles < lowest)
+        lowest = real'(body_flits) / body_cycles;
+    end
+    $display("FIGURE xbar_hier_stream_rate_in_packet_min %0.3f", lowest);
+    $display("FIGURE xbar_hier_stream_rate_with_handoff_min %0.3f", overall);
+    if (lowest < 0.99)
+      fail($sformatf("stream: one VC reached only %0.3f flits per cycle within packets", lowest));
+    check_rest("stream");
+  endtask
+
+  // Bulk stopped both at the subswitch (no credit) and at the column (no room);
+  // VC0 from every row must still pass each stage
+  task automatic test_vc0_first();
+    localparam int unsigned TARGET_A = 13;
+    localparam int unsigned TARGET_B = 21;
+    for (int v = VC_ESCAPE; v < NUM_VCS; v++) credit_block[TARGET_A][v] = 1;
+    lane_block[TARGET_B][LANE_BULK] = 1;
+    return_percent = 100;
+    for (int n = 0; n < 6; n++)
+      for (int r = 0; r < ROWS; r++)
+        for (int k = 0; k < 2; k++) begin
+          void'(make_packet(r * GROUP_SIZE + k, VC_ADAPTIVE_A + k, TARGET_A, 0, 32, 0));
+          void'(make_packet(r * GROUP_SIZE + 4 + k, VC_ESCAPE + k, TARGET_B, 0, 32, 0));
+        end
+    wait_cycles(400);
+    vc0_worst = 0;
+    for (int n = 0; n < 12; n++) begin
+      for (int r = 0; r < ROWS; r++) begin
+        void'(make_packet(r * GROUP_SIZE + 7, VC_CONTROL, (n % 2 == 1) ? TARGET_A : TARGET_B, 0, 8, 0));
+        wait_cycles(30);
+      end
+    end
+    wait_cycles(100);
+    $display("FIGURE xbar_hier_vc0_past_blocked_bulk_worst_cycles %0d", vc0_worst);
+    foreach (all_packets[i])
+    if (all_packets[i].in_vc == VC_CONTROL && all_packets[i].delivered != all_packets[i].length())
+      fail($sformatf("vc0 first: %s held behind stopped bulk", all_packets[i].describe()));
+    if (vc0_worst > VC0_LATENCY_LIMIT)
+      fail($sformatf("vc0 first: a VC0 flit took %0d cycles, limit %0d", vc0_worst, VC0_LATENCY_LIMIT));
+    drain("vc0 first", 50000);
+    check_rest("vc0 first");
+  endtask
+
+  // Downstream buffers of two flits reserved and four shared, fed from every
+  // row at once, so holders at four subswitches contend for each pool credit
+  task automatic test_pool();
+    reserved = 2;
+    pool = 4;
+    return_percent = 20;
+    for (int o = 0; o < NUM_PORTS; o++) lane_stall_percent[o] = 20;
+    for (int n = 0; n < 30; n++) begin
+      for (int r = 0; r < ROWS; r++)
+        for (int v = 0; v < NUM_VCS; v++)
+          void'(make_packet(r * GROUP_SIZE + v, v, (n % 2 == 1) ? 11 : 26, 0, random_length(), 0));
+      wait_cycles(60);
+    end
+    drain("pool", 100000);
+    check_rest("pool");
+  endtask
+
+  // Adaptive packet A stopped downstream with its tail in the subswitch
+  // buffer; escape packet B behind it on the same input VC takes buffer 1
+  // and must still leave
+  task automatic test_escape();
+    localparam int unsigned SOURCE = 3;
+    localparam int unsigned BLOCKED = 13;
+    localparam int unsigned ESCAPE_PORT = 14;
+    xh_packet blocker;
+    xh_packet first;
+    xh_packet escaping;
+    return_percent = 100;
+    for (int v = VC_ADAPTIVE_A; v < NUM_VCS; v++) credit_block[BLOCKED][v] = 1;
+    blocker = make_packet(9, VC_ADAPTIVE_B, BLOCKED, 0, 8, 0);
+    wait_cycles(30);
+    first = make_packet(SOURCE, VC_ADAPTIVE_A, BLOCKED, 0, 3, 0);
+    wait_cycles(30);
+    escaping = make_packet(SOURCE, VC_ADAPTIVE_A, ESCAPE_PORT, 1, 8, 0);
+    wait_cycles(200);
+    if (first.launched != first.length() || first.delivered != 0)
+      fail($sformatf("escape: %s not stopped in the subswitch as set up", first.describe()));
+    if (escaping.delivered != escaping.length())
+      fail($sformatf(
+           "escape: %s delivered %0d of %0d flits while %s is stopped",
+           escaping.describe(),
+           escaping.delivered,
+           escaping.length(),
+           first.describe()
+           ));
+    drain("escape", 20000);
+    check_rest("escape");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    int unsigned watchdog;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "xbar_hier_random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 400000;
+    void'($urandom(seed));
+
+    cycle = 0;
+    error_count = 0;
+    next_id = 1;
+    running = 0;
+    vc0_worst = 0;
+    reserved = VC_RESERVED;
+    pool = SHARED_POOL;
+    launch_gap_percent = 0;
+    return_percent = 100;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      lane_stall_percent[p] = 0;
+      out_flits[p] = 0;
+      for (int v = 0; v < NUM_VCS; v++) begin
+        owner[p][v] = null;
+        spent[p][v] = 0;
+        spends[p][v] = 0;
+        paid_flits[p][v] = 0;
+        held[p][v] = 0;
+        credit_block[p][v] = 0;
+        for (int c = 0; c < COLUMNS; c++) begin
+          credits[p][c][v] = BUFFER_SLOTS;
+          claim[p][c][v] = null;
+        end
+      end
+      for (int l = 0; l < LANES; l++) lane_block[p][l] = 0;
+    end
+    launch_valid = '0;
+    launch_word = '0;
+    launch_in_vc = '0;
+    launch_port = '0;
+    launch_out_vc = '0;
+    launch_start = '0;
+    launch_end = '0;
+    launch_error = '0;
+    available = '0;
+    dead = '0;
+    room = '0;
+    vc_busy = '0;
+    vc_owner_row = '0;
+
+    rst_n = 1'b0;
+    wait_cycles(8);
+    rst_n <= 1'b1;
+    wait_cycles(2);
+    running = 1;
+
+    fork
+      begin
+        wait_cycles(watchdog);
+        fail($sformatf("watchdog: %0d cycles", watchdog));
+        finish_test();
+      end
+    join_none
+
+    case (test_name)
+      "xbar_hier_random":    test_random(40, 0);
+      "xbar_hier_hotspot":   test_random(30, 4);
+      "xbar_hier_stream":    test_stream();
+      "xbar_hier_vc0_first": test_vc0_first();
+      "xbar_hier_pool":      test_pool();
+      "xbar_hier_escape":    test_escape();
+      default:               fail($sformatf("unknown test %s", test_name));
+    endcase
+    finish_test();
+  end
+
+endmodule

@@ -1,0 +1,2 @@
+-f rtl/hmk_large.f
+dv/unit/xbar_hier/tb_xbar_hier.sv
