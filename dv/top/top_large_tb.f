@@ -1,3 +1,4 @@
+--output-groups 32
 -f rtl/hmk_large.f
 +incdir+dv/top
 -f rtl/hmk_assert.f

@@ -548,6 +548,16 @@ module tb_xbar_hier;
     return count;
   endfunction
 
+  function automatic int unsigned downstream_held();
+    int unsigned count;
+    count = 0;
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      for (int v = 0; v < NUM_VCS; v++) count += held[o][v];
+      for (int l = 0; l < LANES; l++) count += lane[o][l].size();
+    end
+    return count;
+  endfunction
+
   task automatic drain(input string label, input int unsigned limit);
     int unsigned waited;
     for (int o = 0; o < NUM_PORTS; o++) begin
@@ -559,6 +569,10 @@ module tb_xbar_hier;
     return_percent = 100;
     waited = 0;
     while (undelivered() != 0 && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    while (downstream_held() != 0 && waited < limit) begin
       @(posedge clk);
       waited++;
     end
