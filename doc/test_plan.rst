@@ -108,6 +108,13 @@ column (for example ``build/tests/hmk_top_tb/top_large_tb/sim +test=large_unifor
 |                     | column                                     |                                    |                      |
 +---------------------+--------------------------------------------+------------------------------------+----------------------+
 
+The large-build top-level tests have not yet run to a verdict. The
+testbench elaborates with the hierarchical crossbar, but the flattened model
+is about 300 MB of C++, and no build finished within the runner limit of
+1,200 s on a loaded host, even split into 32 output groups. It is therefore
+compiled without C++ optimization (dv/top/top_large_tb.f), and the tests are
+listed in dv/known_issues.txt until they have run.
+
 Several cases can only be seen indirectly at the pins. A bulk flit waiting in
 a subswitch output register (large_vc0_past_bulk) shows only as a late VC0
 tail. A pool credit spent twice (large_pool_credits) shows as an endpoint
@@ -124,7 +131,10 @@ The hierarchical crossbar (hmk_xbar_hier) has its own testbench in
 dv/unit/xbar_hier. It plays the input stages, the VC allocators and the output
 queues against the crossbar ports given in the architecture document, and its
 transaction model checks each flit that leaves against the packet that was
-granted the output VC. The checks and tests are listed below.
+granted the output VC. The checks and tests are listed below. All but
+xbar_hier_hotspot passed on the first build of the crossbar, and
+xbar_hier_hotspot failed on a testbench fault that is fixed but not yet
+re-run.
 
 +----------------------+-------------------------------------------------------------------+
 | Test                 | Stimulus and check                                                |

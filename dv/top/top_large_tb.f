@@ -1,3 +1,6 @@
+// The flattened 32-port bench is about 300 MB of C++ and takes over an hour
+// at -Os on a loaded host, so it is compiled without C++ optimization
+-CFLAGS -O0
 --output-groups 32
 -f rtl/hmk_large.f
 +incdir+dv/top
