@@ -131,10 +131,10 @@ The hierarchical crossbar (hmk_xbar_hier) has its own testbench in
 dv/unit/xbar_hier. It plays the input stages, the VC allocators and the output
 queues against the crossbar ports given in the architecture document, and its
 transaction model checks each flit that leaves against the packet that was
-granted the output VC. The checks and tests are listed below. All but
-xbar_hier_hotspot passed on the first build of the crossbar, and
-xbar_hier_hotspot failed on a testbench fault that is fixed but not yet
-re-run.
+granted the output VC. The checks and tests are listed below. All of them
+pass on the crossbar in which a packet given VC1 takes buffer 1 of its input.
+A build of this bench at -O0 takes about 15 minutes on a loaded host, and the
+longest test runs for about 150 s.
 
 +----------------------+-------------------------------------------------------------------+
 | Test                 | Stimulus and check                                                |
