@@ -41,11 +41,14 @@ class Test:
         self.figures = []
 
 
-def read_manifests(root):
-    paths = sorted(glob.glob(os.path.join(root, "dv", "unit", "*", "tests.txt")))
-    top = os.path.join(root, "dv", "top", "tests.txt")
-    if os.path.exists(top):
-        paths.append(top)
+def read_manifests(root, manifests=None):
+    if manifests:
+        paths = [os.path.join(root, path) for path in manifests]
+    else:
+        paths = sorted(glob.glob(os.path.join(root, "dv", "unit", "*", "tests.txt")))
+        top = os.path.join(root, "dv", "top", "tests.txt")
+        if os.path.exists(top):
+            paths.append(top)
     tests = []
     for path in paths:
         with open(path) as handle:
@@ -204,9 +207,11 @@ def main():
     parser.add_argument("-k", dest="filter", default="", help="run tests whose name contains this")
     parser.add_argument("-j", dest="jobs", type=int, default=1, help="parallel builds and runs")
     parser.add_argument("--timeout", type=int, default=DEFAULT_TIMEOUT, help="seconds per test")
+    parser.add_argument("--manifest", action="append", default=[],
+                        help="read this manifest instead of the CI ones (repeatable)")
     args = parser.parse_args()
 
-    tests = [test for test in read_manifests(ROOT) if args.filter in test.name]
+    tests = [test for test in read_manifests(ROOT, args.manifest) if args.filter in test.name]
     if not tests:
         print("no tests selected")
         return 1

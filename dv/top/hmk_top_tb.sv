@@ -561,7 +561,8 @@ module hmk_top_tb;
     logic [11:0] dest;
     int unsigned roll;
     roll = $urandom % 100;
-    if (errors && roll < 4) dest = 12'(TABLE_ROWS + $urandom % (4096 - TABLE_ROWS));
+    if (errors && roll < 4 && TABLE_ROWS < 4096)
+      dest = 12'(TABLE_ROWS + $urandom % (4096 - TABLE_ROWS));
     else dest = 12'($urandom % ROWS_USED);
     if (!errors && !model.half[0][dest].valid) dest = dest - 1;
     return make_packet(
@@ -582,7 +583,7 @@ module hmk_top_tb;
     hops[0] = 1 + $urandom % LINKS;
     count = 1 + $urandom % PATH_HOPS;
     roll = $urandom % 100;
-    if (errors && roll < 3) hops[0] = NUM_PORTS + $urandom % (32 - NUM_PORTS);
+    if (errors && roll < 3 && NUM_PORTS < 32) hops[0] = NUM_PORTS + $urandom % (32 - NUM_PORTS);
     else if (errors && roll < 5) count = 6 + $urandom % 2;
     return make_packet(source, random_vc(), path_header(count, hops), random_length());
   endfunction
@@ -1419,6 +1420,7 @@ module hmk_top_tb;
 `ifdef HMK_TOP_FAULT_TESTS
 `include "dv/top/hmk_top_fault_tests.svh"
 `endif
+`include "hmk_top_large_tests.svh"
 
   // ---------------------------------------------------------------------------
   // Main
@@ -1452,7 +1454,7 @@ module hmk_top_tb;
     wait_cycles(4);
 
     apb.read_expect(ID, ID_VALUE, "ID");
-    apb.read_expect(BUILD, BUILD_SMALL, "BUILD");
+    apb.read_expect(BUILD, NUM_PORTS == 32 ? BUILD_LARGE : BUILD_SMALL, "BUILD");
     wait_links_up("bring-up");
 
     // The fault tests build separately, because every test task is inlined
@@ -1476,7 +1478,7 @@ module hmk_top_tb;
       "top_apb_reset":    test_apb_reset();
       "top_port_restart": test_port_restart();
       "top_link_death":   test_link_death();
-      default:            fail($sformatf("unknown test %s", test_name));
+      default:            run_large_test(test_name);
     endcase
 `endif
     finish_test();
