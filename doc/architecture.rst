@@ -881,9 +881,9 @@ used to force upsets are given in the test plan.
 | Receive word register, transmit word,     | hmk_link      | CRC-8, CRC-16     | Word fails the peer's check and is       |
 | control slot                              |               |                   | replayed                                 |
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
-| Receive results (credit, ack, NAK and     | hmk_link      | Voted             | None                                     |
-| INIT fields, hint), control slot and INIT |               |                   |                                          |
-| snapshot, replay fix register, events     |               |                   |                                          |
+| Receive results (credit, ack, NAK and     | hmk_link      | Not protected     | A credit, acknowledgement or NAK misread |
+| INIT fields, hint), control slot and INIT |               |                   | for one cycle, so a credit is miscounted |
+| snapshot, replay fix register, events     |               |                   | or a replay starts from the wrong word   |
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
 | Credit arbiter pointer                    | hmk_link      | None needed       | Another VC returns its credit first      |
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
