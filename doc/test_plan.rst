@@ -57,19 +57,13 @@ exercise them today.
 |                                  | mgmt_apb_reset, mgmt_core_reset               |
 +----------------------------------+-----------------------------------------------+
 | Large-build crossbar, unit level | xbar_hier_random, xbar_hier_random_s2,        |
-|                                  | xbar_hier_rate, xbar_hier_control             |
+|                                  | xbar_hier_hotspot, xbar_hier_stream,          |
+|                                  | xbar_hier_vc0_first, xbar_hier_pool,          |
+|                                  | xbar_hier_escape                              |
 +----------------------------------+-----------------------------------------------+
 
-The large-build crossbar tests drive hmk_xbar_hier alone from a packet model
-that plays the input stages, the VC allocators and hmk_outq. They check that
-every flit arrives once, unaltered and in order on its output VC, that no flit
-passes without a credit drawn from hmk_outq, that each output VC is released
-once, by its tail, and that no subswitch buffer slot is returned twice. The
-random tests add backpressure on the room signals (30% of cycles low).
-xbar_hier_rate streams 32-flit packets from one input VC to one output and
-must reach one flit per cycle. xbar_hier_control checks that a VC0 head
-reaches the column register three cycles after launch under bulk load. The
-subswitch checker of rtl/assert is bound in these tests.
+The large-build crossbar tests are described in the large-build section
+below.
 
 Top-level fault tests
 =====================
@@ -251,9 +245,10 @@ leaving there.
 Tests
 -----
 
-The fabric tests are listed below. ``make test`` runs the cut versions named
-in dv/top/tests.txt, and ``make fabric`` runs them and then the full-length
-versions of dv/fabric/tests.txt, which are too long for CI.
+The fabric tests are listed below. They run by ``make fabric`` from
+dv/fabric/tests.txt, in a cut version and a full-length version each, and
+they are not part of ``make test`` or CI, because the four-router bench takes
+longer to build than the CI budget allows.
 
 +--------------------+--------------------------------------------------------+
 | Test               | Stimulus and expected outcome                          |
@@ -291,7 +286,7 @@ Results
 
 The fabric binary compiled here in 41 minutes under shared load, and a later
 build of the bench as committed did not finish, so the tests of
-dv/top/tests.txt and dv/fabric/tests.txt have not yet run to a verdict on the
+dv/fabric/tests.txt have not yet run to a verdict on the
 committed bench. The figures below come from an earlier build of the same
 bench, which differed in three ways: the permutation traffic carried 20%
 VC1 packets, the flight computer also sent table-addressed VC0 packets, and
@@ -350,10 +345,12 @@ every packet was delivered once and in order per VC0 source, that no flits of
 two packets interleave within a VC, and that every endpoint credit count is
 back at zero.
 
-A large-build simulation runs much slower than a small-build one, so CI runs
-short versions. The plusarg +full selects the lengths given in the last
-column (for example ``build/tests/hmk_top_tb/top_large_tb/sim +test=large_uniform
-+seed=203 +full`` after a ``make test TESTS=large_``).
+The large-build tests run by ``make large`` from dv/top/large_tests.txt and
+are not part of ``make test`` or CI, because the 32-port bench takes longer
+to build than the CI budget allows. They run short versions by default, and
+the plusarg +full selects the lengths given in the last column (for example
+``build/tests/hmk_top_tb/top_large_tb/sim +test=large_uniform +seed=203
++full`` after ``make large``).
 
 +---------------------+--------------------------------------------+------------------------------------+----------------------+
 | Test                | Stimulus                                   | Seen at the ports                  | CI length, +full     |
@@ -402,7 +399,8 @@ testbench elaborates with the hierarchical crossbar, but the flattened model
 is about 300 MB of C++, and no build finished within the runner limit of
 1,200 s on a loaded host, even split into 32 output groups. It is therefore
 compiled without C++ optimization (dv/top/top_large_tb.f), and the tests are
-listed in dv/known_issues.txt until they have run.
+listed in dv/known_issues.txt until they have run. large_latency ran from a
+manual build of the same bench, not through ``make large``.
 
 Several cases can only be seen indirectly at the pins. A bulk flit waiting in
 a subswitch output register (large_vc0_past_bulk) shows only as a late VC0
