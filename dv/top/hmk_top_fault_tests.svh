@@ -1134,8 +1134,8 @@
       while (!hit && cycle < 200000) begin
         xbar_word_t word;
         @(negedge clk);
-        word = dut.u_switch.u_xbar.out_word[UPSET_TARGET];
-        if (dut.u_switch.u_xbar.out_valid[UPSET_TARGET] && word.flit.flit.data == packet[k].data[5])
+        word = dut.g_switch.u_switch.u_xbar.out_word[UPSET_TARGET];
+        if (dut.g_switch.u_switch.u_xbar.out_valid[UPSET_TARGET] && word.flit.flit.data == packet[k].data[5])
         begin
           case (k)
             0: word.flit.flit.data[20] = ~word.flit.flit.data[20];
@@ -1146,7 +1146,7 @@
               word.check[0] = ~word.check[0];
             end
           endcase
-          dut.u_switch.u_xbar.out_word[UPSET_TARGET] = word;
+          dut.g_switch.u_switch.u_xbar.out_word[UPSET_TARGET] = word;
           hit = 1;
         end
       end
@@ -1213,12 +1213,12 @@
         3: `HMK_FLIP_COPY(dut.g_input[INBUF_PORT].u_inbuf.u_alloc.u_state)
         4: `HMK_FLIP_COPY(dut.g_input[INBUF_PORT].u_inbuf.g_vc[2].u_vc.u_state)
         5: `HMK_FLIP_COPY(dut.g_input[INBUF_PORT].u_inbuf.g_vc[0].u_vc.u_state)
-        6: `HMK_FLIP_COPY(dut.u_switch.u_xbar.u_select)
-        7: `HMK_FLIP_COPY(dut.u_switch.u_xbar.u_valid)
+        6: `HMK_FLIP_COPY(dut.g_switch.u_switch.u_swalloc.u_pick)
+        7: `HMK_FLIP_COPY(dut.g_switch.u_switch.u_xbar.u_valid)
         8: `HMK_FLIP_COPY(dut.g_output[4].u_outq.u_mirror)
         9: `HMK_FLIP_COPY(dut.g_output[4].u_outq.u_send_state)
         10: `HMK_FLIP_COPY(dut.g_output[2].u_outq.u_check_state)
-        11: `HMK_FLIP_COPY(dut.u_switch.g_vcalloc[6].u_vcalloc.u_state)
+        11: `HMK_FLIP_COPY(dut.g_switch.u_switch.g_vcalloc[6].u_vcalloc.u_state)
         default: `HMK_FLIP_COPY(dut.g_link[2].u_link.u_rx.u_state)
       endcase
       wait_cycles(20 + $urandom % 20);
