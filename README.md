@@ -7,9 +7,11 @@ build with a flat crossbar and a 32-port build. Port 0 is the internal
 management port, and every other port exchanges one 80-bit link word per cycle
 with an external serializer.
 
-The 8-port build is integrated and tested end to end. The 32-port build
-elaborates and lints, but its hierarchical crossbar is not built yet, so it is
-not offered as a product (see doc/known_issues.rst).
+The 8-port build is integrated and tested end to end. The 32-port build has
+its hierarchical crossbar of sixteen 8x8 subswitches, which passes its own
+unit tests, but its top-level tests have not run to a verdict and one stage
+misses the clock, so it is not offered as a product yet (see
+doc/known_issues.rst).
 
 ## Block diagram
 
@@ -40,14 +42,21 @@ not offered as a product (see doc/known_issues.rst).
   scrubber and clone walk, path addressing with hop stripping, link groups,
   adaptive minimal and non-minimal selection by a shared cost-order matrix,
   escape fallback to VC1.
-- Switching: VC allocation under the escape rule, speculative separable switch
-  allocation with VC0 first and age order within a class, crossbar words
+- Switching: VC allocation under the escape rule beside the switch input
+  stage, then the output stage and the crossbar straight from the staging
+  registers, VC0 first and age order within a class, a next-owner slot that
+  hands an output VC between packets with no idle cycle, crossbar words
   carried inside a SEC-DED codeword with index and destination checks.
+- Large build: row buses to sixteen 8x8 subswitches with 4-flit buffers per
+  input VC, separate VC0 and bulk output registers, a 4:1 column stage per
+  output, and downstream credits assigned to one subswitch before they are
+  spent.
 - Output: credit mirror of the downstream buffer, VC0 lane past the output
   staging FIFO, head rewrite, congestion estimate and hint export.
-- Fault handling: triplicated, voted, self-refreshing configuration, link-death
-  masking, per-VC packet timeout with truncation by error end marks, port
-  restart.
+- Fault handling: triplicated, voted, self-refreshing configuration and
+  control state, SEC-DED statistics counters, link-death masking, VC0 kept
+  on its group link until the group's VC0 credits return, per-VC packet
+  timeout with truncation by error end marks, port restart.
 - Management: APB slave and in-band requests on port 0, per-port error and
   traffic counters, wrapping epoch counters, indirect table access, interrupt.
 
@@ -56,23 +65,27 @@ The register map is in doc/interface.rst and include/hmk_regs.h.
 ## Measured results
 
 Each figure below is printed by `make test` (the test name is given) on the
-8-port build.
+8-port build, except where the 32-port crossbar unit is named.
 
 | Figure | Result | Limit | Test |
 |---|---|---|---|
 | Idle VC0 head latency, receive pin to transmit pin | 9 cycles | 9 | top_latency |
-| VC0 8-flit tail, 100% bulk load and 10% VC0 per port | mean 16.6, p99 26, max 35 cycles | 60 | top_vc0_load |
-| Same, bit error rate 1e-6 on every link | p99 29, max 46 cycles | 60 plus one replay round trip | top_bit_errors |
-| Seven inputs sending VC0 to one output at 85% load | p99 138, max 178 cycles; output busy 90% when saturated | | top_hotspot |
+| VC0 8-flit tail, 100% bulk load and 10% VC0 per port | mean 17.5, p99 26, max 33 cycles | 60 | top_vc0_load |
+| Same, bit error rate 1e-6 on every link | p99 28, max 38 cycles | 60 plus one replay round trip | top_bit_errors |
+| Seven inputs sending VC0 to one output at 85% load | p99 690, max 721 cycles; output busy 82.5% when saturated | | top_hotspot |
 | Link death declared to port masked | 258 cycles after the cut | 256 + 16 | top_link_death |
-| Link efficiency, both directions saturated | 97.0% | | link_efficiency |
-| Replay round trip, serializer latency 4 | 19 cycles | | link_replay_rtt |
+| Link efficiency, both directions saturated, serializer latency 4, 20 and 40 | 97.0% each | | link_efficiency, link_efficiency_20, link_efficiency_40 |
+| Replay round trip, serializer latency 4, 20 and 40 | 19, 51 and 91 cycles | | link_replay_rtt, link_replay_rtt_20, link_replay_rtt_40 |
 | Back-to-back packets on one output VC | 1.000 flit per cycle | | switch_rate |
+| Output VC handed between inputs, switch core alone | 0 idle cycles in 209 handoffs | | switch_handoff |
 | Table lookups per bank, full load with clone walk and scrubber | 0.45 per cycle | | table_clone |
+| One input VC through one subswitch, 32-port crossbar unit | 1.000 flit per cycle within packets | 1.000 | xbar_hier_stream |
+| VC0 flit past blocked bulk, launch to column register, 32-port crossbar unit | 3 cycles | | xbar_hier_vc0_first |
 
 Synthesis without placement (`make synth UNIT=<unit>`, slow corner, outside
-CI) does not yet meet 600 MHz on every unit. The figures and the failing paths
-are listed in doc/known_issues.rst.
+CI) does not yet meet 600 MHz on every unit, and the switch core of the
+8-port build has no figure yet. The figures and the failing paths are listed
+in doc/known_issues.rst.
 
 ## Use
 
@@ -86,8 +99,11 @@ The test command is `make -j4 -O ci`, which runs the four targets below side by 
 | `make mutants` | The deliberate one-line RTL faults of dv/mutants, each against its test |
 
 Outside CI, `make model` runs the Murphi models of the link protocol (Debian
-package rumur) and `make synth UNIT=<unit>` runs synthesis and timing in the
-OpenROAD flow with ASAP7. The tools used are Verilator 5.052, slang, Yosys with
+package rumur), `make fabric` runs the four-router fabric tests,
+`make large` runs the 32-port top-level tests, and `make synth UNIT=<unit>`
+runs synthesis and timing in the OpenROAD flow with ASAP7. The fabric and
+32-port benches are kept out of CI because they take too long to build, and
+their tests have not yet run to a verdict. The tools used are Verilator 5.052, slang, Yosys with
 read_slang and Verible, as installed on the build machine.
 
 ## Layout
@@ -95,7 +111,7 @@ read_slang and Verible, as installed on the build machine.
 | Folder | Content |
 |---|---|
 | rtl/ | RTL, one folder per unit, interfaces in rtl/if, checkers in rtl/assert, file lists rtl/hmk_small.f and rtl/hmk_large.f |
-| dv/ | Unit testbenches, top-level testbench, Murphi models, mutant table |
+| dv/ | Unit testbenches, top-level testbench, fabric testbench, Murphi models, mutant table |
 | doc/ | Architecture, interface and register map, design review, known issues |
 | syn/ | Synthesis configuration and constraints |
 | include/ | C register header |
