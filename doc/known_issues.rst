@@ -20,65 +20,128 @@ without failing.
 +------+----------------------------------------------+--------------------------------------------------+
 | No.  | Item                                         | Reason or state                                  |
 +======+==============================================+==================================================+
-| K1   | Large build not offered                      | The hierarchical crossbar of sixteen 8x8         |
-|      |                                              | subswitches is not built. The 32-port build      |
-|      |                                              | elaborates with a flat 32x32 switch core, which  |
-|      |                                              | is not the architecture and is not tested.       |
+| K1   | Large build not offered                      | The hierarchical crossbar is built               |
+|      |                                              | (hmk_switch_large, hmk_xbar_hier, sixteen        |
+|      |                                              | hmk_subswitch, 32 hmk_column and 32              |
+|      |                                              | hmk_credit_assign) and passes its own unit tests |
+|      |                                              | (xbar_hier_*). Of the large-build top-level      |
+|      |                                              | tests only large_latency has run (13 cycles      |
+|      |                                              | worst over 248 port pairs, limit 14, from a      |
+|      |                                              | manual build). The others have not run to a      |
+|      |                                              | verdict, see K17.                                |
 +------+----------------------------------------------+--------------------------------------------------+
-| K2   | Separate VC0 output register per subswitch   | Specified, not built (large build).              |
-|      | and shared-pool credits owned by hmk_outq    |                                                  |
+| K2   | Large-build subswitch output stage misses    | Slack -308 ps at the slow corner before          |
+|      | 600 MHz                                      | placement (make synth UNIT=hmk_subswitch         |
+|      |                                              | LARGE=1). The planned fix registers the grant    |
+|      |                                              | and selects the data one cycle later (review     |
+|      |                                              | C8). hmk_column (+507 ps) and hmk_credit_assign  |
+|      |                                              | (+672 ps) meet the clock, hmk_switch_large and   |
+|      |                                              | the whole hmk_xbar_hier were not synthesized.    |
 +------+----------------------------------------------+--------------------------------------------------+
-| K3   | hmk_switch misses 600 MHz                    | Post-synthesis slack -1,121 ps at the slow       |
-|      |                                              | corner without placement (``make synth           |
-|      |                                              | UNIT=hmk_switch``). Cycle c5 chains output       |
-|      |                                              | credit, VC allocation, switch allocation and the |
-|      |                                              | crossbar launch. Not yet split.                  |
+| K3   | hmk_switch timing not measured               | Allocation is split over cycles 5 and 6 and the  |
+|      |                                              | crossbar input register is removed. make synth   |
+|      |                                              | UNIT=hmk_switch did not finish its technology    |
+|      |                                              | mapping within the session, so the slack of both |
+|      |                                              | cycles is unknown. hmk_outq meets 600 MHz with   |
+|      |                                              | +245 ps (make synth UNIT=hmk_outq).              |
 +------+----------------------------------------------+--------------------------------------------------+
-| K4   | hmk_inbuf at the margin                      | Slack -12 ps before placement (``make synth      |
-|      |                                              | UNIT=hmk_inbuf``), mostly one unbuffered RAM     |
-|      |                                              | address net.                                     |
+| K4   | hmk_inbuf at the margin                      | Slack -12 ps before placement (make synth        |
+|      |                                              | UNIT=hmk_inbuf), mostly one unbuffered RAM       |
+|      |                                              | address net. Not rerun since.                    |
 +------+----------------------------------------------+--------------------------------------------------+
-| K5   | Idle VC0 latency uses the spare cycle        | top_latency measures 9 cycles on some seeds      |
-|      |                                              | against the 8 of the stage plan (the limit is    |
-|      |                                              | 9), so no cycle is left for splitting c5 (K3).   |
+| K5   | Idle VC0 latency 9 cycles on some seeds      | top_latency measures 9 against 8 in the stage    |
+|      |                                              | plan (limit 9). The ninth cycle is a             |
+|      |                                              | timer-driven control word that hmk_link_tx loads |
+|      |                                              | the cycle before a head. hmk_outq now announces  |
+|      |                                              | a flit one cycle ahead on hmk_txq_if (coming),   |
+|      |                                              | and the transmitter does not use it yet. The     |
+|      |                                              | large build ties coming low.                     |
 +------+----------------------------------------------+--------------------------------------------------+
-| K6   | VC0 moving back to a re-enabled group link   | Specified (wait until the link carrying VC0 has  |
-|      |                                              | no VC0 flit outstanding), not built. Older VC0   |
-|      |                                              | packets still queued in the neighbor behind a    |
-|      |                                              | dead link can be overtaken through the           |
-|      |                                              | substitute link: open.                           |
+| K6   | VC0 overtaking behind a dead group link      | VC0 moves back to a re-enabled group link only   |
+|      |                                              | after the group's VC0 credits have returned      |
+|      |                                              | (fault_vc0_return). A VC0 packet that the peer   |
+|      |                                              | received whole on the dead link and still holds  |
+|      |                                              | can be overtaken through the substitute link,    |
+|      |                                              | when the link failed toward this router only or  |
+|      |                                              | the peer's VC0 output stays blocked past the     |
+|      |                                              | death decision.                                  |
 +------+----------------------------------------------+--------------------------------------------------+
 | K7   | Epoch accounting after head loss             | A packet destroyed without a readable head       |
 |      |                                              | (double error in a head, packets behind the      |
 |      |                                              | front in a flushed buffer, a discarded replay    |
 |      |                                              | buffer) is not attributed to an epoch. The       |
-|      |                                              | update procedure must bound its wait and read    |
-|      |                                              | the fault counters.                              |
+|      |                                              | interface does not yet state the bound on the    |
+|      |                                              | wait of the update procedure or how the fault    |
+|      |                                              | counters are read when it runs out.              |
 +------+----------------------------------------------+--------------------------------------------------+
 | K8   | Truncation over-count after a link death     | The dead side counts every packet in its replay  |
-|      |                                              | buffer, including packets the peer had already   |
-|      |                                              | received.                                        |
+|      |                                              | buffer as truncated, including packets the peer  |
+|      |                                              | had already received. top_death_escape,          |
+|      |                                              | top_group_death, top_group_vc0_order and         |
+|      |                                              | top_peer_restart fail on it. A count resolved by |
+|      |                                              | the peer's expected number at the retrain is not |
+|      |                                              | in this release, and the register                |
+|      |                                              | LINK_REPLAY_UNKNOWN reads 0.                     |
 +------+----------------------------------------------+--------------------------------------------------+
-| K9   | Use cases 2, 4 (top level) and 5 not tested  | Planned as P1 to P4 in the test plan.            |
+| K9   | Use cases 2 and 5 not passing                | The fabric testbench (dv/fabric, make fabric) is |
+|      |                                              | written, but its tests have not run to a verdict |
+|      |                                              | on the committed bench. Use case 4 runs at the   |
+|      |                                              | top level (top_upset_*), except forced upsets in |
+|      |                                              | the route, table, timer and management groups,   |
+|      |                                              | which are tested at unit level only.             |
 +------+----------------------------------------------+--------------------------------------------------+
-| K10  | Coverage and formal targets not in CI        | Not written yet. Every unit now runs at the top  |
-|      |                                              | level, so both are due.                          |
+| K10  | Coverage and formal targets not in CI        | Not written yet.                                 |
 +------+----------------------------------------------+--------------------------------------------------+
-| K11  | Link throughput at long serializer latency   | With ACKs every 32 words or cycles and a fixed   |
-|      |                                              | 128-cycle NAK timer, throughput fell to about    |
-|      |                                              | 69% at a serializer latency of 40 cycles.        |
-+------+----------------------------------------------+--------------------------------------------------+
-| K12  | Unprotected statistics and timers            | Traffic and error counters and the packet timers |
-|      |                                              | are plain flops. An upset there changes a count  |
-|      |                                              | or truncates a packet early (counted).           |
+| K12  | Unprotected output and link state            | The output fix register, the staging FIFO and    |
+|      |                                              | VC0 lane pointers, the spend and refund pulses   |
+|      |                                              | and the pool shares of hmk_outq are plain flops, |
+|      |                                              | and so are the decoded receive results of        |
+|      |                                              | hmk_link. Repaired copies in hmk_outq,           |
+|      |                                              | hmk_switch and hmk_link are not counted          |
+|      |                                              | (top_upset_voted_other fails).                   |
 +------+----------------------------------------------+--------------------------------------------------+
 | K13  | In-band engine serves one request at a time  | Port 0 stops taking flits until the response to  |
-|      |                                              | the current request has left.                    |
+|      |                                              | the current request has left. The bring-up time  |
+|      |                                              | of a fabric is not yet stated in the             |
+|      |                                              | specification, because the fabric runs have not  |
+|      |                                              | completed.                                       |
 +------+----------------------------------------------+--------------------------------------------------+
-| K14  | Place and route not run                      | ``make pnr`` is not written yet.                 |
+| K14  | Place and route not run                      | make pnr is not written yet.                     |
 +------+----------------------------------------------+--------------------------------------------------+
-| K15  | Handoff of one output VC between inputs      | With seven inputs sending VC0 to one output, the |
-|      |                                              | output is busy 90% of the time (top_hotspot). A  |
-|      |                                              | new owner takes the VC only after the tail of    |
-|      |                                              | the previous packet won the output stage.        |
+| K15  | Output VC handoff at the top level           | The next-owner slot gives back-to-back packets   |
+|      |                                              | from different inputs on one output VC with no   |
+|      |                                              | idle cycle at unit level (switch_handoff,        |
+|      |                                              | utilization 1.000). At the top level, seven      |
+|      |                                              | inputs sending VC0 to one output keep it busy    |
+|      |                                              | only 82.5% of the time (top_hotspot), down from  |
+|      |                                              | 0.902 before the change, and the VC0 tail at 85% |
+|      |                                              | load grows over the run. The cause is not found. |
++------+----------------------------------------------+--------------------------------------------------+
+| K16  | Large-build handoff and uniform throughput   | An output VC passed between packets leaves its   |
+|      |                                              | output idle for four cycles in the large build   |
+|      |                                              | (review C5), and uniform random bulk traffic is  |
+|      |                                              | expected to stay below 80% of link rate (review  |
+|      |                                              | C4). Neither is measured.                        |
++------+----------------------------------------------+--------------------------------------------------+
+| K17  | Fabric and 32-port tests outside CI          | The four-router fabric bench and the 32-port     |
+|      |                                              | top-level bench take longer to build than the CI |
+|      |                                              | budget (41 minutes and over 40 minutes here      |
+|      |                                              | under load), so they run by make fabric and make |
+|      |                                              | large only, and they are not run to a verdict    |
+|      |                                              | yet.                                             |
++------+----------------------------------------------+--------------------------------------------------+
+| K18  | Free-list double error at the top level      | top_upset_free_double expects a flush and a port |
+|      |                                              | restart after double errors in free-list words.  |
+|      |                                              | It fails. The flipped words may be free-list     |
+|      |                                              | entries that are not in use, in which case the   |
+|      |                                              | stimulus and not the design is at fault. Not     |
+|      |                                              | resolved.                                        |
++------+----------------------------------------------+--------------------------------------------------+
+| K19  | Spurious credit refund in the large build    | A flit granted without a credit while its port   |
+|      |                                              | is dead, and arriving after the port is live     |
+|      |                                              | again, makes hmk_outq refund a credit that was   |
+|      |                                              | never drawn.                                     |
++------+----------------------------------------------+--------------------------------------------------+
+| K20  | hmk_mgmt over the split size                 | hmk_mgmt.sv holds about 850 lines and should be  |
+|      |                                              | split.                                           |
 +------+----------------------------------------------+--------------------------------------------------+

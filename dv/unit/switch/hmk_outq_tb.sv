@@ -112,6 +112,7 @@ module hmk_outq_tb;
   int unsigned        xbar_error_events;
   int unsigned        sent_flits;
   int unsigned        leave_events;
+  int unsigned        leave_epoch_events;
   string              test_name;
   int unsigned        seed;
 
@@ -294,6 +295,7 @@ module hmk_outq_tb;
     corrected_events += events.ecc_corrected;
     xbar_error_events += events.xbar_error;
     leave_events += events.leave;
+    leave_epoch_events += events.leave_epoch;
     if (credit.spend && !credit.available[credit.spend_vc]) fail("spend without a credit");
     if (tx.valid && !live) fail("flit sent on a dead port");
     if (!rst_n && in_reset > 0 && (tx.valid || credit.dead)) fail("output active during reset");
@@ -441,6 +443,20 @@ module hmk_outq_tb;
       if (leave_events != ended)
         fail($sformatf("%0d leave events, expected %0d", leave_events, ended));
     end
+
+    // Leaves of epoch 1, from the heads as rewritten by the model
+    begin
+      int ended_epoch;
+      ended_epoch = 0;
+      for (int k = 0; k < packet_count; k++) begin
+        logic [63:0] head;
+        head = rewrite_head(packet_head[k], packet_rewrite[k]);
+        if (packet_expect[k] > 0 && head[FLIT_W-2]) ended_epoch++;
+      end
+      if (leave_epoch_events != ended_epoch)
+        fail($sformatf("%0d epoch 1 leave events, expected %0d", leave_epoch_events,
+                       ended_epoch));
+    end
   endtask
 
   // A VC0 flit never waits behind a full bulk FIFO
@@ -578,6 +594,7 @@ module hmk_outq_tb;
     corrected_events  = 0;
     xbar_error_events = 0;
     leave_events      = 0;
+    leave_epoch_events = 0;
     sent_flits        = 0;
     packet_count      = 0;
     credit_rate       = 100;

@@ -168,6 +168,7 @@ module hmk_switch_tb;
   route_phase_e        route_phase       [         NP] [NUM_VCS];
   int                  route_timer       [         NP] [NUM_VCS];
   bit                  hold_front        [         NP] [NUM_VCS];
+  bit                  route_stall       [         NP] [NUM_VCS];
   bit                  refill_gap;
   longint              last_pop          [         NP] [NUM_VCS];
 
@@ -431,7 +432,7 @@ module hmk_switch_tb;
           end
           ROUTE_WAIT: begin
             route_timer[p][v]--;
-            if (route_timer[p][v] <= 0) begin
+            if (route_timer[p][v] <= 0 && !route_stall[p][v]) begin
               route_phase[p][v] = ROUTE_VALID;
               packet_routed[queue[p][v][0].packet] = cycle + 1;
             end
@@ -812,6 +813,46 @@ module hmk_switch_tb;
     if (!packet_done[second]) fail("abort did not release output VC0");
   endtask
 
+  // A VC0 head that may not send yet must not take the input's picks from a
+  // bulk packet streaming beside it: first an unrouted head, then a routed
+  // head whose output VC0 has both an owner and a next owner
+  task automatic test_waiting_heads();
+    int stream;
+    int owner;
+    rate_port = 3;
+
+    rate_first = -1;
+    rate_flits = 0;
+    route_stall[1][VC_CONTROL] = 1;
+    void'(add_packet(1, VC_CONTROL, 5, 4'b0001, 4));
+    stream = add_packet(1, VC_ADAPTIVE_A, 3, 4'b1100, 24);
+    while (!packet_done[stream] && cycle < 4000) step();
+    $display("FIGURE switch_unrouted_head_stream %0d flits in %0d cycles", rate_flits,
+             rate_last - rate_first + 1);
+    if (rate_flits != 24 || rate_last - rate_first + 1 != 24)
+      fail($sformatf("stream beside an unrouted head took %0d cycles for %0d flits",
+                     rate_last - rate_first + 1, rate_flits));
+    route_stall[1][VC_CONTROL] = 0;
+    drain(cycle + 2000);
+
+    rate_first = -1;
+    rate_flits = 0;
+    owner = add_packet(4, VC_CONTROL, 5, 4'b0001, 32);
+    repeat (3) step();
+    void'(add_packet(6, VC_CONTROL, 5, 4'b0001, 4));
+    stream = add_packet(1, VC_ADAPTIVE_A, 3, 4'b1100, 24);
+    repeat (5) step();
+    void'(add_packet(1, VC_CONTROL, 5, 4'b0001, 4));
+    while (!packet_done[stream] && cycle < 8000) step();
+    $display("FIGURE switch_waiting_head_stream %0d flits in %0d cycles", rate_flits,
+             rate_last - rate_first + 1);
+    if (packet_done[owner]) fail("VC0 owner ended before the stream, so the case was not set up");
+    if (rate_flits != 24 || rate_last - rate_first + 1 != 24)
+      fail($sformatf("stream beside a waiting VC0 head took %0d cycles for %0d flits",
+                     rate_last - rate_first + 1, rate_flits));
+    drain(cycle + 2000);
+  endtask
+
   // Core reset in mid-traffic, then traffic from the first cycle after it
   task automatic test_reset();
     int fresh;
@@ -907,6 +948,7 @@ module hmk_switch_tb;
       for (int v = 0; v < NUM_VCS; v++) begin
         route_phase[p][v] = ROUTE_NONE;
         hold_front[p][v]  = 0;
+        route_stall[p][v] = 0;
         last_pop[p][v]    = -10;
         down_count[p][v]  = 0;
         down_open[p][v]   = -1;
@@ -928,6 +970,7 @@ module hmk_switch_tb;
       "switch_flip":     test_flip();
       "switch_dead":     test_dead();
       "switch_abort":    test_abort();
+      "switch_waiting":  test_waiting_heads();
       "switch_reset":    test_reset();
       "switch_latency":  test_latency();
       default:           fail({"unknown test ", test_name});
