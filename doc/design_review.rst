@@ -116,10 +116,11 @@ are listed below. A test named as passing passed on the small build.
 | R12  | Table read plus SEC-DED correction takes     | High     | Correction kept off the common     | top_latency measures 9 cycles    |
 |      | about 1.9 ns, and correction plus head       |          | path. Data is used as read, the    | idle on the small build (known   |
 |      | rewrite plus CRC at the transmitter about    |          | syndrome is computed in parallel,  | issue K5). hmk_outq meets 600    |
-|      | 2.4 ns. Splitting them uses up the 9 cycles  |          | and a non-zero syndrome cancels    | MHz before placement (make       |
-|      | of the small build.                          |          | and repeats the step.              | synth). The switch core of the   |
-|      |                                              |          |                                    | small build has no timing figure |
-|      |                                              |          |                                    | yet (K3).                        |
+|      | 2.4 ns. Splitting them uses up the 9 cycles  |          | and a non-zero syndrome cancels    | MHz before placement (make synth |
+|      | of the small build.                          |          | and repeats the step.              | UNIT=hmk_outq). The switch core  |
+|      |                                              |          |                                    | misses by 573.9 ps in cycle 5    |
+|      |                                              |          |                                    | (make synth UNIT=hmk_switch,     |
+|      |                                              |          |                                    | K3).                             |
 +------+----------------------------------------------+----------+------------------------------------+----------------------------------+
 | R13  | With 8-flit packets eight ports need one     | Medium   | Two banks per copy, split by the   | table_clone passes (clone walk   |
 |      | lookup every cycle, which leaves no cycle    |          | low destination bit. Maintenance   | of 256 rows in 767 cycles under  |

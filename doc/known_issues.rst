@@ -38,12 +38,15 @@ without failing.
 |      |                                              | (+672 ps) meet the clock, hmk_switch_large and   |
 |      |                                              | the whole hmk_xbar_hier were not synthesized.    |
 +------+----------------------------------------------+--------------------------------------------------+
-| K3   | hmk_switch timing not measured               | Allocation is split over cycles 5 and 6 and the  |
-|      |                                              | crossbar input register is removed. make synth   |
-|      |                                              | UNIT=hmk_switch did not finish its technology    |
-|      |                                              | mapping within the session, so the slack of both |
-|      |                                              | cycles is unknown. hmk_outq meets 600 MHz with   |
-|      |                                              | +245 ps (make synth UNIT=hmk_outq).              |
+| K3   | hmk_switch misses 600 MHz                    | Post-synthesis slack -573.9 ps at the slow       |
+|      |                                              | corner without placement (make synth             |
+|      |                                              | UNIT=hmk_switch), against -1,121 ps before       |
+|      |                                              | allocation was split over cycles 5 and 6. The    |
+|      |                                              | worst paths run from the live-port input through |
+|      |                                              | VC allocation into the route acknowledgement and |
+|      |                                              | the allocation records, in cycle 5. hmk_outq     |
+|      |                                              | meets 600 MHz with +245 ps (make synth           |
+|      |                                              | UNIT=hmk_outq).                                  |
 +------+----------------------------------------------+--------------------------------------------------+
 | K4   | hmk_inbuf at the margin                      | Slack -12 ps before placement (make synth        |
 |      |                                              | UNIT=hmk_inbuf), mostly one unbuffered RAM       |

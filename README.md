@@ -83,9 +83,8 @@ Each figure below is printed by `make test` (the test name is given) on the
 | VC0 flit past blocked bulk, launch to column register, 32-port crossbar unit | 3 cycles | | xbar_hier_vc0_first |
 
 Synthesis without placement (`make synth UNIT=<unit>`, slow corner, outside
-CI) does not yet meet 600 MHz on every unit, and the switch core of the
-8-port build has no figure yet. The figures and the failing paths are listed
-in doc/known_issues.rst.
+CI) does not yet meet 600 MHz on every unit. The figures and the failing
+paths are listed in doc/known_issues.rst.
 
 ## Use
 
