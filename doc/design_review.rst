@@ -27,11 +27,9 @@ are listed below. A test named as passing passed on the small build.
 |      | still holds 150 of its flits. A restarts its |          | held and the credits still to be   | link_restart_full pass (hmk_link |
 |      | credit mirror at zero and overfills B, and   |          | sent. A side restarts its mirror   | pair, credit conservation        |
 |      | the late credits from B then drive the count |          | from those counts whenever either  | checked), and top_port_restart   |
-|      | of A below zero.                             |          | side lost its state.               | passes. top_retrain_held (top    |
-|      |                                              |          |                                    | level, endpoint holds 150 flits  |
-|      |                                              |          |                                    | across a router restart) is      |
-|      |                                              |          |                                    | listed as known, because its     |
-|      |                                              |          |                                    | last version has not yet run.    |
+|      | of A below zero.                             |          | side lost its state.               | and top_retrain_held (top level, |
+|      |                                              |          |                                    | endpoint holds 150 flits across  |
+|      |                                              |          |                                    | a router restart) pass.          |
 +------+----------------------------------------------+----------+------------------------------------+----------------------------------+
 | R2   | A sends a single-flit packet as word 37 and  | High     | An INIT carries the expected       | top_drop_exactly_once (200-cycle |
 |      | the link drops. A cannot tell whether B took |          | sequence number, and a side that   | cut, a word lost each way and    |

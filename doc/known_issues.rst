@@ -79,12 +79,11 @@ without failing.
 +------+----------------------------------------------+--------------------------------------------------+
 | K8   | Truncation over-count after a link death     | The dead side counts every packet in its replay  |
 |      |                                              | buffer as truncated, including packets the peer  |
-|      |                                              | had already received. top_death_escape,          |
-|      |                                              | top_group_death, top_group_vc0_order and         |
-|      |                                              | top_peer_restart fail on it. A count resolved by |
-|      |                                              | the peer's expected number at the retrain is not |
-|      |                                              | in this release, and the register                |
-|      |                                              | LINK_REPLAY_UNKNOWN reads 0.                     |
+|      |                                              | had already received. top_group_death,           |
+|      |                                              | top_group_vc0_order and top_peer_restart fail on |
+|      |                                              | it. A count resolved by the peer's expected      |
+|      |                                              | number at the retrain is not in this release,    |
+|      |                                              | and the register LINK_REPLAY_UNKNOWN reads 0.    |
 +------+----------------------------------------------+--------------------------------------------------+
 | K9   | Use cases 2 and 5 not passing                | The fabric testbench (dv/fabric, make fabric) is |
 |      |                                              | written, but its tests have not run to a verdict |
@@ -147,4 +146,15 @@ without failing.
 +------+----------------------------------------------+--------------------------------------------------+
 | K20  | hmk_mgmt over the split size                 | hmk_mgmt.sv holds about 850 lines and should be  |
 |      |                                              | split.                                           |
++------+----------------------------------------------+--------------------------------------------------+
+| K21  | Escape-VC death case not set up              | top_death_escape fails because on its seed no    |
+|      |                                              | VC1 packet is open on the port when its link     |
+|      |                                              | dies, so the case of a link dying mid-packet on  |
+|      |                                              | the escape VC is not yet reached at the top      |
+|      |                                              | level.                                           |
++------+----------------------------------------------+--------------------------------------------------+
+| K22  | VC0 wait after a group link dies             | In top_group_vc0_order a VC0 tail took up to     |
+|      |                                              | 1,906 cycles after the port was masked, although |
+|      |                                              | VC0 moved to the other link of the group. The    |
+|      |                                              | cause is not traced.                             |
 +------+----------------------------------------------+--------------------------------------------------+
