@@ -73,6 +73,8 @@ Each figure below is printed by `make test` (the test name is given) on the
 | VC0 8-flit tail, 100% bulk load and 10% VC0 per port | mean 17.5, p99 26, max 33 cycles | 60 | top_vc0_load |
 | Same, bit error rate 1e-6 on every link | p99 28, max 38 cycles | 60 plus one replay round trip | top_bit_errors |
 | Seven inputs sending VC0 to one output at 85% load | p99 690, max 721 cycles; output busy 82.5% when saturated | | top_hotspot |
+| Word error rate 1e-3 on every link | nothing lost or duplicated, every CRC failure counted | | top_ber_stress |
+| Forced single and double upsets under traffic in input buffer, pointers, table rows, crossbar words and voted registers | singles corrected and counted, doubles contained and counted | | top_upset_inbuf, top_upset_next_double, top_upset_table, top_upset_xbar, top_upset_voted |
 | Link death declared to port masked | 258 cycles after the cut | 256 + 16 | top_link_death |
 | Link efficiency, both directions saturated, serializer latency 4, 20 and 40 | 97.0% each | | link_efficiency, link_efficiency_20, link_efficiency_40 |
 | Replay round trip, serializer latency 4, 20 and 40 | 19, 51 and 91 cycles | | link_replay_rtt, link_replay_rtt_20, link_replay_rtt_40 |
