@@ -1,6 +1,6 @@
-// Compiled without C++ optimization to keep the build of sixteen
-// subswitch copies within the runner limit
--CFLAGS -O0
---output-groups 16
+// Loops are left rolled, because unrolling them in sixteen subswitch copies
+// makes about 85 MB of C++ that takes longer to compile than CI allows
+--unroll-count 1
+-CFLAGS -O1
 -f rtl/hmk_large.f
 dv/unit/xbar_hier/tb_xbar_hier.sv
