@@ -43,7 +43,8 @@ fabric:
 	$(PYTHON) scripts/run_tests.py -j $(JOBS) --manifest dv/fabric/tests.txt --timeout 3600
 
 large:
-	$(PYTHON) scripts/run_tests.py -j $(JOBS) --manifest dv/top/large_tests.txt --timeout 1800
+	$(PYTHON) scripts/run_tests.py -j $(JOBS) --manifest dv/top/large_tests.txt --timeout 1800 \
+	    --build-timeout 3600 $(if $(TESTS),-k $(TESTS))
 
 # The Murphi models run outside CI
 model:

@@ -101,7 +101,7 @@ def build_dir(output, top, filelist):
     return os.path.join(output, "tests", top, stem)
 
 
-def build(root, output, top, filelist, make_jobs):
+def build(root, output, top, filelist, make_jobs, timeout=BUILD_TIMEOUT):
     directory = build_dir(output, top, filelist)
     os.makedirs(directory, exist_ok=True)
     command = ["verilator"] + VERILATOR_FLAGS + [
@@ -114,7 +114,7 @@ def build(root, output, top, filelist, make_jobs):
         handle.flush()
         try:
             result = subprocess.run(command, cwd=root, stdout=handle, stderr=subprocess.STDOUT,
-                                    env=clean_environment(), timeout=BUILD_TIMEOUT)
+                                    env=clean_environment(), timeout=timeout)
             ok = result.returncode == 0
         except subprocess.TimeoutExpired:
             ok = False
@@ -174,13 +174,15 @@ def run(root, output, test, timeout):
         test.detail += f" ({log})"
 
 
-def run_tests(root, tests, jobs=1, timeout=DEFAULT_TIMEOUT, output=None):
+def run_tests(root, tests, jobs=1, timeout=DEFAULT_TIMEOUT, output=None,
+              build_timeout=BUILD_TIMEOUT):
     output = output or build_root(root)
     targets = sorted({(test.top, test.filelist) for test in tests})
-    make_jobs = max(1, 2 // jobs)
+    make_jobs = max(1, 2 // min(jobs, len(targets)))
     built = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = {pool.submit(build, root, output, top, filelist, make_jobs): (top, filelist)
+        futures = {pool.submit(build, root, output, top, filelist, make_jobs, build_timeout):
+                   (top, filelist)
                    for top, filelist in targets}
         for future in concurrent.futures.as_completed(futures):
             built[futures[future]] = future.result()
@@ -207,6 +209,8 @@ def main():
     parser.add_argument("-k", dest="filter", default="", help="run tests whose name contains this")
     parser.add_argument("-j", dest="jobs", type=int, default=1, help="parallel builds and runs")
     parser.add_argument("--timeout", type=int, default=DEFAULT_TIMEOUT, help="seconds per test")
+    parser.add_argument("--build-timeout", type=int, default=BUILD_TIMEOUT,
+                        help="seconds per build")
     parser.add_argument("--manifest", action="append", default=[],
                         help="read this manifest instead of the CI ones (repeatable)")
     args = parser.parse_args()
@@ -216,7 +220,7 @@ def main():
         print("no tests selected")
         return 1
     known = read_known_issues(ROOT)
-    run_tests(ROOT, tests, max(1, args.jobs), args.timeout)
+    run_tests(ROOT, tests, max(1, args.jobs), args.timeout, build_timeout=args.build_timeout)
 
     width = max(len(test.name) for test in tests)
     print(f"{'test':<{width}}  {'result':<12}  {'seconds':>7}  detail")

@@ -1,6 +1,8 @@
-// The flattened 32-port bench is about 300 MB of C++ and takes over an hour
-// at -Os on a loaded host, so it is compiled without C++ optimization
--CFLAGS -O0
+// Loops are left rolled. Unrolled once per port, subswitch and endpoint they
+// made about 290 MB of C++, and rolled the model is about 235 MB, so the C++
+// can be compiled at -O1 in about the time the unrolled one took at -O0.
+--unroll-count 1
+-CFLAGS -O1
 --output-groups 32
 -f rtl/hmk_large.f
 +incdir+dv/top
