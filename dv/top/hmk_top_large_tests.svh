@@ -11,6 +11,7 @@
   localparam int unsigned BULK_ROW = 320;
   localparam int unsigned ESCAPE_WAIT_CYCLES = 64;
   localparam int unsigned STREAM_BACKLOG = 24;
+  localparam int unsigned SINK_EMPTY_LIMIT = 2000;
   localparam real UNIFORM_LOAD_TARGET = 0.80;
   localparam real STREAM_RATE_TARGET = 0.99;
 
@@ -167,6 +168,20 @@
     for (int v = 0; v < NUM_VCS; v++) total += endpoint_buffered[port][v];
     return total;
   endfunction
+
+  // A sink returns one credit per cycle, so a port that held a full buffer
+  // needs about 500 cycles to empty. The drain of the testbench allows less.
+  task automatic wait_sink_empty(input int unsigned port, input string label);
+    int unsigned waited;
+    waited = 0;
+    while (buffered_total(port) != 0 && waited < SINK_EMPTY_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (buffered_total(port) != 0)
+      fail($sformatf("%s: endpoint %0d still holds %0d flits after %0d cycles", label, port,
+                     buffered_total(port), SINK_EMPTY_LIMIT));
+  endtask
 
   // ---------------------------------------------------------------------------
   // Idle VC0 latency
@@ -634,6 +649,8 @@
     end
     pin_counting = 0;
     $display("FIGURE large_pool_credits_most_held %0d", worst_total);
+    for (int v = 0; v < NUM_VCS; v++) credit_freeze[TARGET][v] = 0;
+    wait_sink_empty(TARGET, "large_pool_credits");
     drain("large_pool_credits");
     check_delivery("large_pool_credits", lost_total);
     if (lost_total != 0) fail($sformatf("large pool credits: %0d packets lost", lost_total));
@@ -720,7 +737,12 @@
     if (blocked.delivered != 0) fail("large escape hold: packet A completed before the release");
 
     for (int v = VC_ESCAPE; v < NUM_VCS; v++) credit_freeze[BLOCKED][v] = 0;
+    wait_sink_empty(BLOCKED, "large_escape_hold");
     drain("large_escape_hold");
+    if (!delivered)
+      note($sformatf("large escape hold: after the release %s left on port %0d vc %0d, tail at %0d",
+                     escaping.describe(), escaping.out_port, escaping.out_vc,
+                     longint'(escaping.tx_tail_cycle)));
     check_delivery("large_escape_hold", lost_total);
     if (lost_total != 0) fail($sformatf("large escape hold: %0d packets lost", lost_total));
   endtask
