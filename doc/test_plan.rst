@@ -456,8 +456,8 @@ listed in dv/known_issues.txt.
 | large_stream        | Fail    | 0.969 flits per cycle within packets on each of the 16   |
 |                     |         | subswitches, target 0.99, 0.913 with handoffs            |
 +---------------------+---------+----------------------------------------------------------+
-| large_vc0_past_bulk | No      | Still running past its expected length of about 3,500    |
-|                     | verdict | cycles when this table was written                       |
+| large_vc0_past_bulk | No      | Stopped by a wall-clock limit of 3,000 s on the loaded   |
+|                     | verdict | host, far past its expected 3,500 cycles, with no output |
 +---------------------+---------+----------------------------------------------------------+
 | large_pool_credits  | Fail    | Stalled port holds 509 flits (256, 83, 84, 86 by VC),    |
 |                     |         | expected 512, never more in 40 releases, no overflow     |
