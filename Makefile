@@ -38,9 +38,12 @@ mutants:
 	$(PYTHON) scripts/mutants.py run -j $(JOBS)
 
 # Fabric and 32-port top-level runs stay outside CI, because their benches
-# take too long to build for the CI budget
+# take too long to build for the CI budget. FABRIC_MANIFEST=dv/fabric/ci_tests.txt
+# gives the cut fabric runs.
+FABRIC_MANIFEST ?= dv/fabric/tests.txt
+
 fabric:
-	$(PYTHON) scripts/run_tests.py -j $(JOBS) --manifest dv/fabric/tests.txt --timeout 3600
+	$(PYTHON) scripts/run_tests.py -j $(JOBS) --manifest $(FABRIC_MANIFEST) --timeout 3600
 
 large:
 	$(PYTHON) scripts/run_tests.py -j $(JOBS) --manifest dv/top/large_tests.txt --timeout 1800

@@ -1,3 +1,7 @@
+--hierarchical
+-CFLAGS -O1
+--build-jobs 2
+dv/fabric/hmk_fabric_tb.vlt
 -f rtl/hmk_small.f
 -f rtl/hmk_assert.f
 dv/top/hmk_top_regs_pkg.sv

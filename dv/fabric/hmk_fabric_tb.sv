@@ -10,14 +10,10 @@ module hmk_fabric_tb;
   import hmk_fabric_tb_pkg::*;
 
   localparam int unsigned RESET_CYCLES = 10;
-  localparam int unsigned RESPONSE_LIMIT = 20000;
   localparam int unsigned DRAIN_LIMIT = 60000;
   localparam int unsigned QUIET_CYCLES = 400;
   localparam int unsigned TARGET_RATIO_PERCENT = 150;
   localparam int unsigned HELD_TIMEOUT = 512;
-
-  // CLONE_DONE of table copy 0
-  localparam logic [15:0] TABLE_CLONE_DONE = 16'h028C;
 
   // ---------------------------------------------------------------------------
   // Clock, resets and routers
@@ -76,7 +72,7 @@ module hmk_fabric_tb;
     );
 
     // -------------------------------------------------------------------------
-    // Serializers both ways and an endpoint on every port
+    // Serializers and endpoints
     // -------------------------------------------------------------------------
 
     for (genvar p = 1; p < NUM_PORTS; p++) begin : gen_port
@@ -99,29 +95,38 @@ module hmk_fabric_tb;
           .out_word (from_router_word[SLOT])
       );
 
-      hmk_top_serializer #(
-          .PORT     (SLOT),
-          .DIRECTION(0)
-      ) to_router (
-          .clk      (clk),
-          .in_valid (endpoint_tx_valid[SLOT]),
-          .in_word  (endpoint_tx_word[SLOT]),
-          .out_valid(to_router_valid[SLOT]),
-          .out_word (to_router_word[SLOT])
-      );
+      // Only ports that some topology gives an endpoint carry one
+      if (p <= ENDPOINT_PORTS) begin : gen_endpoint
+        hmk_top_serializer #(
+            .PORT     (SLOT),
+            .DIRECTION(0)
+        ) to_router (
+            .clk      (clk),
+            .in_valid (endpoint_tx_valid[SLOT]),
+            .in_word  (endpoint_tx_word[SLOT]),
+            .out_valid(to_router_valid[SLOT]),
+            .out_word (to_router_word[SLOT])
+        );
 
-      hmk_top_endpoint #(
-          .PORT(p),
-          .SLOT(SLOT)
-      ) endpoint (
-          .clk     (clk),
-          .rst_n   (endpoint_rst_n),
-          .rx_valid(endpoint_rx_valid[SLOT]),
-          .rx_word (endpoint_rx_word[SLOT]),
-          .tx_valid(endpoint_tx_valid[SLOT]),
-          .tx_word (endpoint_tx_word[SLOT]),
-          .link_up (up)
-      );
+        hmk_top_endpoint #(
+            .PORT(p),
+            .SLOT(SLOT)
+        ) endpoint (
+            .clk     (clk),
+            .rst_n   (endpoint_rst_n),
+            .rx_valid(endpoint_rx_valid[SLOT]),
+            .rx_word (endpoint_rx_word[SLOT]),
+            .tx_valid(endpoint_tx_valid[SLOT]),
+            .tx_word (endpoint_tx_word[SLOT]),
+            .link_up (up)
+        );
+      end else begin : gen_link_only
+        assign to_router_valid[SLOT] = 1'b0;
+        assign to_router_word[SLOT] = '0;
+        assign endpoint_tx_valid[SLOT] = 1'b0;
+        assign endpoint_tx_word[SLOT] = '0;
+        assign up = 1'b0;
+      end
     end
   end
 
@@ -243,174 +248,19 @@ module hmk_fabric_tb;
   end
 
   // ---------------------------------------------------------------------------
-  // Flight computer: path-addressed requests from the endpoint at FC_SLOT
+  // Flight computer
   // ---------------------------------------------------------------------------
 
-  int unsigned next_tag;
-
-  function automatic logic [31:0] route_to(input int unsigned router);
-    int unsigned hops[PATH_HOPS];
-    int unsigned ports[$];
-    for (int h = 0; h < PATH_HOPS; h++) hops[h] = 0;
-    if (router == FC_ROUTER) return path_header(0, hops);
-    ports_toward(FC_ROUTER, router, ports);
-    hops[0] = ports[0];
-    return path_header(1, hops);
-  endfunction
-
-  function automatic logic [31:0] route_back(input int unsigned router, output int unsigned count);
-    int unsigned hops[PATH_HOPS];
-    int unsigned ports[$];
-    for (int h = 0; h < PATH_HOPS; h++) hops[h] = 0;
-    if (router == FC_ROUTER) begin
-      hops[0] = FC_PORT;
-      count   = 1;
-    end else begin
-      ports_toward(router, FC_ROUTER, ports);
-      hops[0] = ports[0];
-      hops[1] = FC_PORT;
-      count   = 2;
-    end
-    return path_header(count, hops);
-  endfunction
-
-  function automatic hmk_fabric_response fc_post(input int unsigned router, input bit write,
-                                                 input logic [15:0] offset,
-                                                 input logic [31:0] wdata, input int unsigned vc);
-    hmk_top_packet             packet;
-    hmk_fabric_response        response;
-    logic               [31:0] reply;
-    logic               [31:0] stripped;
-    logic               [ 3:0] opcode;
-    logic               [ 7:0] tag;
-    int unsigned               count;
-
-    do begin
-      tag = 8'(next_tag);
-      next_tag++;
-    end while (fabric.pending.exists(
-        tag
-    ) && !fabric.pending[tag].done);
-    opcode = write ? MSG_OP_WRITE : MSG_OP_READ;
-    reply = route_back(router, count);
-    stripped = reply;
-    for (int h = 0; h < count; h++) stripped = strip_hop(stripped);
-
-    packet = make_packet(FC_SLOT, vc, route_to(router), 2);
-    packet.vc0_ordered = 0;
-    packet.fate = FATE_MGMT;
-    packet.data[0] = {route_to(router), opcode, tag, 4'b0, offset};
-    packet.data[1] = {reply, wdata};
-
-    response = new();
-    response.tag = tag;
-    response.router = router;
-    response.head = {stripped, opcode, tag, 4'b0, offset};
-    response.done = 0;
-    fabric.pending[tag] = response;
-    tx_queue[FC_SLOT][vc].push_back(packet);
-    return response;
-  endfunction
-
-  task automatic fc_wait(hmk_fabric_response response, output logic [31:0] data);
-    int unsigned waited;
-    waited = 0;
-    while (!response.done && waited < RESPONSE_LIMIT) begin
-      @(posedge clk);
-      waited++;
-    end
-    data = response.tail[31:0];
-    if (!response.done)
-      fail($sformatf(
-           "router %0d: no response to request %0d (offset %04h) in %0d cycles",
-           response.router,
-           response.tag,
-           response.head[15:0],
-           RESPONSE_LIMIT
-           ));
-    else if (response.head[19:18] != MSG_STATUS_DONE)
-      fail($sformatf(
-           "router %0d: request %0d (offset %04h) answered with status %0d",
-           response.router,
-           response.tag,
-           response.head[15:0],
-           response.head[19:18]
-           ));
-  endtask
-
-  task automatic fc_write(input int unsigned router, input logic [15:0] offset,
-                          input logic [31:0] data, input int unsigned vc = VC_CONTROL);
-    logic [31:0] ignored;
-    fc_wait(fc_post(router, 1, offset, data, vc), ignored);
-  endtask
-
-  task automatic fc_read(input int unsigned router, input logic [15:0] offset,
-                         output logic [31:0] data, input int unsigned vc = VC_CONTROL);
-    fc_wait(fc_post(router, 0, offset, 0, vc), data);
-  endtask
-
-  // ---------------------------------------------------------------------------
-  // Tables through the flight computer
-  // ---------------------------------------------------------------------------
-
-  task automatic table_wait(input int unsigned router, input string label,
-                            input int unsigned vc = VC_CONTROL);
-    logic [31:0] status;
-    int unsigned tries;
-    tries = 0;
-    do begin
-      fc_read(router, TABLE_STATUS, status, vc);
-      tries++;
-    end while ((status[TABLE_STATUS_BUSY] || !status[TABLE_STATUS_DONE] ||
-                status[TABLE_STATUS_CLONE_ACTIVE]) && tries < 100);
-    if (status[TABLE_STATUS_BUSY] || !status[TABLE_STATUS_DONE] ||
-        status[TABLE_STATUS_CLONE_ACTIVE])
-      fail($sformatf(
-           "router %0d %s: table busy after %0d reads, status %08h", router, label, tries, status));
-    if (status[TABLE_STATUS_REJECTED])
-      fail($sformatf("router %0d %s: table command rejected, status %08h", router, label, status));
-  endtask
-
-  // The row registers and command are posted back to back, because the
-  // engine serves them in arrival order
-  task automatic write_row(input int unsigned router, input int unsigned row,
-                           input int unsigned epoch, input route_entry_t entry,
-                           input int unsigned vc = VC_CONTROL);
-    hmk_fabric_response        responses[$];
-    logic               [31:0] ignored;
-    longint unsigned           start;
-    responses.push_back(fc_post(
-                        router, 1, TABLE_ROW, (32'(epoch) << TABLE_ROW_EPOCH_BIT) | 32'(row), vc));
-    responses.push_back(fc_post(
-                        router,
-                        1,
-                        TABLE_ENTRY,
-                        (32'(entry.valid) << TABLE_ENTRY_VALID_BIT) |
-                                (32'(entry.escape_port) << TABLE_ENTRY_ESCAPE_LSB) |
-                                32'(entry.vc0_port),
-                        vc
-                        ));
-    responses.push_back(fc_post(router, 1, TABLE_MINIMAL, 32'(entry.minimal), vc));
-    responses.push_back(fc_post(router, 1, TABLE_NONMINIMAL, 32'(entry.nonminimal), vc));
-    responses.push_back(fc_post(router, 1, TABLE_CMD, TABLE_CMD_WRITE, vc));
-    start = cycle;
-    fabric.old_half[router][epoch][row] = fabric.router_model[router].half[epoch][row];
-    fabric.old_half_until[router][epoch][row] = 64'hFFFF_FFFF_FFFF_FFFF;
-    fabric.router_model[router].half[epoch][row] = entry;
-    foreach (responses[i]) fc_wait(responses[i], ignored);
-    table_wait(router, $sformatf("row %0d epoch %0d", row, epoch), vc);
-    if (fabric.router_model[router].programmed[epoch][row])
-      fabric.old_half_until[router][epoch][row] = cycle;
-    else fabric.old_half_until[router][epoch][row] = 0;
-    fabric.router_model[router].programmed[epoch][row] = 1;
-  endtask
+  // The requests live in a class, because the simulator copies a module task
+  // into every caller and the copies made the bench too slow to compile
+  hmk_fabric_host host;
 
   task automatic write_tables(input int unsigned router, input bit nonminimal,
                               input bit both_epochs);
     foreach (endpoint_slots[i])
       for (int e = 0; e < 2; e++)
         if (both_epochs || e == fabric.router_model[router].active_epoch)
-          write_row(router, endpoint_slots[i], e, fabric_entry(router, endpoint_slots[i], nonminimal
+          host.write_row(router, endpoint_slots[i], e, fabric_entry(router, endpoint_slots[i], nonminimal
                     ));
   endtask
 
@@ -428,49 +278,27 @@ module hmk_fabric_tb;
     hmk_top_model                 model;
 
     model = fabric.router_model[router];
-    fc_read_expect(router, ID, ID_VALUE, "ID");
-    fc_read_expect(router, BUILD, BUILD_SMALL, "BUILD");
+    host.read_expect(router, ID, ID_VALUE, "ID");
+    host.read_expect(router, BUILD, BUILD_SMALL, "BUILD");
 
     // Link groups of parallel links, then edge ports
     for (int n = 0; n < ROUTERS; n++) begin
       if (n == router) continue;
       ports_toward(router, n, ports);
       foreach (ports[i]) begin
-        fc_write(router, link_group(ports[i]), ports[0]);
+        host.write(router, link_group(ports[i]), ports[0]);
         model.link_group[ports[i]] = ports[0];
       end
     end
     edges = endpoint_mask(router);
-    fc_write(router, EDGE_PORT, 32'(edges));
+    host.write(router, EDGE_PORT, 32'(edges));
     model.edge_port = edges;
-    if (packet_timeout != 0) fc_write(router, PACKET_TIMEOUT, packet_timeout);
+    if (packet_timeout != 0) host.write(router, PACKET_TIMEOUT, packet_timeout);
 
     write_tables(router, nonminimal, 1);
 
     // Every link port up and live
-    for (int p = 1; p < NUM_PORTS; p++) wait_live(router, p);
-  endtask
-
-  task automatic fc_read_expect(input int unsigned router, input logic [15:0] offset,
-                                input logic [31:0] expected, input string label);
-    logic [31:0] data;
-    fc_read(router, offset, data);
-    if (data !== expected)
-      fail($sformatf(
-           "router %0d %s: read %04h = %08h, expected %08h", router, label, offset, data, expected
-           ));
-  endtask
-
-  task automatic wait_live(input int unsigned router, input int unsigned port);
-    logic [31:0] status;
-    int unsigned tries;
-    tries = 0;
-    do begin
-      fc_read(router, port_reg(port, PORT_STATUS), status);
-      tries++;
-    end while (!status[PORT_STATUS_LIVE] && tries < 100);
-    if (!status[PORT_STATUS_LIVE])
-      fail($sformatf("router %0d port %0d not live, status %08h", router, port, status));
+    for (int p = 1; p < NUM_PORTS; p++) host.wait_live(router, p);
   endtask
 
   task automatic bring_up(input bit nonminimal, input int unsigned packet_timeout);
@@ -488,7 +316,7 @@ module hmk_fabric_tb;
     while (finished < ROUTERS) @(posedge clk);
     bring_up_cycles = cycle - reset_end_cycle;
     $display("FIGURE %s_bring_up_cycles %0d", test_name, bring_up_cycles);
-    note($sformatf("fabric up %0d cycles after reset, %0d requests sent", bring_up_cycles, next_tag
+    note($sformatf("fabric up %0d cycles after reset, %0d requests sent", bring_up_cycles, host.next_tag
          ));
     links_settled = 1;
   endtask
@@ -756,9 +584,9 @@ module hmk_fabric_tb;
     stamped_sum = 0;
     left_sum = 0;
     for (int r = 0; r < ROUTERS; r++) begin
-      fc_read(r, epoch_counter(epoch, EC_STAMPED_VC0), value, (r % 2 == 0) ? VC_ESCAPE : vc);
+      host.read(r, epoch_counter(epoch, EC_STAMPED_VC0), value, (r % 2 == 0) ? VC_ESCAPE : vc);
       stamped_sum += value;
-      fc_read(r, epoch_counter(epoch, EC_LEFT_VC0), value, (r % 2 == 0) ? VC_ESCAPE : vc);
+      host.read(r, epoch_counter(epoch, EC_LEFT_VC0), value, (r % 2 == 0) ? VC_ESCAPE : vc);
       left_sum += value;
     end
     stamped = stamped_sum;
@@ -770,32 +598,16 @@ module hmk_fabric_tb;
     total = 0;
     for (int r = 0; r < ROUTERS; r++)
       for (int p = 1; p < NUM_PORTS; p++) begin
-        fc_read(r, port_reg(p, IN_HEAD_DISCARD), value);
+        host.read(r, port_reg(p, IN_HEAD_DISCARD), value);
         total += value;
-        fc_read(r, port_reg(p, IN_FLUSH), value);
+        host.read(r, port_reg(p, IN_FLUSH), value);
         total += value;
-        fc_read(r, port_reg(p, LINK_REPLAY_TRUNCATED), value);
+        host.read(r, port_reg(p, LINK_REPLAY_TRUNCATED), value);
         total += value;
       end
   endtask
 
   int unsigned clones;
-
-  task automatic clone_wait(input int unsigned router);
-    logic [31:0] status;
-    int unsigned tries;
-    tries = 0;
-    do begin
-      fc_read(router, TABLE_STATUS, status);
-      tries++;
-    end while ((status[TABLE_STATUS_BUSY] || status[TABLE_STATUS_CLONE_ACTIVE]) && tries < 200);
-    if (status[TABLE_STATUS_BUSY] || status[TABLE_STATUS_CLONE_ACTIVE] ||
-        status[TABLE_STATUS_REJECTED])
-      fail($sformatf(
-           "router %0d: clone walk not finished after %0d reads, status %08h", router, tries, status
-           ));
-    fc_read_expect(router, TABLE_CLONE_DONE, clones, "CLONE_DONE");
-  endtask
 
   task automatic table_update(input int unsigned wait_limit, input int unsigned hold_extra);
     logic            old_epoch;
@@ -816,10 +628,10 @@ module hmk_fabric_tb;
     new_epoch = !old_epoch;
 
     // Clone walk, then the changed rows into the inactive half
-    for (int r = 0; r < ROUTERS; r++) fc_write(r, TABLE_CMD, TABLE_CMD_CLONE);
+    for (int r = 0; r < ROUTERS; r++) host.write(r, TABLE_CMD, TABLE_CMD_CLONE);
     clones++;
     for (int r = 0; r < ROUTERS; r++) begin
-      clone_wait(r);
+      host.clone_wait(r, clones);
       model = fabric.router_model[r];
       for (int row = 0; row < TABLE_ROWS; row++) begin
         model.half[new_epoch][row] = model.half[old_epoch][row];
@@ -827,21 +639,25 @@ module hmk_fabric_tb;
       end
     end
     for (int dest = 1; dest <= 3; dest++)
-      write_row(FC_ROUTER, slot_of(2, dest), new_epoch, detour_entry(slot_of(2, dest)));
+      host.write_row(FC_ROUTER, slot_of(2, dest), new_epoch, detour_entry(slot_of(2, dest)));
 
     // Hold, flip, wait for the old epoch's VC0 packets, release. Even routers
     // get their requests on VC1 and odd ones on VC0, both path-addressed.
     for (int r = 0; r < ROUTERS; r++)
-      fc_write(r, VC0_HOLD, 1, (r % 2 == 0) ? VC_ESCAPE : VC_CONTROL);
+      host.write(r, VC0_HOLD, 1, (r % 2 == 0) ? VC_ESCAPE : VC_CONTROL);
     hold_set = cycle;
     for (int r = 0; r < ROUTERS; r++) begin
       flip_start[r] = cycle;
-      fc_write(r, ACTIVE_EPOCH, 32'(new_epoch), (r % 2 == 0) ? VC_ESCAPE : VC_CONTROL);
+      host.write(r, ACTIVE_EPOCH, 32'(new_epoch), (r % 2 == 0) ? VC_ESCAPE : VC_CONTROL);
       fabric.epochs[r].change(flip_start[r], cycle, new_epoch);
       fabric.router_model[r].active_epoch = new_epoch;
     end
 
-    requests_before = next_tag;
+    // Old-epoch packets still route on the half that just went inactive
+    rewrite_row(old_epoch);
+
+    requests_before = host.next_tag;
+    host.slowest = 0;
     reads = 0;
     balanced = 0;
     do begin
@@ -861,47 +677,50 @@ module hmk_fabric_tb;
     end
 
     // Keep the hold past the packet timeout, so held heads would be cut if the
-    // timer ran under the hold
-    wait_cycles(hold_extra);
+    // timer ran under the hold. The flight computer keeps reading meanwhile.
+    while (balanced != 0 && cycle - balanced < hold_extra)
+      fabric_sum(old_epoch, stamped, left, VC_CONTROL);
     for (int r = 0; r < ROUTERS; r++)
-      fc_write(r, VC0_HOLD, 0, (r % 2 == 0) ? VC_ESCAPE : VC_CONTROL);
+      host.write(r, VC0_HOLD, 0, (r % 2 == 0) ? VC_ESCAPE : VC_CONTROL);
     $display("FIGURE %s_update_cycles %0d", test_name, cycle - start);
     $display("FIGURE %s_hold_cycles %0d", test_name, cycle - hold_set);
     $display("FIGURE %s_vc0_balance_cycles %0d", test_name, balanced - hold_set);
+    $display("FIGURE %s_hold_slowest_response_cycles %0d", test_name, host.slowest);
     $display("SUMMARY %s: %0d balance rounds, %0d requests answered during the hold", test_name,
-             reads, next_tag - requests_before);
+             reads, host.next_tag - requests_before);
   endtask
 
-  // A bulk row rewritten in its active half while packets target it
-  task automatic rewrite_active_row();
+  // A bulk row of router 1 rewritten in one half while packets target it.
+  // VC0 keeps its port, so only bulk packets change their path.
+  task automatic rewrite_row(input logic epoch);
     route_entry_t entry;
     int unsigned  dest;
     int unsigned  ports [$];
     dest  = slot_of(3, 1);
-    entry = fabric.router_model[1].half[fabric.router_model[1].active_epoch][dest];
+    entry = fabric.router_model[1].half[epoch][dest];
     ports_toward(1, 0, ports);
     entry.minimal = '0;
     foreach (ports[i]) entry.minimal[ports[i]] = 1'b1;
     entry.nonminimal = '0;
-    write_row(1, dest, fabric.router_model[1].active_epoch, entry);
+    host.write_row(1, dest, epoch, entry);
   endtask
 
   task automatic check_epoch_counters();
     logic [31:0] value;
     for (int r = 0; r < ROUTERS; r++)
       for (int e = 0; e < 2; e++) begin
-        fc_read_expect(r, epoch_counter(e, EC_STAMPED_ALL), fabric.stamped_expected[r][e][0],
+        host.read_expect(r, epoch_counter(e, EC_STAMPED_ALL), fabric.stamped_expected[r][e][0],
                        $sformatf("STAMPED_ALL epoch %0d", e));
-        fc_read_expect(r, epoch_counter(e, EC_STAMPED_VC0), fabric.stamped_expected[r][e][1],
+        host.read_expect(r, epoch_counter(e, EC_STAMPED_VC0), fabric.stamped_expected[r][e][1],
                        $sformatf("STAMPED_VC0 epoch %0d", e));
-        fc_read_expect(r, epoch_counter(e, EC_LEFT_ALL), fabric.left_expected[r][e][0], $sformatf(
+        host.read_expect(r, epoch_counter(e, EC_LEFT_ALL), fabric.left_expected[r][e][0], $sformatf(
                        "LEFT_ALL epoch %0d", e));
-        fc_read_expect(r, epoch_counter(e, EC_LEFT_VC0), fabric.left_expected[r][e][1], $sformatf(
+        host.read_expect(r, epoch_counter(e, EC_LEFT_VC0), fabric.left_expected[r][e][1], $sformatf(
                        "LEFT_VC0 epoch %0d", e));
       end
     for (int r = 0; r < ROUTERS; r++)
       for (int p = 1; p < NUM_PORTS; p++)
-        fc_read_expect(r, port_reg(p, IN_TRUNCATION), 0, $sformatf("IN_TRUNCATION port %0d", p));
+        host.read_expect(r, port_reg(p, IN_TRUNCATION), 0, $sformatf("IN_TRUNCATION port %0d", p));
   endtask
 
   task automatic test_update(input int unsigned updates);
@@ -915,7 +734,7 @@ module hmk_fabric_tb;
     for (int u = 0; u < updates; u++) begin
       table_update(20000, 2 * HELD_TIMEOUT + 200);
       wait_cycles(window_cycles / 4);
-      rewrite_active_row();
+      rewrite_row(fabric.router_model[1].active_epoch);
       wait_cycles(window_cycles / 4);
     end
     drain("update");
@@ -953,13 +772,13 @@ module hmk_fabric_tb;
     reset_bench();
     fabric = new();
     scoreboard = fabric;
+    host = new(gen_router[FC_ROUTER].apb, fabric);
     build_topology(test_name.substr(0, 12) == "fab_uc2_pairs" ? TOPOLOGY_PAIRS : TOPOLOGY_MIXED);
     for (int s = 0; s < BENCH_SLOTS; s++)
     for (int d = 0; d < 2; d++) serdes_latency[d][s] = 2 + $urandom % 5;
     for (int s = 0; s < BENCH_SLOTS; s++) for (int v = 0; v < NUM_VCS; v++) outstanding[s][v] = 0;
     cycle = 0;
     error_count = 0;
-    next_tag = 0;
     clones = 0;
     traffic_on = 0;
     sampling = 0;

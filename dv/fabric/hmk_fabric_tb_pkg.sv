@@ -6,6 +6,7 @@
 package hmk_fabric_tb_pkg;
   import hmk_pkg::*;
   import hmk_top_tb_pkg::*;
+  import hmk_top_regs_pkg::*;
 
   // ---------------------------------------------------------------------------
   // Topology
@@ -15,6 +16,10 @@ package hmk_fabric_tb_pkg;
   localparam int unsigned FC_ROUTER = 0;
   localparam int unsigned FC_PORT = 1;
   localparam int unsigned FC_SLOT = FC_ROUTER * NUM_PORTS + FC_PORT;
+  localparam int unsigned ENDPOINT_PORTS = 3;
+
+  // CLONE_DONE of table copy 0
+  localparam logic [15:0] TABLE_CLONE_DONE = 16'h028C;
 
   typedef enum int {
     TOPOLOGY_PAIRS,
@@ -196,6 +201,7 @@ package hmk_fabric_tb_pkg;
     logic            [63:0] head;
     bit                     done;
     logic            [63:0] tail;
+    longint unsigned        sent_cycle;
     longint unsigned        done_cycle;
   endclass
 
@@ -725,6 +731,220 @@ package hmk_fabric_tb_pkg;
         last_vc0[key] = packet.vc0_sequence;
       end
     endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Flight computer: path-addressed requests from the endpoint at FC_SLOT
+  // ---------------------------------------------------------------------------
+
+  class hmk_fabric_host;
+    localparam int unsigned RESPONSE_LIMIT = 20000;
+
+    virtual hmk_top_apb_if clock;
+    hmk_fabric_scoreboard  fabric;
+    int unsigned           next_tag;
+    longint unsigned       slowest;
+
+    function new(virtual hmk_top_apb_if clock, hmk_fabric_scoreboard fabric);
+      this.clock = clock;
+      this.fabric = fabric;
+      next_tag = 0;
+      slowest  = 0;
+    endfunction
+
+    function logic [31:0] route_to(input int unsigned router);
+      int unsigned hops [PATH_HOPS];
+      int unsigned ports[$];
+      for (int h = 0; h < PATH_HOPS; h++) hops[h] = 0;
+      if (router == FC_ROUTER) return path_header(0, hops);
+      ports_toward(FC_ROUTER, router, ports);
+      hops[0] = ports[0];
+      return path_header(1, hops);
+    endfunction
+
+    function logic [31:0] route_back(input int unsigned router, output int unsigned count);
+      int unsigned hops [PATH_HOPS];
+      int unsigned ports[$];
+      for (int h = 0; h < PATH_HOPS; h++) hops[h] = 0;
+      if (router == FC_ROUTER) begin
+        hops[0] = FC_PORT;
+        count   = 1;
+      end else begin
+        ports_toward(router, FC_ROUTER, ports);
+        hops[0] = ports[0];
+        hops[1] = FC_PORT;
+        count   = 2;
+      end
+      return path_header(count, hops);
+    endfunction
+
+    function hmk_fabric_response post(input int unsigned router, input bit write,
+                                      input logic [15:0] offset, input logic [31:0] wdata,
+                                      input int unsigned vc);
+      hmk_top_packet             packet;
+      hmk_fabric_response        response;
+      logic               [31:0] reply;
+      logic               [31:0] stripped;
+      logic               [ 3:0] opcode;
+      logic               [ 7:0] tag;
+      int unsigned               count;
+
+      do begin
+        tag = 8'(next_tag);
+        next_tag++;
+      end while (fabric.pending.exists(tag) && !fabric.pending[tag].done);
+      opcode = write ? MSG_OP_WRITE : MSG_OP_READ;
+      reply = route_back(router, count);
+      stripped = reply;
+      for (int h = 0; h < count; h++) stripped = strip_hop(stripped);
+
+      packet = make_packet(FC_SLOT, vc, route_to(router), 2);
+      packet.vc0_ordered = 0;
+      packet.fate = FATE_MGMT;
+      packet.data[0] = {route_to(router), opcode, tag, 4'b0, offset};
+      packet.data[1] = {reply, wdata};
+
+      response = new();
+      response.tag = tag;
+      response.router = router;
+      response.head = {stripped, opcode, tag, 4'b0, offset};
+      response.done = 0;
+      response.sent_cycle = cycle;
+      fabric.pending[tag] = response;
+      tx_queue[FC_SLOT][vc].push_back(packet);
+      return response;
+    endfunction
+
+    task wait_response(hmk_fabric_response response, output logic [31:0] data);
+      int unsigned waited;
+      waited = 0;
+      while (!response.done && waited < RESPONSE_LIMIT) begin
+        @(posedge clock.clk);
+        waited++;
+      end
+      data = response.tail[31:0];
+      if (response.done && response.done_cycle - response.sent_cycle > slowest)
+        slowest = response.done_cycle - response.sent_cycle;
+      if (!response.done)
+        fail($sformatf(
+             "router %0d: no response to request %0d (offset %04h) in %0d cycles",
+             response.router,
+             response.tag,
+             response.head[15:0],
+             RESPONSE_LIMIT
+             ));
+      else if (response.head[19:18] != MSG_STATUS_DONE)
+        fail($sformatf(
+             "router %0d: request %0d (offset %04h) answered with status %0d",
+             response.router,
+             response.tag,
+             response.head[15:0],
+             response.head[19:18]
+             ));
+    endtask
+
+    task write(input int unsigned router, input logic [15:0] offset, input logic [31:0] data,
+               input int unsigned vc = VC_CONTROL);
+      logic [31:0] ignored;
+      wait_response(post(router, 1, offset, data, vc), ignored);
+    endtask
+
+    task read(input int unsigned router, input logic [15:0] offset, output logic [31:0] data,
+              input int unsigned vc = VC_CONTROL);
+      wait_response(post(router, 0, offset, 0, vc), data);
+    endtask
+
+    task read_expect(input int unsigned router, input logic [15:0] offset,
+                     input logic [31:0] expected, input string label,
+                     input int unsigned vc = VC_CONTROL);
+      logic [31:0] data;
+      read(router, offset, data, vc);
+      if (data !== expected)
+        fail($sformatf(
+             "router %0d %s: read %04h = %08h, expected %08h", router, label, offset, data, expected
+             ));
+    endtask
+
+    task wait_live(input int unsigned router, input int unsigned port);
+      logic [31:0] status;
+      int unsigned tries;
+      tries = 0;
+      do begin
+        read(router, port_reg(port, PORT_STATUS), status);
+        tries++;
+      end while (!status[PORT_STATUS_LIVE] && tries < 100);
+      if (!status[PORT_STATUS_LIVE])
+        fail($sformatf("router %0d port %0d not live, status %08h", router, port, status));
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Table access
+    // -------------------------------------------------------------------------
+
+    task table_wait(input int unsigned router, input string label,
+                    input int unsigned vc = VC_CONTROL);
+      logic [31:0] status;
+      int unsigned tries;
+      tries = 0;
+      do begin
+        read(router, TABLE_STATUS, status, vc);
+        tries++;
+      end while ((status[TABLE_STATUS_BUSY] || !status[TABLE_STATUS_DONE] ||
+                  status[TABLE_STATUS_CLONE_ACTIVE]) && tries < 100);
+      if (status[TABLE_STATUS_BUSY] || !status[TABLE_STATUS_DONE] ||
+          status[TABLE_STATUS_CLONE_ACTIVE])
+        fail($sformatf(
+             "router %0d %s: table busy after %0d reads, status %08h", router, label, tries, status
+             ));
+      if (status[TABLE_STATUS_REJECTED])
+        fail($sformatf("router %0d %s: table command rejected, status %08h", router, label, status));
+    endtask
+
+    // The row registers and command are posted back to back, because the
+    // engine serves them in arrival order
+    task write_row(input int unsigned router, input int unsigned row, input int unsigned epoch,
+                   input route_entry_t entry, input int unsigned vc = VC_CONTROL);
+      hmk_fabric_response        responses[$];
+      logic               [31:0] ignored;
+      hmk_top_model              model;
+      model = fabric.router_model[router];
+      responses.push_back(post(router, 1, TABLE_ROW,
+                               (32'(epoch) << TABLE_ROW_EPOCH_BIT) | 32'(row), vc));
+      responses.push_back(post(router, 1, TABLE_ENTRY,
+                               (32'(entry.valid) << TABLE_ENTRY_VALID_BIT) |
+                               (32'(entry.escape_port) << TABLE_ENTRY_ESCAPE_LSB) |
+                               32'(entry.vc0_port), vc));
+      responses.push_back(post(router, 1, TABLE_MINIMAL, 32'(entry.minimal), vc));
+      responses.push_back(post(router, 1, TABLE_NONMINIMAL, 32'(entry.nonminimal), vc));
+      responses.push_back(post(router, 1, TABLE_CMD, TABLE_CMD_WRITE, vc));
+      fabric.old_half[router][epoch][row] = model.half[epoch][row];
+      fabric.old_half_until[router][epoch][row] = 64'hFFFF_FFFF_FFFF_FFFF;
+      model.half[epoch][row] = entry;
+      foreach (responses[i]) wait_response(responses[i], ignored);
+      table_wait(router, $sformatf("row %0d epoch %0d", row, epoch), vc);
+      if (model.programmed[epoch][row]) fabric.old_half_until[router][epoch][row] = cycle;
+      else fabric.old_half_until[router][epoch][row] = 0;
+      model.programmed[epoch][row] = 1;
+    endtask
+
+    task clone_wait(input int unsigned router, input int unsigned clones);
+      logic [31:0] status;
+      int unsigned tries;
+      tries = 0;
+      do begin
+        read(router, TABLE_STATUS, status);
+        tries++;
+      end while ((status[TABLE_STATUS_BUSY] || status[TABLE_STATUS_CLONE_ACTIVE]) && tries < 200);
+      if (status[TABLE_STATUS_BUSY] || status[TABLE_STATUS_CLONE_ACTIVE] ||
+          status[TABLE_STATUS_REJECTED])
+        fail($sformatf(
+             "router %0d: clone walk not finished after %0d reads, status %08h",
+             router,
+             tries,
+             status
+             ));
+      read_expect(router, TABLE_CLONE_DONE, clones, "CLONE_DONE");
+    endtask
   endclass
 
 endpackage
