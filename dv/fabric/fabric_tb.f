@@ -1,5 +1,5 @@
 --hierarchical
--CFLAGS -O1
+-CFLAGS -O0
 --build-jobs 2
 dv/fabric/hmk_fabric_tb.vlt
 -f rtl/hmk_small.f

@@ -23,6 +23,11 @@ module hmk_fabric_tb;
   logic rst_core_n;
   logic endpoint_rst_n;
 
+  string       test_name;
+  int unsigned seed;
+  int unsigned watchdog_cycles;
+  int unsigned window_cycles;
+
   initial begin
     clk = 1'b0;
     forever #1 clk = ~clk;
@@ -325,10 +330,6 @@ module hmk_fabric_tb;
   // Traffic
   // ---------------------------------------------------------------------------
 
-  string       test_name;
-  int unsigned seed;
-  int unsigned watchdog_cycles;
-  int unsigned window_cycles;
   bit          traffic_on;
   int unsigned generators_done;
 
@@ -646,10 +647,14 @@ module hmk_fabric_tb;
     for (int r = 0; r < ROUTERS; r++)
       host.write(r, VC0_HOLD, 1, (r % 2 == 0) ? VC_ESCAPE : VC_CONTROL);
     hold_set = cycle;
+
+    // The change is recorded open-ended before the request goes out, because
+    // packets stamped with the new epoch can leave before the response is back
     for (int r = 0; r < ROUTERS; r++) begin
       flip_start[r] = cycle;
+      fabric.epochs[r].change(flip_start[r], 64'hFFFF_FFFF_FFFF_FFFF, new_epoch);
       host.write(r, ACTIVE_EPOCH, 32'(new_epoch), (r % 2 == 0) ? VC_ESCAPE : VC_CONTROL);
-      fabric.epochs[r].change(flip_start[r], cycle, new_epoch);
+      fabric.epochs[r].close_change(cycle);
       fabric.router_model[r].active_epoch = new_epoch;
     end
 

@@ -152,6 +152,11 @@ package hmk_fabric_tb_pkg;
       change_value.push_back(value);
     endfunction
 
+    // End of the last change, once its response is back
+    function void close_change(input longint unsigned finish);
+      change_end[change_end.size()-1] = finish;
+    endfunction
+
     // Epochs active at any time in [first, last]
     function bit [1:0] active_between(input longint unsigned first, input longint unsigned last);
       bit              [1:0] seen;
