@@ -193,9 +193,10 @@ Topologies
 
 The fabric testbench (dv/fabric) joins four small-build routers link to link.
 Each link passes through two serializer models of the top-level testbench,
-one per direction, with a latency of 2 to 6 cycles. Every free port carries an
-endpoint model, and the endpoint on port 1 of router 0 also acts as the flight
-computer. The two topologies are listed below.
+one per direction, with a latency of 2 to 6 cycles. Ports 1 to 3 of every
+router carry an endpoint model, which is enough for both topologies, and the
+endpoint on port 1 of router 0 also acts as the flight computer. The two
+topologies are listed below.
 
 +----------+----------------------------------------------+---------------------+
 | Name     | Links                                        | Endpoints           |
@@ -208,12 +209,13 @@ computer. The two topologies are listed below.
 |          | ports 6 and 7                                |                     |
 +----------+----------------------------------------------+---------------------+
 
-Routers 0 to 3 of the testbench are routers 1 to 4 of the interface
-specification. The route row of an endpoint is its slot number (8 times the
-router plus the port). Escape routes are the direct link to the router of the
-destination, which is an up*/down* route from root router 0 in a fully
-connected fabric. VC0 follows the lowest port of the link group toward the
-destination.
+Pairs is the fabric of use case 2 as the requirements state it. Mixed is the
+fabric of the architecture. Routers 0 to 3 of the testbench are routers 1 to 4
+of the interface specification. The route row of an endpoint is its slot
+number (8 times the router plus the port). Escape routes are the direct link
+to the router of the destination, which is an up*/down* route from root router
+0 in a fully connected fabric. VC0 follows the lowest port of the link group
+toward the destination.
 
 Bring-up and checks
 -------------------
@@ -229,6 +231,8 @@ A monitor on the transmit pins of every router checks each flit as follows.
 * A table-addressed head leaves on a port and VC that the reference model
   allows for its arrival port, VC and header, under the epoch it carries, or
   on its ingress router under an epoch that was active while it was there.
+  Where the row was rewritten while the packet was in the router, the row
+  before or after the write must allow the hop, each taken whole.
 * Its epoch bit never changes after the ingress router, and a path head
   leaves stripped.
 * Flits of two packets never interleave within a VC on any link.
@@ -242,13 +246,54 @@ their order. At the end of an update test the epoch counters of every router
 are read in band and compared with the packets the monitor saw stamped and
 leaving there.
 
+Build
+-----
+
+The four routers share one compiled model. hmk_router is a hierarchical
+block of the simulator (dv/fabric/hmk_fabric_tb.vlt), so its code is
+generated and compiled once, where a flat build repeats it for every
+instance. The flight computer's requests are methods of a class, because a
+module task is copied into every caller, and those copies once made the
+initial block of the testbench a single 7.7 MB function. The testbench
+instantiates endpoints on ports 1 to 3 only. The C++ is compiled at -O0 in
+two jobs, because the initial block of the testbench is still one large
+coroutine, and GCC took over three minutes for the 7.7 MB version at -O1
+against 51 seconds at -O0. The table below gives the generated code and the
+build times, all measured on a shared host under heavy load.
+
++------------------------------------+----------------------+----------------------+
+| Item                               | Flat build, before   | Hierarchical build   |
++====================================+======================+======================+
+| Generated C++, routers             | 143 MB (four copies) | 73 MB (one copy)     |
++------------------------------------+----------------------+----------------------+
+| Generated C++, testbench           | 46 MB                | 21 MB                |
++------------------------------------+----------------------+----------------------+
+| Largest function (initial block)   | 7.7 MB               | 3.9 MB               |
++------------------------------------+----------------------+----------------------+
+| Clean build, loaded host           | 41 minutes           | Over 20 minutes      |
++------------------------------------+----------------------+----------------------+
+
+The clean hierarchical build at -O0 was stopped by the runner limit of 20
+minutes at a load average of 25 to 33 on eight cores, with the router model
+compiled and the testbench not yet. Rebuilds after a testbench change took 6
+and 12 minutes on the same host. Compiling one 2 MB file of the router model
+took 10.7 seconds at -O0, so the 94 MB of the clean build come to about ten
+CPU minutes, or about six minutes in two jobs on an idle host. That estimate
+has not been confirmed by a run, and the build does not fit the CI budget on
+the shared host.
+
+The testbench cannot reach inside the routers, because the simulator does not
+allow references into a hierarchical block. Forced upsets therefore stay in
+the top-level testbench.
+
 Tests
 -----
 
-The fabric tests are listed below. They run by ``make fabric`` from
-dv/fabric/tests.txt, in a cut version and a full-length version each, and
-they are not part of ``make test`` or CI, because the four-router bench takes
-longer to build than the CI budget allows.
+The fabric tests are listed below. ``make fabric`` runs them at full length
+from dv/fabric/tests.txt. The cut versions, with shorter windows and one
+update, are listed in dv/fabric/ci_tests.txt and run by
+``make fabric FABRIC_MANIFEST=dv/fabric/ci_tests.txt``. Neither is part of
+``make test``.
 
 +--------------------+--------------------------------------------------------+
 | Test               | Stimulus and expected outcome                          |
@@ -274,62 +319,108 @@ longer to build than the CI budget allows.
 |                    | the minimal ports of router 0 toward router 2 onto the |
 |                    | links to router 1. Requests to routers 0 and 2 travel  |
 |                    | on VC1 and those to routers 1 and 3 on VC0, all        |
-|                    | path-addressed. The hold is kept 1,224 cycles past     |
-|                    | the balance, longer than the timeout. A bulk row of    |
-|                    | router 1 is then rewritten in its active half under    |
-|                    | traffic. Bring-up time, update time and time to        |
-|                    | balance are printed.                                   |
+|                    | path-addressed. Right after the flip a bulk row of     |
+|                    | router 1 is rewritten in the half that went inactive,  |
+|                    | while packets of the old epoch still use it. The       |
+|                    | flight computer keeps reading the epoch counters for   |
+|                    | 1,224 cycles past the balance, longer than the         |
+|                    | timeout, before it clears the hold, and no held VC0    |
+|                    | packet may be cut. The same row is then rewritten in   |
+|                    | its active half under traffic. Bring-up time, update   |
+|                    | time, time to balance and the slowest response to a    |
+|                    | request sent during the hold are printed.              |
 +--------------------+--------------------------------------------------------+
+
+The lengths of both versions are given below.
+
++--------------------+---------------------------+---------------------------+
+| Test               | make fabric (tests.txt)   | Cut (ci_tests.txt)        |
++====================+===========================+===========================+
+| fab_uc2_pairs      | Window 20,000 cycles      | Window 4,000 cycles       |
++--------------------+---------------------------+---------------------------+
+| fab_uc2_mixed      | Window 20,000 cycles      | Window 4,000 cycles       |
++--------------------+---------------------------+---------------------------+
+| fab_update         | Window 8,000 cycles,      | Window 2,000 cycles,      |
+|                    | three updates             | one update                |
++--------------------+---------------------------+---------------------------+
+
+The full-length runs carry the suffix _full in their names.
 
 Results
 -------
 
-The fabric binary compiled here in 41 minutes under shared load, and a later
-build of the bench as committed did not finish, so the tests of
-dv/fabric/tests.txt have not yet run to a verdict on the
-committed bench. The figures below come from an earlier build of the same
-bench, which differed in three ways: the permutation traffic carried 20%
-VC1 packets, the flight computer also sent table-addressed VC0 packets, and
-the monitor also refused INIT_ACK after bring-up. Apart from that INIT_ACK
-check, fab_uc2_mixed found no fault. The figures are from fab_uc2_mixed with
-seed 212 and a 6,000-cycle window, which is the full-length run less a third.
+The cut versions ran on the binary built at -O0 from this bench, one test at
+a time under heavy shared load. The figures are listed below. The simulator
+ran about 86 cycles per CPU second, so a cut test takes about five CPU
+minutes and a full-length test about fifteen.
 
 +--------------------------------------------+-----------+--------------------+
-| Figure                                     | Value     | Target             |
+| Figure (make fabric, cut manifest)         | Value     | Target             |
 +============================================+===========+====================+
-| Bring-up of four routers from reset, in    | 4,479     |                    |
-| band, about 630 requests                   | cycles    |                    |
+| Bring-up of four routers from reset, in    | 4,618     |                    |
+| band, 632 requests (fab_uc2_mixed)         | cycles    |                    |
 +--------------------------------------------+-----------+--------------------+
-| Permutation rate per endpoint, minimal     | 0.312     |                    |
+| Same, pairs topology, 256 requests         | 2,115     |                    |
+| (fab_uc2_pairs)                            | cycles    |                    |
++--------------------------------------------+-----------+--------------------+
+| fab_uc2_mixed rate per endpoint, minimal   | 0.315     |                    |
 | rows (flits per cycle)                     |           |                    |
 +--------------------------------------------+-----------+--------------------+
-| Same, non-minimal ports added              | 0.533     |                    |
+| Same, non-minimal ports added              | 0.461     |                    |
 +--------------------------------------------+-----------+--------------------+
-| Ratio                                      | 1.71      | At least 1.5       |
+| fab_uc2_mixed ratio                        | 1.46      | At least 1.5       |
 +--------------------------------------------+-----------+--------------------+
-| Bulk packets that fell to VC1, minimal and | 0.50 and  |                    |
-| non-minimal rows                           | 0.16      |                    |
+| Bulk packets that fell to VC1, minimal and | 0.474 and |                    |
+| non-minimal rows                           | 0.221     |                    |
 +--------------------------------------------+-----------+--------------------+
-| Bulk packets with a non-minimal hop        | 0.63      |                    |
+| Bulk packets with a non-minimal hop        | 0.338     |                    |
++--------------------------------------------+-----------+--------------------+
+| fab_uc2_pairs rate, minimal and            | 0.901 and |                    |
+| non-minimal rows                           | 0.901     |                    |
++--------------------------------------------+-----------+--------------------+
+| fab_update, update from clone to release   | 3,993     |                    |
+|                                            | cycles    |                    |
++--------------------------------------------+-----------+--------------------+
+| fab_update, hold set to VC0 balance        | 824       |                    |
+|                                            | cycles    |                    |
++--------------------------------------------+-----------+--------------------+
+| fab_update, slowest response to a request  | 113       |                    |
+| sent during the hold                       | cycles    |                    |
 +--------------------------------------------+-----------+--------------------+
 
-With minimal rows only the single link from router 0 to router 2 carried
-traffic, with 161 flits outstanding on average. With non-minimal ports the two
-links toward router 1 held 194 flits outstanding each, the link toward router
-3 held 303 and the direct link 272, and router 0 sent hints of 9.5 to 10.1 on
-them, against 4.8 in the minimal run. With a 2,000-cycle window (seed 202) the
-ratio was 1.49, because the warm-up is a quarter of the window, so the CI
-versions run a 4,000-cycle window. No update ran
-to its end on the earlier build (see dv/known_issues.txt), so no update time
-is given.
+In fab_uc2_mixed with minimal rows, router 0 had 105.8 flits outstanding on
+its single link to router 2 and none on the others, and it heard hints of 1.5
+to 3.8. With non-minimal ports the direct link held 67.6 flits, the two links
+toward router 1 held 7.4 and 5.4 and the link toward router 3 held 16.8, with
+hints of 1.2 to 2.0. The ratio misses 1.5 on this window (dv/known_issues.txt).
+An earlier build of the bench measured 1.71 on a 6,000-cycle window.
+
+fab_uc2_pairs gives the same rate with both tables, because the two minimal
+links of every pair already carry the whole offered load. The requirement's
+fabric therefore cannot show the 1.5 ratio, and the test is listed as a known
+failure for that reason.
+
+In fab_update every one of 5,098 packets was delivered once, none was cut,
+the epoch counters of all four routers matched the packets the monitor saw,
+and 587 VC0 packets waited at ingress longer than PACKET_TIMEOUT under the
+hold without being cut. The flight computer's requests kept flowing during
+the hold, 36 of them on VC0 and VC1. The run also refused 7 hops, all of
+packets stamped with the new epoch before the response to the ACTIVE_EPOCH
+write had come back. The testbench recorded the flip only when the response
+arrived, which was a testbench fault. It now records the flip before the
+request goes out, and the test has not been rerun since.
+
+The full-length runs of dv/fabric/tests.txt have not run to a verdict.
 
 Not covered
 -----------
 
 The epoch counters cannot be brought near their wrap from the ports, because
-they are never cleared and a write to them is an error, so the balance across
-a wrap is not tested in the fabric. A double-bit error in a head flit during
-an update, link deaths and bit errors on fabric links are not run. The pin
+they are never cleared and a write to them is an error, and the testbench
+cannot force them inside the hierarchical block. The balance across a wrap is
+therefore not tested. A double-bit error in a head flit during an update
+needs a forced upset inside a router and is not run in the fabric for the
+same reason. Link deaths and bit errors on fabric links are not run. The pin
 monitor stops the test on a NAK, REPLAY or INIT after bring-up, because it
 counts each word once.
 
