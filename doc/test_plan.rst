@@ -411,6 +411,8 @@ arrived, which was a testbench fault. It now records the flip before the
 request goes out, and the test has not been rerun since.
 
 The full-length runs of dv/fabric/tests.txt have not run to a verdict.
+fab_uc2_mixed_full was stopped in its non-minimal phase, after a bring-up of
+4,732 cycles and a minimal rate of 0.319 with 0.449 of bulk packets on VC1.
 
 Not covered
 -----------
