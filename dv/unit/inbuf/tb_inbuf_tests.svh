@@ -546,6 +546,74 @@ task automatic test_restart_count();
 endtask
 
 // -----------------------------------------------------------------------------
+// Double error in a live free-list word
+// -----------------------------------------------------------------------------
+
+// Slots released while nothing arrives are written to the free list. A double
+// error in one of those words must flush the port and request a restart.
+task automatic test_free_double();
+  localparam int unsigned OFFSET = 4;
+  localparam int unsigned MAX_PACKETS = 12;
+  int               listed;
+  int               word;
+  int               sent;
+  bit               requested;
+  logic [FREE_WORD_W-1:0] mask;
+  pop_enable   = 1'b0;
+  auto_restart = 1'b1;
+
+  // Fill the free list
+  for (int pid = 970; pid < 976; pid++) begin
+    send_packet(1, pid, 4, 4);
+  end
+  wait_cycles(4);
+  for (int i = 0; i < 24; i++) begin
+    pop_front(1);
+  end
+
+  // VC 3: head left, rest queued
+  send_packet(3, 990, 4, 4);
+  pop_front(3);
+  wait_cycles(8);
+  listed = int'(dut.u_alloc.state_q.write_pointer - dut.u_alloc.state_q.read_pointer);
+  require(listed > int'(OFFSET), $sformatf("free list holds %0d words", listed));
+  require(observed[EV_FLUSH] == 0 && !ctrl_if.restart_req, "flush before the upset");
+
+  // Two flipped bits in a word that is read after a few arrivals
+  word = int'(dut.u_alloc.state_q.read_pointer[ADDR_W-1:0] + ADDR_W'(OFFSET));
+  mask = FREE_WORD_W'(flip_mask(FREE_WORD_W, 1'b1));
+  dut.u_alloc.u_free_ram.g_array.mem[word] = dut.u_alloc.u_free_ram.g_array.mem[word] ^ mask;
+
+  // Whole packets until the restart request
+  sent      = 0;
+  requested = 1'b0;
+  while (!requested && sent < int'(MAX_PACKETS)) begin
+    send_packet(2, 1000 + sent, 3, 3);
+    sent++;
+    for (int i = 0; i < 10 && !requested; i++) begin
+      requested = ctrl_if.restart_req;
+      step();
+    end
+  end
+  require(requested, $sformatf("no restart request after %0d packets", sent));
+  wait_cycles(30);
+  $display("FIGURE inbuf free double: flush after %0d packets, word %0d of %0d listed", sent,
+           OFFSET, listed);
+  require(observed[EV_FLUSH] == sent, $sformatf(
+          "%0d packets counted as flushed, %0d held", observed[EV_FLUSH], sent));
+  require(observed[EV_LINK_CLOSE] == 1, $sformatf(
+          "%0d packets counted as closed, expected 1", observed[EV_LINK_CLOSE]));
+  require(flushes == 1, "not exactly one flush");
+
+  // The port works again after the restart
+  send_packet(2, 1100, 3, 3);
+  send_packet(0, 1101, 2, 2);
+  drain(2000);
+  check_events(1'b1);
+  check_aborts();
+endtask
+
+// -----------------------------------------------------------------------------
 // Selection
 // -----------------------------------------------------------------------------
 
@@ -563,6 +631,7 @@ task automatic run_test();
     "inbuf_link_down":     test_link_down();
     "inbuf_restart":       test_restart();
     "inbuf_restart_count": test_restart_count();
+    "inbuf_free_double":   test_free_double();
     default:               fail($sformatf("unknown test %s", test_name));
   endcase
 endtask
