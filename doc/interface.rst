@@ -631,9 +631,67 @@ them: a double-bit error in a head flit, packets removed from a flushed buffer
 before their lookup was granted, and packets in a replay buffer discarded
 after a lost state. These are counted only in their fault counters
 (IN_HEAD_DISCARD, IN_FLUSH and LINK_REPLAY_TRUNCATED), and the sums then do
-not meet. A core reset of any router also clears its counters. The flight
-computer must therefore bound its wait for the sums and consult those fault
-counters when the wait runs out.
+not meet. The update procedure below therefore bounds its wait for the sums.
+
+Table update
+------------
+
+The flight computer changes the route tables of a running fabric in the steps
+below. It sends its requests path-addressed, or on VC1, so that they never
+wait behind a held VC0 packet.
+
+#. Start a clone in every router and wait until it has finished in each.
+#. Write the changed entries into the inactive half.
+#. Read the fault sum S0 over every port of every router (below).
+#. Set VC0_HOLD in every router.
+#. Flip ACTIVE_EPOCH in every router.
+#. Read the old epoch's counters until, summed over the fabric, LEFT_VC0
+   equals STAMPED_VC0, or until W cycles have passed since the last flip.
+#. Clear VC0_HOLD in every router.
+#. Before the next update, wait in the same way until LEFT_ALL equals
+   STAMPED_ALL for the old epoch.
+
+The wait bound W follows from the packet timer. A flit at the front of an
+input VC is forwarded within PACKET_TIMEOUT + 62 cycles, or its packet is cut
+there, and at most Q flits of one VC are buffered ahead of it in a router. Q
+is 416 (32 reserved and 384 shared) in the small build and 420 in the large
+build, which adds the 4-flit subswitch buffer. With H the largest number of
+routers on a VC0 route of the old tables, the bound is::
+
+    W = H * Q * (PACKET_TIMEOUT + 62) cycles
+
+After W cycles every packet of the old epoch has been delivered or cut, so VC0
+order holds whether or not the sums met. With the reset timeout, H = 3 and
+the small build, W is 2,633,280 cycles (4.4 ms at 600 MHz). The bound holds
+only while no masked port is re-enabled, because a VC0 head that waits for its
+link group to open has no running packet timer. No re-enable (PORT_CTRL bit 1)
+may therefore be written between steps 4 and 7.
+
+The fault sum is taken over the counters below, which count every loss that
+cannot be given an epoch.
+
+=============================================================== =======================
+Loss                                                            Counter
+=============================================================== =======================
+Double-bit error in a head flit in an input buffer              IN_HEAD_DISCARD
+Packets removed by a flush or restart before their lookup       IN_FLUSH
+Packets in a replay buffer discarded after a lost state         LINK_REPLAY_TRUNCATED
+Packets of a dead link whose delivery is not yet known          LINK_REPLAY_UNKNOWN
+=============================================================== =======================
+
+When the wait runs out, the flight computer reads the fault sum S1 in the same
+way. The shortfall (STAMPED_VC0 less LEFT_VC0, modulo 2^32) must not exceed
+S1 - S0. The fault counters carry no epoch or class, so S1 - S0 can be larger
+than the shortfall. A shortfall larger than S1 - S0 means that a packet was
+lost without being counted, and it is reported as a fabric fault. VC0_HOLD is
+cleared in both cases. For example, a double-bit error in the head of one
+old-epoch VC0 packet during the wait leaves a shortfall of 1, raises
+IN_HEAD_DISCARD of that port by 1, and VC0_HOLD is cleared W cycles after the
+last flip.
+
+A core reset of a router during an update clears its counters and its
+ACTIVE_EPOCH. The update is then repeated from step 1 once the router has
+been configured again.
 
 Header changes
 --------------
