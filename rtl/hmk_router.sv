@@ -311,7 +311,26 @@ module hmk_router
       .vote_corrected (vote_corrected)
   );
 
-  hmk_mgmt u_mgmt (
+  // Repair pulses, one bit per source
+  localparam int unsigned REPAIR_SOURCES = 2 + 2 * NUM_PORTS;
+
+  logic [     NUM_PORTS-1:0] link_vote_corrected;
+  logic [     NUM_PORTS-1:0] outq_vote_corrected;
+  logic                      switch_vote_corrected;
+  logic [REPAIR_SOURCES-1:0] repaired;
+
+  // The link, output queue and switch units do not report their repairs yet
+  assign link_vote_corrected = '0;
+  assign outq_vote_corrected = '0;
+  assign switch_vote_corrected = 1'b0;
+
+  assign repaired = {
+    outq_vote_corrected, link_vote_corrected, switch_vote_corrected, vote_corrected
+  };
+
+  hmk_mgmt #(
+      .REPAIR_SOURCES(REPAIR_SOURCES)
+  ) u_mgmt (
       .clk            (clk),
       .rst_n          (rst_n),
       .apb_rst_n      (apb_rst_n),
@@ -340,7 +359,7 @@ module hmk_router
       .port_dead      (port_dead),
       .port_up        (port_up),
       .port_restarting(port_restarting),
-      .vote_corrected (vote_corrected),
+      .repaired       (repaired),
       .replay_unknown (link_replay_unknown),
       .response       (rx_flit[0]),
       .response_credit(return_credit[0]),

@@ -105,13 +105,16 @@ module hmk_mgmt_tb;
   logic          [P-1:0]            port_up;
   logic          [P-1:0]            port_restarting;
   logic                             vote_corrected;
+  logic          [P-1:0]            link_vote_corrected;
+  logic          [P-1:0]            outq_vote_corrected;
+  logic                             switch_vote_corrected;
   logic          [P-1:0][SEQ_W-1:0] replay_unknown;
 
   logic          [P-1:0]            link_up;
   logic          [P-1:0]            link_dead;
   logic          [P-1:0]            restart_seen;
   logic          [G-1:0]            clone_done;
-  int unsigned                      table_errors     [G];
+  int unsigned                      table_errors          [G];
 
   hmk_cfg_if cfg_bus ();
   hmk_port_ctrl_if port_bus[P] ();
@@ -226,7 +229,17 @@ module hmk_mgmt_tb;
       .vote_corrected (vote_corrected)
   );
 
-  hmk_mgmt u_mgmt (
+  localparam int unsigned REPAIR_SOURCES = 2 + 2 * P;
+
+  logic [REPAIR_SOURCES-1:0] repaired;
+
+  assign repaired = {
+    outq_vote_corrected, link_vote_corrected, switch_vote_corrected, vote_corrected
+  };
+
+  hmk_mgmt #(
+      .REPAIR_SOURCES(REPAIR_SOURCES)
+  ) u_mgmt (
       .clk            (clk),
       .rst_n          (rst_n),
       .apb_rst_n      (apb_rst_n),
@@ -255,7 +268,7 @@ module hmk_mgmt_tb;
       .port_dead      (port_dead),
       .port_up        (port_up),
       .port_restarting(port_restarting),
-      .vote_corrected (vote_corrected),
+      .repaired       (repaired),
       .replay_unknown (replay_unknown),
       .response       (response_bus),
       .response_credit(response_credit_bus),
@@ -602,13 +615,14 @@ module hmk_mgmt_tb;
     logic [63:0] tail;
   } response_t;
 
-  port_flit_t  request_queue [      $];
-  response_t   expected_queue[NUM_VCS] [$];
-  bit          response_open [NUM_VCS];
-  int unsigned taken         [NUM_VCS];
-  int unsigned credited      [NUM_VCS];
-  int unsigned held          [NUM_VCS];
+  port_flit_t  request_queue  [      $];
+  response_t   expected_queue [NUM_VCS] [$];
+  bit          response_open  [NUM_VCS];
+  int unsigned taken          [NUM_VCS];
+  int unsigned credited       [NUM_VCS];
+  int unsigned held           [NUM_VCS];
   int unsigned responses;
+  int unsigned response_cycles[      $];
   int unsigned tail_cycle;
   bit          take_pending;
   real         drain_chance;
@@ -664,6 +678,7 @@ module hmk_mgmt_tb;
       end
       void'(expected_queue[vc].pop_front());
       responses++;
+      response_cycles.push_back(cycle);
     end
   endtask
 
@@ -1477,6 +1492,28 @@ module hmk_mgmt_tb;
         check_read(targets[i], model[targets[i]], "after in-band writes");
       end
     end
+
+    // Requests back to back with every response credit returned at once
+    drain_chance = 1.0;
+    wait_inband_idle();
+    response_cycles.delete();
+    for (int i = 0; i < 16; i++) queue_request(VC_W'(1), 4'd1, A_ID, 32'h0);
+    wait_inband_idle();
+    if (response_cycles.size() != 16) fail("back-to-back requests not all answered");
+    begin
+      int unsigned shortest;
+      int unsigned longest;
+      shortest = '1;
+      longest  = 0;
+      for (int i = 1; i < response_cycles.size(); i++) begin
+        int unsigned gap;
+        gap = response_cycles[i] - response_cycles[i-1];
+        if (gap < shortest) shortest = gap;
+        if (gap > longest) longest = gap;
+      end
+      $display("FIGURE mgmt_inband_interval %0d to %0d cycles between responses", shortest,
+               longest);
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1543,9 +1580,9 @@ module hmk_mgmt_tb;
 
   always @(flip_event) begin
     unique case (flip_group)
-      GROUP_APB:       `MGMT_TB_FLIP_COPY(u_mgmt.u_apb)
-      GROUP_ENGINE:    `MGMT_TB_FLIP_COPY(u_mgmt.u_engine)
-      GROUP_REGISTERS: `MGMT_TB_FLIP_COPY(u_mgmt.u_registers)
+      GROUP_APB:       `MGMT_TB_FLIP_COPY(u_mgmt.u_engine.u_apb)
+      GROUP_ENGINE:    `MGMT_TB_FLIP_COPY(u_mgmt.u_engine.u_pipeline)
+      GROUP_REGISTERS: `MGMT_TB_FLIP_COPY(u_mgmt.u_regs.u_registers)
       GROUP_INBAND:    `MGMT_TB_FLIP_COPY(u_mgmt.u_inband.u_state)
       GROUP_SEQUENCER: `MGMT_TB_FLIP_COPY(u_mgmt.u_table.u_sequencer)
       GROUP_EVENTS:    `MGMT_TB_FLIP_COPY(u_mgmt.u_counters.u_events)
@@ -1594,6 +1631,95 @@ module hmk_mgmt_tb;
     for (int g = 0; g < UPSET_GROUPS; g++) begin
       if (flips_in_group[g] == 0) fail($sformatf("no flip in group %0d", g));
     end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test: repair pulses from the other units
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned OUTSIDE_SOURCES = 1 + 2 * P;
+
+  bit                                repair_on;
+  int unsigned                       repair_cycles;
+  logic        [OUTSIDE_SOURCES-1:0] repair_pattern;
+
+  assign {outq_vote_corrected, link_vote_corrected, switch_vote_corrected} = repair_pattern;
+
+  // Any number of sources in one cycle counts as one repaired cycle
+  always @(negedge clk) begin
+    if (repair_on) begin
+      int unsigned pick;
+      pick = $urandom_range(99);
+      if (pick < 55) begin
+        repair_pattern = '0;
+      end else if (pick < 80) begin
+        repair_pattern = OUTSIDE_SOURCES'(1) << $urandom_range(OUTSIDE_SOURCES - 1);
+      end else if (pick < 95) begin
+        for (int i = 0; i < OUTSIDE_SOURCES; i++) repair_pattern[i] = $urandom_range(1);
+      end else begin
+        repair_pattern = '1;
+      end
+      if (repair_pattern != '0) repair_cycles++;
+    end
+  end
+
+  task automatic pulse_source(input int unsigned source);
+    @(negedge clk);
+    repair_pattern = OUTSIDE_SOURCES'(1) << source;
+    @(negedge clk);
+    repair_pattern = '0;
+  endtask
+
+  task automatic test_repair();
+    logic [31:0] expected;
+
+    check_read(A_VOTE_CORRECTED, 32'd0, "after reset");
+
+    // Each source alone
+    expected = 0;
+    for (int i = 0; i < OUTSIDE_SOURCES; i++) begin
+      pulse_source(i);
+      step(6);
+      expected++;
+      check_read(A_VOTE_CORRECTED, expected, $sformatf("source %0d", i));
+    end
+
+    // Two pulses of one source in consecutive cycles
+    @(negedge clk);
+    repair_pattern = OUTSIDE_SOURCES'(1) << P;
+    @(negedge clk);
+    @(negedge clk);
+    repair_pattern = '0;
+    step(6);
+    expected += 2;
+    check_read(A_VOTE_CORRECTED, expected, "consecutive cycles");
+
+    // A voted copy in hmk_fault, the remaining source
+    begin
+      cfg_t value;
+      value = cfg_bus.cfg;
+      value.maint_wait[0] = ~value.maint_wait[0];
+      force u_fault.u_config.copy_q[2] = value;
+      #3;
+      release u_fault.u_config.copy_q[2];
+    end
+    step(6);
+    expected++;
+    check_read(A_VOTE_CORRECTED, expected, "hmk_fault copy");
+
+    // Random patterns, many sources per cycle
+    apb_write(A_VOTE_CORRECTED, 32'd0);
+    check_read(A_VOTE_CORRECTED, 32'd0, "after clear");
+    repair_cycles = 0;
+    repair_on = 1'b1;
+    step(4000);
+    repair_on = 1'b0;
+    @(negedge clk);
+    repair_pattern = '0;
+    step(6);
+    $display("repaired cycles %0d", repair_cycles);
+    check_read(A_VOTE_CORRECTED, 32'(repair_cycles), "random patterns");
+
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1778,16 +1904,18 @@ module hmk_mgmt_tb;
   // ---------------------------------------------------------------------------
 
   initial begin
-    errors        = 0;
-    cycle         = 0;
-    events_on     = 1'b0;
-    manual_events = 1'b0;
-    flip_enable   = 1'b0;
-    flips         = 0;
-    density       = 0.0;
-    drain_chance  = 0.5;
-    responses     = 0;
-    tail_cycle    = 0;
+    errors         = 0;
+    cycle          = 0;
+    events_on      = 1'b0;
+    manual_events  = 1'b0;
+    flip_enable    = 1'b0;
+    flips          = 0;
+    repair_on      = 1'b0;
+    repair_pattern = '0;
+    density        = 0.0;
+    drain_chance   = 0.5;
+    responses      = 0;
+    tail_cycle     = 0;
     for (int v = 0; v < NUM_VCS; v++) begin
       taken[v]    = 0;
       credited[v] = 0;
@@ -1827,6 +1955,7 @@ module hmk_mgmt_tb;
       "mgmt_order":      test_order();
       "mgmt_apb_reset":  test_apb_reset();
       "mgmt_core_reset": test_core_reset();
+      "mgmt_repair":     test_repair();
 `ifndef HMK_MGMT_REAL_TABLE
       "mgmt_upset":      test_upset();
 `endif
