@@ -830,6 +830,11 @@ effect of a single upset in it are listed below. A group marked not
 protected is a known gap, and its unit owns the fix. The hierarchical paths
 used to force upsets are given in the test plan.
 
+Each unit reports a repair of a voted copy on a one-cycle pulse, and hmk_mgmt
+counts the cycles in which any pulse is high in VOTE_CORRECTED. The input
+buffer is the exception, because its repairs are counted in IN_ECC_CORRECTED
+of their port. "Counted" in the table below refers to these two counters.
+
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
 | State group                               | Unit          | Protection        | Single upset                             |
 +===========================================+===============+===================+==========================================+
@@ -887,21 +892,25 @@ used to force upsets are given in the test plan.
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
 | Credit arbiter pointer                    | hmk_link      | None needed       | Another VC returns its credit first      |
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
-| Output check state, send state, credit    | hmk_outq      | Voted, not        | None                                     |
-| mirror                                    |               | counted           |                                          |
+| Output check state, send state, credit    | hmk_outq      | Voted             | None, counted                            |
+| mirror                                    |               |                   |                                          |
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
 | Output fix register, staging FIFO and VC0 | hmk_outq      | Not protected     | Flit lost, repeated or altered before    |
 | lane pointers, spend and refund pulses,   |               |                   | its CRC, or a credit miscounted          |
 | pool shares                               |               |                   |                                          |
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
-| VC allocator owners, switch allocator     | hmk_switch    | Voted, not        | None                                     |
-| records, crossbar steering and valid      |               | counted           |                                          |
+| VC allocator owners, switch allocator     | hmk_switch    | Voted             | None, counted                            |
+| records, crossbar steering and valid      |               |                   |                                          |
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
 | Switch allocator arrival register         | hmk_swalloc   | Not protected     | Age order of one packet changed          |
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
 | Crossbar input and output words           | hmk_xbar      | SEC-DED codeword, | Corrected at the output, counted         |
 |                                           |               | index and port    |                                          |
 |                                           |               | check             |                                          |
++-------------------------------------------+---------------+-------------------+------------------------------------------+
+| Core and APB reset synchronizers          | hmk_rst_sync  | Not protected     | The whole router, or the APB slave, is   |
+|                                           |               |                   | reset for one cycle, and every counter   |
+|                                           |               |                   | is cleared                               |
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
 
 Management

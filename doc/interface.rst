@@ -667,7 +667,7 @@ only while no masked port is re-enabled, because a VC0 head that waits for its
 link group to open has no running packet timer. No re-enable (PORT_CTRL bit 1)
 may therefore be written between steps 4 and 7.
 
-The fault sum is taken over the counters below, which count every loss that
+The fault sum is taken over the counters below, which count the losses that
 cannot be given an epoch.
 
 =============================================================== =======================
@@ -677,6 +677,7 @@ Double-bit error in a head flit in an input buffer              IN_HEAD_DISCARD
 Packets removed by a flush or restart before their lookup       IN_FLUSH
 Packets in a replay buffer discarded after a lost state         LINK_REPLAY_TRUNCATED
 Packets of a dead link whose delivery is not yet known          LINK_REPLAY_UNKNOWN
+Packets cut by their timer toward a dead output                 IN_TRUNCATION
 =============================================================== =======================
 
 When the wait runs out, the flight computer reads the fault sum S1 in the same
@@ -684,7 +685,10 @@ way. The shortfall (STAMPED_VC0 less LEFT_VC0, modulo 2^32) must not exceed
 S1 - S0. The fault counters carry no epoch or class, so S1 - S0 can be larger
 than the shortfall. A shortfall larger than S1 - S0 means that a packet was
 lost without being counted, and it is reported as a fabric fault. VC0_HOLD is
-cleared in both cases. For example, a double-bit error in the head of one
+cleared in both cases. Note that the counting of a packet routed to a port in
+the cycles between its link death and its mask is not settled in this
+release. A link death during the wait can therefore also leave a shortfall
+larger than S1 - S0. For example, a double-bit error in the head of one
 old-epoch VC0 packet during the wait leaves a shortfall of 1, raises
 IN_HEAD_DISCARD of that port by 1, and VC0_HOLD is cleared W cycles after the
 last flip.
