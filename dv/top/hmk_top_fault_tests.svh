@@ -253,6 +253,7 @@
   rx_state_e       rx_state         [NUM_PORTS];
   int unsigned     rx_expected      [NUM_PORTS];
   int unsigned     rx_failures      [NUM_PORTS];
+  int unsigned     rx_credit_failures[NUM_PORTS];
   int unsigned     rx_discard_bad   [NUM_PORTS];
   longint unsigned rx_failure_cycle [NUM_PORTS];
   int unsigned     rx_round_trip_max[NUM_PORTS];
@@ -268,6 +269,7 @@
       rx_state[p] = RX_TRAINING;
       rx_expected[p] = 0;
       rx_failures[p] = 0;
+      rx_credit_failures[p] = 0;
       rx_discard_bad[p] = 0;
       rx_round_trip_max[p] = 0;
     end
@@ -307,6 +309,7 @@
                      !(message.ctype == CTRL_REPLAY && message.seq != rx_expected[port])) begin
         end else begin
           rx_failures[port]++;
+          if (serdes_out_credit_hit[0][port]) rx_credit_failures[port]++;
           rx_failure_cycle[port] = cycle;
           rx_state[port] = RX_DISCARD;
         end
@@ -399,6 +402,17 @@
     risk_port = -2;
   endtask
 
+  // Packets in the replay window at the death stay unknown until the retrain
+  task automatic check_unknown(input string label, input int unsigned port);
+    logic [31:0] unknown;
+    apb.read(port_reg(port, LINK_REPLAY_UNKNOWN), unknown);
+    $display("SUMMARY %s: LINK_REPLAY_UNKNOWN[%0d] %0d while dead, %0d packets in the replay window",
+             label, port, unknown, replay_set[SIDE_ROUTER][port].size());
+    if (unknown != replay_set[SIDE_ROUTER][port].size())
+      fail($sformatf("%s: LINK_REPLAY_UNKNOWN[%0d] %0d while dead, expected %0d", label, port,
+                     unknown, replay_set[SIDE_ROUTER][port].size()));
+  endtask
+
   // Every packet is delivered once, or lost or cut and counted on the side
   // where the spec places it
   // A side whose peer kept its state counts the packets at or after the
@@ -426,6 +440,7 @@
     end
     apb.read(port_reg(port, LINK_REPLAY_TRUNCATED), replay_counted);
     apb.read(port_reg(port, IN_LINK_CLOSE), closed);
+    apb.read_expect(port_reg(port, LINK_REPLAY_UNKNOWN), 0, {label, " LINK_REPLAY_UNKNOWN"});
     expected_router = router_peer_kept ? count_set[SIDE_ROUTER][port].size() :
         replay_set[SIDE_ROUTER][port].size();
     expected_endpoint = endpoint_peer_kept ? count_set[SIDE_ENDPOINT][port].size() :
@@ -600,10 +615,14 @@
   task automatic test_death_escape();
     localparam int unsigned PORT = 5;
     localparam int unsigned SOURCE = 1;
+    localparam int unsigned STALL_CYCLES = 64;
+    localparam int unsigned SETUP_LIMIT = 1500;
     longint unsigned        cut;
     longint unsigned        masked;
     longint unsigned        truncated_at;
     longint unsigned        last_flit;
+    longint unsigned        frozen;
+    int unsigned            stalled;
     int unsigned            victim;
     logic            [31:0] value;
 
@@ -614,64 +633,84 @@
       escape_stream(SOURCE, PORT);
       escape_stream(PORT, 2);
     join_none
-    wait_cycles(1500);
+    wait_cycles(1000);
 
-    // Cut while both directions are inside a VC1 packet
-    while ((track_send_open[SIDE_ROUTER][PORT][VC_ESCAPE] == 0 ||
-            track_send_open[SIDE_ENDPOINT][PORT][VC_ESCAPE] == 0) && cycle < 40000)
+    // Stop VC1 credits of the endpoint, so the router runs out of credit
+    // inside a VC1 packet and holds the rest of it, then cut both directions
+    // while the router also has a VC1 packet from the endpoint open
+    credit_freeze[PORT][VC_ESCAPE] = 1;
+    frozen = cycle;
+    stalled = 0;
+    do begin
+      link_word_t word;
       @(posedge clk);
+      word = link_tx_word[PORT];
+      if (link_tx_valid[PORT] && word.kind >= KIND_BODY && word.kind <= KIND_ERROR &&
+          word.vc == VC_ESCAPE)
+        stalled = 0;
+      else stalled++;
+    end while (!(stalled >= STALL_CYCLES && track_send_open[SIDE_ROUTER][PORT][VC_ESCAPE] != 0 &&
+                 track_receive_open[SIDE_ROUTER][PORT][VC_ESCAPE] != 0) &&
+               cycle < frozen + SETUP_LIMIT);
     victim = track_send_open[SIDE_ROUTER][PORT][VC_ESCAPE];
-    if (victim == 0 || !scoreboard.packets.exists(victim)) begin
-      fail("death_escape: no VC1 packet in flight on the port");
+    $display("FIGURE small_death_escape_endpoint_vc1_held_flits %0d",
+             endpoint_buffered[PORT][VC_ESCAPE]);
+    if (stalled < STALL_CYCLES || victim == 0 || !scoreboard.packets.exists(victim) ||
+        track_receive_open[SIDE_ROUTER][PORT][VC_ESCAPE] == 0) begin
+      fail($sformatf("death_escape: no VC1 packet held on port %0d within %0d cycles", PORT,
+                     SETUP_LIMIT));
       return;
     end
-    note($sformatf("death_escape: cut inside %s and endpoint packet %08h",
+    last_flit = track_last_word[victim];
+    note($sformatf("death_escape: router holds the rest of %s, endpoint packet %08h open",
                    scoreboard.packets[victim].describe(),
-                   track_send_open[SIDE_ENDPOINT][PORT][VC_ESCAPE]));
+                   track_receive_open[SIDE_ROUTER][PORT][VC_ESCAPE]));
     arm_tracker(PORT);
     risk_port = PORT;
     scoreboard.mark_at_risk(PORT);
     cut = cycle;
     serdes_cut[0][PORT] = 1;
     serdes_cut[1][PORT] = 1;
+    credit_freeze[PORT][VC_ESCAPE] = 0;
 
     wait_masked(PORT, cut, "small_death_escape", masked);
     model.link_up[PORT] = 0;
     wait_cycles(MASK_CYCLES);
     masked_port = PORT;
 
-    // A VC1 packet still open on the port when it died is stuck in the router
-    // and must be cut by the timeout of its input
+    // The held VC1 packet must still be open on the port at its death, and
+    // the timer of its input cuts it
     while (track_death_cycle[SIDE_ROUTER][PORT] == NO_CYCLE && cycle < cut + 2 * DEATH_CYCLES)
       @(posedge clk);
-    victim = death_send_open[SIDE_ROUTER][PORT][VC_ESCAPE];
-    note($sformatf("death_escape: VC1 packet open on port %0d at its death: %08h", PORT, victim));
-    if (victim != 0 && scoreboard.packets.exists(victim)) begin
-      truncated_at = NO_CYCLE;
-      do begin
-        apb.read(port_reg(scoreboard.packets[victim].source, IN_TRUNCATION), value);
-        if (value != 0) truncated_at = apb.last_setup_cycle;
-      end while (truncated_at == NO_CYCLE && cycle < cut + 3 * TIMEOUT_CYCLES);
+    if (death_send_open[SIDE_ROUTER][PORT][VC_ESCAPE] != victim) begin
+      fail($sformatf("death_escape: VC1 packet open on port %0d at its death is %08h, expected %08h",
+                     PORT, death_send_open[SIDE_ROUTER][PORT][VC_ESCAPE], victim));
+      return;
+    end
+    check_unknown("death_escape", PORT);
+    truncated_at = NO_CYCLE;
+    do begin
+      apb.read(port_reg(scoreboard.packets[victim].source, IN_TRUNCATION), value);
+      if (value != 0) truncated_at = apb.last_setup_cycle;
+    end while (truncated_at == NO_CYCLE && cycle < cut + 3 * TIMEOUT_CYCLES);
 
-      // The input timer restarts with each flit forwarded, and nothing
-      // leaves on the port after its death
-      last_flit = track_last_word.exists(victim) ? track_last_word[victim] : cut;
-      if (truncated_at == NO_CYCLE) begin
-        fail($sformatf("death_escape: %s never truncated", scoreboard.packets[victim].describe()));
-      end else begin
-        $display("FIGURE small_death_escape_last_flit_to_truncation_cycles %0d",
-                 truncated_at - last_flit);
-        if (truncated_at + 16 < last_flit + TIMEOUT_CYCLES ||
-            truncated_at > last_flit + TIMEOUT_CYCLES + TIMEOUT_RESOLUTION + 64 + APB_POLL_CYCLES)
-          fail($sformatf(
-               "death_escape: truncation %0d cycles after the last flit sent, expected %0d to %0d",
-               truncated_at - last_flit,
-               TIMEOUT_CYCLES,
-               TIMEOUT_CYCLES + TIMEOUT_RESOLUTION
-               ));
-      end
+    // The input timer restarts with each flit forwarded, which is a few
+    // cycles before the flit reaches the pins
+    if (truncated_at == NO_CYCLE) begin
+      fail($sformatf("death_escape: %s never truncated", scoreboard.packets[victim].describe()));
     end else begin
-      fail("death_escape: no VC1 packet open on the port when it died");
+      $display("FIGURE small_death_escape_last_flit_to_truncation_cycles %0d",
+               truncated_at - last_flit);
+      if (scoreboard.packets[victim].source == SOURCE && value != 1)
+        fail($sformatf("death_escape: IN_TRUNCATION[%0d] %0d, expected 1", SOURCE, value));
+      if (truncated_at + 16 < last_flit + TIMEOUT_CYCLES ||
+          truncated_at > last_flit + TIMEOUT_CYCLES + TIMEOUT_RESOLUTION + APB_POLL_CYCLES)
+        fail($sformatf(
+             "death_escape: truncation %0d cycles after the last flit sent, expected %0d to %0d",
+             truncated_at - last_flit,
+             TIMEOUT_CYCLES - 16,
+             TIMEOUT_CYCLES + TIMEOUT_RESOLUTION + APB_POLL_CYCLES
+             ));
     end
     if (cycle < cut + 2600) wait_cycles(int'(cut + 2600 - cycle));
 
@@ -682,6 +721,8 @@
     drain("death_escape");
     check_delivery("death_escape", lost_total);
     death_ledger("death_escape", PORT, 1, 1);
+    if (!scoreboard.packets[victim].truncated || scoreboard.packets[victim].delivered != 0)
+      fail($sformatf("death_escape: %s not cut at the endpoint", scoreboard.packets[victim].describe()));
     apb.read_expect(port_reg(PORT, LINK_DEATH), 1, "LINK_DEATH");
     apb.read(IRQ_STATUS, value);
     if (value[1:0] != 2'b11 || !value[IRQ_BIT_TRUNCATION])
@@ -737,6 +778,9 @@
     model.link_up[GROUP_FIRST] = 0;
     wait_cycles(MASK_CYCLES);
     masked_port = GROUP_FIRST;
+    while (track_death_cycle[SIDE_ROUTER][GROUP_FIRST] == NO_CYCLE && cycle < cut + 2 * DEATH_CYCLES)
+      @(posedge clk);
+    check_unknown(label, GROUP_FIRST);
     wait_cycles(2600);
 
     restore_link(GROUP_FIRST, {label, " restore"});
@@ -929,6 +973,16 @@
 
   // Two flipped bits in every pointer or free-list word flush the port
   task automatic upset_pointer_double(input string label, input bit free_list);
+    localparam int unsigned HELD_FLITS = 120;
+    localparam int unsigned POINTER_SPAN = 2 * INBUF_SLOTS;
+    localparam int unsigned FILL_SOURCE = 3;
+    int unsigned     read_pointer;
+    int unsigned     write_pointer;
+    int unsigned     listed;
+    int unsigned     slot;
+    int unsigned     held_early;
+    int unsigned     held_late;
+    longint unsigned flush_seen;
     hmk_top_packet waiting[$];
     logic   [31:0] flushed;
     logic   [31:0] closed;
@@ -936,19 +990,62 @@
     int unsigned   vanished;
     int unsigned   cut;
 
-    fill_buffer(110, 6);
-    waiting_packets(waiting);
-    arm_tracker(UPSET_PORT);
-    risk_port = UPSET_PORT;
-    scoreboard.mark_at_risk(UPSET_PORT);
-    for (int i = 0; i < INBUF_SLOTS; i++) begin
-      if (free_list) begin
-        dut.g_input[UPSET_PORT].u_inbuf.u_alloc.u_free_ram.g_array.mem[i][1:0] =
-            ~dut.g_input[UPSET_PORT].u_inbuf.u_alloc.u_free_ram.g_array.mem[i][1:0];
-      end else begin
+    if (free_list) begin
+      // Slots come from the fresh counter until released slots have filled
+      // the free list, so the list is filled by traffic through the port
+      // first. The word to be read after HELD_FLITS stored flits is flipped
+      // while the port is idle, and the held packets then wait behind a
+      // target whose VC2 credits are used up, so that every flit is stored.
+      for (int n = 0; n < 50; n++)
+        send(make_packet(UPSET_PORT, VC_ADAPTIVE_A, hop_to(UPSET_TARGET), 6));
+      drain({label, " fill"});
+      read_pointer = 32'(dut.g_input[UPSET_PORT].u_inbuf.u_alloc.state_q.read_pointer);
+      write_pointer = 32'(dut.g_input[UPSET_PORT].u_inbuf.u_alloc.state_q.write_pointer);
+      listed = (write_pointer + POINTER_SPAN - read_pointer) % POINTER_SPAN;
+      $display("FIGURE small_%s_free_list_words %0d", label, listed);
+      if (listed <= HELD_FLITS) begin
+        fail($sformatf("%s: free list holds %0d words, %0d needed", label, listed, HELD_FLITS + 1));
+        return;
+      end
+      slot = (read_pointer + HELD_FLITS) % INBUF_SLOTS;
+      note($sformatf("%s: free list pointers %0d to %0d, word %0d flipped", label, read_pointer,
+                     write_pointer, slot));
+      arm_tracker(UPSET_PORT);
+      risk_port = UPSET_PORT;
+      scoreboard.mark_at_risk(UPSET_PORT);
+      dut.g_input[UPSET_PORT].u_inbuf.u_alloc.u_free_ram.g_array.mem[slot][1:0] =
+          ~dut.g_input[UPSET_PORT].u_inbuf.u_alloc.u_free_ram.g_array.mem[slot][1:0];
+      credit_freeze[UPSET_TARGET][VC_ADAPTIVE_A] = 1;
+      for (int n = 0; n < 75; n++)
+        send(make_packet(FILL_SOURCE, VC_ADAPTIVE_A, hop_to(UPSET_TARGET), 6));
+      wait_cycles(1000);
+      for (int n = 0; n < 40; n++) begin
+        hmk_top_packet packet;
+        packet = make_packet(UPSET_PORT, VC_ADAPTIVE_A, hop_to(UPSET_TARGET), 6);
+        send(packet);
+        waiting.push_back(packet);
+      end
+      wait_cycles(1500);
+
+      // Heads that reached the router before its first INIT were held at
+      // the flush, give or take the 18 cycles from the flush to that INIT
+      flush_seen = track_death_cycle[SIDE_ROUTER][UPSET_PORT];
+      held_early = 0;
+      held_late = 0;
+      foreach (waiting[i]) begin
+        if (waiting[i].rx_pin_cycle == NO_CYCLE || flush_seen == NO_CYCLE) continue;
+        if (waiting[i].rx_pin_cycle + 20 < flush_seen) held_early++;
+        if (waiting[i].rx_pin_cycle < flush_seen) held_late++;
+      end
+    end else begin
+      fill_buffer(110, 6);
+      waiting_packets(waiting);
+      arm_tracker(UPSET_PORT);
+      risk_port = UPSET_PORT;
+      scoreboard.mark_at_risk(UPSET_PORT);
+      for (int i = 0; i < INBUF_SLOTS; i++)
         dut.g_input[UPSET_PORT].u_inbuf.u_next_ram.g_array.mem[i][1:0] =
             ~dut.g_input[UPSET_PORT].u_inbuf.u_next_ram.g_array.mem[i][1:0];
-      end
     end
     credit_freeze[UPSET_TARGET][VC_ADAPTIVE_A] = 0;
 
@@ -976,13 +1073,23 @@
     apb.read(IRQ_STATUS, value);
     if (!value[IRQ_BIT_FLUSH]) fail($sformatf("%s: IRQ_STATUS %08h without FLUSH", label, value));
     if (flushed + closed == 0) fail($sformatf("%s: no packet flushed", label));
-    if (flushed < vanished)
+    // Packets still in the endpoint replay buffer at the retrain may vanish
+    // without reaching the router buffer
+    if (flushed + (free_list ? endpoint_replay_truncated[UPSET_PORT] : 0) < vanished)
       fail($sformatf("%s: %0d held packets vanished, IN_FLUSH %0d", label, vanished, flushed));
     if (closed < cut)
       fail($sformatf("%s: %0d held packets cut, IN_LINK_CLOSE %0d", label, cut, closed));
     if (lost_total > flushed + closed + endpoint_replay_truncated[UPSET_PORT])
       fail($sformatf("%s: %0d packets lost, %0d counted", label, lost_total,
                      flushed + closed + endpoint_replay_truncated[UPSET_PORT]));
+    if (free_list) begin
+      $display("SUMMARY %s: router port retrained in cycle %0d, %0d to %0d held heads at the flush",
+               label, flush_seen, held_early, held_late);
+      if (flush_seen == NO_CYCLE) fail($sformatf("%s: port %0d never retrained", label, UPSET_PORT));
+      if (flushed + closed < held_early || flushed + closed > held_late)
+        fail($sformatf("%s: IN_FLUSH + IN_LINK_CLOSE %0d, %0d to %0d packets held at the flush",
+                       label, flushed + closed, held_early, held_late));
+    end
     credit_probe(UPSET_PORT, UPSET_TARGET, label);
   endtask
 
@@ -1182,6 +1289,30 @@
       path.copy_q[copy_index][bit_index] = ~path.copy_q[copy_index][bit_index]; \
     end
 
+  // One bit of one copy kept wrong for a number of cycles by flipping it
+  // again after each rising edge, since the vote rewrites every copy
+  `define HMK_HOLD_COPY(path, cycles) \
+    begin \
+      int unsigned copy_index; \
+      int unsigned bit_index; \
+      copy_index = $urandom % 3; \
+      bit_index = $urandom % $bits(path.copy_q[0]); \
+      for (int c = 0; c < cycles; c++) begin \
+        if (c != 0) @(negedge clk); \
+        path.copy_q[copy_index][bit_index] = ~path.copy_q[copy_index][bit_index]; \
+      end \
+    end
+
+  // One bit of a coded counter, in its data or its check bits
+  `define HMK_FLIP_CODED(path) \
+    begin \
+      int unsigned bit_index; \
+      bit_index = $urandom % ($bits(path.data_q) + $bits(path.check_q)); \
+      if (bit_index < $bits(path.data_q)) path.data_q[bit_index] = ~path.data_q[bit_index]; \
+      else \
+        path.check_q[bit_index-$bits(path.data_q)] = ~path.check_q[bit_index-$bits(path.data_q)]; \
+    end
+
   // Groups 0 and 1 count in VOTE_CORRECTED and 2 to 5 in IN_ECC_CORRECTED of
   // their port. Groups 6 to 12 have no counter named for them, and a
   // repaired copy is expected in VOTE_CORRECTED.
@@ -1248,17 +1379,136 @@
     credit_probe(1, 4, label);
   endtask
 
+  // One copy flipped in the route, table, timer and management groups, and
+  // one bit of a coded statistics counter, under traffic, table and register
+  // accesses and in-band requests. Each flip adds exactly one to
+  // VOTE_CORRECTED.
+  task automatic test_upset_groups();
+    localparam int unsigned GROUPS = 26;
+    localparam int unsigned FLIPS = 520;
+    int unsigned flips[GROUPS];
+    int unsigned held;
+    int unsigned total;
+    bit          accesses_on;
+    bit          accesses_done;
+    logic [31:0] value;
+    logic [31:0] zero_path;
+    int unsigned hops[PATH_HOPS];
+
+    program_tables();
+    apb.write(NONMINIMAL_BIAS, 32'd4);
+    apb.write(SCRUB_INTERVAL, 32'd8);
+    for (int h = 0; h < PATH_HOPS; h++) hops[h] = 0;
+    zero_path = path_header(0, hops);
+    start_background();
+    wait_cycles(1000);
+
+    // Register and table accesses over APB, in-band reads from the edge
+    accesses_on = 1;
+    accesses_done = 0;
+    fork
+      begin
+        int unsigned row;
+        int unsigned epoch;
+        while (accesses_on) begin
+          row = $urandom % ROWS_USED;
+          epoch = $urandom % 2;
+          case ($urandom % 4)
+            0: apb.read_expect(ID, ID_VALUE, "upset_groups ID");
+            1: apb.read_expect(NONMINIMAL_BIAS, 32'd4, "upset_groups NONMINIMAL_BIAS");
+            2: check_row(row, epoch);
+            default: write_row(row, epoch, model.half[epoch][row]);
+          endcase
+          if (($urandom % 3) == 0)
+            inband_request(1 + $urandom % LINKS, $urandom % NUM_VCS, zero_path, MSG_OP_READ, ID,
+                           0, 1 + $urandom % LINKS, ID_VALUE, MSG_STATUS_DONE);
+          wait_cycles(10 + $urandom % 40);
+        end
+        accesses_done = 1;
+      end
+    join_none
+
+    // One flip in four is held for two to four cycles
+    for (int g = 0; g < GROUPS; g++) flips[g] = 0;
+    held = 0;
+    total = 0;
+    for (int n = 0; n < FLIPS; n++) begin
+      int unsigned g;
+      int unsigned hold;
+      @(negedge clk);
+      g = $urandom % GROUPS;
+      hold = (g < 24 && ($urandom % 4) == 0) ? 2 + $urandom % 3 : 1;
+      flips[g]++;
+      total += hold;
+      if (hold > 1) held++;
+      case (g)
+        0: `HMK_HOLD_COPY(dut.g_group[0].g_member[1].u_route.g_vc[0].u_state, hold)
+        1: `HMK_HOLD_COPY(dut.g_group[0].g_member[2].u_route.g_vc[1].u_state, hold)
+        2: `HMK_HOLD_COPY(dut.g_group[0].g_member[3].u_route.g_vc[2].u_state, hold)
+        3: `HMK_HOLD_COPY(dut.g_group[0].g_member[4].u_route.g_vc[3].u_state, hold)
+        4: `HMK_HOLD_COPY(dut.g_group[0].g_member[0].u_route.g_vc[0].u_state, hold)
+        5: `HMK_HOLD_COPY(dut.g_group[0].g_member[5].u_route.u_backlog, hold)
+        6: `HMK_HOLD_COPY(dut.g_group[0].g_member[6].u_route.u_events, hold)
+        7: `HMK_HOLD_COPY(dut.g_group[0].u_table.u_control, hold)
+        8: `HMK_HOLD_COPY(dut.g_group[0].u_table.u_events, hold)
+        9: `HMK_HOLD_COPY(dut.g_group[0].u_table.g_bank[0].u_state, hold)
+        10: `HMK_HOLD_COPY(dut.g_group[0].u_table.g_bank[1].u_state, hold)
+        11: `HMK_HOLD_COPY(dut.u_fault.u_live, hold)
+        12: `HMK_HOLD_COPY(dut.u_fault.u_vc0, hold)
+        13: `HMK_HOLD_COPY(dut.u_fault.u_timeout.u_shared, hold)
+        14: `HMK_HOLD_COPY(dut.u_fault.u_timeout.g_port[2].u_timer, hold)
+        15: `HMK_HOLD_COPY(dut.u_fault.u_timeout.g_port[7].u_timer, hold)
+        16: `HMK_HOLD_COPY(dut.u_mgmt.u_apb, hold)
+        17: `HMK_HOLD_COPY(dut.u_mgmt.u_engine, hold)
+        18: `HMK_HOLD_COPY(dut.u_mgmt.u_registers, hold)
+        19: `HMK_HOLD_COPY(dut.u_mgmt.u_inband.u_state, hold)
+        20: `HMK_HOLD_COPY(dut.u_mgmt.u_table.u_sequencer, hold)
+        21: `HMK_HOLD_COPY(dut.u_mgmt.u_counters.u_events, hold)
+        22: `HMK_HOLD_COPY(dut.u_mgmt.u_counters.g_epoch[0].g_counter[0].u_counter, hold)
+        23: `HMK_HOLD_COPY(dut.u_mgmt.u_counters.g_epoch[1].g_counter[0].u_counter, hold)
+        24: `HMK_FLIP_CODED(dut.u_mgmt.u_counters.g_port[2].g_word[20].g_counter.u_counter)
+        default: `HMK_FLIP_CODED(dut.u_mgmt.u_counters.g_port[5].g_word[28].g_counter.u_counter)
+      endcase
+      wait_cycles(20 + $urandom % 20);
+    end
+    accesses_on = 0;
+    while (!accesses_done) @(posedge clk);
+    traffic_on = 0;
+    drain("upset_groups");
+    check_delivery("upset_groups", lost_total);
+    if (lost_total != 0) fail($sformatf("upset_groups: %0d packets lost", lost_total));
+
+    apb.read(VOTE_CORRECTED, value);
+    $display("SUMMARY upset_groups: %0d copy flips in route, %0d in table, %0d in timers and live state, %0d in management, %0d in coded counters, %0d of them held, %0d cycles with a wrong copy; VOTE_CORRECTED %0d",
+             flips[0] + flips[1] + flips[2] + flips[3] + flips[4] + flips[5] + flips[6],
+             flips[7] + flips[8] + flips[9] + flips[10],
+             flips[11] + flips[12] + flips[13] + flips[14] + flips[15],
+             flips[16] + flips[17] + flips[18] + flips[19] + flips[20] + flips[21] + flips[22] +
+                 flips[23], flips[24] + flips[25], held, total, value);
+    if (value != total)
+      fail($sformatf("upset_groups: VOTE_CORRECTED %0d for %0d cycles with a wrong copy", value,
+                     total));
+    for (int p = 1; p < NUM_PORTS; p++)
+      apb.read_expect(port_reg(p, IN_ECC_CORRECTED), 0, "upset_groups IN_ECC_CORRECTED");
+    check_counters("upset_groups", 1);
+    credit_probe(1, 4, "upset_groups");
+  endtask
+
   `undef HMK_FLIP_COPY
+  `undef HMK_FLIP_CODED
+  `undef HMK_HOLD_COPY
 
   // ---------------------------------------------------------------------------
   // Use case 6: link errors
   // ---------------------------------------------------------------------------
 
-  // Word error rate of at least 1e-4 in both directions of every link
-  task automatic test_ber_stress();
-    localparam int unsigned FLIPS_PER_BILLION_BITS = 12500;
+  // Bit errors in both directions of every link, at a rate given per 1e9 bits
+  task automatic ber_stress(input string label, input int unsigned flips_per_billion,
+                            input int unsigned packets);
     int unsigned crc_errors;
     int unsigned flips;
+    int unsigned credit_flips;
+    int unsigned credit_failures;
     int unsigned expected;
     int unsigned slack;
     int unsigned round_trip;
@@ -1267,9 +1517,10 @@
     program_tables();
     rx_model_on = 1;
     for (int p = 1; p < NUM_PORTS; p++)
-      for (int d = 0; d < 2; d++) serdes_flip_per_billion[d][p] = FLIPS_PER_BILLION_BITS;
-    $display("FIGURE small_ber_stress_word_error_rate %0.6f",
-             real'(FLIPS_PER_BILLION_BITS) * LINK_W / 1.0e9);
+      for (int d = 0; d < 2; d++) serdes_flip_per_billion[d][p] = flips_per_billion;
+    $display("FIGURE small_%s_bit_error_rate %0.2e", label, real'(flips_per_billion) / 1.0e9);
+    $display("FIGURE small_%s_word_error_rate %0.6f", label,
+             real'(flips_per_billion) * LINK_W / 1.0e9);
     traffic_on = 1;
     generators_done = 0;
     fork
@@ -1278,19 +1529,21 @@
     for (int p = 1; p < NUM_PORTS; p++) begin
       fork
         automatic int unsigned source = p;
-        run_traffic(source, 400, MIX_BOTH, 0, 64, 12);
+        run_traffic(source, packets, MIX_BOTH, 0, 64, 12);
       join_none
     end
     wait_traffic();
-    drain("ber_stress");
+    drain(label);
     for (int p = 1; p < NUM_PORTS; p++)
       for (int d = 0; d < 2; d++) serdes_flip_per_billion[d][p] = 0;
     wait_cycles(300);
-    check_delivery("ber_stress", lost_total);
-    if (lost_total != 0) fail($sformatf("ber_stress: %0d packets lost", lost_total));
+    check_delivery(label, lost_total);
+    if (lost_total != 0) fail($sformatf("%s: %0d packets lost", label, lost_total));
 
     crc_errors = 0;
     flips = 0;
+    credit_flips = 0;
+    credit_failures = 0;
     expected = 0;
     slack = 0;
     round_trip = 0;
@@ -1298,18 +1551,25 @@
       apb.read(port_reg(p, LINK_CRC_ERROR), value);
       crc_errors += value;
       flips += serdes_flips[0][p];
+      credit_flips += serdes_credit_flips[0][p] + serdes_credit_flips[1][p];
+      credit_failures += rx_credit_failures[p];
       expected += rx_failures[p];
       slack += rx_discard_bad[p];
       if (rx_round_trip_max[p] > round_trip) round_trip = rx_round_trip_max[p];
       if (value < rx_failures[p] || value > rx_failures[p] + rx_discard_bad[p])
-        fail($sformatf("ber_stress: LINK_CRC_ERROR[%0d] %0d, receive model found %0d (+%0d while discarding)",
-                       p, value, rx_failures[p], rx_discard_bad[p]));
+        fail($sformatf("%s: LINK_CRC_ERROR[%0d] %0d, receive model found %0d (+%0d while discarding)",
+                       label, p, value, rx_failures[p], rx_discard_bad[p]));
     end
-    $display("SUMMARY ber_stress: %0d words corrupted toward the router, %0d failed checks in the model, %0d counted",
-             flips, expected, crc_errors);
-    $display("FIGURE small_ber_stress_failure_to_replay_max_cycles %0d", round_trip);
-    if (expected == 0) fail("ber_stress: no check failed, the error rate did not bite");
-    check_counters("ber_stress", 1);
+    $display("SUMMARY %s: %0d words corrupted toward the router, %0d failed checks in the model, %0d counted",
+             label, flips, expected, crc_errors);
+    $display("FIGURE small_%s_failure_to_replay_max_cycles %0d", label, round_trip);
+    $display("FIGURE small_%s_credit_words_corrupted %0d", label, credit_flips);
+    $display("FIGURE small_%s_credit_word_check_failures %0d", label, credit_failures);
+    if (expected == 0) fail({label, ": no check failed, the error rate did not bite"});
+    if (credit_failures == 0) fail({label, ": no check failed on a word carrying a credit"});
+    check_counters(label, 1);
+    credit_probe(2, 5, label);
+    credit_probe(6, 1, {label, " second"});
   endtask
 
   // VC0 tails at a bit error rate of 1e-6, bounded by one replay round trip
@@ -1580,9 +1840,11 @@
       "top_upset_xbar":        test_upset_xbar();
       "top_upset_voted":       test_upset_voted("upset_voted", 0, 5);
       "top_upset_voted_other": test_upset_voted("upset_voted_other", 6, 12);
+      "top_upset_groups":      test_upset_groups();
 `endif
 `ifdef HMK_FAULT_LINK
-      "top_ber_stress":        test_ber_stress();
+      "top_ber_stress":        ber_stress("ber_stress", 12500, 400);
+      "top_ber_stress_1e4":    ber_stress("ber_stress_1e4", 100000, 150);
       "top_ber_vc0_bound":     test_ber_vc0_bound();
       "top_crc_credit":        test_crc_credit();
       "top_retrain_held":      test_retrain_held();

@@ -653,6 +653,8 @@ package hmk_top_tb_pkg;
   link_word_t serdes_inject_word[2][BENCH_SLOTS][$];
   longint unsigned serdes_inject_cycle[2][BENCH_SLOTS][$];
   int unsigned serdes_flips[2][BENCH_SLOTS];
+  int unsigned serdes_credit_flips[2][BENCH_SLOTS];
+  bit serdes_out_credit_hit[2][BENCH_SLOTS];
 
   // Endpoint state and events
   int unsigned endpoint_replay_truncated[NUM_PORTS];
@@ -691,6 +693,7 @@ package hmk_top_tb_pkg;
         serdes_inject_word[d][p].delete();
         serdes_inject_cycle[d][p].delete();
         serdes_flips[d][p] = 0;
+        serdes_credit_flips[d][p] = 0;
       end
     end
   endfunction
