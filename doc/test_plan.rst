@@ -88,12 +88,17 @@ The tests are listed below.
 +------------------------+----------------------------------------------------------------+
 | Test                   | Stimulus and checks                                            |
 +========================+================================================================+
-| top_death_escape       | Both directions of port 5 are cut while a 32-flit VC1 packet   |
-|                        | is in flight in each direction. Mask within 256 + 16 cycles of |
-|                        | the cut. The VC1 packet still open on the port at its death is |
-|                        | truncated 2,048 to 2,110 cycles after its last flit left.      |
-|                        | Every other packet is delivered once, and the death ledger     |
-|                        | below holds.                                                   |
+| top_death_escape       | Port 1 streams 32-flit VC1 packets to port 5 and the endpoint  |
+|                        | of port 5 stops its VC1 credits, so the router runs out of     |
+|                        | credit inside a VC1 packet. Both directions of port 5 are cut  |
+|                        | once no VC1 flit has left for 64 cycles and a VC1 packet from  |
+|                        | the endpoint is open at the router input. Mask within 256 + 16 |
+|                        | cycles of the cut. The held packet is still open on the port   |
+|                        | at its death, IN_TRUNCATION of its input becomes 1 between     |
+|                        | 2,032 and 2,110 cycles after its last flit left (plus the APB  |
+|                        | poll), and the endpoint receives it cut. LINK_REPLAY_UNKNOWN   |
+|                        | while dead equals the packets in the replay window, and every  |
+|                        | other packet is delivered once under the death ledger below.   |
 +------------------------+----------------------------------------------------------------+
 | top_group_death        | Ports 5 and 6 form one link group that carries VC0 and VC1 for |
 |                        | one row. Port 5 dies and recovers under VC0, VC1 and bulk      |
@@ -138,9 +143,22 @@ The tests are listed below.
 |                        | queue, VC allocator and link receiver, whose repaired copies   |
 |                        | are expected in VOTE_CORRECTED.                                |
 +------------------------+----------------------------------------------------------------+
-| top_ber_stress         | Word error rate 1e-3 in both directions of every link. Nothing |
-|                        | lost or duplicated, and LINK_CRC_ERROR of each port equals the |
-|                        | failures of the receive check model.                           |
+| top_upset_groups       | 520 single-copy flips in the route, table, timer, live-port,   |
+|                        | VC0 and management groups of the upset targets below, and      |
+|                        | single-bit flips in two coded statistics counters, under       |
+|                        | traffic, APB register and table accesses and in-band reads.    |
+|                        | One voted flip in four is kept wrong for 2 to 4 cycles. No     |
+|                        | packet or response is lost or altered, every counter the model |
+|                        | predicts reads right, and VOTE_CORRECTED equals the cycles     |
+|                        | with a wrong copy.                                             |
++------------------------+----------------------------------------------------------------+
+| top_ber_stress,        | Bit error rate 1.25e-5 (word error rate 1e-3) or 1e-4 (word    |
+| top_ber_stress_1e4     | error rate 8e-3) in both directions of every link. Nothing     |
+|                        | lost or duplicated. LINK_CRC_ERROR of each port is at least    |
+|                        | the failures of the receive check model and at most those plus |
+|                        | the control words with a bad CRC-16 met while discarding. At   |
+|                        | least one failure must fall on a word carrying a credit, and   |
+|                        | the credit mirrors of two ports are probed afterwards.         |
 +------------------------+----------------------------------------------------------------+
 | top_ber_vc0_bound      | Bit error rate 1e-6 under the use case 1 load. Every VC0 tail  |
 |                        | within 60 cycles plus one replay round trip, taken as the      |
@@ -171,7 +189,10 @@ The tests are listed below.
 The death ledger applies the counting rule of a retrain after a death. A side
 whose peer kept its state counts in LINK_REPLAY_TRUNCATED exactly the packets
 with a word at or after the expected number carried by the peer INIT, and a
-side whose peer was restarted counts its whole replay window. The endpoint
+side whose peer was restarted counts its whole replay window. While the
+link is dead, LINK_REPLAY_UNKNOWN of the router port holds the packets of its
+replay window (top_death_escape, top_group_death, top_group_vc0_order), and it
+reads 0 after the retrain. The endpoint
 link is held to the same rule. IN_LINK_CLOSE must equal the packets open at
 the router input at the death. A packet delivered intact must not be counted
 when the peer kept its state, and a lost packet must not lie wholly before the
@@ -507,8 +528,8 @@ next rising edge. route_upset, fault_upset and mgmt_upset flip every group of
 their units under traffic, compare every result with their models and check
 that VOTE_CORRECTED, or the unit's repair output, moves exactly once per flip.
 
-The top-level upset test forces the paths below, given relative to hmk_router
-in the small build. Voted registers hold their copies in the unpacked array
+The top-level upset tests (top_upset_voted, top_upset_groups) force the paths
+below, given relative to hmk_router in the small build. Voted registers hold their copies in the unpacked array
 copy_q[0:2] of hmk_tmr_reg, and one bit of one copy is flipped. A single
 upset alters no packet and adds one to the counter named. Two copies flipped
 alike are outside the fault model.
