@@ -152,6 +152,14 @@ The tests are listed below.
 |                        | predicts reads right, and VOTE_CORRECTED equals the cycles     |
 |                        | with a wrong copy.                                             |
 +------------------------+----------------------------------------------------------------+
+| top_upset_outq         | As top_upset_groups, with 480 flips in the voted groups of the |
+|                        | output queues (fix registers, lane and FIFO pointers and tags, |
+|                        | spend and refund pulses, pool shares, credit flag, events,     |
+|                        | check and send state, mirror) and of the switch core (VC       |
+|                        | allocator state and grantable masks, pick register,            |
+|                        | allocation records, crossbar valid). It builds only where      |
+|                        | these groups are voted.                                        |
++------------------------+----------------------------------------------------------------+
 | top_ber_stress,        | Bit error rate 1.25e-5 (word error rate 1e-3) or 1e-4 (word    |
 | top_ber_stress_1e4     | error rate 8e-3) in both directions of every link. Nothing     |
 |                        | lost or duplicated. LINK_CRC_ERROR of each port is at least    |

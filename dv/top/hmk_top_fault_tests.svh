@@ -1494,6 +1494,87 @@
     credit_probe(1, 4, "upset_groups");
   endtask
 
+`ifdef HMK_FAULT_OUTQ
+  // One copy flipped in the voted groups of the output queue and the switch
+  // core, under traffic. Each cycle with a wrong copy adds exactly one to
+  // VOTE_CORRECTED.
+  task automatic test_upset_outq();
+    localparam int unsigned GROUPS = 24;
+    localparam int unsigned FLIPS = 480;
+    int unsigned flips[GROUPS];
+    int unsigned held;
+    int unsigned total;
+    logic [31:0] value;
+
+    program_tables();
+    apb.write(NONMINIMAL_BIAS, 32'd4);
+    start_background();
+    wait_cycles(1000);
+
+    // One flip in four is held for two to four cycles
+    for (int g = 0; g < GROUPS; g++) flips[g] = 0;
+    held = 0;
+    total = 0;
+    for (int n = 0; n < FLIPS; n++) begin
+      int unsigned g;
+      int unsigned hold;
+      @(negedge clk);
+      g = $urandom % GROUPS;
+      hold = (($urandom % 4) == 0) ? 2 + $urandom % 3 : 1;
+      flips[g]++;
+      total += hold;
+      if (hold > 1) held++;
+      case (g)
+        0: `HMK_HOLD_COPY(dut.g_output[2].u_outq.g_source[0].u_fix, hold)
+        1: `HMK_HOLD_COPY(dut.g_output[4].u_outq.g_source[1].u_fix, hold)
+        2: `HMK_HOLD_COPY(dut.g_output[2].u_outq.u_lane.u_pointer, hold)
+        3: `HMK_HOLD_COPY(dut.g_output[4].u_outq.u_fifo.u_pointer, hold)
+        4: `HMK_HOLD_COPY(dut.g_output[2].u_outq.u_lane.g_tag[0].u_tag, hold)
+        5: `HMK_HOLD_COPY(dut.g_output[4].u_outq.u_lane.g_tag[3].u_tag, hold)
+        6: `HMK_HOLD_COPY(dut.g_output[2].u_outq.u_fifo.g_tag[1].u_tag, hold)
+        7: `HMK_HOLD_COPY(dut.g_output[4].u_outq.u_fifo.g_tag[6].u_tag, hold)
+        8: `HMK_HOLD_COPY(dut.g_output[2].u_outq.u_pulse, hold)
+        9: `HMK_HOLD_COPY(dut.g_output[4].u_outq.u_over, hold)
+        10: `HMK_HOLD_COPY(dut.g_output[2].u_outq.u_available, hold)
+        11: `HMK_HOLD_COPY(dut.g_output[4].u_outq.u_events, hold)
+        12: `HMK_HOLD_COPY(dut.g_output[2].u_outq.u_check_state, hold)
+        13: `HMK_HOLD_COPY(dut.g_output[4].u_outq.u_send_state, hold)
+        14: `HMK_HOLD_COPY(dut.g_output[6].u_outq.u_mirror, hold)
+        15: `HMK_HOLD_COPY(dut.g_switch.u_switch.g_vcalloc[3].u_vcalloc.u_state, hold)
+        16: `HMK_HOLD_COPY(dut.g_switch.u_switch.g_vcalloc[3].u_vcalloc.u_grantable, hold)
+        17: `HMK_HOLD_COPY(dut.g_switch.u_switch.g_vcalloc[6].u_vcalloc.u_grantable, hold)
+        18: `HMK_HOLD_COPY(dut.g_switch.u_switch.u_swalloc.u_pick, hold)
+        19: `HMK_HOLD_COPY(dut.g_switch.u_switch.u_swalloc.g_record[1].u_record, hold)
+        20: `HMK_HOLD_COPY(dut.g_switch.u_switch.u_swalloc.g_record[6].u_record, hold)
+        21: `HMK_HOLD_COPY(dut.g_switch.u_switch.u_xbar.u_valid, hold)
+        22: `HMK_HOLD_COPY(dut.g_output[6].u_outq.u_fifo.u_pointer, hold)
+        default: `HMK_HOLD_COPY(dut.g_output[6].u_outq.u_pulse, hold)
+      endcase
+      wait_cycles(20 + $urandom % 20);
+    end
+    traffic_on = 0;
+    drain("upset_outq");
+    check_delivery("upset_outq", lost_total);
+    if (lost_total != 0) fail($sformatf("upset_outq: %0d packets lost", lost_total));
+
+    apb.read(VOTE_CORRECTED, value);
+    $display("SUMMARY upset_outq: %0d copy flips in output queues, %0d in the switch core, %0d of them held, %0d cycles with a wrong copy; VOTE_CORRECTED %0d",
+             flips[0] + flips[1] + flips[2] + flips[3] + flips[4] + flips[5] + flips[6] + flips[7] +
+                 flips[8] + flips[9] + flips[10] + flips[11] + flips[12] + flips[13] + flips[14] +
+                 flips[22] + flips[23],
+             flips[15] + flips[16] + flips[17] + flips[18] + flips[19] + flips[20] + flips[21],
+             held, total, value);
+    if (value != total)
+      fail($sformatf("upset_outq: VOTE_CORRECTED %0d for %0d cycles with a wrong copy", value,
+                     total));
+    for (int p = 1; p < NUM_PORTS; p++)
+      apb.read_expect(port_reg(p, IN_ECC_CORRECTED), 0, "upset_outq IN_ECC_CORRECTED");
+    check_counters("upset_outq", 1);
+    credit_probe(1, 4, "upset_outq");
+    credit_probe(3, 2, "upset_outq second");
+  endtask
+`endif
+
   `undef HMK_FLIP_COPY
   `undef HMK_FLIP_CODED
   `undef HMK_HOLD_COPY
@@ -1841,6 +1922,9 @@
       "top_upset_voted":       test_upset_voted("upset_voted", 0, 5);
       "top_upset_voted_other": test_upset_voted("upset_voted_other", 6, 12);
       "top_upset_groups":      test_upset_groups();
+`endif
+`ifdef HMK_FAULT_OUTQ
+      "top_upset_outq":        test_upset_outq();
 `endif
 `ifdef HMK_FAULT_LINK
       "top_ber_stress":        ber_stress("ber_stress", 12500, 400);
