@@ -132,9 +132,9 @@ register output.
 ===== ================================================== ========================================
 Cycle Logic                                              Starts from
 ===== ================================================== ========================================
-5     VC allocation: candidate mask, one round robin per Route result, allocation records, owner
-      output VC, lower VC kept on a double win, owner    state, credit flags
-      update
+5     VC allocation: candidate mask, one round robin per Route result, allocation records, free
+      output VC, lower VC kept on a double win, owner    and open VC masks, owner state, credit
+      update                                             flags
 5     Input stage: tier by class, 4-entry age order,     Staging valid and kind, records, credit
       pick register written                              flags, age matrix
 6     Output stage: one request per input, VC0 first,    Pick registers, records, owner state,
@@ -483,7 +483,17 @@ owner, and an abort of the next owner empties the slot.
 
 Within one output, every output VC arbitrates its candidates by round robin in
 parallel, and a requester that wins two VCs keeps the lower one. A free VC is
-handed out only while its credit flag is set. In the large build each output
+handed out only while its credit flag is set. The grant and its VC are taken
+from the lowest VC a requester wins, so they do not wait for the resolution
+of double wins, which only steers the owner update.
+
+The masks of free VCs and of busy VCs with an empty next-owner slot are voted
+registers, written each cycle from the owner update and the live port mask.
+The live mask and the vote of the owner state are therefore off the grant
+path, and a dead port stops receiving heads one cycle after its live bit
+falls, which stays within the 16 cycles allowed for masking. The allocation
+record of an input VC without a VC follows the route result every cycle, so
+only its allocated bit and VC wait for the grant. In the large build each output
 has 128 requesters. They are arbitrated in four groups of 32, one per group of
 eight inputs, each with its own round robin, and a four-way round robin picks
 among the group winners in the same cycle. Each round robin finds its winner
@@ -511,6 +521,14 @@ that flit or its successor, so every input and output can move one flit per
 cycle. When the successor has not reached staging by then, the pick is lost,
 and such a pick yields to other bulk flits of the input. An end flit that
 loses the output stage is tried again two cycles later.
+
+A VC that moved a flit other than its last in the previous cycle may be picked
+once more while its staging is empty. The input buffer stops its reads while
+both staging registers of a waiting VC are full, so when the VC starts to send
+from the buffer RAM its third flit reaches staging a cycle late. The extra pick
+lets that flit leave in the cycle it arrives, which limits the loss to one
+cycle per packet. A pick made this way that finds no flit is lost, and no
+further pick is made until the VC moves again.
 
 Credits are checked against a registered per-output-VC credit flag, computed
 one cycle ahead in hmk_outq. Only the owner spends the credits of an output VC,

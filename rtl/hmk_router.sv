@@ -193,7 +193,14 @@ module hmk_router
   // Switch core
   // ---------------------------------------------------------------------------
 
+  // Repaired copies in the switch core and output queues
+  logic                 switch_corrected;
+  logic [NUM_PORTS-1:0] outq_corrected;
+
+  // The large build does not count its switch copies yet
   if (NUM_PORTS > GROUP_SIZE) begin : g_switch
+    assign switch_corrected = 1'b0;
+
     hmk_switch_large u_switch (
         .clk   (clk),
         .rst_n (rst_n),
@@ -205,13 +212,14 @@ module hmk_router
     );
   end else begin : g_switch
     hmk_switch u_switch (
-        .clk   (clk),
-        .rst_n (rst_n),
-        .front (front),
-        .route (route),
-        .credit(out_credit),
-        .out   (xbar_out),
-        .cfg   (cfg_bus)
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .front         (front),
+        .route         (route),
+        .credit        (out_credit),
+        .out           (xbar_out),
+        .cfg           (cfg_bus),
+        .vote_corrected(switch_corrected)
     );
   end
 
@@ -223,17 +231,18 @@ module hmk_router
     hmk_outq #(
         .PORT(port)
     ) u_outq (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in       (xbar_out[port]),
-        .credit   (out_credit[port]),
-        .rx_credit(rx_credit[port]),
-        .mirror   (mirror[port]),
-        .tx       (txq[port]),
-        .cfg      (cfg_bus),
-        .estimate (estimate[port]),
-        .hint     (hint_port[port]),
-        .events   (outq_events[port])
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .in            (xbar_out[port]),
+        .credit        (out_credit[port]),
+        .rx_credit     (rx_credit[port]),
+        .mirror        (mirror[port]),
+        .tx            (txq[port]),
+        .cfg           (cfg_bus),
+        .estimate      (estimate[port]),
+        .hint          (hint_port[port]),
+        .events        (outq_events[port]),
+        .vote_corrected(outq_corrected[port])
     );
   end
 
@@ -303,7 +312,7 @@ module hmk_router
       .port_dead      (port_dead),
       .port_up        (port_up),
       .port_restarting(port_restarting),
-      .upset_corrected((|route_upset) || (|table_upset)),
+      .upset_corrected((|route_upset) || (|table_upset) || switch_corrected || (|outq_corrected)),
       .vc0_spend      (vc0_spend),
       .vc0_return     (vc0_return),
       .vc0_load       (vc0_load),

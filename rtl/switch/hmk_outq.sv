@@ -23,13 +23,13 @@ module hmk_outq #(
            hmk_cfg_if.unit                                  cfg,
     output logic                  [hmk_pkg::ESTIMATE_W-1:0] estimate,
     output logic                  [    hmk_pkg::HINT_W-1:0] hint,
-    output hmk_pkg::outq_events_t                           events
+    output hmk_pkg::outq_events_t                           events,
+    output logic                                            vote_corrected
 );
 
   import hmk_pkg::*;
 
-  // Vote mismatches are repaired in place and not counted, and FIFO room
-  // is checked against the credit threshold instead of full
+  // FIFO room is checked against the credit threshold instead of full
   /* verilator lint_off PINCONNECTEMPTY */
 
   // The flag is registered and the crossbar takes a cycle, so grants of
@@ -46,14 +46,29 @@ module hmk_outq #(
   end
 
   typedef struct packed {
-    xbar_word_t      word;
     logic            convert;
     logic            drop;
     logic            spent;
     logic [VC_W-1:0] vc;
+  } tag_t;
+
+  typedef struct packed {
+    xbar_word_t word;
+    tag_t       tag;
   } entry_t;
 
-  localparam int unsigned STAGE_W = $bits(entry_t);
+  // The fix register holds the corrected fields and the tag of one source
+  typedef struct packed {
+    logic       valid;
+    tag_t       tag;
+    xbar_flit_t fields;
+  } fix_t;
+
+  typedef struct packed {
+    logic [NUM_VCS-1:0]      spend;
+    logic [NUM_VCS-1:0][1:0] retired;
+    logic [NUM_VCS-1:0][1:0] refund;
+  } pulse_t;
 
   // Input check state per output VC
   typedef struct packed {
@@ -106,7 +121,7 @@ module hmk_outq #(
   logic                                                      in_spent_raw;
   logic                                                      in_drop_now;
   entry_t                                                    in_entry;
-  entry_t                                                    bypass_entry;
+  tag_t                                                      bypass_tag;
   check_state_t [             NUM_VCS-1:0]                   check_q;
   check_state_t [             NUM_VCS-1:0]                   check_next;
 
@@ -116,11 +131,12 @@ module hmk_outq #(
   logic         [             SOURCES-1:0]                   queue_empty;
   logic         [$clog2(LANE_DEPTH+1)-1:0]                   lane_count;
   logic         [$clog2(FIFO_DEPTH+1)-1:0]                   fifo_count;
-  logic         [             SOURCES-1:0]                   fix_valid_q;
-  xbar_flit_t   [             SOURCES-1:0]                   fix_fields_q;
-  entry_t       [             SOURCES-1:0]                   fix_entry_q;
+  fix_t         [             SOURCES-1:0]                   fix_q;
+  fix_t         [             SOURCES-1:0]                   fix_d;
+  logic         [             SOURCES-1:0]                   fix_we;
+  logic         [             SOURCES-1:0]                   fix_mismatch;
+  logic         [             SOURCES-1:0]                   queue_corrected;
   logic         [             SOURCES-1:0]                   fix_load;
-  xbar_flit_t   [             SOURCES-1:0]                   fix_fields_d;
   logic         [             SOURCES-1:0]                   arrive;
   logic         [             SOURCES-1:0]                   bypass_offer;
   logic         [             SOURCES-1:0]                   bypass_offer_raw;
@@ -130,7 +146,7 @@ module hmk_outq #(
   logic         [             SOURCES-1:0]                   source_held;
   logic         [             SOURCES-1:0]                   source_waiting;
   logic         [             SOURCES-1:0]                   source_present;
-  entry_t       [             SOURCES-1:0]                   source_entry;
+  tag_t         [             SOURCES-1:0]                   source_tag;
   xbar_flit_t   [             SOURCES-1:0]                   source_fields;
   xbar_flit_t   [             SOURCES-1:0]                   source_corrected;
   logic         [             SOURCES-1:0][XBAR_CHECK_W-1:0] source_syndrome;
@@ -145,13 +161,22 @@ module hmk_outq #(
 
   mirror_t                                                   mirror_q;
   mirror_t                                                   mirror_next;
+  pulse_t                                                    pulse_q;
+  pulse_t                                                    pulse_d;
+  logic                                                      pulse_mismatch;
   logic         [             NUM_VCS-1:0]                   spend_q;
   logic         [             NUM_VCS-1:0][             1:0] refund_q;
-  logic         [             NUM_VCS-1:0][             1:0] refund_d;
   logic         [             NUM_VCS-1:0][             1:0] retired_q;
   logic         [             NUM_VCS-1:0][             1:0] retired_d;
+  logic         [             NUM_VCS-1:0][             1:0] refund_d;
   logic         [             NUM_VCS-1:0][    CREDIT_W-1:0] over_q;
   logic         [             NUM_VCS-1:0][    CREDIT_W-1:0] over_d;
+  logic                                                      over_mismatch;
+  logic                                                      check_mismatch;
+  logic                                                      send_mismatch;
+  logic                                                      mirror_mismatch;
+  logic                                                      flag_mismatch;
+  logic                                                      events_mismatch;
   logic         [             TOTAL_W-1:0]                   shared_sum;
   logic         [             TOTAL_W-1:0]                   total_sum;
   logic         [             NUM_VCS-1:0]                   mirror_ok;
@@ -305,7 +330,7 @@ module hmk_outq #(
       .we      (1'b1),
       .d       (check_next),
       .q       (check_q),
-      .mismatch()
+      .mismatch(check_mismatch)
   );
 
   // Error end marks to a dead port were granted without a credit
@@ -318,16 +343,15 @@ module hmk_outq #(
   assign in_drop_now                      = in.valid && raw_zero && !in_keep_raw;
 
   assign in_entry.word                    = in.word;
-  assign in_entry.convert                 = in_convert;
-  assign in_entry.drop                    = !in_keep;
-  assign in_entry.spent                   = in_spent;
-  assign in_entry.vc                      = in_vc;
+  assign in_entry.tag.convert             = in_convert;
+  assign in_entry.tag.drop                = !in_keep;
+  assign in_entry.tag.spent               = in_spent;
+  assign in_entry.tag.vc                  = in_vc;
 
-  assign bypass_entry.word                = in.word;
-  assign bypass_entry.convert             = in_convert_raw;
-  assign bypass_entry.drop                = 1'b0;
-  assign bypass_entry.spent               = in_spent_raw;
-  assign bypass_entry.vc                  = raw_vc;
+  assign bypass_tag.convert               = in_convert_raw;
+  assign bypass_tag.drop                  = 1'b0;
+  assign bypass_tag.spent                 = in_spent_raw;
+  assign bypass_tag.vc                    = raw_vc;
 
   // ===========================================================================
   // Staging
@@ -343,34 +367,42 @@ module hmk_outq #(
     assign bypass_offer[s] = arrive[s] && (!raw_zero || in_keep_raw);
   end
 
-  hmk_fifo #(
-      .WIDTH(STAGE_W),
-      .DEPTH(LANE_DEPTH)
+  hmk_outq_fifo #(
+      .WORD_W($bits(xbar_word_t)),
+      .TAG_W ($bits(tag_t)),
+      .DEPTH (LANE_DEPTH)
   ) u_lane (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .push (queue_push[SOURCE_CONTROL]),
-      .wdata(in_entry),
-      .pop  (queue_pop[SOURCE_CONTROL]),
-      .rdata(queue_head[SOURCE_CONTROL]),
-      .full (),
-      .empty(queue_empty[SOURCE_CONTROL]),
-      .count(lane_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (queue_push[SOURCE_CONTROL]),
+      .wdata_word(in_entry.word),
+      .wdata_tag (in_entry.tag),
+      .pop       (queue_pop[SOURCE_CONTROL]),
+      .rdata_word(queue_head[SOURCE_CONTROL].word),
+      .rdata_tag (queue_head[SOURCE_CONTROL].tag),
+      .full      (),
+      .empty     (queue_empty[SOURCE_CONTROL]),
+      .count     (lane_count),
+      .corrected (queue_corrected[SOURCE_CONTROL])
   );
 
-  hmk_fifo #(
-      .WIDTH(STAGE_W),
-      .DEPTH(FIFO_DEPTH)
+  hmk_outq_fifo #(
+      .WORD_W($bits(xbar_word_t)),
+      .TAG_W ($bits(tag_t)),
+      .DEPTH (FIFO_DEPTH)
   ) u_fifo (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .push (queue_push[SOURCE_BULK]),
-      .wdata(in_entry),
-      .pop  (queue_pop[SOURCE_BULK]),
-      .rdata(queue_head[SOURCE_BULK]),
-      .full (),
-      .empty(queue_empty[SOURCE_BULK]),
-      .count(fifo_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (queue_push[SOURCE_BULK]),
+      .wdata_word(in_entry.word),
+      .wdata_tag (in_entry.tag),
+      .pop       (queue_pop[SOURCE_BULK]),
+      .rdata_word(queue_head[SOURCE_BULK].word),
+      .rdata_tag (queue_head[SOURCE_BULK].tag),
+      .full      (),
+      .empty     (queue_empty[SOURCE_BULK]),
+      .count     (fifo_count),
+      .corrected (queue_corrected[SOURCE_BULK])
   );
 
   // ---------------------------------------------------------------------------
@@ -385,7 +417,7 @@ module hmk_outq #(
     logic unused_double;
 
     assign source_raw[s]   = queue_empty[s] ? in_entry : queue_head[s];
-    assign source_valid[s] = fix_valid_q[s] || !queue_empty[s] || bypass_offer[s];
+    assign source_valid[s] = fix_q[s].valid || !queue_empty[s] || bypass_offer[s];
 
     hmk_secded_dec #(
         .DATA_W (XBAR_BITS),
@@ -402,53 +434,58 @@ module hmk_outq #(
     // A dropped or converted head needs no correction, since none of its
     // data leaves the port
     always_comb begin
-      if (fix_valid_q[s]) begin
-        source_entry[s]  = fix_entry_q[s];
-        source_fields[s] = fix_fields_q[s];
+      if (fix_q[s].valid) begin
+        source_tag[s]    = fix_q[s].tag;
+        source_fields[s] = fix_q[s].fields;
         source_clean[s]  = 1'b1;
       end else if (!queue_empty[s]) begin
-        source_entry[s] = queue_head[s];
+        source_tag[s] = queue_head[s].tag;
         source_fields[s] = queue_head[s].word.flit;
-        source_clean[s] = queue_head[s].drop || queue_head[s].convert || (source_syndrome[s] == '0);
+        source_clean[s]  = queue_head[s].tag.drop || queue_head[s].tag.convert
+            || (source_syndrome[s] == '0);
       end else begin
-        source_entry[s]  = bypass_entry;
+        source_tag[s]    = bypass_tag;
         source_fields[s] = in.word.flit;
         source_clean[s]  = raw_zero;
       end
     end
 
-    assign source_held[s] = fix_valid_q[s] || (!queue_empty[s] && source_clean[s]);
+    assign source_held[s] = fix_q[s].valid || (!queue_empty[s] && source_clean[s]);
     assign source_waiting[s] = source_held[s] || (queue_empty[s] && bypass_offer_raw[s]);
     assign source_present[s] = source_held[s]
         || (queue_empty[s] && bypass_offer_raw[s] && raw_zero);
     assign source_flit[s] = outgoing(
-        source_fields[s].flit, source_fields[s].rewrite, source_entry[s].convert
+        source_fields[s].flit, source_fields[s].rewrite, source_tag[s].convert
     );
-    assign source_discard[s] = dead || send_q[source_entry[s].vc].drop || source_entry[s].drop;
+    assign source_discard[s] = dead || send_q[source_tag[s].vc].drop || source_tag[s].drop;
     assign fix_load[s] = source_valid[s] && !source_clean[s];
-    assign fix_fields_d[s] = source_corrected[s];
 
     // Fix register
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        fix_valid_q[s] <= 1'b0;
-      end else if (fix_load[s]) begin
-        fix_valid_q[s] <= 1'b1;
-      end else if (source_consumed[s]) begin
-        fix_valid_q[s] <= 1'b0;
+    always_comb begin
+      fix_we[s] = fix_load[s] || source_consumed[s];
+      fix_d[s]  = '0;
+      if (fix_load[s]) begin
+        fix_d[s].valid  = 1'b1;
+        fix_d[s].tag    = source_raw[s].tag;
+        fix_d[s].fields = source_corrected[s];
       end
     end
 
-    always_ff @(posedge clk) begin
-      if (fix_load[s]) begin
-        fix_fields_q[s] <= fix_fields_d[s];
-        fix_entry_q[s]  <= source_raw[s];
-      end
-    end
+    hmk_tmr_reg #(
+        .WIDTH      ($bits(fix_t)),
+        .RESET_VALUE('0)
+    ) u_fix (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .we      (fix_we[s]),
+        .d       (fix_d[s]),
+        .q       (fix_q[s]),
+        .mismatch(fix_mismatch[s])
+    );
 
     assign source_consumed[s] = source_present[s] && (source_discard[s] || source_sent[s]);
-    assign queue_pop[s] = !fix_valid_q[s] && !queue_empty[s] && (source_consumed[s] || fix_load[s]);
-    assign bypass_taken[s]    = !fix_valid_q[s] && queue_empty[s] && bypass_offer[s]
+    assign queue_pop[s] = !fix_q[s].valid && !queue_empty[s] && (source_consumed[s] || fix_load[s]);
+    assign bypass_taken[s]    = !fix_q[s].valid && queue_empty[s] && bypass_offer[s]
         && (source_consumed[s] || fix_load[s]);
     assign queue_push[s] = bypass_offer[s] && !bypass_taken[s];
   end
@@ -465,7 +502,7 @@ module hmk_outq #(
     send_bulk = !(source_waiting[SOURCE_CONTROL] && !source_discard[SOURCE_CONTROL]);
     tx.valid = rst_n && (send_bulk ? (source_present[SOURCE_BULK] && !source_discard[SOURCE_BULK])
                                    : source_present[SOURCE_CONTROL]);
-    tx.vc = send_bulk ? source_entry[SOURCE_BULK].vc : source_entry[SOURCE_CONTROL].vc;
+    tx.vc = send_bulk ? source_tag[SOURCE_BULK].vc : source_tag[SOURCE_CONTROL].vc;
     tx.flit = send_bulk ? source_flit[SOURCE_BULK] : source_flit[SOURCE_CONTROL];
     source_sent[SOURCE_CONTROL] = tx.valid && tx.ready && !send_bulk;
     source_sent[SOURCE_BULK] = tx.valid && tx.ready && send_bulk;
@@ -480,16 +517,16 @@ module hmk_outq #(
   always_comb begin
     send_next = send_q;
     for (int s = 0; s < SOURCES; s++) begin
-      if (source_consumed[s] && !source_entry[s].drop) begin
+      if (source_consumed[s] && !source_tag[s].drop) begin
         if (source_discard[s]) begin
-          send_next[source_entry[s].vc].drop = !is_end_kind(source_flit[s].kind);
-          send_next[source_entry[s].vc].open = 1'b0;
+          send_next[source_tag[s].vc].drop = !is_end_kind(source_flit[s].kind);
+          send_next[source_tag[s].vc].open = 1'b0;
         end else if (is_start_kind(source_flit[s].kind)) begin
-          send_next[source_entry[s].vc].open            = !is_end_kind(source_flit[s].kind);
-          send_next[source_entry[s].vc].table_addressed = !source_flit[s].data[FLIT_W-1];
-          send_next[source_entry[s].vc].epoch           = source_flit[s].data[FLIT_W-2];
+          send_next[source_tag[s].vc].open            = !is_end_kind(source_flit[s].kind);
+          send_next[source_tag[s].vc].table_addressed = !source_flit[s].data[FLIT_W-1];
+          send_next[source_tag[s].vc].epoch           = source_flit[s].data[FLIT_W-2];
         end else if (is_end_kind(source_flit[s].kind)) begin
-          send_next[source_entry[s].vc].open = 1'b0;
+          send_next[source_tag[s].vc].open = 1'b0;
         end
       end
     end
@@ -512,7 +549,7 @@ module hmk_outq #(
       .we      (1'b1),
       .d       (send_next),
       .q       (send_q),
-      .mismatch()
+      .mismatch(send_mismatch)
   );
 
   // ===========================================================================
@@ -522,19 +559,29 @@ module hmk_outq #(
   // Spends, retirements and refunds are registered before they reach the
   // counters. The available test counts a registered spend as already made,
   // and a late retirement or refund only delays a credit.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      spend_q   <= '0;
-      retired_q <= '0;
-      refund_q  <= '0;
-    end else begin
-      for (int v = 0; v < NUM_VCS; v++) begin
-        spend_q[v] <= credit.spend && (credit.spend_vc == VC_W'(v));
-      end
-      retired_q <= retired_d;
-      refund_q  <= refund_d;
+  always_comb begin
+    for (int v = 0; v < NUM_VCS; v++) begin
+      pulse_d.spend[v] = credit.spend && (credit.spend_vc == VC_W'(v));
     end
+    pulse_d.retired = retired_d;
+    pulse_d.refund  = refund_d;
   end
+
+  hmk_tmr_reg #(
+      .WIDTH      ($bits(pulse_t)),
+      .RESET_VALUE('0)
+  ) u_pulse (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .d       (pulse_d),
+      .q       (pulse_q),
+      .mismatch(pulse_mismatch)
+  );
+
+  assign spend_q   = pulse_q.spend;
+  assign retired_q = pulse_q.retired;
+  assign refund_q  = pulse_q.refund;
 
   // Retired flits leave the pending count, discarded ones also return a credit
   always_comb begin
@@ -546,7 +593,7 @@ module hmk_outq #(
         retired_d[v] = retired_d[v] + 2'd1;
       end
       for (int s = 0; s < SOURCES; s++) begin
-        if (source_consumed[s] && source_entry[s].spent && (source_entry[s].vc == VC_W'(v))) begin
+        if (source_consumed[s] && source_tag[s].spent && (source_tag[s].vc == VC_W'(v))) begin
           retired_d[v] = retired_d[v] + 2'd1;
           if (source_discard[s]) begin
             refund_d[v] = refund_d[v] + 2'd1;
@@ -598,19 +645,22 @@ module hmk_outq #(
       .we      (1'b1),
       .d       (mirror_next),
       .q       (mirror_q),
-      .mismatch()
+      .mismatch(mirror_mismatch)
   );
 
   // Each VC's share of the pool is registered next to its count and summed in
-  // the cycle it is used, so the sum is exact for the current counts. It is
-  // recomputed from the voted counts every cycle and needs no vote of its own.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      over_q <= '0;
-    end else begin
-      over_q <= over_d;
-    end
-  end
+  // the cycle it is used, so the sum is exact for the current counts
+  hmk_tmr_reg #(
+      .WIDTH      ($bits(over_q)),
+      .RESET_VALUE('0)
+  ) u_over (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .d       (over_d),
+      .q       (over_q),
+      .mismatch(over_mismatch)
+  );
 
   always_comb begin
     shared_sum = '0;
@@ -675,13 +725,17 @@ module hmk_outq #(
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      available_q <= '0;
-    end else begin
-      available_q <= available_d;
-    end
-  end
+  hmk_tmr_reg #(
+      .WIDTH      (NUM_VCS),
+      .RESET_VALUE('0)
+  ) u_available (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .d       (available_d),
+      .q       (available_q),
+      .mismatch(flag_mismatch)
+  );
 
   assign credit.available = available_q & {NUM_VCS{!mirror.load}};
   assign credit.room      = {fifo_room, lane_room};
@@ -730,12 +784,24 @@ module hmk_outq #(
 
   // The pulses are registered, so the counters see them a cycle late and the
   // decoder stays off the output.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      events <= '0;
-    end else begin
-      events <= events_d;
-    end
-  end
+  hmk_tmr_reg #(
+      .WIDTH      ($bits(outq_events_t)),
+      .RESET_VALUE('0)
+  ) u_events (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .d       (events_d),
+      .q       (events),
+      .mismatch(events_mismatch)
+  );
+
+  // ===========================================================================
+  // Repaired copies
+  // ===========================================================================
+
+  assign vote_corrected = check_mismatch || send_mismatch || mirror_mismatch || pulse_mismatch
+      || over_mismatch || flag_mismatch || events_mismatch || (|fix_mismatch)
+      || (|queue_corrected);
 
 endmodule

@@ -46,13 +46,12 @@ module hmk_swalloc #(
     output logic [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0] select,
     output logic [NUM_OUTPUTS-1:0] coming,
     // Crossbar input words
-    output hmk_pkg::xbar_word_t [NUM_INPUTS-1:0] launch_word
+    output hmk_pkg::xbar_word_t [NUM_INPUTS-1:0] launch_word,
+    // A voted copy was repaired in this cycle
+    output logic corrected
 );
 
   import hmk_pkg::*;
-
-  // Vote mismatches are repaired in place and not counted by this unit
-  /* verilator lint_off PINCONNECTEMPTY */
 
   typedef struct packed {
     logic                allocated;
@@ -89,6 +88,8 @@ module hmk_swalloc #(
   record_t [ NUM_INPUTS-1:0][   NUM_VCS-1:0] record_next;
   pick_t   [ NUM_INPUTS-1:0]                 pick_q;
   pick_t   [ NUM_INPUTS-1:0]                 pick_next;
+  logic                                      pick_mismatch;
+  logic    [ NUM_INPUTS-1:0]                 record_mismatch;
   logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] route_valid_q;
   logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] arrive;
   logic    [ REQUESTERS-1:0]                 arrive_flat;
@@ -101,6 +102,8 @@ module hmk_swalloc #(
   logic    [NUM_OUTPUTS-1:0][   NUM_VCS-1:0] closing;
   logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] in_pick;
   logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] repick_ok;
+  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] stream_q;
+  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] refill;
   logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] credit_hint;
   logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] request_sure;
   logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] request_next;
@@ -173,6 +176,19 @@ module hmk_swalloc #(
     end
   end
 
+  // A VC that moved a flit other than its last in the previous cycle may be
+  // picked once more while its staging is empty. The input buffer refills
+  // staging a cycle after a stream starts from its RAM, and without this pick
+  // the output would lose a second cycle. A flit that does not come in time
+  // costs only that pick.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stream_q <= '0;
+    end else begin
+      stream_q <= popped & ~is_end;
+    end
+  end
+
   // The pick of this cycle is used in the next, before this cycle's grant is
   // known. A VC whose front may be granted now is picked again only when
   // that flit does not end its packet, so the next front is the same flit or
@@ -186,8 +202,9 @@ module hmk_swalloc #(
         credit_hint[p][v] = available[record_q[p][v].port][record_q[p][v].vc]
             || (dead[record_q[p][v].port] && (kind[p][v] == KIND_ERROR));
 
-        request_sure[p][v] = front_valid[p][v] && !front_abort[p][v] && repick_ok[p][v]
-            && owned[p][v] && credit_hint[p][v] && !held[p][v];
+        refill[p][v] = stream_q[p][v] && !front_valid[p][v];
+        request_sure[p][v] = ((front_valid[p][v] && repick_ok[p][v]) || refill[p][v])
+            && !front_abort[p][v] && owned[p][v] && credit_hint[p][v] && !held[p][v];
 
         request_next[p][v] = front_valid[p][v] && !front_abort[p][v]
             && record_q[p][v].allocated && !va_active[p*NUM_VCS+v] && is_start[p][v]
@@ -268,7 +285,7 @@ module hmk_swalloc #(
       .we      (1'b1),
       .d       (pick_next),
       .q       (pick_q),
-      .mismatch()
+      .mismatch(pick_mismatch)
   );
 
   // ===========================================================================
@@ -438,13 +455,15 @@ module hmk_swalloc #(
   // Allocation records
   // ===========================================================================
 
+  // A free record follows the route result every cycle, so only the
+  // allocated bit and the VC wait for the grant
   always_comb begin
     for (int p = 0; p < NUM_INPUTS; p++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
         popped[p][v]      = pop[p] && (picked_vc[p] == VC_W'(v));
         record_next[p][v] = record_q[p][v];
-        if (va_grant[p*NUM_VCS+v]) begin
-          record_next[p][v].allocated = 1'b1;
+        if (!record_q[p][v].allocated) begin
+          record_next[p][v].allocated = va_grant[p*NUM_VCS+v];
           record_next[p][v].port      = route_port[p][v];
           record_next[p][v].vc        = va_grant_vc[p*NUM_VCS+v];
           record_next[p][v].rewrite   = route_rewrite[p][v];
@@ -466,9 +485,11 @@ module hmk_swalloc #(
         .we      (1'b1),
         .d       (record_next[p]),
         .q       (record_q[p]),
-        .mismatch()
+        .mismatch(record_mismatch[p])
     );
   end
+
+  assign corrected = pick_mismatch || (|record_mismatch);
 
   always_comb begin
     for (int p = 0; p < NUM_INPUTS; p++) begin

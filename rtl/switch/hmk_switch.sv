@@ -4,13 +4,14 @@
 // =============================================================================
 
 module hmk_switch (
-    input logic                    clk,
-    input logic                    rst_n,
-          hmk_front_if.switch_side front [hmk_pkg::NUM_PORTS],
-          hmk_route_if.alloc       route [hmk_pkg::NUM_PORTS],
-          hmk_outcredit_if.alloc   credit[hmk_pkg::NUM_PORTS],
-          hmk_xbar_if.xbar         out   [hmk_pkg::NUM_PORTS],
-          hmk_cfg_if.unit          cfg
+    input  logic                    clk,
+    input  logic                    rst_n,
+           hmk_front_if.switch_side front         [hmk_pkg::NUM_PORTS],
+           hmk_route_if.alloc       route         [hmk_pkg::NUM_PORTS],
+           hmk_outcredit_if.alloc   credit        [hmk_pkg::NUM_PORTS],
+           hmk_xbar_if.xbar         out           [hmk_pkg::NUM_PORTS],
+           hmk_cfg_if.unit          cfg,
+    output logic                    vote_corrected
 );
 
   import hmk_pkg::*;
@@ -55,6 +56,9 @@ module hmk_switch (
   logic       [REQUESTERS-1:0]                                  va_grant;
   logic       [REQUESTERS-1:0][      VC_W-1:0]                  va_grant_vc;
   logic       [REQUESTERS-1:0]                                  va_active;
+  logic       [ NUM_PORTS-1:0]                                  va_corrected;
+  logic                                                         swalloc_corrected;
+  logic                                                         xbar_corrected;
 
   logic       [ NUM_PORTS-1:0]                                  pop;
   logic       [ NUM_PORTS-1:0][      VC_W-1:0]                  pop_vc;
@@ -141,7 +145,8 @@ module hmk_switch (
         .owner        (va_owner[o]),
         .next_valid   (va_next_valid[o]),
         .next_owner   (va_next_owner[o]),
-        .active       (va_active_port[o])
+        .active       (va_active_port[o]),
+        .corrected    (va_corrected[o])
     );
   end
 
@@ -198,7 +203,8 @@ module hmk_switch (
       .grant_vc        (grant_vc),
       .select          (select),
       .coming          (coming),
-      .launch_word     (launch_word)
+      .launch_word     (launch_word),
+      .corrected       (swalloc_corrected)
   );
 
   // ---------------------------------------------------------------------------
@@ -214,7 +220,14 @@ module hmk_switch (
       .launch_word(launch_word),
       .select     (select),
       .out_valid  (out_valid),
-      .out_word   (out_word)
+      .out_word   (out_word),
+      .corrected  (xbar_corrected)
   );
+
+  // ---------------------------------------------------------------------------
+  // Repaired copies
+  // ---------------------------------------------------------------------------
+
+  assign vote_corrected = (|va_corrected) || swalloc_corrected || xbar_corrected;
 
 endmodule

@@ -285,7 +285,8 @@ module hmk_switch_large
         .owner        (va_owner[o]),
         .next_valid   (),
         .next_owner   (),
-        .active       ()
+        .active       (),
+        .corrected    ()
     );
 
     for (genvar v = 0; v < NUM_VCS; v++) begin : g_owner

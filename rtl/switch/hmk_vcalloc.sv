@@ -26,13 +26,11 @@ module hmk_vcalloc #(
     output logic [hmk_pkg::NUM_VCS-1:0][     REQUESTER_W-1:0] owner,
     output logic [hmk_pkg::NUM_VCS-1:0]                       next_valid,
     output logic [hmk_pkg::NUM_VCS-1:0][     REQUESTER_W-1:0] next_owner,
-    output logic [      REQUESTERS-1:0]                       active
+    output logic [      REQUESTERS-1:0]                       active,
+    output logic                                              corrected
 );
 
   import hmk_pkg::*;
-
-  // Vote mismatches are repaired in place and not counted by this unit
-  /* verilator lint_off PINCONNECTEMPTY */
 
   localparam int unsigned GROUP_REQUESTERS = (REQUESTERS > GROUP_SIZE * NUM_VCS)
       ? GROUP_SIZE * NUM_VCS : REQUESTERS;
@@ -46,6 +44,11 @@ module hmk_vcalloc #(
   } state_t;
 
   localparam int unsigned STATE_W = $bits(state_t);
+
+  typedef struct packed {
+    logic [NUM_VCS-1:0] free;
+    logic [NUM_VCS-1:0] open;
+  } grantable_t;
 
   if (PORT >= hmk_pkg::NUM_PORTS) begin : g_port_check
     $error("hmk_vcalloc: PORT out of range");
@@ -90,17 +93,21 @@ module hmk_vcalloc #(
     return bits & ~above_group(bits);
   endfunction
 
-  state_t                                  state_q;
-  state_t                                  state_next;
-  logic   [   NUM_VCS-1:0]                 free;
-  logic   [   NUM_VCS-1:0]                 queue_open;
-  logic   [REQUESTERS-1:0]                 single;
-  logic   [   NUM_VCS-1:0][REQUESTERS-1:0] candidate;
-  logic   [   NUM_VCS-1:0][REQUESTERS-1:0] pick;
-  logic   [   NUM_VCS-1:0][REQUESTERS-1:0] taken;
-  logic   [REQUESTERS-1:0]                 picked_lower;
-  logic   [   NUM_VCS-1:0]                 released;
-  logic   [   NUM_VCS-1:0]                 next_aborted;
+  state_t                                      state_q;
+  state_t                                      state_next;
+  logic                                        state_mismatch;
+  grantable_t                                  grantable_q;
+  grantable_t                                  grantable_next;
+  logic                                        grantable_mismatch;
+  logic       [   NUM_VCS-1:0]                 free;
+  logic       [   NUM_VCS-1:0]                 queue_open;
+  logic       [REQUESTERS-1:0]                 single;
+  logic       [   NUM_VCS-1:0][REQUESTERS-1:0] candidate;
+  logic       [   NUM_VCS-1:0][REQUESTERS-1:0] pick;
+  logic       [   NUM_VCS-1:0][REQUESTERS-1:0] taken;
+  logic       [REQUESTERS-1:0]                 picked_lower;
+  logic       [   NUM_VCS-1:0]                 released;
+  logic       [   NUM_VCS-1:0]                 next_aborted;
 
   // ---------------------------------------------------------------------------
   // Candidates per output VC
@@ -110,8 +117,8 @@ module hmk_vcalloc #(
   // at once. A head whose class names one VC may also take the next-owner
   // slot of that VC while it is busy. Nothing is granted in reset, because
   // the units around may still show stale fronts.
-  assign free = ~state_q.busy & available & {NUM_VCS{live && rst_n}};
-  assign queue_open = state_q.busy & ~state_q.next_valid & {NUM_VCS{NEXT_OWNER && live && rst_n}};
+  assign free       = grantable_q.free & available & {NUM_VCS{rst_n}};
+  assign queue_open = grantable_q.open & {NUM_VCS{rst_n}};
 
   always_comb begin
     for (int r = 0; r < REQUESTERS; r++) begin
@@ -200,12 +207,14 @@ module hmk_vcalloc #(
     end
   end
 
+  // The lowest VC a requester wins is the one it takes, so the grant and its
+  // VC follow from the picks without waiting for the resolution above
   always_comb begin
     for (int r = 0; r < REQUESTERS; r++) begin
       grant[r]    = 1'b0;
       grant_vc[r] = '0;
-      for (int o = 0; o < NUM_VCS; o++) begin
-        if (taken[o][r]) begin
+      for (int o = NUM_VCS - 1; o >= 0; o--) begin
+        if (pick[o][r]) begin
           grant[r]    = 1'b1;
           grant_vc[r] = VC_W'(o);
         end
@@ -263,8 +272,33 @@ module hmk_vcalloc #(
       .we      (1'b1),
       .d       (state_next),
       .q       (state_q),
-      .mismatch()
+      .mismatch(state_mismatch)
   );
+
+  // The masks of free and open VCs are registered with the state they follow,
+  // which keeps the vote and the live port off the grant path. A dead port
+  // therefore stops taking heads one cycle after its live bit falls.
+  always_comb begin
+    for (int o = 0; o < NUM_VCS; o++) begin
+      grantable_next.free[o] = !state_next.busy[o] && live;
+      grantable_next.open[o] = state_next.busy[o] && !state_next.next_valid[o] && live
+          && NEXT_OWNER;
+    end
+  end
+
+  hmk_tmr_reg #(
+      .WIDTH      ($bits(grantable_t)),
+      .RESET_VALUE('0)
+  ) u_grantable (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .d       (grantable_next),
+      .q       (grantable_q),
+      .mismatch(grantable_mismatch)
+  );
+
+  assign corrected  = state_mismatch || grantable_mismatch;
 
   assign busy       = state_q.busy;
   assign owner      = state_q.owner;

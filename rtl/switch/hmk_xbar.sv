@@ -12,13 +12,11 @@ module hmk_xbar #(
     input  hmk_pkg::xbar_word_t [ NUM_INPUTS-1:0]                 launch_word,
     input  logic                [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0] select,
     output logic                [NUM_OUTPUTS-1:0]                 out_valid,
-    output hmk_pkg::xbar_word_t [NUM_OUTPUTS-1:0]                 out_word
+    output hmk_pkg::xbar_word_t [NUM_OUTPUTS-1:0]                 out_word,
+    output logic                                                  corrected
 );
 
   import hmk_pkg::*;
-
-  // Vote mismatches are repaired in place and not counted by this unit
-  /* verilator lint_off PINCONNECTEMPTY */
 
   xbar_word_t [NUM_OUTPUTS-1:0] out_word_d;
   xbar_word_t [NUM_OUTPUTS-1:0] out_word_q;
@@ -62,7 +60,7 @@ module hmk_xbar #(
       .we      (1'b1),
       .d       (out_valid_d),
       .q       (out_valid),
-      .mismatch()
+      .mismatch(corrected)
   );
 
   assign out_word = out_word_q;

@@ -46,21 +46,23 @@ module hmk_outq_tb;
   logic         [ESTIMATE_W-1:0] estimate;
   logic         [    HINT_W-1:0] hint;
   outq_events_t                  events;
+  logic                          vote_corrected;
 
   hmk_outq #(
       .PORT(PORT)
   ) dut (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in       (in),
-      .credit   (credit),
-      .rx_credit(rx_credit),
-      .mirror   (mirror),
-      .tx       (tx),
-      .cfg      (cfg),
-      .estimate (estimate),
-      .hint     (hint),
-      .events   (events)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .in            (in),
+      .credit        (credit),
+      .rx_credit     (rx_credit),
+      .mirror        (mirror),
+      .tx            (tx),
+      .cfg           (cfg),
+      .estimate      (estimate),
+      .hint          (hint),
+      .events        (events),
+      .vote_corrected(vote_corrected)
   );
 
   logic live;
@@ -113,6 +115,7 @@ module hmk_outq_tb;
   int unsigned        sent_flits;
   int unsigned        leave_events;
   int unsigned        leave_epoch_events;
+  int unsigned        vote_pulses;
   string              test_name;
   int unsigned        seed;
 
@@ -296,6 +299,7 @@ module hmk_outq_tb;
     xbar_error_events += events.xbar_error;
     leave_events += events.leave;
     leave_epoch_events += events.leave_epoch;
+    vote_pulses += vote_corrected;
     if (credit.spend && !credit.available[credit.spend_vc]) fail("spend without a credit");
     if (tx.valid && !live) fail("flit sent on a dead port");
     if (!rst_n && in_reset > 0 && (tx.valid || credit.dead)) fail("output active during reset");
@@ -362,7 +366,8 @@ module hmk_outq_tb;
     credit_rate = 100;
     while (quiet < 40 && cycle < limit) begin
       bit idle;
-      idle = streams_empty() && !last_tx && (&dut.queue_empty) && !(|dut.fix_valid_q);
+      idle = streams_empty() && !last_tx && (&dut.queue_empty) && !dut.fix_q[0].valid
+          && !dut.fix_q[1].valid;
       foreach (flight_valid[k]) if (flight_valid[k]) idle = 0;
       for (int v = 0; v < NUM_VCS; v++) if (down_count[v] != 0) idle = 0;
       quiet = idle ? quiet + 1 : 0;
@@ -580,6 +585,94 @@ module hmk_outq_tb;
     end
   endtask
 
+
+  // ---------------------------------------------------------------------------
+  // Upsets in voted state
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned UPSET_GROUPS = 13;
+
+  // One bit of one copy, chosen at random
+  `define HMK_FLIP_COPY(path) \
+    begin \
+      int unsigned copy_index; \
+      int unsigned bit_index; \
+      copy_index = $urandom % 3; \
+      bit_index = $urandom % $bits(path.copy_q[0]); \
+      path.copy_q[copy_index][bit_index] = ~path.copy_q[copy_index][bit_index]; \
+    end
+
+  task automatic flip_group(input int unsigned group);
+    case (group)
+      0:  `HMK_FLIP_COPY(dut.g_source[0].u_fix)
+      1:  `HMK_FLIP_COPY(dut.g_source[1].u_fix)
+      2:  `HMK_FLIP_COPY(dut.u_lane.u_pointer)
+      3:  `HMK_FLIP_COPY(dut.u_fifo.u_pointer)
+      4: begin
+        case ($urandom % 4)
+          0: `HMK_FLIP_COPY(dut.u_lane.g_tag[0].u_tag)
+          1: `HMK_FLIP_COPY(dut.u_lane.g_tag[1].u_tag)
+          2: `HMK_FLIP_COPY(dut.u_lane.g_tag[2].u_tag)
+          default: `HMK_FLIP_COPY(dut.u_lane.g_tag[3].u_tag)
+        endcase
+      end
+      5: begin
+        case ($urandom % 8)
+          0: `HMK_FLIP_COPY(dut.u_fifo.g_tag[0].u_tag)
+          1: `HMK_FLIP_COPY(dut.u_fifo.g_tag[1].u_tag)
+          2: `HMK_FLIP_COPY(dut.u_fifo.g_tag[2].u_tag)
+          3: `HMK_FLIP_COPY(dut.u_fifo.g_tag[3].u_tag)
+          4: `HMK_FLIP_COPY(dut.u_fifo.g_tag[4].u_tag)
+          5: `HMK_FLIP_COPY(dut.u_fifo.g_tag[5].u_tag)
+          6: `HMK_FLIP_COPY(dut.u_fifo.g_tag[6].u_tag)
+          default: `HMK_FLIP_COPY(dut.u_fifo.g_tag[7].u_tag)
+        endcase
+      end
+      6:  `HMK_FLIP_COPY(dut.u_pulse)
+      7:  `HMK_FLIP_COPY(dut.u_over)
+      8:  `HMK_FLIP_COPY(dut.u_available)
+      9:  `HMK_FLIP_COPY(dut.u_events)
+      10: `HMK_FLIP_COPY(dut.u_check_state)
+      11: `HMK_FLIP_COPY(dut.u_send_state)
+      12: `HMK_FLIP_COPY(dut.u_mirror)
+      default: ;
+    endcase
+  endtask
+
+  // Random traffic with a single flipped copy every few cycles. Every flip
+  // must show as exactly one repair pulse, and no flit or credit may change.
+  task automatic test_upset();
+    int unsigned flips[UPSET_GROUPS];
+    int unsigned missed[UPSET_GROUPS];
+    int unsigned group;
+    allow_stalls = 1;
+    credit_rate  = 60;
+    ready_rate   = 80;
+    for (int n = 0; n < 400; n++) void'(add_packet($urandom_range(0, 3), $urandom_range(1, 24)));
+    for (int k = 0; k < UPSET_GROUPS; k++) begin
+      flips[k]  = 0;
+      missed[k] = 0;
+    end
+    repeat (50) step();
+    for (int n = 0; n < 1300; n++) begin
+      int unsigned pulses_before;
+      group = n % UPSET_GROUPS;
+      repeat ($urandom_range(1, 6)) step();
+      pulses_before = vote_pulses;
+      flip_group(group);
+      flips[group]++;
+      step();
+      if (vote_pulses != pulses_before + 1) missed[group]++;
+    end
+    repeat (20) step();
+    settle(cycle + 60000);
+    for (int k = 0; k < UPSET_GROUPS; k++) begin
+      $display("outq_upset: group %0d, %0d flips, %0d without one repair pulse", k, flips[k],
+               missed[k]);
+      if (flips[k] == 0 || missed[k] != 0) fail($sformatf("group %0d repairs not seen", k));
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -595,6 +688,7 @@ module hmk_outq_tb;
     xbar_error_events = 0;
     leave_events      = 0;
     leave_epoch_events = 0;
+    vote_pulses       = 0;
     sent_flits        = 0;
     packet_count      = 0;
     credit_rate       = 100;
@@ -635,6 +729,7 @@ module hmk_outq_tb;
       "outq_dead": test_dead();
       "outq_pool": test_pool();
       "outq_reset": test_reset();
+      "outq_upset": test_upset();
       default: fail({"unknown test ", test_name});
     endcase
     for (int id = 0; id < packet_count; id++) begin

@@ -46,31 +46,36 @@ module hmk_switch_tb;
   logic         [NP-1:0][    HINT_W-1:0] hint;
   outq_events_t [NP-1:0]                 events;
 
+  logic          switch_corrected;
+  logic [NP-1:0] outq_corrected;
+
   hmk_switch u_switch (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .front (front),
-      .route (route),
-      .credit(credit),
-      .out   (xbar),
-      .cfg   (cfg)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .front         (front),
+      .route         (route),
+      .credit        (credit),
+      .out           (xbar),
+      .cfg           (cfg),
+      .vote_corrected(switch_corrected)
   );
 
   for (genvar p = 0; p < NP; p++) begin : g_outq
     hmk_outq #(
         .PORT(p)
     ) u_outq (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in       (xbar[p]),
-        .credit   (credit[p]),
-        .rx_credit(rx_credit[p]),
-        .mirror   (mirror[p]),
-        .tx       (tx[p]),
-        .cfg      (cfg),
-        .estimate (estimate[p]),
-        .hint     (hint[p]),
-        .events   (events[p])
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .in            (xbar[p]),
+        .credit        (credit[p]),
+        .rx_credit     (rx_credit[p]),
+        .mirror        (mirror[p]),
+        .tx            (tx[p]),
+        .cfg           (cfg),
+        .estimate      (estimate[p]),
+        .hint          (hint[p]),
+        .events        (events[p]),
+        .vote_corrected(outq_corrected[p])
     );
   end
 
@@ -189,6 +194,7 @@ module hmk_switch_tb;
   int unsigned         cycle;
   int unsigned         corrected_events;
   int unsigned         xbar_error_events;
+  int unsigned         vote_pulses;
   int unsigned         max_latency;
   string               test_name;
   int unsigned         seed;
@@ -312,6 +318,9 @@ module hmk_switch_tb;
 
     // Nothing moves once the first reset edge has passed
     if (!rst_n && in_reset > 0 && (|pop || |tx_valid || |route_ack)) fail("transfer during reset");
+
+    vote_pulses += switch_corrected;
+    if (|outq_corrected) fail("output queue repair without an upset");
 
     for (int o = 0; o < NP; o++) begin
       toward[o]         = 0;
@@ -748,6 +757,103 @@ module hmk_switch_tb;
     if (!packet_done[after]) fail("packet after the cut lost");
   endtask
 
+  // One bit of one copy, chosen at random
+  `define HMK_FLIP_COPY(path) \
+    begin \
+      int unsigned copy_index; \
+      int unsigned bit_index; \
+      copy_index = $urandom % 3; \
+      bit_index = $urandom % $bits(path.copy_q[0]); \
+      path.copy_q[copy_index][bit_index] = ~path.copy_q[copy_index][bit_index]; \
+    end
+
+  localparam int unsigned UPSET_GROUPS = 5;
+
+  task automatic flip_group(input int unsigned group);
+    int unsigned unit;
+    unit = $urandom % NP;
+    case (group)
+      0: begin
+        case (unit)
+          0: `HMK_FLIP_COPY(u_switch.g_vcalloc[0].u_vcalloc.u_state)
+          1: `HMK_FLIP_COPY(u_switch.g_vcalloc[1].u_vcalloc.u_state)
+          2: `HMK_FLIP_COPY(u_switch.g_vcalloc[2].u_vcalloc.u_state)
+          3: `HMK_FLIP_COPY(u_switch.g_vcalloc[3].u_vcalloc.u_state)
+          4: `HMK_FLIP_COPY(u_switch.g_vcalloc[4].u_vcalloc.u_state)
+          5: `HMK_FLIP_COPY(u_switch.g_vcalloc[5].u_vcalloc.u_state)
+          6: `HMK_FLIP_COPY(u_switch.g_vcalloc[6].u_vcalloc.u_state)
+          default: `HMK_FLIP_COPY(u_switch.g_vcalloc[7].u_vcalloc.u_state)
+        endcase
+      end
+      1: begin
+        case (unit)
+          0: `HMK_FLIP_COPY(u_switch.g_vcalloc[0].u_vcalloc.u_grantable)
+          1: `HMK_FLIP_COPY(u_switch.g_vcalloc[1].u_vcalloc.u_grantable)
+          2: `HMK_FLIP_COPY(u_switch.g_vcalloc[2].u_vcalloc.u_grantable)
+          3: `HMK_FLIP_COPY(u_switch.g_vcalloc[3].u_vcalloc.u_grantable)
+          4: `HMK_FLIP_COPY(u_switch.g_vcalloc[4].u_vcalloc.u_grantable)
+          5: `HMK_FLIP_COPY(u_switch.g_vcalloc[5].u_vcalloc.u_grantable)
+          6: `HMK_FLIP_COPY(u_switch.g_vcalloc[6].u_vcalloc.u_grantable)
+          default: `HMK_FLIP_COPY(u_switch.g_vcalloc[7].u_vcalloc.u_grantable)
+        endcase
+      end
+      2: `HMK_FLIP_COPY(u_switch.u_swalloc.u_pick)
+      3: begin
+        case (unit)
+          0: `HMK_FLIP_COPY(u_switch.u_swalloc.g_record[0].u_record)
+          1: `HMK_FLIP_COPY(u_switch.u_swalloc.g_record[1].u_record)
+          2: `HMK_FLIP_COPY(u_switch.u_swalloc.g_record[2].u_record)
+          3: `HMK_FLIP_COPY(u_switch.u_swalloc.g_record[3].u_record)
+          4: `HMK_FLIP_COPY(u_switch.u_swalloc.g_record[4].u_record)
+          5: `HMK_FLIP_COPY(u_switch.u_swalloc.g_record[5].u_record)
+          6: `HMK_FLIP_COPY(u_switch.u_swalloc.g_record[6].u_record)
+          default: `HMK_FLIP_COPY(u_switch.u_swalloc.g_record[7].u_record)
+        endcase
+      end
+      default: `HMK_FLIP_COPY(u_switch.u_xbar.u_valid)
+    endcase
+  endtask
+
+  // Random traffic with a single flipped copy every few cycles. Every flip
+  // must show as exactly one repair pulse, and no flit may change.
+  task automatic test_upset();
+    int unsigned flips[UPSET_GROUPS];
+    int unsigned missed[UPSET_GROUPS];
+    for (int n = 0; n < 500; n++) begin
+      int p;
+      int v;
+      p = $urandom_range(0, NP - 1);
+      v = $urandom_range(0, NUM_VCS - 1);
+      void'(add_packet(p, v, $urandom_range(0, NP - 1), class_mask(v), $urandom_range(1, 8)));
+    end
+    for (int o = 0; o < NP; o++) begin
+      credit_rate[o] = $urandom_range(40, 100);
+      ready_rate[o]  = $urandom_range(70, 100);
+    end
+    for (int k = 0; k < UPSET_GROUPS; k++) begin
+      flips[k]  = 0;
+      missed[k] = 0;
+    end
+    repeat (20) step();
+    for (int n = 0; n < 1000; n++) begin
+      int unsigned pulses_before;
+      int unsigned group;
+      group = n % UPSET_GROUPS;
+      repeat ($urandom_range(1, 4)) step();
+      pulses_before = vote_pulses;
+      flip_group(group);
+      flips[group]++;
+      step();
+      if (vote_pulses != pulses_before + 1) missed[group]++;
+    end
+    drain(80000);
+    for (int k = 0; k < UPSET_GROUPS; k++) begin
+      $display("switch_upset: group %0d, %0d flips, %0d without one repair pulse", k, flips[k],
+               missed[k]);
+      if (flips[k] == 0 || missed[k] != 0) fail($sformatf("group %0d repairs not seen", k));
+    end
+  endtask
+
   // A dead output takes an error end mark without a credit and frees its VC
   task automatic test_dead();
     int first;
@@ -923,6 +1029,7 @@ module hmk_switch_tb;
     cycle             = 0;
     in_reset          = 0;
     corrected_events  = 0;
+    vote_pulses       = 0;
     xbar_error_events = 0;
     max_latency       = 0;
     packet_count      = 0;
@@ -968,6 +1075,7 @@ module hmk_switch_tb;
       "switch_conflict": test_conflict();
       "switch_age":      test_age();
       "switch_flip":     test_flip();
+      "switch_upset":    test_upset();
       "switch_dead":     test_dead();
       "switch_abort":    test_abort();
       "switch_waiting":  test_waiting_heads();

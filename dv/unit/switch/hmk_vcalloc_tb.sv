@@ -39,6 +39,11 @@ module hmk_vcalloc_tb #(
   logic [   NUM_VCS-1:0]                  next_valid;
   logic [   NUM_VCS-1:0][REQUESTER_W-1:0] next_owner;
   logic [REQUESTERS-1:0]                  active;
+  logic                                   corrected;
+
+  // The allocator sees the live bit of the previous cycle, and none in the
+  // first cycle after reset
+  logic                                   live_seen;
 
   hmk_vcalloc #(
       .PORT      (PORT),
@@ -60,7 +65,8 @@ module hmk_vcalloc_tb #(
       .owner        (owner),
       .next_valid   (next_valid),
       .next_owner   (next_owner),
-      .active       (active)
+      .active       (active),
+      .corrected    (corrected)
   );
 
   // ---------------------------------------------------------------------------
@@ -144,10 +150,10 @@ module hmk_vcalloc_tb #(
         bit single;
         single = (vc_mask[r] == 4'b0001) || (vc_mask[r] == 4'b0010);
         free_candidate[o][r] = request[r] && !abort[r] && vc_mask[r][o] && !model_busy[o]
-            && available[o] && live;
+            && available[o] && live_seen;
         candidate[o][r] = free_candidate[o][r]
             || (request[r] && !abort[r] && vc_mask[r][o] && model_busy[o] && !model_next[o]
-                && single && live);
+                && single && live_seen);
       end
     end
     vc_granted = '0;
@@ -272,14 +278,17 @@ module hmk_vcalloc_tb #(
       waited[r] = 0;
     end
     rst_n = 1'b0;
+    live_seen = 1'b0;
     repeat (4) @(posedge clk);
     #1 rst_n = 1'b1;
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
       drive();
       #1 check();
+      if (corrected) fail("repair reported without an upset");
       @(posedge clk);
       update();
+      live_seen = live;
     end
     $display("vcalloc: %0d grants, %0d handoffs to a next owner, longest wait %0d cycles", grants,
              handoffs, max_wait);

@@ -13,6 +13,7 @@ rtl/prim/hmk_tmr_reg.sv
 rtl/prim/hmk_rr_arb.sv
 rtl/prim/hmk_age_arb.sv
 rtl/prim/hmk_fifo.sv
+rtl/switch/hmk_outq_fifo.sv
 rtl/switch/hmk_vcalloc.sv
 rtl/switch/hmk_swalloc.sv
 rtl/switch/hmk_xbar.sv
