@@ -163,19 +163,23 @@ Cycle Work                                                                      
       sideband into the launch register
 8     Row bus wire into the row-bus register of the subswitch                   hmk_subswitch
 9     Subswitch output stage from the row-bus register or a buffer head,        hmk_subswitch
-      downstream credit spent, flit into the VC0 or bulk output register
-10    Column stage across the four rows into the column register, VC released   hmk_column
+      downstream credit spent, buffer popped, grant registered
+10    Flit read from its slot by the registered grant into the VC0 or bulk      hmk_subswitch
+      output register
+11    Column stage across the four rows into the column register, VC released   hmk_column
       by a tail
-11    Output check, head rewrite, word select, CRC, replay write, transmit      hmk_outq, hmk_link
+12    Output check, head rewrite, word select, CRC, replay write, transmit      hmk_outq, hmk_link
       register
-12    Word on the transmit pins
+13    Word on the transmit pins
 ===== ========================================================================= ============================
 
-The total is 12 cycles against the limit of 14. The two spare cycles are kept
-for a wire stage on the columns or for splitting VC allocation. A wire stage
-on a row bus also lengthens the subswitch credit loop, and it needs a fifth
-buffer slot per VC (section `Large build`_). The table is a plan until the
-large build is measured at the top level.
+The total is 13 cycles against the limit of 14. The data move of cycle 10 is
+kept out of the output stage, because one cycle cannot hold the credit and
+room checks, the 32-requester age arbiter and a 32:1 word select. The spare
+cycle is kept for a wire stage on the columns or for splitting VC allocation.
+A wire stage on a row bus also lengthens the subswitch credit loop, and it
+needs a fifth buffer slot per VC (section `Large build`_). The table is a plan
+until the large build is measured at the top level.
 
 A stage must fit 1.667 ns at the slow corner, including clock-to-output, setup
 and wire, which leaves about one 32-bit add of logic. SEC-DED correction is
@@ -574,9 +578,10 @@ The input port keeps 4 credits for each of the 16 buffers in its row, one per
 column and VC. A credit is spent when the input stage launches a flit and
 comes back when that flit wins the subswitch output stage. When its buffer is
 empty, a flit takes part in the output stage straight from the row-bus
-register, and it is written into the buffer only if it loses. The loop of a
-single VC streaming through one subswitch is shown below, for flits f0 to f4
-launched in cycles t to t+4.
+register. It is written into the slot after the last one in any case, and it
+is counted in the buffer only if it loses. The loop of a single VC streaming
+through one subswitch is shown below, for flits f0 to f4 launched in cycles t
+to t+4.
 
 ======= ================================ ===================== =================== ==================
 Cycle   Input stage                      Launch register       Output stage        Credits at start
@@ -619,13 +624,24 @@ the same cycle. A head may win when its output VC holds a downstream credit at
 this subswitch, or when its output port is dead, and when its output register
 has room.
 
+The grant, the front slot of every buffer and the VC and last mark of each
+granted flit are registered. The buffer is popped, the credit spent and the
+slot_free pulse sent in the cycle of the grant. In the next cycle the word is
+read from the registered slot by the registered grant and written into the
+output register. The slot cannot be rewritten in between. A flit is written
+into the slot after the last one, and that is the granted slot only when the
+buffer holds 4 flits and a fifth is on the row bus, which the input credits
+exclude. A flit that won straight from the row-bus register was written into
+its slot at the end of the grant cycle.
+
 Each subswitch output has a VC0 output register and a bulk output register,
-each two flits deep. The column stage serves the VC0 register first, so a bulk
-flit waiting at the column cannot delay a VC0 flit. The second slot is needed
-because the output stage sees the occupancy of the previous cycle. A class
-may be granted while its register holds at most one flit, which keeps one
-flit per cycle flowing. A wire stage on the column would lengthen this loop
-to three cycles and need four slots.
+each three flits deep. The column stage serves the VC0 register first, so a
+bulk flit waiting at the column cannot delay a VC0 flit. A flit lands in its
+register one cycle after its grant, and the output stage sees the column
+grants of the previous cycle only, so the loop is three cycles long. A class
+may be granted while its register, counting the flit granted in the previous
+cycle, holds at most two flits, which keeps one flit per cycle flowing. A
+wire stage on the column would add a cycle each way and need five slots.
 
 Column stage
 ~~~~~~~~~~~~
@@ -684,18 +700,21 @@ cycle t and the head of packet B comes from another row.
 Cycle   Event
 ======= ================================================================================
 t       Tail of A wins the subswitch output stage and reports its last spend
-t+1     Tail of A wins the column stage and releases the VC. The assigner sees the tail,
-        stops assigning and sends the recall
-t+2     hmk_vcalloc grants the VC to B. The holder of row A returns its credits
-t+3     The assigner sees B as owner and assigns from its returned credits or draws a new
+t+1     Tail of A moves into its output register. The assigner sees the tail, stops
+        assigning and sends the recall
+t+2     Tail of A wins the column stage and releases the VC. The holder of row A returns
+        its credits
+t+3     hmk_vcalloc grants the VC to B
+t+4     The assigner sees B as owner and assigns from its returned credits or draws a new
         one. The input stage launches the head of B
-t+4     The credit reaches the holder of row B. The head of B is on the row bus
-t+5     The head of B wins the subswitch output stage
-t+6     The head of B wins the column stage
+t+5     The credit reaches the holder of row B. The head of B is on the row bus
+t+6     The head of B wins the subswitch output stage
+t+7     The head of B moves into its output register
+t+8     The head of B wins the column stage
 ======= ================================================================================
 
 An output VC that passes from one packet to the next therefore leaves its
-output idle for four cycles. Credits that an idle VC keeps at the assigner
+output idle for five cycles. Credits that an idle VC keeps at the assigner
 stay counted as spent in the mirror, at most 8 for each VC.
 
 Crossbar ports
@@ -732,7 +751,7 @@ release_vc         out   [32][2]                Output VC it releases
 
 A flit on the launch ports in cycle u is in the row-bus register in cycle
 u+1 and can win the subswitch output stage then. Its slot_free pulse comes
-in cycle u+2 at the earliest, and out_valid in cycle u+3. The release pulse
+in cycle u+2 at the earliest, and out_valid in cycle u+4. The release pulse
 comes in the cycle the tail wins the column stage, one cycle before the tail
 is in the column register. The sender must keep at most 4 flits outstanding
 per buffer, counting a flit from its launch to its slot_free pulse. It must
@@ -760,7 +779,8 @@ counted as spent.
 The control state of the crossbar is voted: the VA request registers and
 allocation records, the subswitch credit counters and claims at the inputs,
 the launch and row-bus sideband, the buffer pointers and sideband of every
-slot, the holders and assigners, and the output and column register control.
+slot, the registered grants of the output stage, the holders and assigners,
+and the output and column register control.
 The order matrices are reset but not voted. Flits stay in
 their codeword from the input stage to hmk_outq, which checks them as in the
 small build. An upset in an order matrix can only change which request wins.

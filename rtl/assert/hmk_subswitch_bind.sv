@@ -9,7 +9,7 @@ bind hmk_subswitch hmk_subswitch_chk #(
 ) u_subswitch_chk (
     .clk          (clk),
     .rst_n        (rst_n),
-    .push         (push),
+    .write        (write),
     .buffer_count (buffer_count),
     .pop          (pop),
     .front_valid  (front_valid),
@@ -20,5 +20,6 @@ bind hmk_subswitch hmk_subswitch_chk #(
     .spent        (spent_d),
     .out_count    (out_count),
     .take         (take),
+    .out_push     (out_push),
     .grant        (grant)
 );

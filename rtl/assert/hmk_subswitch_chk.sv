@@ -13,7 +13,7 @@ module hmk_subswitch_chk #(
 ) (
     input logic                                                     clk,
     input logic                                                     rst_n,
-    input logic [    INPUTS-1:0][hmk_pkg::NUM_VCS-1:0]              push,
+    input logic [    INPUTS-1:0][hmk_pkg::NUM_VCS-1:0]              write,
     input logic [    INPUTS-1:0][hmk_pkg::NUM_VCS-1:0][COUNT_W-1:0] buffer_count,
     input logic [REQUESTERS-1:0]                                    pop,
     input logic [REQUESTERS-1:0]                                    front_valid,
@@ -24,6 +24,7 @@ module hmk_subswitch_chk #(
     input logic [    INPUTS-1:0][hmk_pkg::NUM_VCS-1:0]              spent,
     input logic [    INPUTS-1:0][                 1:0][        1:0] out_count,
     input logic [    INPUTS-1:0][                 1:0]              take,
+    input logic [    INPUTS-1:0][                 1:0]              out_push,
     input logic [    INPUTS-1:0][      REQUESTERS-1:0]              grant
 );
 
@@ -44,17 +45,17 @@ module hmk_subswitch_chk #(
   // Input buffers
   // ---------------------------------------------------------------------------
 
-  // The input credits allow at most DEPTH flits per buffer, so a push into a
-  // full buffer means a credit was counted twice upstream
+  // The input credits allow at most DEPTH flits per buffer, so a write into a
+  // full buffer means a credit was counted twice upstream. Such a write would
+  // also land on the slot that a grant of this cycle reads in the next one.
   for (genvar i = 0; i < INPUTS; i++) begin : g_input
     for (genvar v = 0; v < hmk_pkg::NUM_VCS; v++) begin : g_vc
       assert property (@(posedge clk) disable iff (!checking) buffer_count[i][v] <= COUNT_W'(DEPTH))
       else $error("hmk_subswitch_chk: buffer %0d.%0d over its depth", i, v);
 
       assert property (@(posedge clk) disable iff (!checking)
-          push[i][v] |-> (buffer_count[i][v] < COUNT_W'(DEPTH))
-                         || pop[i*hmk_pkg::NUM_VCS+v])
-      else $error("hmk_subswitch_chk: push into full buffer %0d.%0d", i, v);
+          write[i][v] |-> buffer_count[i][v] < COUNT_W'(DEPTH))
+      else $error("hmk_subswitch_chk: write into full buffer %0d.%0d", i, v);
     end
   end
 
@@ -93,7 +94,8 @@ module hmk_subswitch_chk #(
     end
 
     for (genvar k = 0; k < 2; k++) begin : g_lane
-      assert property (@(posedge clk) disable iff (!checking) out_count[j][k] <= 2'd2)
+      assert property (@(posedge clk) disable iff (!checking)
+          out_push[j][k] && out_count[j][k] == 2'd3 |-> take[j][k])
       else $error("hmk_subswitch_chk: output register %0d.%0d overfilled", j, k);
 
       assert property (@(posedge clk) disable iff (!checking) take[j][k] |-> out_count[j][k] != '0)

@@ -56,7 +56,8 @@ module hmk_subswitch
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
   localparam int unsigned PAIRS = REQUESTERS * (REQUESTERS - 1) / 2;
   localparam int unsigned TIE_W = $clog2(REQUESTERS);
-  localparam int unsigned OUT_DEPTH = 2;
+  localparam int unsigned OUT_DEPTH = 3;
+  localparam int unsigned OUT_SLOT_W = 2;
   localparam int unsigned LANE_CONTROL = 0;
 
   typedef struct packed {
@@ -82,63 +83,77 @@ module hmk_subswitch
   typedef struct packed {
     logic [OUT_DEPTH-1:0][VC_W-1:0] vc;
     logic [OUT_DEPTH-1:0]           last;
-    logic                           read;
-    logic [1:0]                     count;
+    logic [OUT_SLOT_W-1:0]          read;
+    logic [OUT_SLOT_W-1:0]          count;
   } out_state_t;
+
+  typedef struct packed {
+    logic            valid;
+    logic [VC_W-1:0] vc;
+    logic            last;
+  } move_t;
+
+  typedef struct packed {
+    logic [OUTPUTS-1:0][REQUESTERS-1:0]       grant;
+    logic [REQUESTERS-1:0][BUFFER_SLOT_W-1:0] slot;
+    move_t [OUTPUTS-1:0]                      move;
+  } transfer_t;
 
   // ---------------------------------------------------------------------------
   // Declarations
   // ---------------------------------------------------------------------------
 
-  bus_t       [    INPUTS-1:0]                                           bus_d;
-  bus_t       [    INPUTS-1:0]                                           bus_q;
-  xbar_word_t [    INPUTS-1:0]                                           bus_word_q;
-  buffer_t    [    INPUTS-1:0]                                           buffer_q;
-  buffer_t    [    INPUTS-1:0]                                           buffer_next;
-  xbar_word_t [    INPUTS-1:0][   NUM_VCS-1:0][    DEPTH-1:0]            slot_word_q;
-  logic       [    INPUTS-1:0][   NUM_VCS-1:0]                           push;
+  bus_t       [    INPUTS-1:0]                                            bus_d;
+  bus_t       [    INPUTS-1:0]                                            bus_q;
+  xbar_word_t [    INPUTS-1:0]                                            bus_word_q;
+  buffer_t    [    INPUTS-1:0]                                            buffer_q;
+  buffer_t    [    INPUTS-1:0]                                            buffer_next;
+  xbar_word_t [    INPUTS-1:0][   NUM_VCS-1:0][     DEPTH-1:0]            slot_word_q;
+  logic       [    INPUTS-1:0][   NUM_VCS-1:0]                            write;
+  logic       [    INPUTS-1:0][   NUM_VCS-1:0]                            push;
 
-  logic       [REQUESTERS-1:0]                                           front_valid;
-  tag_t       [REQUESTERS-1:0]                                           front_tag;
-  xbar_word_t [REQUESTERS-1:0]                                           front_word;
-  logic       [REQUESTERS-1:0]                                           front_buffered;
-  logic       [REQUESTERS-1:0]                                           front_held_q;
-  logic       [REQUESTERS-1:0]                                           arrive;
-  logic       [REQUESTERS-1:0]                                           pop;
+  logic       [REQUESTERS-1:0]                                            front_valid;
+  tag_t       [REQUESTERS-1:0]                                            front_tag;
+  logic       [REQUESTERS-1:0]                                            front_buffered;
+  logic       [REQUESTERS-1:0]                                            front_held_q;
+  logic       [REQUESTERS-1:0]                                            arrive;
+  logic       [REQUESTERS-1:0]                                            pop;
 
-  logic       [   OUTPUTS-1:0][   NUM_VCS-1:0][   HOLD_W-1:0]            hold_q;
-  logic       [   OUTPUTS-1:0][   NUM_VCS-1:0][   HOLD_W-1:0]            hold_next;
-  logic       [   OUTPUTS-1:0][   NUM_VCS-1:0][   HOLD_W-1:0]            returned_d;
-  logic       [   OUTPUTS-1:0][   NUM_VCS-1:0]                           spent_d;
-  logic       [   OUTPUTS-1:0][   NUM_VCS-1:0]                           tail_d;
-  logic       [   OUTPUTS-1:0][   NUM_VCS-1:0]                           credit_ok;
+  logic       [   OUTPUTS-1:0][   NUM_VCS-1:0][    HOLD_W-1:0]            hold_q;
+  logic       [   OUTPUTS-1:0][   NUM_VCS-1:0][    HOLD_W-1:0]            hold_next;
+  logic       [   OUTPUTS-1:0][   NUM_VCS-1:0][    HOLD_W-1:0]            returned_d;
+  logic       [   OUTPUTS-1:0][   NUM_VCS-1:0]                            spent_d;
+  logic       [   OUTPUTS-1:0][   NUM_VCS-1:0]                            tail_d;
+  logic       [   OUTPUTS-1:0][   NUM_VCS-1:0]                            credit_ok;
 
-  logic       [   OUTPUTS-1:0][REQUESTERS-1:0]                           request;
-  logic       [   OUTPUTS-1:0][REQUESTERS-1:0]                           tier;
-  logic       [   OUTPUTS-1:0][REQUESTERS-1:0]                           oldest;
-  logic       [   OUTPUTS-1:0][REQUESTERS-1:0]                           grant;
-  logic       [   OUTPUTS-1:0]                                           granted;
-  tag_t       [   OUTPUTS-1:0]                                           granted_tag;
-  xbar_word_t [   OUTPUTS-1:0]                                           granted_word;
+  logic       [   OUTPUTS-1:0][REQUESTERS-1:0]                            request;
+  logic       [   OUTPUTS-1:0][REQUESTERS-1:0]                            tier;
+  logic       [   OUTPUTS-1:0][REQUESTERS-1:0]                            oldest;
+  logic       [   OUTPUTS-1:0][REQUESTERS-1:0]                            grant;
+  logic       [   OUTPUTS-1:0][   NUM_VCS-1:0]                            granted_vc;
+  logic       [   OUTPUTS-1:0][   NUM_VCS-1:0]                            granted_tail;
+  transfer_t                                                              transfer_d;
+  transfer_t                                                              transfer_q;
+  xbar_word_t [   OUTPUTS-1:0]                                            moved_word;
 
-  logic       [     PAIRS-1:0]                                           older_q;
-  logic       [     PAIRS-1:0]                                           older_next;
-  logic       [REQUESTERS-1:0][REQUESTERS-1:0]                           older;
-  logic       [     TIE_W-1:0]                                           tie_q;
+  logic       [     PAIRS-1:0]                                            older_q;
+  logic       [     PAIRS-1:0]                                            older_next;
+  logic       [REQUESTERS-1:0][REQUESTERS-1:0]                            older;
+  logic       [     TIE_W-1:0]                                            tie_q;
 
-  out_state_t [   OUTPUTS-1:0][     LANES-1:0]                           out_q;
-  out_state_t [   OUTPUTS-1:0][     LANES-1:0]                           out_next;
-  xbar_word_t [   OUTPUTS-1:0][     LANES-1:0][OUT_DEPTH-1:0]            out_word_q;
-  logic       [   OUTPUTS-1:0][     LANES-1:0][OUT_DEPTH-1:0][AGE_W-1:0] out_age_q;
-  logic       [   OUTPUTS-1:0][     LANES-1:0]                           out_room;
-  logic       [   OUTPUTS-1:0][     LANES-1:0]                           out_push;
+  out_state_t [   OUTPUTS-1:0][     LANES-1:0]                            out_q;
+  out_state_t [   OUTPUTS-1:0][     LANES-1:0]                            out_next;
+  xbar_word_t [   OUTPUTS-1:0][     LANES-1:0][ OUT_DEPTH-1:0]            out_word_q;
+  logic       [   OUTPUTS-1:0][     LANES-1:0][ OUT_DEPTH-1:0][AGE_W-1:0] out_age_q;
+  logic       [   OUTPUTS-1:0][     LANES-1:0]                            out_room;
+  logic       [   OUTPUTS-1:0][     LANES-1:0]                            out_push;
 
   // Read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic       [    INPUTS-1:0][   NUM_VCS-1:0][  COUNT_W-1:0]            buffer_count;
-  logic       [   OUTPUTS-1:0][     LANES-1:0][          1:0]            out_count;
-  logic       [REQUESTERS-1:0]                                           front_error;
-  logic       [REQUESTERS-1:0]                                           front_last;
+  logic       [    INPUTS-1:0][   NUM_VCS-1:0][   COUNT_W-1:0]            buffer_count;
+  logic       [   OUTPUTS-1:0][     LANES-1:0][OUT_SLOT_W-1:0]            out_count;
+  logic       [REQUESTERS-1:0]                                            front_error;
+  logic       [REQUESTERS-1:0]                                            front_last;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
@@ -198,7 +213,9 @@ module hmk_subswitch
   // ===========================================================================
 
   // A flit in the row-bus register is the front of its buffer when the
-  // buffer is empty, and it is written only if it loses the output stage.
+  // buffer is empty. It is always written into the slot after the last one,
+  // because the flit moves to its output register from that slot one cycle
+  // after its grant, and it is counted only if it loses the output stage.
   always_comb begin
     for (int i = 0; i < INPUTS; i++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
@@ -206,11 +223,9 @@ module hmk_subswitch
         if (front_buffered[i*NUM_VCS+v]) begin
           front_valid[i*NUM_VCS+v] = 1'b1;
           front_tag[i*NUM_VCS+v]   = buffer_q[i].tag[v][buffer_q[i].read[v]];
-          front_word[i*NUM_VCS+v]  = slot_word_q[i][v][buffer_q[i].read[v]];
         end else begin
           front_valid[i*NUM_VCS+v] = bus_q[i].valid && (bus_q[i].in_vc == VC_W'(v));
           front_tag[i*NUM_VCS+v]   = bus_q[i].tag;
-          front_word[i*NUM_VCS+v]  = bus_word_q[i];
         end
       end
     end
@@ -224,9 +239,9 @@ module hmk_subswitch
         logic                     drain;
         write_slot = buffer_q[i].read[v] + BUFFER_SLOT_W'(buffer_q[i].count[v]);
         drain = pop[i*NUM_VCS+v] && front_buffered[i*NUM_VCS+v];
-        push[i][v] = bus_q[i].valid && (bus_q[i].in_vc == VC_W'(v))
-            && !(pop[i*NUM_VCS+v] && !front_buffered[i*NUM_VCS+v]);
-        if (push[i][v]) begin
+        write[i][v] = bus_q[i].valid && (bus_q[i].in_vc == VC_W'(v));
+        push[i][v] = write[i][v] && !(pop[i*NUM_VCS+v] && !front_buffered[i*NUM_VCS+v]);
+        if (write[i][v]) begin
           buffer_next[i].tag[v][write_slot] = bus_q[i].tag;
         end
         if (drain) begin
@@ -254,7 +269,7 @@ module hmk_subswitch
   always_ff @(posedge clk) begin
     for (int i = 0; i < INPUTS; i++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
-        if (push[i][v]) begin
+        if (write[i][v]) begin
           slot_word_q[i][v][buffer_q[i].read[v]+BUFFER_SLOT_W'(buffer_q[i].count[v])] <= bus_word_q[i];
         end
       end
@@ -332,13 +347,19 @@ module hmk_subswitch
   // An arriving credit can be spent in the cycle it arrives. Every flit for
   // a dead port passes without one, because hmk_outq drops it and a full
   // mirror would otherwise strand it here until the link came back.
+  // A flit granted in the previous cycle still counts against the room of
+  // its output register, where it lands at the end of this cycle.
   always_comb begin
     for (int j = 0; j < OUTPUTS; j++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
         credit_ok[j][v] = (hold_q[j][v] != '0) || assign_credit[j][v];
       end
       for (int k = 0; k < LANES; k++) begin
-        out_room[j][k] = out_q[j][k].count < 2'd2;
+        logic moving;
+        moving = transfer_q.move[j].valid
+            && ((transfer_q.move[j].vc == VC_W'(VC_CONTROL)) == (k == LANE_CONTROL));
+        out_room[j][k] = ({1'b0, out_q[j][k].count} + (OUT_SLOT_W + 1)'(moving))
+            < (OUT_SLOT_W + 1)'(OUT_DEPTH);
       end
     end
   end
@@ -368,17 +389,19 @@ module hmk_subswitch
     end
   end
 
+  // Grant decode
   always_comb begin
     pop = '0;
     for (int j = 0; j < OUTPUTS; j++) begin
-      granted[j]      = |grant[j];
-      granted_tag[j]  = '0;
-      granted_word[j] = '0;
-      pop             = pop | grant[j];
+      pop = pop | grant[j];
+      granted_vc[j] = '0;
+      granted_tail[j] = '0;
       for (int n = 0; n < REQUESTERS; n++) begin
-        if (grant[j][n]) begin
-          granted_tag[j]  = front_tag[n];
-          granted_word[j] = front_word[n];
+        for (int v = 0; v < NUM_VCS; v++) begin
+          if (grant[j][n] && (front_tag[n].vc == VC_W'(v))) begin
+            granted_vc[j][v]   = 1'b1;
+            granted_tail[j][v] = front_tag[n].last;
+          end
         end
       end
     end
@@ -393,6 +416,58 @@ module hmk_subswitch
   end
 
   // ===========================================================================
+  // Data select
+  // ===========================================================================
+
+  // The grant is registered and the flit is read one cycle later from the
+  // slot that was the front at the grant. The credit scheme keeps that slot
+  // from being rewritten before the read, because its slot_free pulse is
+  // sent only in the cycle of the read.
+  always_comb begin
+    transfer_d.grant = grant;
+    for (int i = 0; i < INPUTS; i++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        transfer_d.slot[i*NUM_VCS+v] = buffer_q[i].read[v];
+      end
+    end
+    for (int j = 0; j < OUTPUTS; j++) begin
+      transfer_d.move[j].valid = |grant[j];
+      transfer_d.move[j].vc    = '0;
+      transfer_d.move[j].last  = |granted_tail[j];
+      for (int v = 0; v < NUM_VCS; v++) begin
+        if (granted_vc[j][v]) begin
+          transfer_d.move[j].vc = transfer_d.move[j].vc | VC_W'(v);
+        end
+      end
+    end
+  end
+
+  hmk_tmr_reg #(
+      .WIDTH      ($bits(transfer_t)),
+      .RESET_VALUE('0)
+  ) u_transfer (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .d       (transfer_d),
+      .q       (transfer_q),
+      .mismatch()
+  );
+
+  always_comb begin
+    for (int j = 0; j < OUTPUTS; j++) begin
+      moved_word[j] = '0;
+      for (int i = 0; i < INPUTS; i++) begin
+        for (int v = 0; v < NUM_VCS; v++) begin
+          if (transfer_q.grant[j][i*NUM_VCS+v]) begin
+            moved_word[j] = moved_word[j] | slot_word_q[i][v][transfer_q.slot[i*NUM_VCS+v]];
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Downstream credit holders
   // ===========================================================================
 
@@ -403,9 +478,9 @@ module hmk_subswitch
       for (int v = 0; v < NUM_VCS; v++) begin
         logic              use_credit;
         logic [HOLD_W-1:0] level;
-        use_credit = granted[j] && (granted_tag[j].vc == VC_W'(v)) && !dead[j];
+        use_credit = granted_vc[j][v] && !dead[j];
         spent_d[j][v] = use_credit;
-        tail_d[j][v] = granted[j] && (granted_tag[j].vc == VC_W'(v)) && granted_tag[j].last;
+        tail_d[j][v] = granted_tail[j][v];
         level = hold_q[j][v] + HOLD_W'(assign_credit[j][v]) - HOLD_W'(use_credit);
         hold_next[j][v] = recall[j][v] ? '0 : level;
         returned_d[j][v] = recall[j][v] ? level : '0;
@@ -441,24 +516,33 @@ module hmk_subswitch
   // Output registers
   // ===========================================================================
 
-  // Two slots per lane, because the output stage sees the column grant of
-  // the previous cycle only
+  // Three slots per lane, because a grant lands here one cycle after it is
+  // made and the output stage sees the column grant of the previous cycle only
+  function automatic logic [OUT_SLOT_W-1:0] out_slot(input logic [OUT_SLOT_W-1:0] base,
+                                                     input logic [OUT_SLOT_W-1:0] offset);
+    logic [OUT_SLOT_W:0] sum;
+    sum = {1'b0, base} + {1'b0, offset};
+    return (sum >= (OUT_SLOT_W + 1)'(OUT_DEPTH)) ? OUT_SLOT_W'(sum - (OUT_SLOT_W + 1)'(OUT_DEPTH))
+        : OUT_SLOT_W'(sum);
+  endfunction
+
   always_comb begin
     for (int j = 0; j < OUTPUTS; j++) begin
       for (int k = 0; k < LANES; k++) begin
-        logic write_slot;
-        out_push[j][k] = granted[j]
-            && ((granted_tag[j].vc == VC_W'(VC_CONTROL)) == (k == LANE_CONTROL));
+        logic [OUT_SLOT_W-1:0] write_slot;
+        out_push[j][k] = transfer_q.move[j].valid
+            && ((transfer_q.move[j].vc == VC_W'(VC_CONTROL)) == (k == LANE_CONTROL));
         out_next[j][k] = out_q[j][k];
-        write_slot = out_q[j][k].read + out_q[j][k].count[0];
+        write_slot = out_slot(out_q[j][k].read, out_q[j][k].count);
         if (out_push[j][k]) begin
-          out_next[j][k].vc[write_slot]   = granted_tag[j].vc;
-          out_next[j][k].last[write_slot] = granted_tag[j].last;
+          out_next[j][k].vc[write_slot]   = transfer_q.move[j].vc;
+          out_next[j][k].last[write_slot] = transfer_q.move[j].last;
         end
         if (take[j][k]) begin
-          out_next[j][k].read = !out_q[j][k].read;
+          out_next[j][k].read = out_slot(out_q[j][k].read, OUT_SLOT_W'(1'b1));
         end
-        out_next[j][k].count = out_q[j][k].count + 2'(out_push[j][k]) - 2'(take[j][k]);
+        out_next[j][k].count = out_q[j][k].count + OUT_SLOT_W'(out_push[j][k])
+            - OUT_SLOT_W'(take[j][k]);
       end
     end
   end
@@ -479,7 +563,7 @@ module hmk_subswitch
     for (int j = 0; j < OUTPUTS; j++) begin
       for (int k = 0; k < LANES; k++) begin
         if (out_push[j][k]) begin
-          out_word_q[j][k][out_q[j][k].read+out_q[j][k].count[0]] <= granted_word[j];
+          out_word_q[j][k][out_slot(out_q[j][k].read, out_q[j][k].count)] <= moved_word[j];
         end
       end
     end
@@ -493,7 +577,9 @@ module hmk_subswitch
       for (int j = 0; j < OUTPUTS; j++) begin
         for (int k = 0; k < LANES; k++) begin
           for (int s = 0; s < OUT_DEPTH; s++) begin
-            if (out_push[j][k] && (1'(s) == 1'(out_q[j][k].read + out_q[j][k].count[0]))) begin
+            if (out_push[j][k] && (OUT_SLOT_W'(s) == out_slot(
+                    out_q[j][k].read, out_q[j][k].count
+                ))) begin
               out_age_q[j][k][s] <= '0;
             end else if (age_tick && (out_age_q[j][k][s] != '1)) begin
               out_age_q[j][k][s] <= out_age_q[j][k][s] + AGE_W'(1'b1);
@@ -507,7 +593,7 @@ module hmk_subswitch
   always_comb begin
     for (int j = 0; j < OUTPUTS; j++) begin
       for (int k = 0; k < LANES; k++) begin
-        head_valid[j][k] = out_q[j][k].count != 2'd0;
+        head_valid[j][k] = out_q[j][k].count != '0;
         head_word[j][k]  = out_word_q[j][k][out_q[j][k].read];
         head_vc[j][k]    = out_q[j][k].vc[out_q[j][k].read];
         head_last[j][k]  = out_q[j][k].last[out_q[j][k].read];
