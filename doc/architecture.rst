@@ -181,6 +181,11 @@ A wire stage on a row bus also lengthens the subswitch credit loop, and it
 needs a fifth buffer slot per VC (section `Large build`_). The table is a plan
 until the large build is measured at the top level.
 
+The large build announces a flit on coming while any of the eight output
+registers that feed the column stage of the port holds a flit for it, because
+that flit can be in the column register in the next cycle. The transmitter
+treats it as in the small build.
+
 A stage must fit 1.667 ns at the slow corner, including clock-to-output, setup
 and wire, which leaves about one 32-bit add of logic. SEC-DED correction is
 therefore kept off the common path. The table and the output queue use data as
@@ -743,6 +748,8 @@ room               in    [32][2]                hmk_outq can take a flit in its 
 spend, spend_vc    out   [32], [32][2]          A credit of that VC is drawn from hmk_outq
 vc_busy            in    [32][4]                Output VC v of port o is allocated
 vc_owner_row       in    [32][4][2]             Row of the input that owns it
+coming             out   [32]                   An output register of the column of port o
+                                                holds a flit for it
 out_valid          out   [32]                   Column register holds a flit for hmk_outq
 out_word           out   [32] xbar_word_t       Column register word
 release_valid      out   [32]                   A tail won the column stage of port o

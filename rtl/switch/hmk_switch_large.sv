@@ -8,13 +8,13 @@ module hmk_switch_large
 #(
     localparam int unsigned LANES = 2
 ) (
-    input logic                                               clk,
-    input logic                                               rst_n,
-          hmk_front_if.switch_side                            front [NUM_PORTS],
-          hmk_route_if.alloc                                  route [NUM_PORTS],
-          hmk_outcredit_if.alloc                              credit[NUM_PORTS],
-          hmk_xbar_if.xbar                                    out   [NUM_PORTS],
-          hmk_cfg_if.unit                                     cfg
+    input logic                    clk,
+    input logic                    rst_n,
+          hmk_front_if.switch_side front [NUM_PORTS],
+          hmk_route_if.alloc       route [NUM_PORTS],
+          hmk_outcredit_if.alloc   credit[NUM_PORTS],
+          hmk_xbar_if.xbar         out   [NUM_PORTS],
+          hmk_cfg_if.unit          cfg
 );
 
   // Vote mismatches are repaired in place and not counted by this unit
@@ -132,6 +132,7 @@ module hmk_switch_large
 
   logic [NUM_PORTS-1:0] spend;
   logic [NUM_PORTS-1:0][VC_W-1:0] spend_vc;
+  logic [NUM_PORTS-1:0] coming;
   logic [NUM_PORTS-1:0] out_valid;
   xbar_word_t [NUM_PORTS-1:0] out_word;
   logic [NUM_PORTS-1:0] release_valid;
@@ -179,11 +180,9 @@ module hmk_switch_large
 
     assign room[p]            = credit[p].room;
 
-    // The column register gives no early warning, so a timer-driven control
-    // word can still take the transmit slot ahead of a head
     assign out[p].valid       = out_valid[p];
     assign out[p].word        = out_word[p];
-    assign out[p].coming      = 1'b0;
+    assign out[p].coming      = coming[p];
   end
 
   always_comb begin
@@ -553,6 +552,7 @@ module hmk_switch_large
       .spend_vc     (spend_vc),
       .vc_busy      (va_busy),
       .vc_owner_row (va_owner_row),
+      .coming       (coming),
       .out_valid    (out_valid),
       .out_word     (out_word),
       .release_valid(release_valid),

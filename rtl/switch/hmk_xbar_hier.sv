@@ -39,6 +39,7 @@ module hmk_xbar_hier
     input logic [NUM_PORTS-1:0][NUM_VCS-1:0][GRID_ROW_W-1:0] vc_owner_row,
 
     // Column registers and VC release
+    output logic       [NUM_PORTS-1:0]           coming,
     output logic       [NUM_PORTS-1:0]           out_valid,
     output xbar_word_t [NUM_PORTS-1:0]           out_word,
     output logic       [NUM_PORTS-1:0]           release_valid,
@@ -155,6 +156,10 @@ module hmk_xbar_hier
     logic       [NUM_ROWS-1:0][NUM_VCS-1:0][HOLD_W-1:0] returned;
     logic       [NUM_ROWS-1:0][NUM_VCS-1:0]             assign_credit;
     logic       [NUM_ROWS-1:0][NUM_VCS-1:0]             recall;
+
+    // A flit in any output register of the column can be in the column
+    // register in the next cycle, so the transmitter gets its warning here
+    assign coming[o] = |valid;
 
     for (genvar r = 0; r < NUM_ROWS; r++) begin : g_row
       assign valid[r]                     = sub_valid[r][COLUMN][LOCAL];
