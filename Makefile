@@ -32,7 +32,7 @@ elab:
 # -----------------------------------------------------------------------------
 
 test:
-	$(PYTHON) scripts/run_tests.py -j $(JOBS) $(if $(TESTS),-k $(TESTS))
+	$(PYTHON) scripts/run_tests.py -j $(JOBS) $(if $(TESTS),-k '$(TESTS)')
 
 mutants:
 	$(PYTHON) scripts/mutants.py run -j $(JOBS)
@@ -47,7 +47,7 @@ fabric:
 
 large:
 	$(PYTHON) scripts/run_tests.py -j $(JOBS) --manifest dv/top/large_tests.txt --timeout 1800 \
-	    --build-timeout 3600 $(if $(TESTS),-k $(TESTS))
+	    --build-timeout 3600 $(if $(TESTS),-k '$(TESTS)')
 
 # The Murphi models run outside CI
 model:

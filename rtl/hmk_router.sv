@@ -194,12 +194,12 @@ module hmk_router
   // ---------------------------------------------------------------------------
 
   // Repaired copies in the switch core and output queues
-  logic                 switch_corrected;
-  logic [NUM_PORTS-1:0] outq_corrected;
+  logic                 switch_vote_corrected;
+  logic [NUM_PORTS-1:0] outq_vote_corrected;
 
   // The large build does not count its switch copies yet
   if (NUM_PORTS > GROUP_SIZE) begin : g_switch
-    assign switch_corrected = 1'b0;
+    assign switch_vote_corrected = 1'b0;
 
     hmk_switch_large u_switch (
         .clk   (clk),
@@ -219,7 +219,7 @@ module hmk_router
         .credit        (out_credit),
         .out           (xbar_out),
         .cfg           (cfg_bus),
-        .vote_corrected(switch_corrected)
+        .vote_corrected(switch_vote_corrected)
     );
   end
 
@@ -242,7 +242,7 @@ module hmk_router
         .estimate      (estimate[port]),
         .hint          (hint_port[port]),
         .events        (outq_events[port]),
-        .vote_corrected(outq_corrected[port])
+        .vote_corrected(outq_vote_corrected[port])
     );
   end
 
@@ -312,7 +312,7 @@ module hmk_router
       .port_dead      (port_dead),
       .port_up        (port_up),
       .port_restarting(port_restarting),
-      .upset_corrected((|route_upset) || (|table_upset) || switch_corrected || (|outq_corrected)),
+      .upset_corrected((|route_upset) || (|table_upset)),
       .vc0_spend      (vc0_spend),
       .vc0_return     (vc0_return),
       .vc0_load       (vc0_load),
@@ -324,14 +324,10 @@ module hmk_router
   localparam int unsigned REPAIR_SOURCES = 2 + 2 * NUM_PORTS;
 
   logic [     NUM_PORTS-1:0] link_vote_corrected;
-  logic [     NUM_PORTS-1:0] outq_vote_corrected;
-  logic                      switch_vote_corrected;
   logic [REPAIR_SOURCES-1:0] repaired;
 
-  // The link, output queue and switch units do not report their repairs yet
+  // The links do not report their repairs yet
   assign link_vote_corrected = '0;
-  assign outq_vote_corrected = '0;
-  assign switch_vote_corrected = 1'b0;
 
   assign repaired = {
     outq_vote_corrected, link_vote_corrected, switch_vote_corrected, vote_corrected

@@ -8,6 +8,7 @@ import argparse
 import concurrent.futures
 import glob
 import os
+import re
 import shlex
 import subprocess
 import sys
@@ -206,7 +207,7 @@ def run_tests(root, tests, jobs=1, timeout=DEFAULT_TIMEOUT, output=None,
 
 def main():
     parser = argparse.ArgumentParser(description="Build and run the test manifests.")
-    parser.add_argument("-k", dest="filter", default="", help="run tests whose name contains this")
+    parser.add_argument("-k", dest="filter", default="", help="run tests whose name matches this regular expression")
     parser.add_argument("-j", dest="jobs", type=int, default=1, help="parallel builds and runs")
     parser.add_argument("--timeout", type=int, default=DEFAULT_TIMEOUT, help="seconds per test")
     parser.add_argument("--build-timeout", type=int, default=BUILD_TIMEOUT,
@@ -215,7 +216,7 @@ def main():
                         help="read this manifest instead of the CI ones (repeatable)")
     args = parser.parse_args()
 
-    tests = [test for test in read_manifests(ROOT, args.manifest) if args.filter in test.name]
+    tests = [test for test in read_manifests(ROOT, args.manifest) if re.search(args.filter, test.name)]
     if not tests:
         print("no tests selected")
         return 1
