@@ -702,7 +702,7 @@ alike are outside the fault model.
 +------------------------------------------------------+------------------------------------+
 | u_fault.u_timeout.u_shared, g_port[p].u_timer        | VOTE_CORRECTED                     |
 +------------------------------------------------------+------------------------------------+
-| u_mgmt.u_apb, u_engine, u_registers                  | VOTE_CORRECTED                     |
+| u_mgmt.u_engine.u_apb and u_pipeline, u_regs         | VOTE_CORRECTED                     |
 +------------------------------------------------------+------------------------------------+
 | u_mgmt.u_inband.u_state, u_table.u_sequencer         | VOTE_CORRECTED                     |
 +------------------------------------------------------+------------------------------------+
