@@ -1334,10 +1334,12 @@ module hmk_top_tb;
     localparam int unsigned PARTNER = 6;
     localparam int unsigned DEATH_CYCLES = 256;
     localparam int unsigned MASK_CYCLES = 16;
+    localparam int unsigned RESOLVE_CYCLES = 260;
     logic            [31:0] status;
     logic            [31:0] value;
     longint unsigned        cut;
     longint unsigned        masked;
+    longint unsigned        restored;
     int unsigned            losses;
     int unsigned            counted;
 
@@ -1387,8 +1389,14 @@ module hmk_top_tb;
     serdes_cut[0][PORT] = 0;
     serdes_cut[1][PORT] = 0;
     wait_links_up("link restore");
-    wait_cycles(50);
-    apb.read(port_reg(PORT, PORT_STATUS), status);
+
+    // The dead side walks its replay buffer twice before it goes up, at most
+    // RESOLVE_CYCLES after the later of the death and the peer INIT
+    restored = cycle;
+    do begin
+      apb.read(port_reg(PORT, PORT_STATUS), status);
+    end while (!status[PORT_STATUS_LINK_UP] && cycle - restored < RESOLVE_CYCLES + 50);
+    $display("FIGURE small_link_death_restore_to_up_cycles %0d", cycle - restored);
     if (!status[PORT_STATUS_LINK_UP] || !status[PORT_STATUS_MASKED] || status[PORT_STATUS_LIVE])
       fail($sformatf(
            "link death: status %08h after the link came back, expected up and masked", status));
