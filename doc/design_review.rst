@@ -77,30 +77,36 @@ are listed below. A test named as passing passed on the small build.
 | R7   | With the subswitch credit freed only at the  | High     | A one-flit output register per     | xbar_hier_stream passes at unit  |
 |      | column grant and returned over a registered  |          | subswitch output. The slot is      | level (one flit per cycle within |
 |      | wire, the credit loop takes 5 to 7 cycles.   |          | freed when its flit wins the       | packets through each of the      |
-|      | With 4 credits one VC streams at 57 to 80%   |          | subswitch output stage, and the    | sixteen subswitches).            |
-|      | of line rate.                                |          | subswitch arbitrates from the row  | large_stream is written and not  |
-|      |                                              |          | bus register when its buffer is    | yet run (make large).            |
-|      |                                              |          | empty.                             |                                  |
+|      | With 4 credits one VC streams at 57 to 80%   |          | subswitch output stage, and the    | sixteen subswitches). At the top |
+|      | of line rate.                                |          | subswitch arbitrates from the row  | level large_stream fails at      |
+|      |                                              |          | bus register when its buffer is    | 0.969 flit per cycle within      |
+|      |                                              |          | empty.                             | 32-flit packets (make large),    |
+|      |                                              |          |                                    | about one idle cycle per packet. |
 +------+----------------------------------------------+----------+------------------------------------+----------------------------------+
 | R8   | Packet A on input 3, VC2, waits in a         | High     | A packet given VC1 from input VC2  | xbar_hier_escape passes at unit  |
 |      | subswitch buffer for a downstream credit.    |          | or VC3 does not enter a subswitch  | level. The rule was replaced by  |
-|      | Packet B behind it on the same input VC is   |          | buffer that still holds flits of   | buffer claims (C1).              |
-|      | given the escape VC and enters the same      |          | the previous packet of its input   | large_escape_hold is written and |
-|      | buffer. The escape VC now waits on an        |          | VC.                                | not yet run.                     |
-|      | adaptive channel, and a two-router cycle     |          |                                    |                                  |
-|      | deadlocks until the timeout fires.           |          |                                    |                                  |
+|      | Packet B behind it on the same input VC is   |          | buffer that still holds flits of   | buffer claims (C1). At the top   |
+|      | given the escape VC and enters the same      |          | the previous packet of its input   | level large_escape_hold fails    |
+|      | buffer. The escape VC now waits on an        |          | VC.                                | (make large): the escape packet  |
+|      | adaptive channel, and a two-router cycle     |          |                                    | leaves only after the stopped    |
+|      | deadlocks until the timeout fires.           |          |                                    | packet ahead of it moves.        |
 +------+----------------------------------------------+----------+------------------------------------+----------------------------------+
 | R9   | The flight computer sends VC0 requests       | High     | Path packets are exempt from the   | route_hold passes at unit level. |
-|      | through an edge port. After the flip its own |          | VC0 ingress hold, and the flight   | The in-band update run of the    |
-|      | requests carry the new epoch and are held,   |          | computer uses them during updates. | fabric (fab_update, make fabric) |
-|      | so it can never clear the hold.              |          |                                    | is written and has not yet run   |
-|      |                                              |          |                                    | to a verdict.                    |
+|      | through an edge port. After the flip its own |          | VC0 ingress hold, and the flight   | In the cut fabric run fab_update |
+|      | requests carry the new epoch and are held,   |          | computer uses them during updates. | (make fabric                     |
+|      | so it can never clear the hold.              |          |                                    | FABRIC_MANIFEST=dv/fabric/ci_tests.txt), |
+|      |                                              |          |                                    | 36 path-addressed requests on    |
+|      |                                              |          |                                    | VC0 and VC1 were answered during |
+|      |                                              |          |                                    | the hold, the slowest in 113     |
+|      |                                              |          |                                    | cycles. That run failed on a     |
+|      |                                              |          |                                    | bench fault since fixed, and it  |
+|      |                                              |          |                                    | has not been rerun.              |
 +------+----------------------------------------------+----------+------------------------------------+----------------------------------+
-| R10  | Resident counts read router by router miss a | High     | Per-epoch counters that only grow, | fab_update (make fabric) is      |
-|      | VC0 packet that moves from router 2 to       |          | of packets stamped and packets     | written and has not yet run to a |
-|      | router 1 between the reads. The hold is      |          | that left the fabric. The hold is  | verdict.                         |
-|      | cleared early and a packet of the new epoch  |          | cleared when the fabric sums       |                                  |
-|      | overtakes it.                                |          | match.                             |                                  |
+| R10  | Resident counts read router by router miss a | High     | Per-epoch counters that only grow, | In the same fab_update run the   |
+|      | VC0 packet that moves from router 2 to       |          | of packets stamped and packets     | VC0 sums balanced 824 cycles     |
+|      | router 1 between the reads. The hold is      |          | that left the fabric. The hold is  | after the hold was set and       |
+|      | cleared early and a packet of the new epoch  |          | cleared when the fabric sums       | matched the bench monitor. Rerun |
+|      | overtakes it.                                |          | match.                             | pending as for R9.               |
 +------+----------------------------------------------+----------+------------------------------------+----------------------------------+
 | R11  | Choosing the cheapest of 32 ports or the     | High     | A shared cost-order matrix         | costorder_random and             |
 |      | oldest of 32 flits by comparing 8- to 12-bit |          | computed one cycle ahead and       | route_adaptive pass. Unit        |
@@ -233,17 +239,19 @@ and given out again, and the large-build VC allocation depth.
 |      |                                          |          | parked credits stay counted as   |                |                            |
 |      |                                          |          | spent.                           |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| C4   | Uniform random bulk traffic on the large | High     | None yet. Order within a bulk VC | Open           | large_uniform is written   |
-|      | build saturates at about 69% of link     |          | is a FIFO, so the proposed       |                | and not yet run (make      |
-|      | rate in a packet-level model, because    |          | look-past allocation does not    |                | large). Listed as a known  |
-|      | heads wait for output VCs and block the  |          | fit the input buffer.            |                | issue.                     |
-|      | packets behind them.                     |          |                                  |                |                            |
+| C4   | Uniform random bulk traffic on the large | High     | None yet. Order within a bulk VC | Open           | large_uniform fails (make  |
+|      | build saturates at about 69% of link     |          | is a FIFO, so the proposed       |                | large): mean 0.722 and     |
+|      | rate in a packet-level model, because    |          | look-past allocation does not    |                | lowest output 0.595 of     |
+|      | heads wait for output VCs and block the  |          | fit the input buffer.            |                | link rate, target 0.80 on  |
+|      | packets behind them.                     |          |                                  |                | every output.              |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| C5   | In the large build an output VC passed   | Medium   | Planned: the next-owner slot of  | Open           | large_hotspot is written   |
-|      | from one packet to the next leaves its   |          | the small build, with credits    |                | and not yet run. Listed as |
-|      | output idle for four cycles. The 31-to-1 |          | assigned to the next owner's     |                | a known issue.             |
-|      | VC0 hot spot then runs at 67% with       |          | holder before the tail leaves.   |                |                            |
-|      | 8-flit packets.                          |          |                                  |                |                            |
+| C5   | In the large build an output VC passed   | Medium   | Planned: the next-owner slot of  | Open           | After the C8 split a       |
+|      | from one packet to the next leaves its   |          | the small build, with credits    |                | handoff leaves the output  |
+|      | output idle for four cycles. The 31-to-1 |          | assigned to the next owner's     |                | idle five cycles.          |
+|      | VC0 hot spot then runs at 67% with       |          | holder before the tail leaves.   |                | large_hotspot passes with  |
+|      | 8-flit packets.                          |          | The first proposal failed review |                | output utilization 0.626   |
+|      |                                          |          | (V2 to V4 below).                |                | (make large, before the C8 |
+|      |                                          |          |                                  |                | split).                    |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
 | C6   | In the small build the re-pick rule      | Medium   | A VC in the pick register is     | Built          | switch_stream, switch_rate |
 |      | needs the second staging register one    |          | picked again whenever its flit   |                | and switch_handoff pass.   |
@@ -260,11 +268,14 @@ and given out again, and the large-build VC allocation depth.
 |      | leaves the VC busy for ever.             |          | or next owner releases or        |                |                            |
 |      |                                          |          | empties the slot.                |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| C8   | The large-build subswitch output stage   | Medium   | Planned: register the grant and  | Open           | make synth                 |
-|      | chains the credit and room checks, the   |          | select the data in the next      |                | UNIT=hmk_subswitch LARGE=1 |
-|      | VC0 tier, a 32-requester age arbiter,    |          | cycle, which takes the idle VC0  |                | gives -308 ps. Listed as a |
-|      | the grant fan-out and a 32:1 select,     |          | head to 13 of 14 cycles.         |                | known issue.               |
-|      | about twice the clock period.            |          |                                  |                |                            |
+| C8   | The large-build subswitch output stage   | Medium   | The grant is registered with the | Built          | The xbar_hier suite        |
+|      | chains the credit and room checks, the   |          | front slot of each buffer, and   |                | passes. make synth         |
+|      | VC0 tier, a 32-requester age arbiter,    |          | the flit is read from the        |                | UNIT=hmk_subswitch LARGE=1 |
+|      | the grant fan-out and a 32:1 select,     |          | registered slot one cycle later. |                | did not finish on the      |
+|      | about twice the clock period.            |          | The output registers are three   |                | loaded host, so the slack  |
+|      |                                          |          | deep, so one VC still moves a    |                | is not measured.           |
+|      |                                          |          | flit every cycle. The idle VC0   |                | large_latency was not      |
+|      |                                          |          | head goes to 13 of 14 cycles.    |                | rerun after the split.     |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
 | C9   | The registered credit flag ignores a     | Low      | The flag counts every spend of   | Built          | outq_pool passes. The      |
 |      | spend on another VC against the shared   |          | the cycle against the pool.      |                | voted counters are not yet |
@@ -272,4 +283,172 @@ and given out again, and the large-build VC allocation depth.
 |      | counters and buffer claims were left out |          | The plan states that a column    |                |                            |
 |      | of the voted list. A column wire stage   |          | wire stage needs four output     |                |                            |
 |      | would lengthen the column grant loop.    |          | register slots.                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+
+Containment review
+==================
+
+The counting rule after a link death, the VC0 rule across a link group, the
+table of control state groups, the retimed VC allocation of the small build
+and the output-stage split and next-owner proposal of the large build were
+reviewed from the requirements and the documents only, before their RTL was
+landed. The cases below were shown to fail against the documents. The cases
+worked that did not fail were link drops shorter than the death time,
+one-way deaths whichever side learns first, the wrap of the expected number
+with a 128-word window, late ACKs during training, cuts in both directions, a
+re-enable while the same flow has a packet open, the group hold against
+deadlock, slot reuse and the three-deep room loop of the subswitch output
+stage, single flits from three rows under the next-owner proposal, and a
+release and grant in one cycle, a live bit falling at a grant and reset exit
+in the retimed VC allocation.
+
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| No.  | Failing case                             | Severity | Fix                              | Status         | Test or run                |
++======+==========================================+==========+==================================+================+============================+
+| F1   | Packet P is sent as words 100 to 103 and | High     | The sender counts only packets   | Built          | link_death_split           |
+|      | both directions are cut after word 101   |          | whose head or single word lies   |                |                            |
+|      | reaches the peer, so the peer's expected |          | at or after e. A packet whose    |                |                            |
+|      | number e is 102. The peer closes P in    |          | head is before e is open at the  |                |                            |
+|      | IN_LINK_CLOSE and the sender counts P    |          | peer and is counted by its       |                |                            |
+|      | again, because P has words at or after   |          | close. LINK_REPLAY_UNKNOWN       |                |                            |
+|      | e.                                       |          | counts heads and single words    |                |                            |
+|      |                                          |          | only.                            |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| F1b  | A packet that the sender truncated       | Low      | Stated as the only double count  | Open           | None                       |
+|      | itself, with its end mark at or after e, |          | the rule allows.                 |                |                            |
+|      | is also closed by the peer.              |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| F2   | A port restart at the peer sends INIT    | High     | A port restart keeps the         | Open           | top_peer_restart fails on  |
+|      | with kept 0, so the sender counts        |          | receiver's expected number and   |                | it                         |
+|      | packets that the peer had already        |          | sends kept 1. After a core reset |                |                            |
+|      | delivered or flushed.                    |          | of the peer, the unresolved      |                |                            |
+|      |                                          |          | packets go to a separate         |                |                            |
+|      |                                          |          | counter, never to                |                |                            |
+|      |                                          |          | LINK_REPLAY_TRUNCATED.           |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| F3   | Both directions of a link are cut for    | High     | The dead side keeps its expected | Open           | None                       |
+|      | good with unacknowledged packets in the  |          | number readable, and writing it  |                |                            |
+|      | replay buffer. The packets stay in       |          | into the sender's port applies   |                |                            |
+|      | LINK_REPLAY_UNKNOWN as a level and are   |          | the retrain rule.                |                |                            |
+|      | never counted, although use case 3       |          |                                  |                |                            |
+|      | requires every committed packet to be    |          |                                  |                |                            |
+|      | truncated and counted.                   |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| F4   | A packet routed to a port in the 16      | High     | One rule: after the death        | Open           | top_group_death shows four |
+|      | cycles between its death decision and    |          | decision the dead output drops   |                | packets lost uncounted     |
+|      | its mask is dropped at the output        |          | every flit at once without a     |                | (K23)                      |
+|      | uncounted, while the link-group section  |          | credit and counts each packet    |                |                            |
+|      | says it is truncated by its packet       |          | whose head it drops.             |                |                            |
+|      | timer, which stalls the input's VC0      |          |                                  |                |                            |
+|      | queue for up to 2,110 cycles and counts  |          |                                  |                |                            |
+|      | it twice.                                |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| F5   | Logical addressing, Link groups and      | Low      | Point the three sections at the  | Open           | Text                       |
+|      | Epochs and the VC0 hold still say the    |          | one rule.                        |                |                            |
+|      | replay buffer is discarded and counted   |          |                                  |                |                            |
+|      | at once at a death.                      |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| F6   | A peer INIT arrives while the death walk | Medium   | A peer INIT that arrives during  | Built          | link_death_quick_init      |
+|      | is still counting the replay buffer, and |          | the death walk is applied when   |                |                            |
+|      | new words from e would overwrite slots   |          | the walk ends, and the side goes |                |                            |
+|      | that the walk has not yet read.          |          | up only after the resolution     |                |                            |
+|      |                                          |          | walk.                            |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| F6b  | The same order is not stated for a       | Medium   | Go up only after the walk in     | Open           | None                       |
+|      | retrain that loses state without a       |          | every bring-up that loses state. |                |                            |
+|      | death.                                   |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| F7   | With the timer compare one cycle early,  | Low      | State the legal range of         | Open           | None                       |
+|      | HEARTBEAT_PERIOD of 0 or 1 leaves no     |          | HEARTBEAT_PERIOD.                |                |                            |
+|      | cycle for data.                          |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| G1   | A port leaves UP without its own death   | High     | Close the group whenever its VC0 | Open           | None                       |
+|      | (peer restart, one-way failure seen only |          | choice changes for a reason      |                |                            |
+|      | by the peer, PORT_ENABLE change) and is  |          | other than a death.              |                |                            |
+|      | never masked, so VC0 returns to it       |          |                                  |                |                            |
+|      | without the close and overtakes older    |          |                                  |                |                            |
+|      | packets still queued at the neighbour.   |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| G2   | The two opening rules of the documents   | High     | One rule that also waits until   | Open           | None                       |
+|      | differ. With credits alone, a group      |          | no route record, owner or next   |                |                            |
+|      | opens while a next owner waits behind a  |          | owner holds a VC0 output of the  |                |                            |
+|      | trickling owner on the substitute, and   |          | group.                           |                |                            |
+|      | the flow's second packet overtakes its   |          |                                  |                |                            |
+|      | first.                                   |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| G3   | Path-addressed VC0 requests through a    | High     | Snapshot at the close and wait   | Open           | None                       |
+|      | group port keep it from ever showing 8   |          | only for the VC0 credits         |                |                            |
+|      | quiet cycles, so the group stays closed  |          | outstanding then.                |                |                            |
+|      | and its held heads are never timed out   |          |                                  |                |                            |
+|      | or counted.                              |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| G4   | After a one-way death toward the router, | High     | The receiving router holds the   | Open           | None                       |
+|      | the first packet on the substitute       |          | group's VC0 on its other ports   |                |                            |
+|      | trails the last one on the dead link by  |          | until the packets received on    |                |                            |
+|      | about 25 cycles, so ordinary contention  |          | the failed port have left.       |                |                            |
+|      | at the neighbour reorders VC0 (K6 is     |          |                                  |                |                            |
+|      | common, not rare).                       |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| H1   | One upset in a reset synchronizer flop   | High     | Triplicated synchronizers with a | Open           | None                       |
+|      | resets the whole router, drops every     |          | voted output and a two-cycle     |                |                            |
+|      | buffer and clears the counters, so the   |          | filter.                          |                |                            |
+|      | losses are counted nowhere.              |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| H2   | A flit bit flipped in the hmk_outq       | High     | Vote the output-queue control    | Partly built   | outq_upset, link_upsets.   |
+|      | staging FIFO leaves with a good CRC, and |          | and the link's receive results.  |                | The data path is open.     |
+|      | a flipped decoded ACK stalls a link      |          | The flit data in the staging     |                |                            |
+|      | without a death.                         |          | FIFO stays uncoded between the   |                |                            |
+|      |                                          |          | output check and the CRC.        |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| H3   | The sections and the register map        | Medium   | One protection per group, and    | Built          | mgmt_repair,               |
+|      | disagreed on which state is voted and    |          | every repair counted in          |                | top_upset_voted_other      |
+|      | which repairs VOTE_CORRECTED counts.     |          | VOTE_CORRECTED.                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| H4   | The large-build groups (allocation       | Medium   | Add the rows with their          | Open           | None                       |
+|      | records, subswitch credits and pointers, |          | protection and force paths.      |                |                            |
+|      | holders, column control, age fields) are |          |                                  |                |                            |
+|      | missing from the state-group table.      |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| H5   | One flip in the cost order matrix can    | Low      | Reduce the best vector by a      | Pick built, no | None                       |
+|      | make two ports best, and an encoder that |          | fixed-priority pick before       | assertion      |                            |
+|      | assumes one-hot gives a port outside the |          | encoding, and assert one-hot in  |                |                            |
+|      | candidate set.                           |          | the checker.                     |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| V1   | After the large-build output-stage       | Medium   | Drive coming from the column     | Partly built   | large_vc0_load (make       |
+|      | split, the fourth of four colliding      |          | stage so the link transmitter    |                | large) not rerun           |
+|      | 8-flit VC0 tails leaves at 59 cycles     |          | adds no cycle, and land the      |                |                            |
+|      | (limit 60).                              |          | next-owner handoff.              |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| V2   | In the proposed large-build next-owner   | High     | Tag holder credits with the      | Open, handoff  | None                       |
+|      | handoff, a next owner in the owner's row |          | owner's port.                    | not built      |                            |
+|      | spends the owner's credits, interleaving |          |                                  |                |                            |
+|      | the two packets.                         |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| V3   | A next owner aborted after it launched   | High     | Close it as an owner abort is    | Open, handoff  | None                       |
+|      | flits leaves them stranded in its        |          | closed.                          | not built      |                            |
+|      | subswitch buffer.                        |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| V4   | On a dead port, a next owner's single    | High     | The free pass and the release    | Open, handoff  | None                       |
+|      | flit passes without a credit and         |          | apply to the owner only.         | not built      |                            |
+|      | releases the owner's VC.                 |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| W1   | In the retimed VC allocation, a route    | High     | Write the record from the        | Open           | None                       |
+|      | change in the grant cycle leaves the     |          | granted request.                 |                |                            |
+|      | allocation record with a VC of the wrong |          |                                  |                |                            |
+|      | port, and a later abort frees another    |          |                                  |                |                            |
+|      | packet's VC.                             |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| W2   | The registered free and open VC masks of | Low      | Add the row.                     | Open           | None                       |
+|      | the small build are missing from the     |          |                                  |                |                            |
+|      | state-group table.                       |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| W3   | An extra pick made while staging is      | Medium   | Take the end mark from the       | Open           | switch_stream              |
+|      | empty does not know whether the arriving |          | staging register at the output   |                |                            |
+|      | flit ends the packet, so a body flit     |          | stage, and assert that a release |                |                            |
+|      | taken as the end would release the VC    |          | comes only with an end flit.     |                |                            |
+|      | mid-packet.                              |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| W4   | The text says no further pick is made    | Low      | Say no further extra pick.       | Open           | Text                       |
+|      | until the VC moves, which would leave    |          |                                  |                |                            |
+|      | the VC with no pick that can move it.    |          |                                  |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
