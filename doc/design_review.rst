@@ -288,11 +288,14 @@ and given out again, and the large-build VC allocation depth.
 Containment review
 ==================
 
-The counting rule after a link death, the VC0 rule across a link group, the
-table of control state groups, the retimed VC allocation of the small build
-and the output-stage split and next-owner proposal of the large build were
-reviewed from the requirements and the documents only, before their RTL was
-landed. The cases below were shown to fail against the documents. The cases
+A counting rule for packets in the replay buffer at a link death, the VC0
+rule across a link group, the table of control state groups, the retimed VC
+allocation of the small build and the output-stage split and next-owner
+proposal of the large build were reviewed from the requirements and the
+documents only, before their RTL was landed. The counting rule (rows F) is
+not in this release, because the link changes that carried it made a
+200-cycle cut of both directions end in a retrain (K8). The cases below were
+shown to fail against the documents. The cases
 worked that did not fail were link drops shorter than the death time,
 one-way deaths whichever side learns first, the wrap of the expected number
 with a 128-word window, late ACKs during training, cuts in both directions, a
@@ -305,9 +308,9 @@ in the retimed VC allocation.
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
 | No.  | Failing case                             | Severity | Fix                              | Status         | Test or run                |
 +======+==========================================+==========+==================================+================+============================+
-| F1   | Packet P is sent as words 100 to 103 and | High     | The sender counts only packets   | Built          | link_death_split           |
-|      | both directions are cut after word 101   |          | whose head or single word lies   |                |                            |
-|      | reaches the peer, so the peer's expected |          | at or after e. A packet whose    |                |                            |
+| F1   | Packet P is sent as words 100 to 103 and | High     | The sender counts only packets   | Fix written,   | link_death_split (not in   |
+|      | both directions are cut after word 101   |          | whose head or single word lies   | not in this    | this release)              |
+|      | reaches the peer, so the peer's expected |          | at or after e. A packet whose    | release        |                            |
 |      | number e is 102. The peer closes P in    |          | head is before e is open at the  |                |                            |
 |      | IN_LINK_CLOSE and the sender counts P    |          | peer and is counted by its       |                |                            |
 |      | again, because P has words at or after   |          | close. LINK_REPLAY_UNKNOWN       |                |                            |
@@ -348,9 +351,9 @@ in the retimed VC allocation.
 |      | replay buffer is discarded and counted   |          |                                  |                |                            |
 |      | at once at a death.                      |          |                                  |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| F6   | A peer INIT arrives while the death walk | Medium   | A peer INIT that arrives during  | Built          | link_death_quick_init      |
-|      | is still counting the replay buffer, and |          | the death walk is applied when   |                |                            |
-|      | new words from e would overwrite slots   |          | the walk ends, and the side goes |                |                            |
+| F6   | A peer INIT arrives while the death walk | Medium   | A peer INIT that arrives during  | Fix written,   | link_death_quick_init (not |
+|      | is still counting the replay buffer, and |          | the death walk is applied when   | not in this    | in this release)           |
+|      | new words from e would overwrite slots   |          | the walk ends, and the side goes | release        |                            |
 |      | that the walk has not yet read.          |          | up only after the resolution     |                |                            |
 |      |                                          |          | walk.                            |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
@@ -394,15 +397,16 @@ in the retimed VC allocation.
 |      | buffer and clears the counters, so the   |          | filter.                          |                |                            |
 |      | losses are counted nowhere.              |          |                                  |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| H2   | A flit bit flipped in the hmk_outq       | High     | Vote the output-queue control    | Partly built   | outq_upset, link_upsets.   |
-|      | staging FIFO leaves with a good CRC, and |          | and the link's receive results.  |                | The data path is open.     |
-|      | a flipped decoded ACK stalls a link      |          | The flit data in the staging     |                |                            |
-|      | without a death.                         |          | FIFO stays uncoded between the   |                |                            |
+| H2   | A flit bit flipped in the hmk_outq       | High     | Vote the output-queue control    | Partly built   | outq_upset. The link       |
+|      | staging FIFO leaves with a good CRC, and |          | and the link's receive results.  |                | receive results and the    |
+|      | a flipped decoded ACK stalls a link      |          | The flit data in the staging     |                | staging FIFO data are      |
+|      | without a death.                         |          | FIFO stays uncoded between the   |                | open.                      |
 |      |                                          |          | output check and the CRC.        |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| H3   | The sections and the register map        | Medium   | One protection per group, and    | Built          | mgmt_repair,               |
+| H3   | The sections and the register map        | Medium   | One protection per group, and    | Partly built   | mgmt_repair and            |
 |      | disagreed on which state is voted and    |          | every repair counted in          |                | top_upset_voted_other      |
-|      | which repairs VOTE_CORRECTED counts.     |          | VOTE_CORRECTED.                  |                |                            |
+|      | which repairs VOTE_CORRECTED counts.     |          | VOTE_CORRECTED.                  |                | pass. Link repairs are not |
+|      |                                          |          |                                  |                | counted (K12).             |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
 | H4   | The large-build groups (allocation       | Medium   | Add the rows with their          | Open           | None                       |
 |      | records, subswitch credits and pointers, |          | protection and force paths.      |                |                            |
