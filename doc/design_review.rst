@@ -93,8 +93,8 @@ are listed below. A test named as passing passed on the small build.
 +------+----------------------------------------------+----------+------------------------------------+----------------------------------+
 | R9   | The flight computer sends VC0 requests       | High     | Path packets are exempt from the   | route_hold passes at unit level. |
 |      | through an edge port. After the flip its own |          | VC0 ingress hold, and the flight   | In the cut fabric run fab_update |
-|      | requests carry the new epoch and are held,   |          | computer uses them during updates. | (make fabric                     |
-|      | so it can never clear the hold.              |          |                                    | FABRIC_MANIFEST=dv/fabric/ci_tests.txt), |
+|      | requests carry the new epoch and are held,   |          | computer uses them during updates. | (make fabric with the cut        |
+|      | so it can never clear the hold.              |          |                                    | manifest dv/fabric/ci_tests.txt) |
 |      |                                              |          |                                    | 36 path-addressed requests on    |
 |      |                                              |          |                                    | VC0 and VC1 were answered during |
 |      |                                              |          |                                    | the hold, the slowest in 113     |
@@ -271,11 +271,11 @@ and given out again, and the large-build VC allocation depth.
 | C8   | The large-build subswitch output stage   | Medium   | The grant is registered with the | Built          | The xbar_hier suite        |
 |      | chains the credit and room checks, the   |          | front slot of each buffer, and   |                | passes. make synth         |
 |      | VC0 tier, a 32-requester age arbiter,    |          | the flit is read from the        |                | UNIT=hmk_subswitch LARGE=1 |
-|      | the grant fan-out and a 32:1 select,     |          | registered slot one cycle later. |                | did not finish on the      |
-|      | about twice the clock period.            |          | The output registers are three   |                | loaded host, so the slack  |
-|      |                                          |          | deep, so one VC still moves a    |                | is not measured.           |
-|      |                                          |          | flit every cycle. The idle VC0   |                | large_latency was not      |
-|      |                                          |          | head goes to 13 of 14 cycles.    |                | rerun after the split.     |
+|      | the grant fan-out and a 32:1 select,     |          | registered slot one cycle later. |                | gives -117.4 ps (was -308  |
+|      | about twice the clock period.            |          | The output registers are three   |                | ps), listed in K2.         |
+|      |                                          |          | deep, so one VC still moves a    |                | large_latency was not      |
+|      |                                          |          | flit every cycle. The idle VC0   |                | rerun after the split.     |
+|      |                                          |          | head goes to 13 of 14 cycles.    |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
 | C9   | The registered credit flag ignores a     | Low      | The flag counts every spend of   | Built          | outq_pool passes. The      |
 |      | spend on another VC against the shared   |          | the cycle against the pool.      |                | voted counters are not yet |

@@ -20,33 +20,42 @@ without failing.
 +------+----------------------------------------------+--------------------------------------------------+
 | No.  | Item                                         | Reason or state                                  |
 +======+==============================================+==================================================+
-| K1   | Large build not offered                      | The hierarchical crossbar is built               |
-|      |                                              | (hmk_switch_large, hmk_xbar_hier, sixteen        |
-|      |                                              | hmk_subswitch, 32 hmk_column and 32              |
-|      |                                              | hmk_credit_assign) and passes its own unit tests |
-|      |                                              | (xbar_hier_*). Of the large-build top-level      |
-|      |                                              | tests only large_latency has run (13 cycles      |
-|      |                                              | worst over 248 port pairs, limit 14, from a      |
-|      |                                              | manual build). The others have not run to a      |
-|      |                                              | verdict, see K17.                                |
+| K1   | Large build not offered                      | The hierarchical crossbar is built and passes    |
+|      |                                              | its unit tests (xbar_hier_*). Of the 32-port     |
+|      |                                              | top-level tests, run by make large before the    |
+|      |                                              | subswitch output stage was split, large_latency  |
+|      |                                              | (13 cycles, limit 14), large_vc0_load (worst VC0 |
+|      |                                              | tail 58 cycles, limit 60) and large_hotspot      |
+|      |                                              | pass. large_uniform, large_stream,               |
+|      |                                              | large_pool_credits and large_escape_hold fail    |
+|      |                                              | (K16, K24) and large_vc0_past_bulk has no        |
+|      |                                              | verdict. None was rerun after the split.         |
 +------+----------------------------------------------+--------------------------------------------------+
-| K2   | Large-build subswitch output stage misses    | Slack -308 ps at the slow corner before          |
-|      | 600 MHz                                      | placement (make synth UNIT=hmk_subswitch         |
-|      |                                              | LARGE=1). The planned fix registers the grant    |
-|      |                                              | and selects the data one cycle later (review     |
-|      |                                              | C8). hmk_column (+507 ps) and hmk_credit_assign  |
-|      |                                              | (+672 ps) meet the clock, hmk_switch_large and   |
-|      |                                              | the whole hmk_xbar_hier were not synthesized.    |
+| K2   | Large-build subswitch output stage misses    | The grant is now registered and the flit         |
+|      | 600 MHz                                      | selected one cycle later (review C8). make synth |
+|      |                                              | UNIT=hmk_subswitch LARGE=1 gives -117.4 ps at    |
+|      |                                              | the slow corner without placement, against -308  |
+|      |                                              | ps before. The worst paths run from the credit   |
+|      |                                              | assignment input into the voted credit holders.  |
+|      |                                              | This was the second attempt, so the miss is      |
+|      |                                              | listed with its best figure. hmk_switch_large    |
+|      |                                              | and the whole hmk_xbar_hier were not             |
+|      |                                              | synthesized.                                     |
 +------+----------------------------------------------+--------------------------------------------------+
-| K3   | hmk_switch misses 600 MHz                    | Post-synthesis slack -573.9 ps at the slow       |
-|      |                                              | corner without placement (make synth             |
-|      |                                              | UNIT=hmk_switch), against -1,121 ps before       |
-|      |                                              | allocation was split over cycles 5 and 6. The    |
-|      |                                              | worst paths run from the live-port input through |
-|      |                                              | VC allocation into the route acknowledgement and |
-|      |                                              | the allocation records, in cycle 5. hmk_outq     |
-|      |                                              | meets 600 MHz with +245 ps (make synth           |
-|      |                                              | UNIT=hmk_outq).                                  |
+| K3   | hmk_switch misses 600 MHz                    | Best measured slack -573.9 ps at the slow corner |
+|      |                                              | without placement (make synth UNIT=hmk_switch),  |
+|      |                                              | in cycle 5 from the live-port input through VC   |
+|      |                                              | allocation into the route acknowledgement and    |
+|      |                                              | the allocation records. A second attempt         |
+|      |                                              | registers the free and open VC masks a cycle     |
+|      |                                              | ahead and takes the grant from the lowest VC     |
+|      |                                              | won. Its slack gives -351.2 ps (make synth       |
+|      |                                              | UNIT=hmk_switch), with the worst paths now       |
+|      |                                              | running from the output queues' mirror load and  |
+|      |                                              | the front words into the VC allocator state.     |
+|      |                                              | This was the second attempt, so the miss is      |
+|      |                                              | listed with its best figure. Review finding W1   |
+|      |                                              | against it is open.                              |
 +------+----------------------------------------------+--------------------------------------------------+
 | K4   | hmk_inbuf at the margin                      | Slack -12 ps before placement (make synth        |
 |      |                                              | UNIT=hmk_inbuf), mostly one unbuffered RAM       |
@@ -69,92 +78,135 @@ without failing.
 |      |                                              | the peer's VC0 output stays blocked past the     |
 |      |                                              | death decision.                                  |
 +------+----------------------------------------------+--------------------------------------------------+
-| K7   | Epoch accounting after head loss             | A packet destroyed without a readable head       |
-|      |                                              | (double error in a head, packets behind the      |
-|      |                                              | front in a flushed buffer, a discarded replay    |
-|      |                                              | buffer) is not attributed to an epoch. The       |
-|      |                                              | interface does not yet state the bound on the    |
-|      |                                              | wait of the update procedure or how the fault    |
-|      |                                              | counters are read when it runs out.              |
+| K7   | Epoch accounting after head loss             | A packet destroyed without a readable head is    |
+|      |                                              | not attributed to an epoch. The table-update     |
+|      |                                              | procedure in doc/interface.rst now bounds its    |
+|      |                                              | wait and names the fault counters it reads when  |
+|      |                                              | the wait runs out. No fabric run has tested the  |
+|      |                                              | rule, and a double-bit head error during an      |
+|      |                                              | update cannot be forced in the fabric bench,     |
+|      |                                              | whose routers are one compiled model.            |
 +------+----------------------------------------------+--------------------------------------------------+
 | K8   | Truncation over-count after a link death     | The dead side counts every packet in its replay  |
 |      |                                              | buffer as truncated, including packets the peer  |
-|      |                                              | had already received. top_group_death,           |
-|      |                                              | top_group_vc0_order and top_peer_restart fail on |
-|      |                                              | it. A count resolved by the peer's expected      |
-|      |                                              | number at the retrain is not in this release,    |
-|      |                                              | and the register LINK_REPLAY_UNKNOWN reads 0.    |
+|      |                                              | had already received, and LINK_REPLAY_UNKNOWN    |
+|      |                                              | reads 0. A rule that holds them as unknown and   |
+|      |                                              | resolves them by the peer's expected number at   |
+|      |                                              | the retrain was written and reviewed             |
+|      |                                              | (doc/design_review.rst, F1 to F7), but it is not |
+|      |                                              | in this release, because the link changes that   |
+|      |                                              | carried it made a 200-cycle cut of both          |
+|      |                                              | directions end in a retrain with packets lost    |
+|      |                                              | (top_drop_exactly_once). top_death_escape,       |
+|      |                                              | top_group_death, top_group_vc0_order and         |
+|      |                                              | top_peer_restart fail on it.                     |
 +------+----------------------------------------------+--------------------------------------------------+
-| K9   | Use cases 2 and 5 not passing                | The fabric testbench (dv/fabric, make fabric) is |
-|      |                                              | written, but its tests have not run to a verdict |
-|      |                                              | on the committed bench. Use case 4 runs at the   |
-|      |                                              | top level (top_upset_*), except forced upsets in |
-|      |                                              | the route, table, timer and management groups,   |
-|      |                                              | which are tested at unit level only.             |
+| K9   | Use cases 2 and 5 not passing                | The fabric bench now runs as one compiled router |
+|      |                                              | model. In its cut runs (make fabric              |
+|      |                                              | FABRIC_MANIFEST=dv/fabric/ci_tests.txt) the      |
+|      |                                              | requirement fabric gives 1.00 (fab_uc2_pairs,    |
+|      |                                              | expected, two minimal links carry the whole      |
+|      |                                              | load), the mixed fabric 1.46 times the minimal   |
+|      |                                              | throughput against 1.5 (fab_uc2_mixed), and      |
+|      |                                              | fab_update delivered all 5,098 packets with      |
+|      |                                              | matching epoch counters but failed on a bench    |
+|      |                                              | fault since fixed, and has not been rerun. No    |
+|      |                                              | full-length fabric run has a verdict.            |
 +------+----------------------------------------------+--------------------------------------------------+
 | K10  | Coverage and formal targets not in CI        | Not written yet.                                 |
 +------+----------------------------------------------+--------------------------------------------------+
-| K12  | Unprotected output and link state            | The output fix register, the staging FIFO and    |
-|      |                                              | VC0 lane pointers, the spend and refund pulses   |
-|      |                                              | and the pool shares of hmk_outq are plain flops, |
-|      |                                              | and so are the decoded receive results of        |
-|      |                                              | hmk_link. Repaired copies in hmk_outq,           |
-|      |                                              | hmk_switch and hmk_link are not counted          |
-|      |                                              | (top_upset_voted_other fails).                   |
+| K12  | Unprotected link state and uncounted link    | hmk_outq's fix registers, FIFO pointers and      |
+|      | repairs                                      | tags, pulses and pool shares are voted, and      |
+|      |                                              | repairs in the output queues and the small-build |
+|      |                                              | switch core are counted in VOTE_CORRECTED        |
+|      |                                              | (outq_upset, switch_upset, mgmt_repair,          |
+|      |                                              | top_upset_voted_other). The decoded receive      |
+|      |                                              | results of hmk_link are plain flops, its repairs |
+|      |                                              | are not counted, and the flit data in the output |
+|      |                                              | staging FIFO stays uncoded between the output    |
+|      |                                              | check and the link CRC (review H2). The large    |
+|      |                                              | build does not count its switch repairs.         |
 +------+----------------------------------------------+--------------------------------------------------+
-| K13  | In-band engine serves one request at a time  | Port 0 stops taking flits until the response to  |
-|      |                                              | the current request has left. The bring-up time  |
-|      |                                              | of a fabric is not yet stated in the             |
-|      |                                              | specification, because the fabric runs have not  |
-|      |                                              | completed.                                       |
+| K13  | In-band engine serves one request at a time  | The bring-up time this gives is stated in        |
+|      |                                              | doc/interface.rst as a sum over the routers of   |
+|      |                                              | requests times round trip. The cut mixed-fabric  |
+|      |                                              | run brought up four routers with 632 requests in |
+|      |                                              | 4,618 cycles (fab_uc2_mixed). The engine         |
+|      |                                              | interval alone is not measured.                  |
 +------+----------------------------------------------+--------------------------------------------------+
 | K14  | Place and route not run                      | make pnr is not written yet.                     |
 +------+----------------------------------------------+--------------------------------------------------+
-| K15  | Output VC handoff at the top level           | The next-owner slot gives back-to-back packets   |
-|      |                                              | from different inputs on one output VC with no   |
-|      |                                              | idle cycle at unit level (switch_handoff,        |
-|      |                                              | utilization 1.000). At the top level, seven      |
-|      |                                              | inputs sending VC0 to one output keep it busy    |
-|      |                                              | only 82.5% of the time (top_hotspot), down from  |
-|      |                                              | 0.902 before the change, and the VC0 tail at 85% |
-|      |                                              | load grows over the run. The cause is not found. |
+| K15  | Output VC handoff at the top level           | Seven inputs sending VC0 to one output keep it   |
+|      |                                              | busy 90.3% of the time (top_hotspot), and the    |
+|      |                                              | VC0 tail at 85% load is at most 68 cycles. One   |
+|      |                                              | idle cycle per packet remains, because an input  |
+|      |                                              | VC that waited with both staging registers full  |
+|      |                                              | refills its third flit a cycle late. The         |
+|      |                                              | input-buffer change that removes it is not       |
+|      |                                              | built.                                           |
 +------+----------------------------------------------+--------------------------------------------------+
-| K16  | Large-build handoff and uniform throughput   | An output VC passed between packets leaves its   |
-|      |                                              | output idle for four cycles in the large build   |
-|      |                                              | (review C5), and uniform random bulk traffic is  |
-|      |                                              | expected to stay below 80% of link rate (review  |
-|      |                                              | C4). Neither is measured.                        |
+| K16  | Large-build handoff and uniform throughput   | A handoff of an output VC leaves the output idle |
+|      |                                              | five cycles after the output stage split (review |
+|      |                                              | C5, the first next-owner proposal failed review  |
+|      |                                              | V2 to V4). large_uniform reaches a mean of 0.722 |
+|      |                                              | and a lowest output of 0.595 of link rate        |
+|      |                                              | against 0.80 (review C4), and large_stream 0.969 |
+|      |                                              | flit per cycle within 32-flit packets (make      |
+|      |                                              | large).                                          |
 +------+----------------------------------------------+--------------------------------------------------+
-| K17  | Fabric and 32-port tests outside CI          | The four-router fabric bench and the 32-port     |
-|      |                                              | top-level bench take longer to build than the CI |
-|      |                                              | budget (41 minutes and over 40 minutes here      |
-|      |                                              | under load), so they run by make fabric and make |
-|      |                                              | large only, and they are not run to a verdict    |
-|      |                                              | yet.                                             |
+| K17  | Fabric and 32-port tests outside CI          | The 32-port top bench builds in 26 minutes with  |
+|      |                                              | loops kept rolled at -O1, and the fabric bench   |
+|      |                                              | in about 6 to 12 minutes for a rebuild, both     |
+|      |                                              | measured on a loaded host. Both stay outside CI  |
+|      |                                              | (make large, make fabric).                       |
 +------+----------------------------------------------+--------------------------------------------------+
-| K18  | Free-list double error at the top level      | top_upset_free_double expects a flush and a port |
-|      |                                              | restart after double errors in free-list words.  |
-|      |                                              | It fails. The flipped words may be free-list     |
-|      |                                              | entries that are not in use, in which case the   |
-|      |                                              | stimulus and not the design is at fault. Not     |
-|      |                                              | resolved.                                        |
+| K18  | Free-list double error at the top level      | The design flushes and restarts a port on a      |
+|      |                                              | double error in a live free-list word            |
+|      |                                              | (inbuf_free_double). top_upset_free_double now   |
+|      |                                              | fills the free list first and flips a live word. |
+|      |                                              | It fails on its own set-up, because the bench    |
+|      |                                              | fills the free list to 94 live words and needs   |
+|      |                                              | 121.                                             |
 +------+----------------------------------------------+--------------------------------------------------+
 | K19  | Spurious credit refund in the large build    | A flit granted without a credit while its port   |
 |      |                                              | is dead, and arriving after the port is live     |
 |      |                                              | again, makes hmk_outq refund a credit that was   |
-|      |                                              | never drawn.                                     |
+|      |                                              | never drawn. The fix needs a paid bit on         |
+|      |                                              | hmk_xbar_if, and it is not built. The small      |
+|      |                                              | build has the same race for one cycle.           |
 +------+----------------------------------------------+--------------------------------------------------+
-| K20  | hmk_mgmt over the split size                 | hmk_mgmt.sv holds about 850 lines and should be  |
-|      |                                              | split.                                           |
+| K20  | hmk_table over the split size                | hmk_mgmt is split into four units. hmk_table     |
+|      |                                              | holds 635 lines of logic and is not split.       |
 +------+----------------------------------------------+--------------------------------------------------+
-| K21  | Escape-VC death case not set up              | top_death_escape fails because on its seed no    |
-|      |                                              | VC1 packet is open on the port when its link     |
-|      |                                              | dies, so the case of a link dying mid-packet on  |
-|      |                                              | the escape VC is not yet reached at the top      |
-|      |                                              | level.                                           |
+| K21  | Escape-VC death case                         | top_death_escape now sets up a VC1 packet held   |
+|      |                                              | open at the router input when its link dies, and |
+|      |                                              | the packet is truncated by its timer. It fails   |
+|      |                                              | only on the counts of K8.                        |
 +------+----------------------------------------------+--------------------------------------------------+
-| K22  | VC0 wait after a group link dies             | In top_group_vc0_order a VC0 tail took up to     |
-|      |                                              | 1,906 cycles after the port was masked, although |
-|      |                                              | VC0 moved to the other link of the group. The    |
-|      |                                              | cause is not traced.                             |
+| K22  | VC0 wait and loss at a dead group port       | In the group death tests a VC0 tail took up to   |
+|      |                                              | 1,906 cycles after the mask, and up to seven     |
+|      |                                              | packets routed toward the dead group port were   |
+|      |                                              | lost with no counter (top_group_death). Review   |
+|      |                                              | F4 gives the likely cause (the 16 cycles between |
+|      |                                              | the death decision and the mask) and its fix,    |
+|      |                                              | which is not built.                              |
++------+----------------------------------------------+--------------------------------------------------+
+| K23  | Open findings of the containment review      | G1 to G4, H1, H2, H4, V2 to V4, W1 and W3 of     |
+|      |                                              | doc/design_review.rst are open, and the counting |
+|      |                                              | rule that F1 to F7 review is not in this release |
+|      |                                              | (K8). H1 (an upset in a reset synchronizer       |
+|      |                                              | resets the router) and G1 to G4 (VC0 order       |
+|      |                                              | across a link group when a port leaves up        |
+|      |                                              | without its own death) are the largest.          |
++------+----------------------------------------------+--------------------------------------------------+
+| K24  | Large-build pool credits and escape hold     | large_pool_credits fills a stalled port to 509   |
+|      |                                              | of 512 flits, because 3 pool credits stay with   |
+|      |                                              | the VC0 assigner. large_escape_hold does not     |
+|      |                                              | send the escape packet while the packet ahead in |
+|      |                                              | its input VC is stopped (make large, both before |
+|      |                                              | the output stage split).                         |
++------+----------------------------------------------+--------------------------------------------------+
+| K25  | IRQ FLUSH after a cut-through flush          | A flush that only closes packets whose heads had |
+|      |                                              | already left sets no FLUSH cause, because FLUSH  |
+|      |                                              | is raised only for packets counted in IN_FLUSH.  |
 +------+----------------------------------------------+--------------------------------------------------+

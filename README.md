@@ -9,9 +9,9 @@ with an external serializer.
 
 The 8-port build is integrated and tested end to end. The 32-port build has
 its hierarchical crossbar of sixteen 8x8 subswitches, which passes its own
-unit tests, but its top-level tests have not run to a verdict and one stage
-misses the clock, so it is not offered as a product yet (see
-doc/known_issues.rst).
+unit tests, but four of its top-level tests fail, among them uniform
+throughput, and the timing of its subswitch is not measured, so it is not
+offered as a product yet (see doc/known_issues.rst).
 
 ## Block diagram
 
@@ -65,16 +65,18 @@ The register map is in doc/interface.rst and include/hmk_regs.h.
 ## Measured results
 
 Each figure below is printed by `make test` (the test name is given) on the
-8-port build, except where the 32-port crossbar unit is named.
+8-port build, except where the 32-port crossbar unit or another make target
+is named.
 
 | Figure | Result | Limit | Test |
 |---|---|---|---|
 | Idle VC0 head latency, receive pin to transmit pin | 9 cycles | 9 | top_latency |
-| VC0 8-flit tail, 100% bulk load and 10% VC0 per port | mean 17.5, p99 26, max 33 cycles | 60 | top_vc0_load |
-| Same, bit error rate 1e-6 on every link | p99 28, max 38 cycles | 60 plus one replay round trip | top_bit_errors |
-| Seven inputs sending VC0 to one output at 85% load | p99 690, max 721 cycles; output busy 82.5% when saturated | | top_hotspot |
+| VC0 8-flit tail, 100% bulk load and 10% VC0 per port | mean 16.5, p99 24, max 29 cycles | 60 | top_vc0_load |
+| Same, bit error rate 1e-6 on every link | p99 26, max 38 cycles | 60 plus one replay round trip | top_bit_errors |
+| Seven inputs sending VC0 to one output at 85% load | p99 60, max 72 cycles; output busy 90.3% when saturated | | top_hotspot |
 | Word error rate 1e-3 on every link | nothing lost or duplicated, every CRC failure counted | | top_ber_stress |
-| Forced single and double upsets under traffic in input buffer, pointers, table rows, crossbar words and voted registers | singles corrected and counted, doubles contained and counted | | top_upset_inbuf, top_upset_next_double, top_upset_table, top_upset_xbar, top_upset_voted |
+| Bit error rate 1e-4 on every link (word error rate 0.008) | 1,050 packets, none lost or duplicated, 147 of 147 check failures counted, 100 of them on words carrying credits | | top_ber_stress_1e4 |
+| Forced single and double upsets under traffic in input buffer, pointers, table rows, crossbar words, voted registers and output-queue state | singles corrected and counted, doubles contained and counted | | top_upset_inbuf, top_upset_next_double, top_upset_table, top_upset_xbar, top_upset_voted, top_upset_outq |
 | Link death declared to port masked | 258 cycles after the cut | 256 + 16 | top_link_death |
 | Link efficiency, both directions saturated, serializer latency 4, 20 and 40 | 97.0% each | | link_efficiency, link_efficiency_20, link_efficiency_40 |
 | Replay round trip, serializer latency 4, 20 and 40 | 19, 51 and 91 cycles | | link_replay_rtt, link_replay_rtt_20, link_replay_rtt_40 |
@@ -82,7 +84,11 @@ Each figure below is printed by `make test` (the test name is given) on the
 | Output VC handed between inputs, switch core alone | 0 idle cycles in 209 handoffs | | switch_handoff |
 | Table lookups per bank, full load with clone walk and scrubber | 0.45 per cycle | | table_clone |
 | One input VC through one subswitch, 32-port crossbar unit | 1.000 flit per cycle within packets | 1.000 | xbar_hier_stream |
-| VC0 flit past blocked bulk, launch to column register, 32-port crossbar unit | 3 cycles | | xbar_hier_vc0_first |
+| VC0 flit past blocked bulk, launch to column register, 32-port crossbar unit | 4 cycles | | xbar_hier_vc0_first |
+| Idle VC0 head latency, 32-port build, worst of 248 port pairs | 13 cycles | 14 | large_latency (make large, before the output stage split) |
+| VC0 8-flit tail, 32-port build, 100% bulk load and 10% VC0 per port | mean 23.3, p99 47, max 58 cycles | 60 | large_vc0_load (make large, before the output stage split) |
+| Uniform random bulk, 32-port build | mean 0.722, lowest output 0.595 of link rate (fails) | 0.80 | large_uniform (make large) |
+| Non-minimal against minimal routing, mixed four-router fabric, cut run | 1.46 times (fails) | 1.5 | fab_uc2_mixed (make fabric FABRIC_MANIFEST=dv/fabric/ci_tests.txt) |
 
 Synthesis without placement (`make synth UNIT=<unit>`, slow corner, outside
 CI) does not yet meet 600 MHz on every unit. The figures and the failing
@@ -103,8 +109,8 @@ Outside CI, `make model` runs the Murphi models of the link protocol (Debian
 package rumur), `make fabric` runs the four-router fabric tests,
 `make large` runs the 32-port top-level tests, and `make synth UNIT=<unit>`
 runs synthesis and timing in the OpenROAD flow with ASAP7. The fabric and
-32-port benches are kept out of CI because they take too long to build, and
-their tests have not yet run to a verdict. The tools used are Verilator 5.052, slang, Yosys with
+32-port benches are kept out of CI because they take too long to build. Their
+results, passing and failing, are listed above and in doc/known_issues.rst. The tools used are Verilator 5.052, slang, Yosys with
 read_slang and Verible, as installed on the build machine.
 
 ## Layout
