@@ -13,9 +13,9 @@ export HMK_BUILD := $(abspath $(BUILD))
 export TMPDIR    := /tmp
 export TERM      ?= dumb
 
-.PHONY: ci lint elab test mutants model fabric large clean
+.PHONY: ci lint elab test coverage mutants model fabric large clean
 
-ci: lint elab test mutants
+ci: lint elab test coverage mutants
 
 # -----------------------------------------------------------------------------
 # Static checks
@@ -33,6 +33,12 @@ elab:
 
 test:
 	$(PYTHON) scripts/run_tests.py -j $(JOBS) $(if $(TESTS),-k '$(TESTS)')
+
+# The suite again, built with line, branch and cover-point coverage. A test
+# whose verdict differs in this build is reported here, and make test decides.
+coverage:
+	-$(PYTHON) scripts/run_tests.py --coverage -j $(JOBS) $(if $(TESTS),-k '$(TESTS)')
+	$(PYTHON) scripts/coverage.py
 
 mutants:
 	$(PYTHON) scripts/mutants.py run -j $(JOBS)

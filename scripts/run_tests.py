@@ -20,6 +20,7 @@ VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal",
     "--x-assign", "unique", "--x-initial", "unique", "-O2",
 ]
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 DEFAULT_SEED = 1
 DEFAULT_TIMEOUT = 300
 BUILD_TIMEOUT = 1200
@@ -97,15 +98,19 @@ def build_root(root):
     return os.path.abspath(os.environ.get("HMK_BUILD") or os.path.join(root, "build"))
 
 
-def build_dir(output, top, filelist):
+def build_dir(output, top, filelist, coverage=False):
     stem = os.path.splitext(os.path.basename(filelist))[0]
-    return os.path.join(output, "tests", top, stem)
+    return os.path.join(output, "coverage" if coverage else "tests", top, stem)
 
 
-def build(root, output, top, filelist, make_jobs, timeout=BUILD_TIMEOUT):
-    directory = build_dir(output, top, filelist)
+def coverage_file(output, test):
+    return os.path.join(output, "coverage", "data", test.name + ".dat")
+
+
+def build(root, output, top, filelist, make_jobs, timeout=BUILD_TIMEOUT, coverage=False):
+    directory = build_dir(output, top, filelist, coverage)
     os.makedirs(directory, exist_ok=True)
-    command = ["verilator"] + VERILATOR_FLAGS + [
+    command = ["verilator"] + VERILATOR_FLAGS + (COVERAGE_FLAGS if coverage else []) + [
         "-j", str(make_jobs), "-f", filelist, "--top-module", top,
         "-Mdir", directory, "-o", "sim",
     ]
@@ -129,8 +134,8 @@ def seed_of(test):
     return DEFAULT_SEED
 
 
-def run(root, output, test, timeout):
-    directory = build_dir(output, test.top, test.filelist)
+def run(root, output, test, timeout, coverage=False):
+    directory = build_dir(output, test.top, test.filelist, coverage)
     log_dir = os.path.join(output, "tests", "logs")
     os.makedirs(log_dir, exist_ok=True)
     log = os.path.join(log_dir, test.name + ".log")
@@ -144,6 +149,12 @@ def run(root, output, test, timeout):
     if not any(arg.startswith("+seed=") for arg in test.plusargs):
         command.append(f"+seed={seed}")
     command += test.plusargs
+    if coverage:
+        data = coverage_file(output, test)
+        os.makedirs(os.path.dirname(data), exist_ok=True)
+        if os.path.exists(data):
+            os.remove(data)
+        command.append(f"+verilator+coverage+file+{data}")
     start = time.time()
     try:
         result = subprocess.run(command, cwd=root, stdout=subprocess.PIPE,
@@ -176,13 +187,14 @@ def run(root, output, test, timeout):
 
 
 def run_tests(root, tests, jobs=1, timeout=DEFAULT_TIMEOUT, output=None,
-              build_timeout=BUILD_TIMEOUT):
+              build_timeout=BUILD_TIMEOUT, coverage=False):
     output = output or build_root(root)
     targets = sorted({(test.top, test.filelist) for test in tests})
     make_jobs = max(1, 2 // min(jobs, len(targets)))
     built = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = {pool.submit(build, root, output, top, filelist, make_jobs, build_timeout):
+        futures = {pool.submit(build, root, output, top, filelist, make_jobs, build_timeout,
+                               coverage):
                    (top, filelist)
                    for top, filelist in targets}
         for future in concurrent.futures.as_completed(futures):
@@ -197,7 +209,7 @@ def run_tests(root, tests, jobs=1, timeout=DEFAULT_TIMEOUT, output=None,
             test.status = "BUILD ERROR"
             test.detail = log
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        list(pool.map(lambda test: run(root, output, test, timeout), runnable))
+        list(pool.map(lambda test: run(root, output, test, timeout, coverage), runnable))
     return tests
 
 
@@ -212,6 +224,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=DEFAULT_TIMEOUT, help="seconds per test")
     parser.add_argument("--build-timeout", type=int, default=BUILD_TIMEOUT,
                         help="seconds per build")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line, branch and cover-point coverage and keep the data")
     parser.add_argument("--manifest", action="append", default=[],
                         help="read this manifest instead of the CI ones (repeatable)")
     args = parser.parse_args()
@@ -221,7 +235,8 @@ def main():
         print("no tests selected")
         return 1
     known = read_known_issues(ROOT)
-    run_tests(ROOT, tests, max(1, args.jobs), args.timeout, build_timeout=args.build_timeout)
+    run_tests(ROOT, tests, max(1, args.jobs), args.timeout, build_timeout=args.build_timeout,
+              coverage=args.coverage)
 
     width = max(len(test.name) for test in tests)
     print(f"{'test':<{width}}  {'result':<12}  {'seconds':>7}  detail")
