@@ -123,6 +123,7 @@ module age_check #(
 
     // Corrupted matrix: at most one grant, exactly one when any request
     @(negedge clk);
+    arrive = '0;
     for (int n = 0; n < CORRUPTIONS; n++) begin
       for (int b = 0; b < PAIRS; b++) matrix[b] = 1'($urandom);
       force u_arb.older_q = matrix;
@@ -136,11 +137,9 @@ module age_check #(
     release u_arb.older_q;
 
     // All arriving at once rewrites the whole matrix from the tie pointer
-    @(negedge clk);
-    force u_arb.tie_q = TIE_W'(N - 1);
-    #1;
-    release u_arb.tie_q;
-    tie = N - 1;
+    // The tie pointer is walked to N - 1 by single arrivals with no request,
+    // rather than forced, so no released flop is read before its next write.
+    while (tie != N - 1) step(N'(1) << ($urandom % N), '0);
     step('1, '0);
     for (int n = 0; n < STEPS / 4; n++) begin
       step(N'(1) << ($urandom % N), N'($urandom));
