@@ -22,3 +22,9 @@ rtl/assert/hmk_fault_chk.sv
 rtl/assert/hmk_fault_bind.sv
 rtl/assert/hmk_mgmt_chk.sv
 rtl/assert/hmk_mgmt_bind.sv
+rtl/assert/hmk_link_cover.sv
+rtl/assert/hmk_inbuf_cover.sv
+rtl/assert/hmk_route_cover.sv
+rtl/assert/hmk_outq_cover.sv
+rtl/assert/hmk_fault_cover.sv
+rtl/assert/hmk_cover_bind.sv
