@@ -15,7 +15,9 @@ export TERM      ?= dumb
 
 .PHONY: ci lint elab test coverage mutants model fabric large clean
 
-ci: lint elab test coverage mutants
+# make coverage runs the test suite once, built with coverage, so CI gets the
+# test verdicts and the coverage figures from one run.
+ci: lint elab coverage mutants
 
 # -----------------------------------------------------------------------------
 # Static checks
@@ -32,12 +34,11 @@ elab:
 # -----------------------------------------------------------------------------
 
 test:
-	$(PYTHON) scripts/run_tests.py -j $(JOBS) $(if $(TESTS),-k '$(TESTS)')
+	$(PYTHON) scripts/run_tests.py -j $(JOBS) $(if $(COVERAGE),--coverage) $(if $(TESTS),-k '$(TESTS)')
 
-# The suite again, built with line, branch and cover-point coverage. A test
-# whose verdict differs in this build is reported here, and make test decides.
 coverage:
-	-$(PYTHON) scripts/run_tests.py --coverage -j $(JOBS) $(if $(TESTS),-k '$(TESTS)')
+	rm -rf $(BUILD)/coverage/data
+	$(MAKE) --no-print-directory test COVERAGE=1
 	$(PYTHON) scripts/coverage.py
 
 mutants:
