@@ -41,5 +41,17 @@ bind hmk_route hmk_route_chk #(
       state_q[2] == STATE_DROP,
       state_q[1] == STATE_DROP,
       state_q[0] == STATE_DROP
+    }),
+    .adaptive_set({
+      g_select[3].g_adaptive.nonminimal_set,
+      g_select[3].g_adaptive.minimal_set,
+      g_select[2].g_adaptive.nonminimal_set,
+      g_select[2].g_adaptive.minimal_set
+    }),
+    .adaptive_best({
+      g_select[3].g_adaptive.nonminimal_best,
+      g_select[3].g_adaptive.minimal_best,
+      g_select[2].g_adaptive.nonminimal_best,
+      g_select[2].g_adaptive.minimal_best
     })
 );

@@ -26,7 +26,9 @@ module hmk_route_chk #(
     input logic                [   hmk_pkg::VC_W-1:0]                       rsp_vc,
     input logic                [hmk_pkg::NUM_VCS-1:0]                       idle,
     input logic                [hmk_pkg::NUM_VCS-1:0]                       awaiting,
-    input logic                [hmk_pkg::NUM_VCS-1:0]                       dropping
+    input logic                [hmk_pkg::NUM_VCS-1:0]                       dropping,
+    input logic                [                  3:0][hmk_pkg::NUM_PORTS-1:0] adaptive_set,
+    input logic                [                  3:0][hmk_pkg::NUM_PORTS-1:0] adaptive_best
 );
 
   // Checks start after a reset of two cycles or more, because state is
@@ -123,6 +125,26 @@ module hmk_route_chk #(
     assert property (@(posedge clk) disable iff (!checking)
         valid[v] && v == VC_CONTROL |-> vc_mask[v] == 4'b0001)
     else $error("route %0d: VC0 head left VC0", PORT);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Cost-order pick
+  // ---------------------------------------------------------------------------
+
+  // The minimal and non-minimal best port of VC2 (index 0 and 1) and VC3
+  // (index 2 and 3) must be one candidate of its set before it is encoded,
+  // also when an upset in the order matrix leaves several candidates best
+  for (genvar k = 0; k < 4; k++) begin : g_pick
+    best_onehot :
+    assert property (@(posedge clk) disable iff (!checking)
+        adaptive_set[k] != '0 |-> $onehot(adaptive_best[k]))
+    else $error("route %0d: best port vector %b is not one-hot", PORT, adaptive_best[k]);
+
+    best_in_set :
+    assert property (@(posedge clk) disable iff (!checking)
+        (adaptive_best[k] & ~adaptive_set[k]) == '0)
+    else $error("route %0d: best port vector %b outside the set %b", PORT, adaptive_best[k],
+                adaptive_set[k]);
   end
 
   // ---------------------------------------------------------------------------

@@ -24,7 +24,6 @@ module hmk_table #(
   localparam int unsigned HALVES = 2;
   localparam int unsigned PORT_INDEX_W = $clog2(GROUP_SIZE);
   localparam int unsigned ROW_BITS = $bits(table_row_t);
-  localparam int unsigned WORD_BITS = $bits(entry_word_t);
   localparam bit HAS_RANGE = TABLE_ROWS < (1 << DEST_W);
   localparam logic [BANK_ROW_W-1:0] LAST_BANK_ROW = '1;
 
@@ -164,7 +163,6 @@ module hmk_table #(
   logic                                                rdata_uncorrectable_q;
   logic         [BANKS-1:0]                            bank_command_done;
   logic         [BANKS-1:0]                            bank_read_done;
-  logic         [BANKS-1:0][HALVES-1:0][WORD_BITS-1:0] bank_half_raw;
   route_entry_t [BANKS-1:0][HALVES-1:0]                bank_half_corrected;
   logic         [BANKS-1:0][HALVES-1:0]                bank_half_single;
   logic         [BANKS-1:0][HALVES-1:0]                bank_half_double;
@@ -484,33 +482,7 @@ module hmk_table #(
     assign s5_entry_q[b] = bank_q.s5_entry;
     assign s5_status_q[b] = bank_q.s5_status;
 
-    // -------------------------------------------------------------------------
-    // Row check
-    // -------------------------------------------------------------------------
-
     logic [HALVES-1:0] half_error;
-
-    for (genvar h = 0; h < HALVES; h++) begin : g_half
-      entry_word_t                     word;
-      logic        [ENTRY_CHECK_W-1:0] syndrome;
-
-      assign word = (h == 0) ? row_q.epoch0 : row_q.epoch1;
-      assign bank_half_raw[b][h] = word;
-
-      hmk_secded_dec #(
-          .DATA_W (ENTRY_W),
-          .CHECK_W(ENTRY_CHECK_W)
-      ) u_dec (
-          .data          (word.entry),
-          .check         (word.check),
-          .syndrome      (syndrome),
-          .single_error  (bank_half_single[b][h]),
-          .double_error  (bank_half_double[b][h]),
-          .data_corrected(bank_half_corrected[b][h])
-      );
-
-      assign half_error[h] = |syndrome;
-    end
 
     // The row goes out as read, and a non-zero syndrome cancels it
     always_comb begin
@@ -545,9 +517,6 @@ module hmk_table #(
     logic         [BANK_ROW_W-1:0]                start_row;
     logic                                         wants;
     logic                                         granted;
-    logic         [    HALVES-1:0]                held_double_q;
-    route_entry_t [    HALVES-1:0]                held_corrected_q;
-    logic         [    HALVES-1:0][WORD_BITS-1:0] held_raw_q;
 
     // Management reads and writes wait until the whole clone walk has
     // finished, so the walk never overwrites a newly written entry.
@@ -651,70 +620,33 @@ module hmk_table #(
         .mismatch(bank_mismatch[b])
     );
 
-    // The row under write-back is held as read with its check bits and
-    // decoded again on the way out, so an upset while it waits is corrected
-    // and never re-encoded into the table.
-    always_ff @(posedge clk) begin
-      if (state_q == MAINT_DECODE) begin
-        held_raw_q <= bank_half_raw[b];
-      end
-    end
-
-    for (genvar h = 0; h < HALVES; h++) begin : g_held
-      entry_word_t                     held_word;
-      // Only the corrected data and the double-error flag are used
-      /* verilator lint_off UNUSEDSIGNAL */
-      logic        [ENTRY_CHECK_W-1:0] held_syndrome;
-      logic                            held_single;
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      assign held_word = entry_word_t'(held_raw_q[h]);
-
-      hmk_secded_dec #(
-          .DATA_W (ENTRY_W),
-          .CHECK_W(ENTRY_CHECK_W)
-      ) u_held_dec (
-          .data          (held_word.entry),
-          .check         (held_word.check),
-          .syndrome      (held_syndrome),
-          .single_error  (held_single),
-          .double_error  (held_double_q[h]),
-          .data_corrected(held_corrected_q[h])
-      );
-    end
-
     // -------------------------------------------------------------------------
-    // Write-back row
+    // Row check and write-back coding
     // -------------------------------------------------------------------------
 
-    // A half with a double error is written back as read, so it stays
-    // detectable instead of being re-encoded around wrong data.
-    entry_word_t [HALVES-1:0] write_word;
+    logic              maint_decode;
+    logic              maint_overwrite;
+    logic              maint_clone;
 
-    for (genvar h = 0; h < HALVES; h++) begin : g_write
-      logic                             overwrite;
-      logic                             source;
-      route_entry_t                     data;
-      logic         [ENTRY_CHECK_W-1:0] check;
-      logic                             keep_raw;
+    assign maint_decode    = state_q == MAINT_DECODE;
+    assign maint_overwrite = op_q == OP_WRITE;
+    assign maint_clone     = op_q == OP_CLONE;
 
-      assign overwrite = op_q == OP_WRITE && op_epoch_q == 1'(h);
-      assign source = (op_q == OP_CLONE && clone_target_q == 1'(h)) ? !1'(h) : 1'(h);
-      assign data = overwrite ? command_wdata_q : held_corrected_q[source];
-      assign keep_raw = !overwrite && held_double_q[source];
-
-      hmk_secded_enc #(
-          .DATA_W (ENTRY_W),
-          .CHECK_W(ENTRY_CHECK_W)
-      ) u_enc (
-          .data (data),
-          .check(check)
-      );
-
-      assign write_word[h] = keep_raw ? entry_word_t'(held_raw_q[source]) : {check, data};
-    end
-
-    assign ram_wdata = '{epoch1: write_word[1], epoch0: write_word[0]};
+    hmk_table_row u_row (
+        .clk            (clk),
+        .row            (row_q),
+        .capture        (maint_decode),
+        .overwrite      (maint_overwrite),
+        .overwrite_epoch(op_epoch_q),
+        .clone          (maint_clone),
+        .clone_target   (clone_target_q),
+        .wdata          (command_wdata_q),
+        .half_corrected (bank_half_corrected[b]),
+        .half_single    (bank_half_single[b]),
+        .half_double    (bank_half_double[b]),
+        .half_error     (half_error),
+        .write_row      (ram_wdata)
+    );
 
     // -------------------------------------------------------------------------
     // Completion

@@ -9,6 +9,7 @@ rtl/if/hmk_flit_if.sv
 rtl/if/hmk_credit_if.sv
 rtl/if/hmk_txq_if.sv
 -f rtl/prim/hmk_prim.f
+rtl/route/hmk_table_row.sv
 rtl/route/hmk_table.sv
 rtl/assert/hmk_table_chk.sv
 rtl/assert/hmk_table_bind.sv

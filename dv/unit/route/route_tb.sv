@@ -1208,8 +1208,8 @@ module route_tb;
 
     always @(held_event) begin
       if (held_bank == b) begin
-        if (held_half == 0) `ROUTE_TB_HELD_FLIP(u_table.g_bank[b].held_raw_q[0])
-        else `ROUTE_TB_HELD_FLIP(u_table.g_bank[b].held_raw_q[1])
+        if (held_half == 0) `ROUTE_TB_HELD_FLIP(u_table.g_bank[b].u_row.held_raw_q[0])
+        else `ROUTE_TB_HELD_FLIP(u_table.g_bank[b].u_row.held_raw_q[1])
       end
     end
   end
