@@ -27,6 +27,7 @@ module hmk_fabric_tb;
   int unsigned seed;
   int unsigned watchdog_cycles;
   int unsigned window_cycles;
+  logic [31:0] epoch_preset;
 
   initial begin
     clk = 1'b0;
@@ -299,11 +300,20 @@ module hmk_fabric_tb;
     host.write(router, EDGE_PORT, 32'(edges));
     model.edge_port = edges;
     if (packet_timeout != 0) host.write(router, PACKET_TIMEOUT, packet_timeout);
+    write_selection(router);
 
     write_tables(router, nonminimal, 1);
 
     // Every link port up and live
     for (int p = 1; p < NUM_PORTS; p++) host.wait_live(router, p);
+  endtask
+
+  // Selection registers for sweeps by hand, left at reset unless given
+  task automatic write_selection(input int unsigned router);
+    int unsigned value;
+    if ($value$plusargs("nonminimal_bias=%d", value)) host.write(router, NONMINIMAL_BIAS, value);
+    if ($value$plusargs("cost_shift=%d", value)) host.write(router, COST_SHIFT, value);
+    if ($value$plusargs("escape_wait=%d", value)) host.write(router, ESCAPE_WAIT, value);
   endtask
 
   task automatic bring_up(input bit nonminimal, input int unsigned packet_timeout);
@@ -691,6 +701,8 @@ module hmk_fabric_tb;
     $display("FIGURE %s_hold_cycles %0d", test_name, cycle - hold_set);
     $display("FIGURE %s_vc0_balance_cycles %0d", test_name, balanced - hold_set);
     $display("FIGURE %s_hold_slowest_response_cycles %0d", test_name, host.slowest);
+    $display("SUMMARY %s: old epoch VC0 sums at the release, stamped %08h, left %08h", test_name,
+             32'(stamped), 32'(left));
     $display("SUMMARY %s: %0d balance rounds, %0d requests answered during the hold", test_name,
              reads, host.next_tag - requests_before);
   endtask
@@ -710,19 +722,45 @@ module hmk_fabric_tb;
     host.write_row(1, dest, epoch, entry);
   endtask
 
+  // Counters start at epoch_preset, so every expected value is offset by it.
+  // With a preset the wrap test also needs every counter that counted more
+  // than its distance to 2^32 to have passed through zero.
   task automatic check_epoch_counters();
-    logic [31:0] value;
+    logic        [31:0] value;
+    logic        [31:0] expected;
+    int unsigned        counts   [4];
+    logic        [15:0] offsets  [4];
+    string              names    [4];
+    int unsigned        wrapped;
+    offsets = '{EC_STAMPED_ALL, EC_STAMPED_VC0, EC_LEFT_ALL, EC_LEFT_VC0};
+    names   = '{"STAMPED_ALL", "STAMPED_VC0", "LEFT_ALL", "LEFT_VC0"};
+    wrapped = 0;
     for (int r = 0; r < ROUTERS; r++)
       for (int e = 0; e < 2; e++) begin
-        host.read_expect(r, epoch_counter(e, EC_STAMPED_ALL), fabric.stamped_expected[r][e][0],
-                       $sformatf("STAMPED_ALL epoch %0d", e));
-        host.read_expect(r, epoch_counter(e, EC_STAMPED_VC0), fabric.stamped_expected[r][e][1],
-                       $sformatf("STAMPED_VC0 epoch %0d", e));
-        host.read_expect(r, epoch_counter(e, EC_LEFT_ALL), fabric.left_expected[r][e][0], $sformatf(
-                       "LEFT_ALL epoch %0d", e));
-        host.read_expect(r, epoch_counter(e, EC_LEFT_VC0), fabric.left_expected[r][e][1], $sformatf(
-                       "LEFT_VC0 epoch %0d", e));
+        counts = '{fabric.stamped_expected[r][e][0], fabric.stamped_expected[r][e][1],
+                   fabric.left_expected[r][e][0], fabric.left_expected[r][e][1]};
+        for (int k = 0; k < 4; k++) begin
+          expected = epoch_preset + 32'(counts[k]);
+          host.read(r, epoch_counter(e, offsets[k]), value);
+          if (value !== expected)
+            fail($sformatf(
+                 "router %0d %s epoch %0d: read %08h, expected %08h (preset %08h plus %0d)",
+                 r,
+                 names[k],
+                 e,
+                 value,
+                 expected,
+                 epoch_preset,
+                 counts[k]
+                 ));
+          if (expected < epoch_preset) wrapped++;
+        end
       end
+    if (epoch_preset != 0) begin
+      $display("SUMMARY %s: %0d of %0d epoch counters wrapped from preset %08h", test_name,
+               wrapped, ROUTERS * 8, epoch_preset);
+      if (wrapped == 0) fail("wrap: no epoch counter passed through zero");
+    end
     for (int r = 0; r < ROUTERS; r++)
       for (int p = 1; p < NUM_PORTS; p++)
         host.read_expect(r, port_reg(p, IN_TRUNCATION), 0, $sformatf("IN_TRUNCATION port %0d", p));
@@ -773,6 +811,7 @@ module hmk_fabric_tb;
     if (!$value$plusargs("watchdog=%d", watchdog_cycles)) watchdog_cycles = 400000;
     if (!$value$plusargs("window=%d", window_cycles)) window_cycles = 4000;
     if (!$value$plusargs("updates=%d", updates)) updates = 1;
+    if (!$value$plusargs("epoch_preset=%h", epoch_preset)) epoch_preset = 0;
     void'($urandom(seed));
     reset_bench();
     fabric = new();
@@ -799,7 +838,7 @@ module hmk_fabric_tb;
     case (test_name)
       "fab_uc2_pairs", "fab_uc2_pairs_full": test_permutation(TOPOLOGY_PAIRS);
       "fab_uc2_mixed", "fab_uc2_mixed_full": test_permutation(TOPOLOGY_MIXED);
-      "fab_update", "fab_update_full": test_update(updates);
+      "fab_update", "fab_update_full", "fab_update_wrap": test_update(updates);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
