@@ -44,8 +44,10 @@ hmk_inbuf     one per link port, a small one     4 KiB shared input buffer, per-
                                                  per VC
 hmk_route     one per port                       Route of the head at the front of each VC, path
                                                  stripping, port and class selection, VC0 hold
-hmk_table     one per group of 8 ports           Two-epoch route table in two banks, SEC-DED,
-                                                 scrubber, clone walk, lookup arbitration
+hmk_table     one per group of 8 ports           Two-epoch route table in two banks, scrubber,
+                                                 clone walk, lookup arbitration
+hmk_table_row one per table bank                 SEC-DED check of the row as read, row held for
+                                                 write-back, write-back coding
 hmk_costorder one                                Cost of each output port and the cost-order matrix
 hmk_vcalloc   one per output port                Output VC allocation under the escape rule
 hmk_swalloc   per port, per subswitch, per       Speculative separable switch allocation, VC0 first,
@@ -897,7 +899,7 @@ of their port. "Counted" in the table below refers to these two counters.
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
 | Table row register and RAM                | hmk_table     | SEC-DED, scrubbed | Lookup cancelled and repeated, counted   |
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
-| Table row held for write-back             | hmk_table     | SEC-DED, decoded  | Row written back correct                 |
+| Table row held for write-back             | hmk_table_row | SEC-DED, decoded  | Row written back correct                 |
 |                                           |               | again on write    |                                          |
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
 | Bank arbiter pointer                      | hmk_table     | None needed       | Another port wins one arbitration        |

@@ -175,9 +175,6 @@ without failing.
 |      |                                              | hmk_xbar_if, and it is not built. The small      |
 |      |                                              | build has the same race for one cycle.           |
 +------+----------------------------------------------+--------------------------------------------------+
-| K20  | hmk_table over the split size                | hmk_mgmt is split into four units. hmk_table     |
-|      |                                              | holds 635 lines of logic and is not split.       |
-+------+----------------------------------------------+--------------------------------------------------+
 | K21  | Escape-VC death case                         | top_death_escape now sets up a VC1 packet held   |
 |      |                                              | open at the router input when its link dies, and |
 |      |                                              | the packet is truncated by its timer. It fails   |
