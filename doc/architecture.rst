@@ -364,6 +364,10 @@ and the best port is the candidate that no other candidate precedes. This
 replaces a tree of comparators that would not fit one cycle for 32 ports. A
 non-minimal port is chosen only when the best minimal cost exceeds the best
 non-minimal cost by NONMINIMAL_BIAS, and only when the misroute bit is clear.
+The cost of a port does not see the heads of this router that queue for it,
+so a bulk head adds one to its best minimal cost for every four cycles it has
+waited since its route was first offered, up to 255. A head held at a busy
+minimal port therefore moves to a non-minimal port before it falls to VC1.
 Choosing it sets the bit, so a packet takes at most one non-minimal hop. Ports
 that are not live, and the port the packet arrived on, are removed from both
 adaptive sets.

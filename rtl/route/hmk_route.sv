@@ -43,6 +43,9 @@ module hmk_route #(
       | (NUM_VCS'(1) << VC_ADAPTIVE_B);
   localparam logic [NUM_PORTS-1:0] SELF = NUM_PORTS'(1) << PORT;
   localparam logic [TIMEOUT_W-1:0] WAIT_MAX = '1;
+  localparam logic [COST_W-1:0] COST_MAX = '1;
+
+  localparam int unsigned WAIT_SHIFT = 2;
 
   // ---------------------------------------------------------------------------
   // Helpers
@@ -293,7 +296,9 @@ module hmk_route #(
       logic [NUM_PORTS-1:0] nonminimal_set;
       logic [NUM_PORTS-1:0] minimal_best;
       logic [NUM_PORTS-1:0] nonminimal_best;
-      logic [   COST_W-1:0] minimal_cost;
+      logic [TIMEOUT_W-1:0] waited;
+      logic [   COST_W-1:0] wait_cost;
+      logic [     COST_W:0] minimal_cost;
       logic [     COST_W:0] nonminimal_limit;
       logic                 take_nonminimal;
       logic                 to_escape;
@@ -303,12 +308,20 @@ module hmk_route #(
           : (choice_entry[v].nonminimal & cfg.port_live & ~SELF);
       assign minimal_best = cheapest(minimal_set, order);
       assign nonminimal_best = cheapest(nonminimal_set, order);
-      assign minimal_cost = cost_of(minimal_best, cost);
+
+      // The cost of a port counts flits already sent downstream, but not the
+      // heads of this router queued for it. A waiting head therefore adds
+      // one to its minimal cost for every four cycles it has waited.
+      assign waited = (state_q[v] == STATE_LOOKUP) ? '0
+          : ((wait_q[v] == WAIT_MAX) ? WAIT_MAX : wait_q[v] + 1'b1);
+      assign wait_cost = (waited >> WAIT_SHIFT) > TIMEOUT_W'(COST_MAX) ? COST_MAX
+          : COST_W'(waited >> WAIT_SHIFT);
+      assign minimal_cost = (COST_W + 1)'(cost_of(minimal_best, cost)) + (COST_W + 1)'(wait_cost);
       assign nonminimal_limit = (COST_W + 1)'(cost_of(
           nonminimal_best, cost
       )) + (COST_W + 1)'(cfg.cfg.nonminimal_bias);
       assign take_nonminimal = (|nonminimal_set)
-          && (!(|minimal_set) || (COST_W + 1)'(minimal_cost) > nonminimal_limit);
+          && (!(|minimal_set) || minimal_cost > nonminimal_limit);
       assign to_escape = escape_next[v] || !(|(minimal_set | nonminimal_set));
 
       always_comb begin

@@ -391,8 +391,9 @@ module route_tb;
     return int'(cfg_value.link_group[looked_entry[p][v].vc0_port]);
   endfunction
 
+  // A bulk head that has waited adds one to its minimal cost per four cycles
   function automatic expect_t model_route(input int p, input int v, input logic [63:0] header,
-                                          input bit escaped);
+                                          input bit escaped, input int waited);
     expect_t result;
     head_path_t path_head;
     head_logical_t logical_head;
@@ -456,7 +457,7 @@ module route_tb;
         result.mask = 4'b0010;
       end else if (nonminimal_best >= 0 && (minimal_best < 0 || model_cost(
               minimal_best
-          ) > model_cost(
+          ) + ((waited / 4 > 255) ? 255 : waited / 4) > model_cost(
               nonminimal_best
           ) + int'(cfg_value.nonminimal_bias))) begin
         port            = nonminimal_best;
@@ -859,7 +860,8 @@ module route_tb;
               end
             end
             escaped  = (cycle - valid_since[p][v]) >= int'(cfg_value.escape_wait);
-            expected = model_route(p, v, packets[p][v][0].header, escaped);
+            expected = model_route(p, v, packets[p][v][0].header, escaped,
+                                   cycle - valid_since[p][v]);
             if (expected.drop) begin
               fail($sformatf(
                    "port %0d vc %0d routed, expected drop reason %0d", p, v, expected.reason));
@@ -955,7 +957,7 @@ module route_tb;
             fail($sformatf("port %0d vc %0d discard without a head", p, v));
           end else begin
             expect_t expected;
-            expected = model_route(p, v, packets[p][v][0].header, 1'b0);
+            expected = model_route(p, v, packets[p][v][0].header, 1'b0, 0);
             if (!expected.drop) begin
               fail($sformatf(
                    "port %0d vc %0d header %h dropped, expected port %0d",
