@@ -1,6 +1,9 @@
+// One make job, because the generated hierarchical makefile verilates the
+// router once per target of one rule, and two jobs ran both at once into the
+// same folder and left an unusable precompiled header.
 --hierarchical
 -CFLAGS -O0
---build-jobs 2
+--build-jobs 1
 dv/fabric/hmk_fabric_tb.vlt
 -f rtl/hmk_small.f
 -f rtl/hmk_assert.f
