@@ -83,9 +83,11 @@ without failing.
 |      |                                              | procedure in doc/interface.rst now bounds its    |
 |      |                                              | wait and names the fault counters it reads when  |
 |      |                                              | the wait runs out. No fabric run has tested the  |
-|      |                                              | rule, and a double-bit head error during an      |
-|      |                                              | update cannot be forced in the fabric bench,     |
-|      |                                              | whose routers are one compiled model.            |
+|      |                                              | rule. A double-bit head error during an update   |
+|      |                                              | needs a force inside the compiled router model,  |
+|      |                                              | which a bound bench module can reach (as the     |
+|      |                                              | epoch preset of fab_update_wrap does), but no    |
+|      |                                              | such test is written.                            |
 +------+----------------------------------------------+--------------------------------------------------+
 | K8   | Truncation over-count after a link death     | The dead side counts every packet in its replay  |
 |      |                                              | buffer as truncated, including packets the peer  |
@@ -101,17 +103,15 @@ without failing.
 |      |                                              | top_group_death, top_group_vc0_order and         |
 |      |                                              | top_peer_restart fail on it.                     |
 +------+----------------------------------------------+--------------------------------------------------+
-| K9   | Use cases 2 and 5 not passing                | The fabric bench now runs as one compiled router |
+| K9   | Use cases 2 and 5 at full length             | The fabric bench runs as one compiled router     |
 |      |                                              | model. In its cut runs (make fabric              |
 |      |                                              | FABRIC_MANIFEST=dv/fabric/ci_tests.txt) the      |
-|      |                                              | requirement fabric gives 1.00 (fab_uc2_pairs,    |
-|      |                                              | expected, two minimal links carry the whole      |
-|      |                                              | load), the mixed fabric 1.46 times the minimal   |
-|      |                                              | throughput against 1.5 (fab_uc2_mixed), and      |
-|      |                                              | fab_update delivered all 5,098 packets with      |
-|      |                                              | matching epoch counters but failed on a bench    |
-|      |                                              | fault since fixed, and has not been rerun. No    |
-|      |                                              | full-length fabric run has a verdict.            |
+|      |                                              | mixed fabric gives 1.67 times the minimal        |
+|      |                                              | throughput (fab_uc2_mixed), and fab_update and   |
+|      |                                              | fab_update_wrap pass. The requirement fabric     |
+|      |                                              | gives 1.00 (fab_uc2_pairs, expected, two minimal |
+|      |                                              | links carry the whole load). No full-length run  |
+|      |                                              | (dv/fabric/tests.txt) has a verdict yet.         |
 +------+----------------------------------------------+--------------------------------------------------+
 | K10  | Coverage and formal targets not in CI        | Not written yet.                                 |
 +------+----------------------------------------------+--------------------------------------------------+
@@ -155,10 +155,12 @@ without failing.
 |      |                                              | large).                                          |
 +------+----------------------------------------------+--------------------------------------------------+
 | K17  | Fabric and 32-port tests outside CI          | The 32-port top bench builds in 26 minutes with  |
-|      |                                              | loops kept rolled at -O1, and the fabric bench   |
-|      |                                              | in about 6 to 12 minutes for a rebuild, both     |
-|      |                                              | measured on a loaded host. Both stay outside CI  |
-|      |                                              | (make large, make fabric).                       |
+|      |                                              | loops kept rolled at -O1, measured on a loaded   |
+|      |                                              | host. The fabric bench now builds with one make  |
+|      |                                              | job, because two jobs raced on the router model, |
+|      |                                              | and its clean build time with one job is not     |
+|      |                                              | measured. Both stay outside CI (make large, make |
+|      |                                              | fabric).                                         |
 +------+----------------------------------------------+--------------------------------------------------+
 | K18  | Free-list double error at the top level      | The design flushes and restarts a port on a      |
 |      |                                              | double error in a live free-list word            |

@@ -284,10 +284,12 @@ generated and compiled once, where a flat build repeats it for every
 instance. The flight computer's requests are methods of a class, because a
 module task is copied into every caller, and those copies once made the
 initial block of the testbench a single 7.7 MB function. The testbench
-instantiates endpoints on ports 1 to 3 only. The C++ is compiled at -O0 in
-two jobs, because the initial block of the testbench is still one large
-coroutine, and GCC took over three minutes for the 7.7 MB version at -O1
-against 51 seconds at -O0. The table below gives the generated code and the
+instantiates endpoints on ports 1 to 3 only. The C++ is compiled at -O0,
+because the initial block of the testbench is still one large coroutine, and
+GCC took over three minutes for the 7.7 MB version at -O1 against 51 seconds
+at -O0. The build runs one make job. With two, the generated hierarchical
+makefile verilated the router twice at once into the same folder, and the
+compile then failed on an unusable precompiled header. The table below gives the generated code and the
 build times, all measured on a shared host under heavy load.
 
 +------------------------------------+----------------------+----------------------+
@@ -359,6 +361,13 @@ update, are listed in dv/fabric/ci_tests.txt and run by
 |                    | time, time to balance and the slowest response to a    |
 |                    | request sent during the hold are printed.              |
 +--------------------+--------------------------------------------------------+
+| fab_update_wrap    | fab_update with every epoch counter of every router    |
+|                    | preset to 0xFFFF_FFC0 right after reset, so that the   |
+|                    | counters pass through zero while the update runs. The  |
+|                    | balance must be found modulo 2^32, each counter must   |
+|                    | read its preset plus the packets the monitor counted,  |
+|                    | and at least one counter must have wrapped.            |
++--------------------+--------------------------------------------------------+
 
 The lengths of both versions are given below.
 
@@ -372,16 +381,21 @@ The lengths of both versions are given below.
 | fab_update         | Window 8,000 cycles,      | Window 2,000 cycles,      |
 |                    | three updates             | one update                |
 +--------------------+---------------------------+---------------------------+
+| fab_update_wrap    | Cut version only          | Window 2,000 cycles,      |
+|                    |                           | one update                |
++--------------------+---------------------------+---------------------------+
 
 The full-length runs carry the suffix _full in their names.
 
 Results
 -------
 
-The cut versions ran on the binary built at -O0 from this bench, one test at
-a time under heavy shared load. The figures are listed below. The simulator
-ran about 86 cycles per CPU second, so a cut test takes about five CPU
-minutes and a full-length test about fifteen.
+The cut versions of fab_uc2_mixed, fab_update and fab_update_wrap ran on
+one binary built from this bench and the current RTL, three at a time under
+heavy shared load (about 28 cycles per wall-clock second each). fab_update
+also ran on a binary of the RTL before the waiting-head term of the selection
+was added. fab_uc2_pairs was not rerun, and its figures are from the earlier
+build. The figures are listed below.
 
 +--------------------------------------------+-----------+--------------------+
 | Figure (make fabric, cut manifest)         | Value     | Target             |
@@ -390,68 +404,81 @@ minutes and a full-length test about fifteen.
 | band, 632 requests (fab_uc2_mixed)         | cycles    |                    |
 +--------------------------------------------+-----------+--------------------+
 | Same, pairs topology, 256 requests         | 2,115     |                    |
-| (fab_uc2_pairs)                            | cycles    |                    |
+| (fab_uc2_pairs, earlier build)             | cycles    |                    |
 +--------------------------------------------+-----------+--------------------+
-| fab_uc2_mixed rate per endpoint, minimal   | 0.315     |                    |
+| fab_uc2_mixed rate per endpoint, minimal   | 0.319     |                    |
 | rows (flits per cycle)                     |           |                    |
 +--------------------------------------------+-----------+--------------------+
-| Same, non-minimal ports added              | 0.461     |                    |
+| Same, non-minimal ports added              | 0.532     |                    |
 +--------------------------------------------+-----------+--------------------+
-| fab_uc2_mixed ratio                        | 1.46      | At least 1.5       |
+| fab_uc2_mixed ratio                        | 1.67      | At least 1.5       |
 +--------------------------------------------+-----------+--------------------+
-| Bulk packets that fell to VC1, minimal and | 0.474 and |                    |
-| non-minimal rows                           | 0.221     |                    |
+| Bulk packets that fell to VC1, minimal and | 0.487 and |                    |
+| non-minimal rows                           | 0.070     |                    |
 +--------------------------------------------+-----------+--------------------+
-| Bulk packets with a non-minimal hop        | 0.338     |                    |
+| Bulk packets with a non-minimal hop        | 0.518     |                    |
 +--------------------------------------------+-----------+--------------------+
 | fab_uc2_pairs rate, minimal and            | 0.901 and |                    |
-| non-minimal rows                           | 0.901     |                    |
+| non-minimal rows (earlier build)           | 0.901     |                    |
 +--------------------------------------------+-----------+--------------------+
-| fab_update, update from clone to release   | 3,993     |                    |
+| fab_update, update from clone to release   | 4,241     |                    |
 |                                            | cycles    |                    |
 +--------------------------------------------+-----------+--------------------+
-| fab_update, hold set to VC0 balance        | 824       |                    |
+| fab_update, hold set to VC0 balance        | 849       |                    |
 |                                            | cycles    |                    |
 +--------------------------------------------+-----------+--------------------+
-| fab_update, slowest response to a request  | 113       |                    |
+| fab_update, slowest response to a request  | 137       |                    |
 | sent during the hold                       | cycles    |                    |
 +--------------------------------------------+-----------+--------------------+
+| fab_update_wrap, hold set to VC0 balance   | 709       |                    |
+|                                            | cycles    |                    |
++--------------------------------------------+-----------+--------------------+
 
-In fab_uc2_mixed with minimal rows, router 0 had 105.8 flits outstanding on
-its single link to router 2 and none on the others, and it heard hints of 1.5
-to 3.8. With non-minimal ports the direct link held 67.6 flits, the two links
-toward router 1 held 7.4 and 5.4 and the link toward router 3 held 16.8, with
-hints of 1.2 to 2.0. The ratio misses 1.5 on this window (dv/known_issues.txt).
-An earlier build of the bench measured 1.71 on a 6,000-cycle window.
+Before the selection change, fab_uc2_mixed gave 1.46 on the same seed. Router
+0 then held 67.6 flits on its direct link to router 2 and 5.4 to 16.8 on its
+other links, and heard hints of 1.2 to 2.0. The cost of the direct link was
+therefore about 7 above the others, just under the default NONMINIMAL_BIAS of
+8, and the heads that queued at router 0 for the direct link were not part of
+any cost. They waited for an adaptive VC there until ESCAPE_WAIT ran out, and
+0.221 of the bulk packets fell to VC1 on that same saturated link. With the
+waiting-head term the direct link is left for a non-minimal port after a few
+cycles of waiting. Every link of the fabric then holds 250 to 396 flits, the
+hints heard are 9.4 to 12.3, and the share that falls to VC1 drops to 0.070.
+The measurement window was not changed.
 
 fab_uc2_pairs gives the same rate with both tables, because the two minimal
 links of every pair already carry the whole offered load. The requirement's
 fabric therefore cannot show the 1.5 ratio, and the test is listed as a known
 failure for that reason.
 
-In fab_update every one of 5,098 packets was delivered once, none was cut,
-the epoch counters of all four routers matched the packets the monitor saw,
-and 587 VC0 packets waited at ingress longer than PACKET_TIMEOUT under the
-hold without being cut. The flight computer's requests kept flowing during
-the hold, 36 of them on VC0 and VC1. The run also refused 7 hops, all of
-packets stamped with the new epoch before the response to the ACTIVE_EPOCH
-write had come back. The testbench recorded the flip only when the response
-arrived, which was a testbench fault. It now records the flip before the
-request goes out, and the test has not been rerun since.
+In fab_update every one of 5,076 packets was delivered once, none was cut,
+every hop was legal under exactly one epoch (9,665 hops checked), no VC0
+packet was reordered, and the epoch counters of all four routers matched the
+packets the monitor saw. 574 VC0 packets waited at ingress longer than
+PACKET_TIMEOUT under the hold without being cut, and 44 requests of the flight
+computer on VC0 and VC1 were answered during the hold. The run on the RTL
+before the selection change passed the same checks (4,950 packets, 621 held
+past the timeout, 36 requests answered during the hold). In fab_update_wrap
+all 32 epoch counters passed through zero, the old epoch balanced modulo 2^32,
+and every counter read its preset plus the packets the monitor counted.
 
-The full-length runs of dv/fabric/tests.txt have not run to a verdict.
-fab_uc2_mixed_full was stopped in its non-minimal phase, after a bring-up of
-4,732 cycles and a minimal rate of 0.319 with 0.449 of bulk packets on VC1.
+The full-length runs of dv/fabric/tests.txt have no verdict yet.
+fab_uc2_mixed_full and fab_update_full were started on the current RTL, and
+the first start was stopped after about 40 minutes, before either finished,
+with the host at a load of about 40 on eight cores.
 
 Not covered
 -----------
 
 The epoch counters cannot be brought near their wrap from the ports, because
 they are never cleared and a write to them is an error, and the testbench
-cannot force them inside the hierarchical block. The balance across a wrap is
-therefore not tested. A double-bit error in a head flit during an update
-needs a forced upset inside a router and is not run in the fabric for the
-same reason. Link deaths and bit errors on fabric links are not run. The pin
+cannot reach inside the compiled router model. fab_update_wrap therefore
+binds a bench module into the counter block of every router
+(dv/fabric/hmk_fabric_preset.sv), which forces the next value of each epoch
+counter to the +epoch_preset value for two cycles after reset and then
+releases it. A double-bit error in a head flit during an update needs a
+forced upset inside a router. The same binding could reach it, but no such
+test is written. Link deaths and bit errors on fabric links are not run. The pin
 monitor stops the test on a NAK, REPLAY or INIT after bring-up, because it
 counts each word once.
 

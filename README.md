@@ -88,7 +88,7 @@ is named.
 | Idle VC0 head latency, 32-port build, worst of 248 port pairs | 13 cycles | 14 | large_latency (make large, before the output stage split) |
 | VC0 8-flit tail, 32-port build, 100% bulk load and 10% VC0 per port | mean 23.3, p99 47, max 58 cycles | 60 | large_vc0_load (make large, before the output stage split) |
 | Uniform random bulk, 32-port build | mean 0.722, lowest output 0.595 of link rate (fails) | 0.80 | large_uniform (make large) |
-| Non-minimal against minimal routing, mixed four-router fabric, cut run | 1.46 times (fails) | 1.5 | fab_uc2_mixed (make fabric FABRIC_MANIFEST=dv/fabric/ci_tests.txt) |
+| Non-minimal against minimal routing, mixed four-router fabric, cut run | 1.67 times | 1.5 | fab_uc2_mixed (make fabric FABRIC_MANIFEST=dv/fabric/ci_tests.txt) |
 
 Synthesis without placement (`make synth UNIT=<unit>`, slow corner, outside
 CI) does not yet meet 600 MHz on every unit. The figures and the failing
