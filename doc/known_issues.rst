@@ -209,3 +209,14 @@ without failing.
 |      |                                              | already left sets no FLUSH cause, because FLUSH  |
 |      |                                              | is raised only for packets counted in IN_FLUSH.  |
 +------+----------------------------------------------+--------------------------------------------------+
+| K26  | More route changes while a head waits        | The waiting-head term of the selection moves a   |
+|      |                                              | waiting bulk head from its minimal port to a     |
+|      |                                              | non-minimal one, which is a route change in a    |
+|      |                                              | cycle in which the VC allocator may grant it.    |
+|      |                                              | Review finding W1 (such a change leaves the      |
+|      |                                              | allocation record with a VC of the wrong port)   |
+|      |                                              | is open, so the term makes it likelier. No       |
+|      |                                              | fabric run has shown a misrouted, interleaved or |
+|      |                                              | lost packet. Use case 1 and the other top-level  |
+|      |                                              | load tests were not rerun after the change.      |
++------+----------------------------------------------+--------------------------------------------------+
