@@ -217,6 +217,7 @@ without failing.
 |      |                                              | allocation record with a VC of the wrong port)   |
 |      |                                              | is open, so the term makes it likelier. No       |
 |      |                                              | fabric run has shown a misrouted, interleaved or |
-|      |                                              | lost packet. Use case 1 and the other top-level  |
-|      |                                              | load tests were not rerun after the change.      |
+|      |                                              | lost packet. top_latency and top_vc0_load pass   |
+|      |                                              | after the change, and the other top-level load   |
+|      |                                              | tests were not rerun.                            |
 +------+----------------------------------------------+--------------------------------------------------+
