@@ -71,7 +71,7 @@ is named.
 | Figure | Result | Limit | Test |
 |---|---|---|---|
 | Idle VC0 head latency, receive pin to transmit pin | 9 cycles | 9 | top_latency |
-| VC0 8-flit tail, 100% bulk load and 10% VC0 per port | mean 16.5, p99 24, max 29 cycles | 60 | top_vc0_load |
+| VC0 8-flit tail, 100% bulk load and 10% VC0 per port | mean 16.5, p99 25, max 30 cycles | 60 | top_vc0_load |
 | Same, bit error rate 1e-6 on every link | p99 26, max 38 cycles | 60 plus one replay round trip | top_bit_errors |
 | Seven inputs sending VC0 to one output at 85% load | p99 60, max 72 cycles; output busy 90.3% when saturated | | top_hotspot |
 | Word error rate 1e-3 on every link | nothing lost or duplicated, every CRC failure counted | | top_ber_stress |
@@ -88,7 +88,7 @@ is named.
 | Idle VC0 head latency, 32-port build, worst of 248 port pairs | 13 cycles | 14 | large_latency (make large, before the output stage split) |
 | VC0 8-flit tail, 32-port build, 100% bulk load and 10% VC0 per port | mean 23.3, p99 47, max 58 cycles | 60 | large_vc0_load (make large, before the output stage split) |
 | Uniform random bulk, 32-port build | mean 0.722, lowest output 0.595 of link rate (fails) | 0.80 | large_uniform (make large) |
-| Non-minimal against minimal routing, mixed four-router fabric, cut run | 1.46 times (fails) | 1.5 | fab_uc2_mixed (make fabric FABRIC_MANIFEST=dv/fabric/ci_tests.txt) |
+| Non-minimal against minimal routing, mixed four-router fabric, cut run | 1.67 times | 1.5 | fab_uc2_mixed (make fabric FABRIC_MANIFEST=dv/fabric/ci_tests.txt) |
 
 Synthesis without placement (`make synth UNIT=<unit>`, slow corner, outside
 CI) does not yet meet 600 MHz on every unit. The figures and the failing
