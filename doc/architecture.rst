@@ -381,41 +381,87 @@ lowest-numbered live port of its group is used. The choice is deterministic,
 so VC0 order holds while the group is stable. A group with no live port drops
 the packet at routing.
 
-When the VC0 port of a group changes, because a link died or came back, VC0
-packets move to the new port only after the earlier VC0 packets on the old
-path have left or been discarded and counted.
+The VC0 choice of a group changes when the live set of the group changes. A
+change caused by a death moves VC0 at once, with no hold. Every other change
+closes the group first, and the group opens again only when the old path has
+drained, as described below. The receiving side of a link that left up holds
+VC0 from the rest of the group in the same way, so that order is kept on both
+sides of the link.
 
-A link that dies discards its replay buffer at once and counts it, rather than
-replaying it after recovery, and the peer discards its own on the INIT that
-follows. VC0 therefore moves to the substitute link in the same 16 cycles as
-the port mask, with no hold.
+Dead output
+~~~~~~~~~~~
 
-A re-enabled link takes VC0 back only when the link carrying it has drained.
+A port that is enabled in PORT_ENABLE and not live (its link died, is down or
+restarting, or it is masked) is a dropping output. hmk_outq drops every flit
+that reaches a dropping output, and in the small build it offers every VC as
+available, so that the switch grants these flits without a credit and a packet
+committed to the port drains at once. The large build passes them at the
+subswitch output stage in the same way. Each packet whose head is dropped
+there is counted in DROP_NO_PORT of the dropping port. The rest of a packet
+whose head had already left is closed by the peer (IN_LINK_CLOSE) or counted
+with the replay buffer, so every packet routed to the port is counted once. A
+port that is only cleared in PORT_ENABLE is not a dropping output, and packets
+already committed to it finish with credits.
+
+Closing a group
+~~~~~~~~~~~~~~~
+
 hmk_fault keeps, for every port, the number of VC0 flits sent and not yet
 credited. It follows the same grants, credit returns and mirror restarts as
-the credit mirror of hmk_outq, so it is zero exactly when every VC0 flit sent
-on the port has left the neighbor's input buffer. A re-enable closes the
-group's VC0. While it is closed, hmk_route holds every table-addressed VC0
-head whose VC0 port lies in the group, with its packet timer suspended. The
-group opens again after 8 consecutive cycles in which no live port of the
-group has a VC0 flit outstanding. Heads acknowledged just before the hold took
-effect are granted within those 8 cycles, because VC0 wins every switch stage
-and a port with no VC0 outstanding always has a reserved VC0 credit. A packet
-still open on the old link needs no wait, because it owns the output VC0 of
-every later hop, and a newer packet on the returned link waits behind it. The
-count of a returned port starts from the held count of the neighbor's INIT,
-so VC0 flits of the neighbor still queued from before the death also delay
-the opening.
+the credit mirror of hmk_outq. A group is closed in the cycle in which one of
+the following takes effect:
 
-One case stays open, in the direction of a death. VC0 packets that the
-neighbor received on the dead link and still holds in its input buffer can be
-overtaken by newer packets that reach it through the substitute link. The
-neighbor has the 256 cycles of the death decision to forward them. The case
-therefore needs a link that failed in the return direction only, so that words
-still arrived during the decision time, or a neighbor whose VC0 output is
-blocked for longer than that time. Neither side can observe the neighbor's
-buffer once the link is dead, so the design does not wait for it. Holding VC0
-instead would break the 16-cycle bound on the substitution.
+* a port of the group becomes live (re-enable, link up without a mask,
+  PORT_ENABLE set),
+* a port of the group stops being live without its own death decision (peer
+  restart or retrain, PORT_ENABLE cleared, port restart),
+* LINK_GROUP is written, which closes every group.
+
+While a group is closed, hmk_route keeps every table-addressed VC0 head whose
+table VC0 port lies in the group at its input, with its packet timer
+suspended. Path-addressed packets and other VCs are not held.
+
+At the close, each port of the group takes a copy of its VC0 count. A VC0
+credit returned on the port lowers the copy by one, a mirror restart lowers
+it to the held count of the peer INIT, and a port whose link is not up has a
+copy of zero. While a table-addressed VC0 head routed into the group before
+the close still waits for its output VC or owns it with its head at the input
+(route record routed with a request, or acknowledged), the copies are set
+again to the current counts, so they also cover the flits of that head. The
+group opens after two cycles in which no such record exists and every copy of
+the group is zero. VC0 flits that path-addressed packets send after the last
+such record has gone are not waited for, so a stream of path requests cannot
+keep the group closed.
+
+When the copies are zero, every VC0 flit sent into the group before the close
+has left the neighbor's input buffer. An older packet of a flow then either
+owns the neighbor's output VC0 or has left the neighbor, and a newer packet
+sent on another link of the group waits behind it there.
+
+Receiver hold
+~~~~~~~~~~~~~
+
+When the link of a port leaves up for any reason, hmk_fault copies the VC0
+count held in that port's input buffer (flits held and credits owed). Each
+VC0 credit sent back by the buffer lowers the copy by one, and a port restart,
+which flushes the buffer, clears it. Until the copy is zero, every
+table-addressed VC0 head that arrives on another port of the same group waits
+at its input, with its timer suspended. The neighbor's VC0 packets received on
+the failed link therefore leave before newer packets of the same flows that
+the neighbor moved to another link of the group.
+
+The hold starts when the link leaves up, which on the side that did not
+decide the death is the arrival of the peer INIT. The peer starts sending INIT
+at its decision, and its first moved packet needs its own routing, allocation
+and crossbar stages, so the hold is in place before that packet is routed
+here. A link that never trains again leaves no wait on the
+sending side, because its copy is zero, and the receiver hold of the neighbor
+keeps the order of the packets it still holds.
+
+A held head cannot be truncated, so a group stays closed only while old VC0
+packets drain. Each of them is forwarded or truncated at its own input within
+the packet timeout, and a packet committed to a dropping output drains at
+once.
 
 Epochs and hitless update
 =========================
@@ -914,7 +960,9 @@ of their port. "Counted" in the table below refers to these two counters.
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
 | Packet timers and prescaler               | hmk_fault     | Voted             | None, counted                            |
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
-| VC0 outstanding counts and group closing  | hmk_fault     | Voted             | None, counted                            |
+| VC0 outstanding counts and their copies,  | hmk_fault     | Voted             | None, counted                            |
+| group closing, receiver hold counts,      |               |                   |                                          |
+| DROP_NO_PORT backlog                      |               |                   |                                          |
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
 | Register engine, APB slave, table access  | hmk_mgmt      | Voted             | None, counted                            |
 | and interrupt registers, in-band engine,  |               |                   |                                          |
@@ -938,7 +986,8 @@ of their port. "Counted" in the table below refers to these two counters.
 | Credit arbiter pointer                    | hmk_link      | None needed       | Another VC returns its credit first      |
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
 | Output check state, send state, credit    | hmk_outq      | Voted             | None, counted                            |
-| mirror                                    |               |                   |                                          |
+| mirror, dropping-output flags, dropped    |               |                   |                                          |
+| head count                                |               |                   |                                          |
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
 | Output fix register, staging FIFO and VC0 | hmk_outq      | Not protected     | Flit lost, repeated or altered before    |
 | lane pointers, spend and refund pulses,   |               |                   | its CRC, or a credit miscounted          |

@@ -583,13 +583,8 @@ Each link port belongs to a link group (LINK_GROUP), the set of parallel links
 to one neighbor. When the VC0 port or the escape port named by the table is
 not live, the lowest-numbered live port of the same group is used in its
 place. When the group has no live port the packet is dropped and counted
-(drop_no_port). When the VC0 port of a group changes, because a link died or
-came back, VC0 packets move to the new port only after all earlier VC0 packet
-on the old port has left it or been discarded and counted, so VC0 order holds
-across the change. On a death the dead port's replay buffer is discarded and
-counted at once. When a masked port is re-enabled, the group's VC0 moves back
-to it only once the port carrying that VC0 has no VC0 flit outstanding, which
-means its VC0 credit count is back to zero and no VC0 packet is open on it.
+(drop_no_port). The rules that keep VC0 in order when the VC0 port of a group
+changes are given in section `VC0 across a link group`_.
 
 Epochs and the VC0 hold
 -----------------------
@@ -677,7 +672,8 @@ Double-bit error in a head flit in an input buffer              IN_HEAD_DISCARD
 Packets removed by a flush or restart before their lookup       IN_FLUSH
 Packets in a replay buffer discarded after a lost state         LINK_REPLAY_TRUNCATED
 Packets of a dead link whose delivery is not yet known          LINK_REPLAY_UNKNOWN
-Packets cut by their timer toward a dead output                 IN_TRUNCATION
+Packets cut by their timer at an input                          IN_TRUNCATION
+Packets whose head was dropped at a dropping output             DROP_NO_PORT
 =============================================================== =======================
 
 When the wait runs out, the flight computer reads the fault sum S1 in the same
@@ -685,10 +681,7 @@ way. The shortfall (STAMPED_VC0 less LEFT_VC0, modulo 2^32) must not exceed
 S1 - S0. The fault counters carry no epoch or class, so S1 - S0 can be larger
 than the shortfall. A shortfall larger than S1 - S0 means that a packet was
 lost without being counted, and it is reported as a fabric fault. VC0_HOLD is
-cleared in both cases. Note that the counting of a packet routed to a port in
-the cycles between its link death and its mask is not settled in this
-release. A link death during the wait can therefore also leave a shortfall
-larger than S1 - S0. For example, a double-bit error in the head of one
+cleared in both cases. For example, a double-bit error in the head of one
 old-epoch VC0 packet during the wait leaves a shortfall of 1, raises
 IN_HEAD_DISCARD of that port by 1, and VC0_HOLD is cleared W cycles after the
 last flip.
@@ -752,9 +745,8 @@ The reference model can rely on the rules below.
 * Flits of two packets never interleave within one VC on any link.
 * VC0 packets that enter on one port and leave on one port leave in the order
   they entered. VC0 packets for one destination also keep their order when the
-  VC0 port of a link group changes (section `VC0 across a link group`_, with
-  its one exception), and in a fabric across a table update made with the VC0
-  hold.
+  VC0 port of a link group changes (section `VC0 across a link group`_), and
+  in a fabric across a table update made with the VC0 hold.
 * The order of bulk packets (VC1 to VC3) is free.
 * The order between packets from different input ports is free.
 * For each VC of each link direction, the sender's count[v] equals the VC v
@@ -768,45 +760,74 @@ VC0 across a link group
 
 A table-addressed VC0 packet leaves on the VC0 port of its table entry or, when
 that port is not live, on the lowest-numbered live port of the same link group
-(LINK_GROUP). The choice changes only when a port of the group dies or is
-re-enabled, and the rules below then apply.
+(LINK_GROUP). The choice changes only when the set of live ports of the group
+changes, and the rules below then apply.
 
-When a link of the group dies, VC0 moves to the substitute port within 16
-cycles of the death decision, together with the port mask. The packets in the
-dead link's replay buffer are discarded and counted (LINK_REPLAY_TRUNCATED or
-LINK_REPLAY_UNKNOWN), a packet half sent on the dead link is ended at the peer
-with an error end mark (IN_LINK_CLOSE there), and a VC0 packet that already
-holds the dead port's VC0 is truncated by its packet timer and counted
-(IN_TRUNCATION). No later
-VC0 packet of the flow is delivered before an earlier one that is delivered,
-with one exception. A packet that the peer received whole on the dead link and
-still holds when a newer packet of the same flow reaches it through the
-substitute link can be overtaken. The peer has the 256 cycles of the death
-decision to forward such packets, so the exception needs a link that failed in
-the direction toward this router only, or a peer whose VC0 output stays
-blocked for longer than that.
+A port that is enabled in PORT_ENABLE and not live is a dropping output. Its
+link died, is down or is restarting, or it is masked after a death. Every flit
+that the switch sends to a dropping output is dropped there, and flits are
+sent to it without a credit, so a packet already committed to the port drains
+at once. Each packet whose head is dropped there is counted once, in
+DROP_NO_PORT of that port. The rest of a packet whose head had already left is
+ended at the peer with an error end mark (IN_LINK_CLOSE there) or counted with
+the replay buffer (LINK_REPLAY_TRUNCATED or LINK_REPLAY_UNKNOWN). A port that
+is only cleared in PORT_ENABLE is not a dropping output, and every packet
+already committed to it is sent with credits.
 
-When a masked port of the group is re-enabled (PORT_CTRL bit 1 with its link
-up), the group's VC0 closes from the cycle after the write takes effect. While
-it is closed, every table-addressed VC0 head whose table VC0 port lies in the
-group waits at its input. It is neither dropped nor truncated, because its
-packet timer does not run, and it is counted nowhere. Path-addressed packets,
-VC1 to VC3 and VC0 heads routed to other groups are not affected. The group
-opens after 8 consecutive cycles in which no live port of the group has a VC0
-flit outstanding, that is, every VC0 credit of those ports has returned. VC0
-then uses the re-enabled port where the table names it. A VC0 packet sent
-before the re-enable on the substitute port therefore leaves the neighbor's
-input buffer before any newer packet of its flow is sent on the re-enabled
-port.
+When a port of the group dies, VC0 moves to the substitute port together with
+the port mask, within 16 cycles of the death decision and with no hold. Every
+other change closes the group: a port of the group becomes live (re-enable
+with the link up, link up again after a retrain without a death, PORT_ENABLE
+set), a port stops being live without its own death decision (a retrain
+started by the peer, PORT_ENABLE cleared, a port restart), or any LINK_GROUP
+register is written, which closes every group. The close takes effect no later
+than the cycle in which the live set changes. While a group is closed, every
+table-addressed VC0 head whose table VC0 port lies in the group waits at its
+input. It is neither dropped nor truncated, because its packet timer does not
+run, and it is counted nowhere. Path-addressed packets, VC1 to VC3 and VC0
+heads routed to other groups are not affected.
+
+The group opens when both of the following hold, and not before:
+
+* every VC0 flit sent on a port of the group before the close has been
+  credited, or the link of that port has left up since, and
+* no table-addressed VC0 head that was routed into the group before the close
+  still waits for its output VC0 or owns it with its head at the input, and
+  every VC0 flit such a head's packet sent up to the cycle its head left has
+  been credited.
+
+It opens no later than 4 cycles after the later of the two. VC0 flits that
+other packets, path-addressed ones included, send after the close are not
+waited for. A VC0 packet sent before the close therefore leaves the
+neighbor's input buffer before any newer table-addressed VC0 packet is sent
+into the group.
+
+When the link of a port leaves up for any reason, the router also holds VC0
+arriving from the neighbor. It counts the VC0 flits held in that port's input
+buffer and the VC0 credits still owed for it, and until that many VC0 credits
+have been sent back on the port, every table-addressed VC0 head that arrives
+on another port of the same group waits at its input with its timer stopped.
+A port restart clears the count. Heads arriving on the port that left up are
+not held. The hold is in place from the second cycle after the link leaves
+up.
+
+Together these rules give the following for one VC0 flow from a source to a
+destination through a group of links. No later packet of the flow is
+delivered before an earlier one that is delivered, whether the flow moves
+because a link died in both directions or in one, because a peer restarted,
+or because of PORT_ENABLE or LINK_GROUP. Every packet of the flow is
+delivered exactly once or counted by the counters above, and a change other
+than a death loses nothing. The guarantee on the receiving side needs a peer
+that applies the same rules.
 
 A top-level test of these rules can expect the following for one VC0 flow
 from a source to a destination through a group of two links A and B, with A
 its table VC0 port. After both directions of A are cut, the flow continues on
-B no later than 256 + 16 cycles after the last good control word from A. The
-packets of the flow that arrive are in order, each at most once, and every
-missing one is counted by the counters above. After A retrains and is
-re-enabled, the flow returns to A after the VC0 credits of B have returned,
-without loss and in order.
+B no later than 256 + 16 cycles after the last good control word from A, and
+no packet of the flow waits for a packet timeout. After A retrains and is
+re-enabled, the flow returns to A after the VC0 credits of B outstanding at
+the re-enable have returned. When A is cleared in PORT_ENABLE and set again,
+the flow moves to B and back with no packet lost and no counter raised.
 
 Management
 ==========

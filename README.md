@@ -54,8 +54,10 @@ offered as a product yet (see doc/known_issues.rst).
 - Output: credit mirror of the downstream buffer, VC0 lane past the output
   staging FIFO, head rewrite, congestion estimate and hint export.
 - Fault handling: triplicated, voted, self-refreshing configuration and
-  control state, SEC-DED statistics counters, link-death masking, VC0 kept
-  on its group link until the group's VC0 credits return, per-VC packet
+  control state, SEC-DED statistics counters, link-death masking, dead
+  outputs that drop and count at once, VC0 order across a link group by a
+  close that waits for the old path's credits and a hold at the receiving
+  side, per-VC packet
   timeout with truncation by error end marks, port restart.
 - Management: APB slave and in-band requests on port 0, per-port error and
   traffic counters, wrapping epoch counters, indirect table access, interrupt.
