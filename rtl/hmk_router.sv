@@ -75,6 +75,7 @@ module hmk_router
   inbuf_events_t [ NUM_PORTS-1:0]                 inbuf_events;
   route_events_t [ NUM_PORTS-1:0]                 route_events;
   outq_events_t  [ NUM_PORTS-1:0]                 outq_events;
+  logic          [ NUM_PORTS-1:0][           1:0] dead_heads;
   table_events_t [NUM_GROUPS-1:0]                 table_events;
 
   // ---------------------------------------------------------------------------
@@ -242,6 +243,7 @@ module hmk_router
         .estimate      (estimate[port]),
         .hint          (hint_port[port]),
         .events        (outq_events[port]),
+        .dead_heads    (dead_heads[port]),
         .vote_corrected(outq_vote_corrected[port])
     );
   end
@@ -284,17 +286,33 @@ module hmk_router
 
   assign link_replay_unknown = '0;
 
-  // VC0 credit traffic of each output, for the link group rule
+  // VC0 credit traffic of each port, for the link group rule
   logic [NUM_PORTS-1:0]             vc0_spend;
   logic [NUM_PORTS-1:0]             vc0_return;
   logic [NUM_PORTS-1:0]             vc0_load;
   logic [NUM_PORTS-1:0][HELD_W-1:0] vc0_held;
+  logic [NUM_PORTS-1:0]             vc0_release;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_vc0
     assign vc0_spend[port]  = out_credit[port].spend && out_credit[port].spend_vc == VC_W'(VC_CONTROL);
     assign vc0_return[port] = rx_credit[port].valid && rx_credit[port].vc == VC_W'(VC_CONTROL);
     assign vc0_load[port] = mirror[port].load;
     assign vc0_held[port] = mirror[port].count[VC_CONTROL];
+    assign vc0_release[port] = return_credit[port].valid
+        && return_credit[port].vc == VC_W'(VC_CONTROL);
+  end
+
+  // DROP_NO_PORT also counts heads dropped at a dropping output
+  logic          [NUM_PORTS-1:0] route_no_port;
+  logic          [NUM_PORTS-1:0] no_port_event;
+  route_events_t [NUM_PORTS-1:0] counted_route_events;
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      route_no_port[port] = route_events[port].drop_no_port;
+      counted_route_events[port] = route_events[port];
+      counted_route_events[port].drop_no_port = no_port_event[port];
+    end
   end
 
   hmk_fault u_fault (
@@ -317,6 +335,10 @@ module hmk_router
       .vc0_return     (vc0_return),
       .vc0_load       (vc0_load),
       .vc0_held       (vc0_held),
+      .vc0_release    (vc0_release),
+      .route_no_port  (route_no_port),
+      .dead_heads     (dead_heads),
+      .no_port_event  (no_port_event),
       .vote_corrected (vote_corrected)
   );
 
@@ -350,7 +372,7 @@ module hmk_router
       .irq            (irq),
       .link_events    (link_events),
       .inbuf_events   (inbuf_events),
-      .route_events   (route_events),
+      .route_events   (counted_route_events),
       .outq_events    (outq_events),
       .table_events   (table_events),
       .table_access   (table_access),

@@ -15,6 +15,7 @@ bind hmk_fault hmk_fault_chk u_fault_chk (
     .port_masked    (port_masked),
     .port_restarting(port_restarting),
     .live_q         (live_q),
+    .vc0_closing    (cfg.vc0_closing),
     .restart        (u_timeout.restart),
     .truncate       (u_timeout.truncate)
 );

@@ -20,6 +20,7 @@ module hmk_fault_chk
     input logic [NUM_PORTS-1:0]              port_masked,
     input logic [NUM_PORTS-1:0]              port_restarting,
     input logic [NUM_PORTS-1:0]              live_q,
+    input logic [NUM_PORTS-1:0]              vc0_closing,
     input logic [NUM_PORTS-1:0][NUM_VCS-1:0] restart,
     input logic [NUM_PORTS-1:0][NUM_VCS-1:0] truncate
 );
@@ -58,6 +59,13 @@ module hmk_fault_chk
     // Live only when enabled, up and unmasked
     a_live :
     assert property (live_q[p] |-> $past(config_q.port_enable[p] && link_up[p] && !port_masked[p]));
+
+    // A live change other than a death has closed its group by the time it
+    // takes effect
+    a_group_closed :
+    assert property ($past(checking) && live_q[p] != $past(live_q[p])
+        && !($past(live_q[p]) && $past(link_dead[p] || port_masked[p]))
+        |-> vc0_closing[$past(config_q.link_group[p])]);
 
     // Restart window length
     a_restart :

@@ -65,8 +65,20 @@ module hmk_outq_chk #(
   assert property (@(posedge clk) disable iff (!checking) spend |-> available[spend_vc])
   else $error("hmk_outq_chk: spend without a credit");
 
+  // A dropping output grants without a credit and refunds each flit when it
+  // drops it, so its counts may run ahead by the flits still in flight
+  localparam int unsigned DROP_SLACK = FIFO_DEPTH + LANE_DEPTH + 4;
+
+  logic [1:0] dead_past;
+
+  always @(posedge clk) dead_past <= {dead_past[0], dead};
+
+  logic dropping;
+  assign dropping = dead || (|dead_past);
+
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
-    assert property (@(posedge clk) disable iff (!checking) count[v] <= CREDIT_W'(RESERVED + SHARED))
+    assert property (@(posedge clk) disable iff (!checking)
+        count[v] <= CREDIT_W'(RESERVED + SHARED + (dropping ? DROP_SLACK : 0)))
     else $error("hmk_outq_chk: VC %0d mirror beyond the buffer", v);
 
     // The registered pool share must match the count it is summed with
@@ -75,7 +87,8 @@ module hmk_outq_chk #(
     else $error("hmk_outq_chk: VC %0d pool share out of step with its count", v);
   end
 
-  assert property (@(posedge clk) disable iff (!checking) shared <= TOTAL_W'(SHARED))
+  assert property (@(posedge clk) disable iff (!checking)
+      shared <= TOTAL_W'(SHARED + (dropping ? NUM_VCS * DROP_SLACK : 0)))
   else $error("hmk_outq_chk: shared pool overdrawn");
 
 endmodule

@@ -19,6 +19,10 @@ module hmk_fault (
     input logic [hmk_pkg::NUM_PORTS-1:0] vc0_return,
     input logic [hmk_pkg::NUM_PORTS-1:0] vc0_load,
     input logic [hmk_pkg::NUM_PORTS-1:0][hmk_pkg::HELD_W-1:0] vc0_held,
+    input logic [hmk_pkg::NUM_PORTS-1:0] vc0_release,
+    input logic [hmk_pkg::NUM_PORTS-1:0] route_no_port,
+    input logic [hmk_pkg::NUM_PORTS-1:0][1:0] dead_heads,
+    output logic [hmk_pkg::NUM_PORTS-1:0] no_port_event,
     output logic [hmk_pkg::NUM_PORTS-1:0] port_masked,
     output logic [hmk_pkg::NUM_PORTS-1:0] port_dead,
     output logic [hmk_pkg::NUM_PORTS-1:0] port_up,
@@ -31,8 +35,9 @@ module hmk_fault (
   localparam int unsigned CFG_W = $bits(cfg_t);
   localparam int unsigned RESTART_CYCLES = 16;
   localparam int unsigned RESTART_W = $clog2(RESTART_CYCLES + 1);
-  localparam int unsigned QUIET_CYCLES = 8;
-  localparam int unsigned QUIET_W = $clog2(QUIET_CYCLES + 1);
+  localparam int unsigned SETTLE_CYCLES = 2;
+  localparam int unsigned SETTLE_W = $clog2(SETTLE_CYCLES + 1);
+  localparam int unsigned BACKLOG_W = 4;
 
   typedef struct packed {
     logic                 masked;
@@ -75,10 +80,10 @@ module hmk_fault (
   logic [NUM_PORTS-1:0] live_d;
   logic [NUM_PORTS-1:0] live_q;
   logic                 corrected_q;
-  logic [NUM_PORTS-1:0] reopen;
   logic                 vc0_mismatch;
   logic                 live_mismatch;
   logic                 timeout_mismatch;
+  logic                 drop_mismatch;
 
   // ---------------------------------------------------------------------------
   // Configuration register file
@@ -108,7 +113,6 @@ module hmk_fault (
   assign link_up[0]         = 1'b1;
   assign link_dead[0]       = 1'b0;
   assign port_masked[0]     = 1'b0;
-  assign reopen[0]          = 1'b0;
   assign port_dead[0]       = 1'b0;
   assign port_restarting[0] = 1'b0;
   assign state_mismatch[0]  = 1'b0;
@@ -164,7 +168,6 @@ module hmk_fault (
         .mismatch(state_mismatch[p])
     );
 
-    assign reopen[p]          = state_q.masked && !state_d.masked;
     assign port[p].restart    = (state_q.restart_count != '0);
     assign port_masked[p]     = state_q.masked;
     assign port_dead[p]       = state_q.dead;
@@ -199,73 +202,153 @@ module hmk_fault (
   // VC0 of a link group
   // ---------------------------------------------------------------------------
 
-  // VC0 flits sent and not yet credited, per port. It follows the same spends,
-  // returns and restarts as the output credit mirror, so it is zero exactly
-  // when every VC0 flit sent on the port has left the neighbor's buffer.
+  // outstanding: VC0 flits sent and not yet credited, following the same
+  // spends, returns and restarts as the output credit mirror. copy: the part
+  // of it sent before the group closed. inflow: VC0 flits received before
+  // the link left up and not yet credited back.
   typedef struct packed {
-    logic [NUM_PORTS-1:0][HELD_W-1:0]  outstanding;
-    logic [NUM_PORTS-1:0]              closing;
-    logic [NUM_PORTS-1:0][QUIET_W-1:0] quiet_count;
+    logic [NUM_PORTS-1:0][HELD_W-1:0]   outstanding;
+    logic [NUM_PORTS-1:0][HELD_W-1:0]   copy;
+    logic [NUM_PORTS-1:0][HELD_W-1:0]   inflow;
+    logic [NUM_PORTS-1:0]               was_up;
+    logic [NUM_PORTS-1:0]               closing;
+    logic [NUM_PORTS-1:0]               claimed;
+    logic [NUM_PORTS-1:0][SETTLE_W-1:0] settle;
   } vc0_state_t;
 
-  vc0_state_t                 vc0_q;
-  vc0_state_t                 vc0_d;
-  logic       [NUM_PORTS-1:0] carrier_quiet;
-  logic       [NUM_PORTS-1:0] group_quiet;
-  logic       [NUM_PORTS-1:0] group_reopen;
+  vc0_state_t                             vc0_q;
+  vc0_state_t                             vc0_d;
+  logic       [NUM_PORTS-1:0]             live_change;
+  logic       [NUM_PORTS-1:0]             close_now;
+  logic       [NUM_PORTS-1:0]             refresh;
+  logic       [NUM_PORTS-1:0]             copy_busy;
+  logic       [NUM_PORTS-1:0]             claim_now;
+  logic       [NUM_PORTS-1:0]             claim;
+  logic       [NUM_PORTS-1:0][PORT_W-1:0] claim_port;
+  logic       [NUM_PORTS-1:0][HELD_W-1:0] inflow_held;
+  logic       [NUM_PORTS-1:0][HELD_W-1:0] outstanding_next;
+  logic       [NUM_PORTS-1:0][HELD_W-1:0] copy_next;
+  logic       [NUM_PORTS-1:0][HELD_W-1:0] inflow_next;
+  logic       [NUM_PORTS-1:0]             closing_next;
+  logic       [NUM_PORTS-1:0][SETTLE_W-1:0] settle_next;
+  logic                                   group_write;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_claim
+    assign claim[p]       = timeout[p].vc0_claim;
+    assign claim_port[p]  = timeout[p].vc0_claim_port;
+    assign inflow_held[p] = port[p].held[VC_CONTROL];
+  end
+
+  // Flits sent and not yet credited
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      outstanding_next[p] = vc0_q.outstanding[p];
+      if (p == 0) begin
+        outstanding_next[p] = '0;
+      end else if (vc0_load[p]) begin
+        outstanding_next[p] = vc0_held[p];
+      end else if (vc0_spend[p] && !vc0_return[p]) begin
+        outstanding_next[p] = vc0_q.outstanding[p] + 1'b1;
+      end else if (!vc0_spend[p] && vc0_return[p] && vc0_q.outstanding[p] != '0) begin
+        outstanding_next[p] = vc0_q.outstanding[p] - 1'b1;
+      end
+    end
+  end
+
+  // Close events. A live bit that falls with the port's own death decision
+  // moves VC0 at once, because the dead output drops and counts what was
+  // committed to it.
+  assign group_write = cfg_we && (cfg_wmask.link_group != '0);
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      vc0_d.outstanding[p] = vc0_q.outstanding[p];
-      if (p == 0) begin
-        vc0_d.outstanding[p] = '0;
-      end else if (vc0_load[p]) begin
-        vc0_d.outstanding[p] = vc0_held[p];
-      end else if (vc0_spend[p] && !vc0_return[p]) begin
-        vc0_d.outstanding[p] = vc0_q.outstanding[p] + 1'b1;
-      end else if (!vc0_spend[p] && vc0_return[p] && vc0_q.outstanding[p] != '0) begin
-        vc0_d.outstanding[p] = vc0_q.outstanding[p] - 1'b1;
-      end
-      carrier_quiet[p] = (vc0_q.outstanding[p] == '0) && !vc0_spend[p];
+      live_change[p] = (p != 0) && (live_d[p] != live_q[p])
+          && !(live_q[p] && (link_dead[p] || port_masked[p]));
     end
-  end
-
-  // A port that is not live carries no VC0, and its count waits for the
-  // restart of its mirror.
-  always_comb begin
     for (int g = 0; g < NUM_PORTS; g++) begin
-      group_quiet[g]  = 1'b1;
-      group_reopen[g] = 1'b0;
+      close_now[g] = group_write;
+      claim_now[g] = 1'b0;
+      copy_busy[g] = 1'b0;
       for (int p = 1; p < NUM_PORTS; p++) begin
         if (config_q.link_group[p] == PORT_W'(g)) begin
-          group_quiet[g]  = group_quiet[g] && (carrier_quiet[p] || !live_q[p]);
-          group_reopen[g] = group_reopen[g] || reopen[p];
+          close_now[g] = close_now[g] || live_change[p];
+          copy_busy[g] = copy_busy[g] || (vc0_q.copy[p] != '0);
+        end
+      end
+      for (int q = 0; q < NUM_PORTS; q++) begin
+        if (claim[q] && config_q.link_group[claim_port[q]] == PORT_W'(g)) begin
+          claim_now[g] = 1'b1;
+        end
+      end
+      refresh[g] = close_now[g] || (vc0_q.closing[g] && vc0_q.claimed[g]);
+    end
+  end
+
+  // Copies taken at the close, and taken again while a head routed before the
+  // close still holds a claim, so that they cover its flits
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      copy_next[p] = vc0_q.copy[p];
+      if (refresh[config_q.link_group[p]]) begin
+        copy_next[p] = outstanding_next[p];
+      end else if (vc0_load[p]) begin
+        if (vc0_held[p] < vc0_q.copy[p]) begin
+          copy_next[p] = vc0_held[p];
+        end
+      end else if (vc0_return[p] && vc0_q.copy[p] != '0) begin
+        copy_next[p] = vc0_q.copy[p] - 1'b1;
+      end
+      if (p == 0 || !link_up[p]) begin
+        copy_next[p] = '0;
+      end
+    end
+  end
+
+  // The group opens after SETTLE_CYCLES with no claim and no copy left. The
+  // claims are registered, and the settle time covers a head acknowledged in
+  // the cycle the close took effect.
+  always_comb begin
+    closing_next = vc0_q.closing;
+    settle_next  = vc0_q.settle;
+    for (int g = 0; g < NUM_PORTS; g++) begin
+      if (close_now[g]) begin
+        closing_next[g] = 1'b1;
+        settle_next[g]  = SETTLE_W'(SETTLE_CYCLES);
+      end else if (vc0_q.closing[g]) begin
+        if (vc0_q.claimed[g] || copy_busy[g]) begin
+          settle_next[g] = SETTLE_W'(SETTLE_CYCLES);
+        end else if (vc0_q.settle[g] != '0) begin
+          settle_next[g] = vc0_q.settle[g] - 1'b1;
+        end else begin
+          closing_next[g] = 1'b0;
         end
       end
     end
   end
 
-  // A re-enable closes the group's VC0 for at least QUIET_CYCLES. It opens
-  // again after that many cycles in a row with no VC0 flit outstanding on any
-  // live port of the group. Heads acknowledged before the hold took effect
-  // are granted within that run, because VC0 wins every switch stage.
+  // Receiver hold. The held count already excludes the credit sent in the
+  // same cycle, so the release of that cycle is not subtracted again.
   always_comb begin
-    vc0_d.closing     = vc0_q.closing;
-    vc0_d.quiet_count = vc0_q.quiet_count;
-    for (int g = 0; g < NUM_PORTS; g++) begin
-      if (group_reopen[g]) begin
-        vc0_d.closing[g]     = 1'b1;
-        vc0_d.quiet_count[g] = QUIET_W'(QUIET_CYCLES);
-      end else if (vc0_q.closing[g]) begin
-        if (!group_quiet[g]) begin
-          vc0_d.quiet_count[g] = QUIET_W'(QUIET_CYCLES);
-        end else if (vc0_q.quiet_count[g] != '0) begin
-          vc0_d.quiet_count[g] = vc0_q.quiet_count[g] - 1'b1;
-        end else begin
-          vc0_d.closing[g] = 1'b0;
-        end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      inflow_next[p] = vc0_q.inflow[p];
+      if (p == 0 || port_restarting[p]) begin
+        inflow_next[p] = '0;
+      end else if (vc0_q.was_up[p] && !link_up[p]) begin
+        inflow_next[p] = inflow_held[p];
+      end else if (vc0_release[p] && vc0_q.inflow[p] != '0) begin
+        inflow_next[p] = vc0_q.inflow[p] - 1'b1;
       end
     end
+  end
+
+  always_comb begin
+    vc0_d.outstanding = outstanding_next;
+    vc0_d.copy        = copy_next;
+    vc0_d.inflow      = inflow_next;
+    vc0_d.was_up      = link_up;
+    vc0_d.closing     = closing_next;
+    vc0_d.claimed     = claim_now;
+    vc0_d.settle      = settle_next;
   end
 
   hmk_tmr_reg #(
@@ -280,7 +363,52 @@ module hmk_fault (
       .mismatch(vc0_mismatch)
   );
 
+  always_comb begin
+    for (int q = 0; q < NUM_PORTS; q++) begin
+      cfg.vc0_inflow_hold[q] = 1'b0;
+      for (int p = 1; p < NUM_PORTS; p++) begin
+        if (p != q && config_q.link_group[p] == config_q.link_group[q]
+            && vc0_q.inflow[p] != '0) begin
+          cfg.vc0_inflow_hold[q] = 1'b1;
+        end
+      end
+    end
+  end
+
   assign cfg.vc0_closing = vc0_q.closing;
+
+  // ---------------------------------------------------------------------------
+  // Drops without a live port
+  // ---------------------------------------------------------------------------
+
+  // DROP_NO_PORT of a port counts its own routing drops and the heads its
+  // dropping output discarded. Up to three events arrive in a cycle, and the
+  // counter takes one, so the rest wait in a backlog.
+  logic [NUM_PORTS-1:0][BACKLOG_W-1:0] backlog_q;
+  logic [NUM_PORTS-1:0][BACKLOG_W-1:0] backlog_d;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      logic [BACKLOG_W:0] total;
+      total = (BACKLOG_W + 1)'(backlog_q[p]) + (BACKLOG_W + 1)'(route_no_port[p])
+          + (BACKLOG_W + 1)'(dead_heads[p]);
+      no_port_event[p] = (total != '0);
+      total = total - (BACKLOG_W + 1)'(no_port_event[p]);
+      backlog_d[p] = total[BACKLOG_W] ? '1 : total[BACKLOG_W-1:0];
+    end
+  end
+
+  hmk_tmr_reg #(
+      .WIDTH      ($bits(backlog_q)),
+      .RESET_VALUE('0)
+  ) u_backlog (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .d       (backlog_d),
+      .q       (backlog_q),
+      .mismatch(drop_mismatch)
+  );
 
   // ---------------------------------------------------------------------------
   // Packet timeout
@@ -303,7 +431,7 @@ module hmk_fault (
       corrected_q <= 1'b0;
     end else begin
       corrected_q <= config_mismatch || (|state_mismatch) || live_mismatch || timeout_mismatch
-          || vc0_mismatch || upset_corrected;
+          || vc0_mismatch || drop_mismatch || upset_corrected;
     end
   end
 

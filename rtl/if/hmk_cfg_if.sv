@@ -11,10 +11,14 @@ interface hmk_cfg_if;
   // Enabled, link up and not masked
   logic [NUM_PORTS-1:0] port_live;
 
-  // Indexed by link group: VC0 heads routed into the group are held while a
-  // re-enabled link waits for the group's VC0 to drain
+  // Indexed by link group: table-addressed VC0 heads routed into the group
+  // wait while the group is closed
   logic [NUM_PORTS-1:0] vc0_closing;
 
-  modport fault(output cfg, output port_live, output vc0_closing);
-  modport unit(input cfg, input port_live, input vc0_closing);
+  // Indexed by input port: table-addressed VC0 heads arriving on the port
+  // wait while another link of its group drains what it received
+  logic [NUM_PORTS-1:0] vc0_inflow_hold;
+
+  modport fault(output cfg, output port_live, output vc0_closing, output vc0_inflow_hold);
+  modport unit(input cfg, input port_live, input vc0_closing, input vc0_inflow_hold);
 endinterface

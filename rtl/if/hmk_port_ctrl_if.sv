@@ -27,6 +27,7 @@ interface hmk_port_ctrl_if;
       input link_dead,
       input link_retrain,
       output restart,
-      input restart_req
+      input restart_req,
+      input held
   );
 endinterface

@@ -277,8 +277,10 @@ module hmk_route #(
       end
     end
 
-    // A VC0 head waits while its group moves VC0 back to a re-enabled link
-    assign closed[v]  = (v == VC_CONTROL) && cfg.vc0_closing[cfg.cfg.link_group[fixed_target]];
+    // A table-addressed VC0 head waits while its group is closed, and while
+    // another link of its arrival group drains what it received
+    assign closed[v] = (v == VC_CONTROL)
+        && (cfg.vc0_closing[cfg.cfg.link_group[fixed_target]] || cfg.vc0_inflow_hold[PORT]);
 
     assign fixed_ok   = cfg.port_live[fixed_target] || (|group_live);
     assign fixed_port = cfg.port_live[fixed_target] ? fixed_target : encode(lowest(group_live));
@@ -481,6 +483,11 @@ module hmk_route #(
       endcase
     end
   end
+
+  // Group claim of the VC0 record, requested or acknowledged
+  assign timeout.vc0_claim = table_q[VC_CONTROL] && ((state_q[VC_CONTROL] == STATE_ROUTED
+      && valid_q[VC_CONTROL]) || state_q[VC_CONTROL] == STATE_ACKED);
+  assign timeout.vc0_claim_port = port_q[VC_CONTROL];
 
   // An abort withdraws the route in its own cycle, because the head it
   // belonged to has already been removed from the buffer.

@@ -24,6 +24,7 @@ module hmk_outq #(
     output logic                  [hmk_pkg::ESTIMATE_W-1:0] estimate,
     output logic                  [    hmk_pkg::HINT_W-1:0] hint,
     output hmk_pkg::outq_events_t                           events,
+    output logic                  [                    1:0] dead_heads,
     output logic                                            vote_corrected
 );
 
@@ -183,7 +184,10 @@ module hmk_outq #(
   logic                                                      lane_room;
   logic                                                      fifo_room;
 
-  assign dead = (PORT != MGMT_PORT) && !cfg.port_live[PORT];
+  // From the death decision on, and while the link is down or restarting,
+  // every flit is dropped. A port that is only disabled finishes what was
+  // committed to it.
+  assign dead = (PORT != MGMT_PORT) && !cfg.port_live[PORT] && cfg.cfg.port_enable[PORT];
 
   // ---------------------------------------------------------------------------
   // Head rewrite
@@ -737,7 +741,35 @@ module hmk_outq #(
       .mismatch(flag_mismatch)
   );
 
-  assign credit.available = available_q & {NUM_VCS{!mirror.load}};
+  // The small-build switch grants a flit only on this flag, so a dropping
+  // output offers every VC with staging room and drains at once. The large
+  // build passes such flits at the subswitch and keeps the mirror flag.
+  localparam bit FREE_PASS = NUM_PORTS <= GROUP_SIZE;
+
+  logic [NUM_VCS-1:0] free_d;
+  logic [NUM_VCS-1:0] free_q;
+  logic               free_mismatch;
+
+  always_comb begin
+    for (int v = 0; v < NUM_VCS; v++) begin
+      free_d[v] = FREE_PASS && ((v == VC_CONTROL) ? lane_room : fifo_room);
+    end
+  end
+
+  hmk_tmr_reg #(
+      .WIDTH      (NUM_VCS),
+      .RESET_VALUE('0)
+  ) u_free (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .d       (free_d),
+      .q       (free_q),
+      .mismatch(free_mismatch)
+  );
+
+  assign credit.available = (FREE_PASS && dead) ? free_q
+      : (available_q & {NUM_VCS{!mirror.load}});
   assign credit.room      = {fifo_room, lane_room};
   assign tx.coming        = in.coming;
 
@@ -782,6 +814,32 @@ module hmk_outq #(
     events_d.leave_vc0 = events_d.leave && (sent_vc == VC_W'(VC_CONTROL));
   end
 
+  // Heads dropped at a dropping output, counted in DROP_NO_PORT
+  logic [1:0] dead_heads_d;
+  logic       heads_mismatch;
+
+  always_comb begin
+    dead_heads_d = '0;
+    for (int s = 0; s < SOURCES; s++) begin
+      if (source_consumed[s] && source_discard[s] && !source_tag[s].drop
+          && is_start_kind(source_flit[s].kind)) begin
+        dead_heads_d = dead_heads_d + 2'd1;
+      end
+    end
+  end
+
+  hmk_tmr_reg #(
+      .WIDTH      (2),
+      .RESET_VALUE('0)
+  ) u_dead_heads (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .d       (dead_heads_d),
+      .q       (dead_heads),
+      .mismatch(heads_mismatch)
+  );
+
   // The pulses are registered, so the counters see them a cycle late and the
   // decoder stays off the output.
   hmk_tmr_reg #(
@@ -801,7 +859,8 @@ module hmk_outq #(
   // ===========================================================================
 
   assign vote_corrected = check_mismatch || send_mismatch || mirror_mismatch || pulse_mismatch
-      || over_mismatch || flag_mismatch || events_mismatch || (|fix_mismatch)
+      || over_mismatch || flag_mismatch || free_mismatch || events_mismatch || heads_mismatch
+      || (|fix_mismatch)
       || (|queue_corrected);
 
 endmodule

@@ -43,6 +43,14 @@ module hmk_fault_tb;
   logic [P-1:0][NUM_VCS-1:0] hold;
   logic [P-1:0][NUM_VCS-1:0] truncate;
 
+  logic [P-1:0]                           claim;
+  logic [P-1:0][PORT_W-1:0]               claim_port;
+  logic [P-1:0][NUM_VCS-1:0][HELD_W-1:0]  held_in;
+  logic [P-1:0]                           vc0_release;
+  logic [P-1:0]                           route_no_port;
+  logic [P-1:0][1:0]                      dead_heads;
+  logic [P-1:0]                           no_port_event;
+
   hmk_cfg_if cfg_bus ();
   hmk_port_ctrl_if port_bus[P] ();
   hmk_timeout_if timeout_bus[P] ();
@@ -61,7 +69,9 @@ module hmk_fault_tb;
     assign port_bus[p].link_dead    = link_dead[p];
     assign port_bus[p].link_retrain = 1'b0;
     assign port_bus[p].restart_req  = restart_req[p];
-    assign port_bus[p].held         = '0;
+    assign port_bus[p].held         = held_in[p];
+    assign timeout_bus[p].vc0_claim = claim[p];
+    assign timeout_bus[p].vc0_claim_port = claim_port[p];
     assign restart_seen[p]          = port_bus[p].restart;
     assign timeout_bus[p].busy      = busy[p];
     assign timeout_bus[p].forward   = forward[p];
@@ -91,6 +101,10 @@ module hmk_fault_tb;
       .vc0_return     (vc0_return),
       .vc0_load       (vc0_load),
       .vc0_held       (vc0_held),
+      .vc0_release    (vc0_release),
+      .route_no_port  (route_no_port),
+      .dead_heads     (dead_heads),
+      .no_port_event  (no_port_event),
       .port_masked    (port_masked),
       .port_dead      (port_dead),
       .port_up        (port_up),
@@ -176,6 +190,12 @@ module hmk_fault_tb;
     vc0_return    = '0;
     vc0_load      = '0;
     vc0_held      = '0;
+    claim         = '0;
+    claim_port    = '0;
+    held_in       = '0;
+    vc0_release   = '0;
+    route_no_port = '0;
+    dead_heads    = '0;
     step(4);
     rst_n = 1'b1;
     step(2);
@@ -557,34 +577,102 @@ module hmk_fault_tb;
   // VC0 return to a re-enabled group link
   // ---------------------------------------------------------------------------
 
-  localparam int QUIET_RUN = 8;
+  // ---------------------------------------------------------------------------
+  // VC0 across a link group
+  // ---------------------------------------------------------------------------
+
+  // The group opens two cycles after its last claim and copy have gone, and
+  // the registered state adds up to two more
+  localparam int SETTLE_RUN = 2;
+  localparam int OPEN_SLACK = 3;
+
+  task automatic set_groups(input int unsigned first, input int unsigned last,
+                            input int unsigned group);
+    cfg_t mask;
+    cfg_t data;
+    mask = '0;
+    data = '0;
+    for (int p = first; p <= last; p++) begin
+      mask.link_group[p] = '1;
+      data.link_group[p] = PORT_W'(group);
+    end
+    write_config(mask, data);
+  endtask
+
+  task automatic set_enable(input int unsigned port, input bit value);
+    cfg_t mask;
+    cfg_t data;
+    mask = '0;
+    data = '0;
+    mask.port_enable[port] = 1'b1;
+    data.port_enable[port] = value;
+    write_config(mask, data);
+  endtask
+
+  task automatic pulse_spend(input int unsigned port, input int unsigned count);
+    repeat (count) begin
+      vc0_spend[port] = 1'b1;
+      step();
+    end
+    vc0_spend[port] = 1'b0;
+  endtask
+
+  task automatic pulse_return(input int unsigned port, input int unsigned count);
+    repeat (count) begin
+      vc0_return[port] = 1'b1;
+      step();
+    end
+    vc0_return[port] = 1'b0;
+  endtask
+
+  // Cycles until the group opens, or -1
+  task automatic wait_open(input int unsigned group, input int limit, output int waited);
+    waited = 0;
+    while (cfg_bus.vc0_closing[group] && waited <= limit) begin
+      step();
+      waited++;
+    end
+    if (cfg_bus.vc0_closing[group]) waited = -1;
+  endtask
+
+  // The close must be visible no later than the live change of the port
+  task automatic expect_close(input string label, input int unsigned port,
+                              input int unsigned group, input bit live_after);
+    int waited;
+    waited = 0;
+    while (cfg_bus.port_live[port] != live_after && waited < 10) begin
+      step();
+      waited++;
+      if (cfg_bus.port_live[port] == live_after && !cfg_bus.vc0_closing[group])
+        fail($sformatf("%s: port %0d changed live before group %0d closed", label, port, group));
+    end
+    if (cfg_bus.port_live[port] != live_after)
+      fail($sformatf("%s: port %0d live did not change", label, port));
+    if (!cfg_bus.vc0_closing[group]) fail($sformatf("%s: group %0d not closed", label, group));
+  endtask
+
+  task automatic expect_open(input string label, input int unsigned group, input int low,
+                             input int high);
+    int waited;
+    wait_open(group, high + 20, waited);
+    if (waited < 0) fail($sformatf("%s: group %0d never opened", label, group));
+    else if (waited < low || waited > high)
+      fail($sformatf("%s: group %0d opened after %0d cycles, expected %0d to %0d", label, group,
+                     waited, low, high));
+  endtask
 
   // Group 1 holds ports 1 and 2. Port 1 carries VC0 while port 2 is dead.
   task automatic test_vc0_return();
-    cfg_t mask;
-    cfg_t data;
-    int   waited;
-    mask = '0;
-    data = '0;
-    mask.link_group[1] = '1;
-    mask.link_group[2] = '1;
-    data.link_group[1] = PORT_W'(1);
-    data.link_group[2] = PORT_W'(1);
-    write_config(mask, data);
+    set_groups(1, 2, 1);
     link_up = '1;
     step(3);
 
     // Five VC0 flits outstanding on port 1
-    for (int i = 0; i < 5; i++) begin
-      vc0_spend[1] = 1'b1;
-      step();
-    end
-    vc0_spend[1] = 1'b0;
+    pulse_spend(1, 5);
 
-    // A death moves VC0 at once, so the group never closes
+    // A death moves VC0 at once, so the group never closes. The link holds
+    // its dead flag until it is up again.
     link_dead[2] = 1'b1;
-    step();
-    link_dead[2] = 1'b0;
     link_up[2]   = 1'b0;
     for (int c = 0; c < 40; c++) begin
       if (cfg_bus.vc0_closing != '0) fail("group closed on a death");
@@ -592,9 +680,10 @@ module hmk_fault_tb;
     end
 
     // Port 2 retrains with three VC0 flits still held by its neighbor
-    link_up[2]  = 1'b1;
-    vc0_load[2] = 1'b1;
-    vc0_held[2] = HELD_W'(3);
+    link_dead[2] = 1'b0;
+    link_up[2]   = 1'b1;
+    vc0_load[2]  = 1'b1;
+    vc0_held[2]  = HELD_W'(3);
     step();
     vc0_load[2] = 1'b0;
     vc0_held[2] = '0;
@@ -605,52 +694,228 @@ module hmk_fault_tb;
     port_reenable[2] = 1'b1;
     step();
     port_reenable[2] = 1'b0;
-    waited = 0;
-    while (!cfg_bus.port_live[2] && waited < 10) begin
-      if (cfg_bus.port_live[2] && !cfg_bus.vc0_closing[1]) fail("port 2 live before the close");
-      step();
-      waited++;
-    end
-    if (!cfg_bus.vc0_closing[1]) fail("group 1 not closed at the re-enable");
+    expect_close("re-enable", 2, 1, 1'b1);
     if ((cfg_bus.vc0_closing & ~P'(2)) != '0) fail("another group closed");
 
-    // Closed while any VC0 flit is outstanding on a live port of the group
+    // A flit sent after the close by a packet that held no claim is not
+    // waited for
+    pulse_spend(1, 1);
+
+    // Closed while a flit counted at the close is outstanding
     for (int i = 0; i < 5; i++) begin
       step(20);
-      vc0_return[1] = 1'b1;
-      step();
-      vc0_return[1] = 1'b0;
-      if (!cfg_bus.vc0_closing[1])
-        fail($sformatf("opened with %0d flits left on port 1", 4 - i + 3));
+      pulse_return(1, 1);
+      if (!cfg_bus.vc0_closing[1]) fail($sformatf("opened with %0d flits left", 5 - i + 3));
     end
     for (int i = 0; i < 3; i++) begin
       step(20);
       if (!cfg_bus.vc0_closing[1]) fail("opened with flits left on port 2");
-      if (i == 1) begin
-        // A spend in the quiet run restarts it
-        vc0_spend[1] = 1'b1;
-        step();
-        vc0_spend[1] = 1'b0;
-        step(3);
-        vc0_return[1] = 1'b1;
-        step();
+      pulse_return(2, 1);
+    end
+    expect_open("after the last credit", 1, SETTLE_RUN, SETTLE_RUN + OPEN_SLACK);
+  endtask
+
+  // Every change of the live set other than a death closes the group
+  task automatic test_group_close();
+    int waited;
+    set_groups(1, 2, 1);
+    set_groups(3, 4, 3);
+    link_up = '1;
+    step(4);
+    if (cfg_bus.vc0_closing != '0) fail("closed after the group write settled");
+
+    set_enable(2, 1'b0);
+    expect_close("PORT_ENABLE cleared", 2, 1, 1'b0);
+    if (cfg_bus.vc0_closing[3]) fail("PORT_ENABLE cleared: group 3 closed");
+    expect_open("PORT_ENABLE cleared", 1, 0, SETTLE_RUN + OPEN_SLACK);
+
+    set_enable(2, 1'b1);
+    expect_close("PORT_ENABLE set", 2, 1, 1'b1);
+    expect_open("PORT_ENABLE set", 1, 0, SETTLE_RUN + OPEN_SLACK);
+
+    // Peer restart or one-way failure seen by the peer: the link retrains
+    // without a death here
+    link_up[1] = 1'b0;
+    expect_close("retrain", 1, 1, 1'b0);
+    expect_open("retrain", 1, 0, SETTLE_RUN + OPEN_SLACK);
+    link_up[1] = 1'b1;
+    expect_close("link up unmasked", 1, 1, 1'b1);
+    expect_open("link up unmasked", 1, 0, SETTLE_RUN + OPEN_SLACK);
+
+    port_restart[2] = 1'b1;
+    step();
+    port_restart[2] = 1'b0;
+    expect_close("port restart", 2, 1, 1'b0);
+    step(RESTART_CYCLES + 4);
+    if (!cfg_bus.port_live[2]) fail("port 2 not live after its restart");
+    expect_open("port restart", 1, 0, SETTLE_RUN + OPEN_SLACK);
+
+    // A death does not close its group
+    link_dead[3] = 1'b1;
+    link_up[3]   = 1'b0;
+    for (int c = 0; c < 20; c++) begin
+      if (cfg_bus.vc0_closing[3]) fail("death closed group 3");
+      step();
+    end
+    if (cfg_bus.port_live[3]) fail("port 3 live after its death");
+
+    // A group write closes every group
+    set_groups(4, 4, 1);
+    if (!cfg_bus.vc0_closing[1] || !cfg_bus.vc0_closing[3])
+      fail($sformatf("group write: closing %b", cfg_bus.vc0_closing));
+    wait_open(1, 20, waited);
+    if (waited < 0) fail("group write: group 1 never opened");
+  endtask
+
+  // A head that claims a VC0 output of the group at the close keeps it closed,
+  // and its own flits are waited for
+  task automatic test_group_claim();
+    set_groups(1, 2, 1);
+    link_up = '1;
+    step(3);
+    pulse_spend(1, 4);
+
+    // Input 5 claims port 1, input 6 claims port 3 of another group
+    claim[5]      = 1'b1;
+    claim_port[5] = PORT_W'(1);
+    claim[6]      = 1'b1;
+    claim_port[6] = PORT_W'(3);
+    step();
+    set_enable(2, 1'b0);
+    expect_close("claim", 2, 1, 1'b0);
+    pulse_return(1, 4);
+    step(10);
+    if (!cfg_bus.vc0_closing[1]) fail("opened while a claim was held");
+
+    // The claimed head is granted and its claim ends a cycle later
+    pulse_spend(1, 1);
+    claim[5] = 1'b0;
+    step(10);
+    if (!cfg_bus.vc0_closing[1]) fail("opened before the claimed head was credited");
+    pulse_return(1, 1);
+    expect_open("claim", 1, SETTLE_RUN, SETTLE_RUN + OPEN_SLACK);
+    claim[6] = 1'b0;
+  endtask
+
+  // Path-addressed traffic after the close keeps flits outstanding all the
+  // time, and the group still opens once the flits of the close are back
+  task automatic test_group_path();
+    int waited;
+    set_groups(1, 2, 1);
+    link_up = '1;
+    step(3);
+    pulse_spend(1, 3);
+    set_enable(2, 1'b0);
+    expect_close("path", 2, 1, 1'b0);
+    waited = 0;
+    fork
+      begin
+        for (int c = 0; c < 200; c++) begin
+          vc0_spend[1]  = 1'b1;
+          vc0_return[1] = (c % 10) == 9;
+          step();
+        end
+        vc0_spend[1]  = 1'b0;
         vc0_return[1] = 1'b0;
       end
-      vc0_return[2] = 1'b1;
-      step();
-      vc0_return[2] = 1'b0;
-    end
+      begin
+        while (cfg_bus.vc0_closing[1] && waited < 200) begin
+          step();
+          waited++;
+        end
+      end
+    join
+    if (cfg_bus.vc0_closing[1] || waited >= 200)
+      fail("group held closed by path traffic sent after the close");
+    else if (waited < 29 + SETTLE_RUN || waited > 30 + SETTLE_RUN + OPEN_SLACK)
+      fail($sformatf("path: opened after %0d cycles, expected %0d to %0d", waited,
+                     29 + SETTLE_RUN, 30 + SETTLE_RUN + OPEN_SLACK));
+  endtask
 
-    // Opens after the quiet run and not before
-    waited = 0;
-    while (cfg_bus.vc0_closing[1] && waited < 4 * QUIET_RUN) begin
+  // A port whose link leaves up holds VC0 arriving on the other ports of its
+  // group until the VC0 flits it held have left
+  task automatic test_inflow();
+    set_groups(1, 3, 1);
+    link_up = '1;
+    step(3);
+    if (cfg_bus.vc0_inflow_hold != '0) fail("inflow hold before any change");
+
+    held_in[1][VC_CONTROL] = HELD_W'(4);
+    held_in[1][2] = HELD_W'(9);
+    link_up[1] = 1'b0;
+    step(2);
+    if (cfg_bus.vc0_inflow_hold !== P'(12))
+      fail($sformatf("inflow hold %b, expected ports 2 and 3", cfg_bus.vc0_inflow_hold));
+    held_in[1][VC_CONTROL] = '0;
+
+    // Credits of another VC do not count
+    for (int i = 0; i < 3; i++) begin
+      step(5);
+      vc0_release[1] = 1'b1;
       step();
-      waited++;
+      vc0_release[1] = 1'b0;
+      if (cfg_bus.vc0_inflow_hold[2] !== 1'b1) fail($sformatf("released after %0d credits", i + 1));
     end
-    if (cfg_bus.vc0_closing[1]) fail("group 1 never opened");
-    if (waited < QUIET_RUN - 1 || waited > QUIET_RUN + 2)
-      fail($sformatf(
-           "group opened %0d cycles after the last credit, expected %0d", waited, QUIET_RUN));
+    step(5);
+    vc0_release[1] = 1'b1;
+    step();
+    vc0_release[1] = 1'b0;
+    step();
+    if (cfg_bus.vc0_inflow_hold != '0)
+      fail($sformatf("inflow hold %b after the fourth credit", cfg_bus.vc0_inflow_hold));
+
+    // A restart flushes the buffer and ends the hold
+    link_up[1] = 1'b1;
+    step(2);
+    held_in[2][VC_CONTROL] = HELD_W'(7);
+    link_dead[2] = 1'b1;
+    link_up[2] = 1'b0;
+    step(2);
+    if (!cfg_bus.vc0_inflow_hold[1] || !cfg_bus.vc0_inflow_hold[3] || cfg_bus.vc0_inflow_hold[2])
+      fail($sformatf("death of port 2: inflow hold %b", cfg_bus.vc0_inflow_hold));
+    held_in[2][VC_CONTROL] = '0;
+    port_restart[2] = 1'b1;
+    step();
+    port_restart[2] = 1'b0;
+    step(2);
+    if (cfg_bus.vc0_inflow_hold != '0)
+      fail($sformatf("inflow hold %b after the restart", cfg_bus.vc0_inflow_hold));
+  endtask
+
+  // Routing drops and heads dropped at the output share DROP_NO_PORT, and
+  // none is lost when they meet
+  task automatic test_no_port();
+    int unsigned sent[P];
+    int unsigned counted[P];
+    for (int p = 0; p < P; p++) begin
+      sent[p]    = 0;
+      counted[p] = 0;
+    end
+    fork
+      begin
+        for (int c = 0; c < 2000; c++) begin
+          for (int p = 0; p < P; p++) begin
+            route_no_port[p] = ($urandom % 4) == 0;
+            dead_heads[p] = ($urandom % 5 == 0) ? 2'(1 + $urandom % 2) : 2'd0;
+            sent[p] += 32'(route_no_port[p]) + 32'(dead_heads[p]);
+          end
+          step();
+        end
+        route_no_port = '0;
+        dead_heads    = '0;
+      end
+      begin
+        for (int c = 0; c < 2200; c++) begin
+          @(posedge clk);
+          for (int p = 0; p < P; p++) counted[p] += 32'(no_port_event[p]);
+        end
+      end
+    join
+    for (int p = 0; p < P; p++) begin
+      if (counted[p] != sent[p])
+        fail($sformatf("port %0d: %0d drops counted, %0d sent", p, counted[p], sent[p]));
+    end
+    $display("FIGURE fault_no_port_events %0d", sent[1]);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -822,6 +1087,11 @@ module hmk_fault_tb;
       "fault_reset":   test_reset();
       "fault_upset":   test_upset();
       "fault_vc0_return": test_vc0_return();
+      "fault_group_close": test_group_close();
+      "fault_group_claim": test_group_claim();
+      "fault_group_path": test_group_path();
+      "fault_inflow": test_inflow();
+      "fault_no_port": test_no_port();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -60,6 +60,7 @@ module hmk_route_lint
   assign cfg_bus.cfg         = cfg_value;
   assign cfg_bus.port_live   = port_live;
   assign cfg_bus.vc0_closing = vc0_closing;
+  assign cfg_bus.vc0_inflow_hold = '0;
   assign cfg_echo            = cfg_bus.cfg;
 
   hmk_costorder u_costorder (

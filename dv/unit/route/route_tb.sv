@@ -79,6 +79,7 @@ module route_tb;
   assign cfg_bus.cfg         = cfg_value;
   assign cfg_bus.port_live   = live;
   assign cfg_bus.vc0_closing = closing;
+  assign cfg_bus.vc0_inflow_hold = '0;
 
   hmk_costorder u_costorder (
       .clk     (clk),

@@ -62,14 +62,18 @@ module hmk_outq_tb;
       .estimate      (estimate),
       .hint          (hint),
       .events        (events),
+      .dead_heads    (dead_heads),
       .vote_corrected(vote_corrected)
   );
 
-  logic live;
+  logic       live;
+  logic       enabled = 1'b1;
+  logic [1:0] dead_heads;
 
   always_comb begin
     cfg.cfg                 = '0;
     cfg.cfg.port_enable     = '1;
+    cfg.cfg.port_enable[PORT] = enabled;
     cfg.cfg.edge_port       = '0;
     cfg.cfg.edge_port[PORT] = 1'b1;
     cfg.port_live           = '1;
@@ -116,6 +120,7 @@ module hmk_outq_tb;
   int unsigned        leave_events;
   int unsigned        leave_epoch_events;
   int unsigned        vote_pulses;
+  int unsigned        dead_head_count;
   string              test_name;
   int unsigned        seed;
 
@@ -300,8 +305,9 @@ module hmk_outq_tb;
     leave_events += events.leave;
     leave_epoch_events += events.leave_epoch;
     vote_pulses += vote_corrected;
+    dead_head_count += dead_heads;
     if (credit.spend && !credit.available[credit.spend_vc]) fail("spend without a credit");
-    if (tx.valid && !live) fail("flit sent on a dead port");
+    if (tx.valid && !live && enabled) fail("flit sent on a dead port");
     if (!rst_n && in_reset > 0 && (tx.valid || credit.dead)) fail("output active during reset");
     last_tx         = tx.valid && tx.ready;
     last_tx_packet  = last_tx ? int'(tx.flit.data[31:16]) : -1;
@@ -554,6 +560,62 @@ module hmk_outq_tb;
     settle(cycle + 10000);
   endtask
 
+  // A dropping port takes every flit at once without a credit and counts each
+  // head it drops. A port that is only disabled finishes with credits.
+  task automatic test_dead_drop();
+    int          ids      [$];
+    int unsigned expected;
+    int unsigned waited;
+    int unsigned left;
+
+    credit_rate = 0;
+    ready_rate  = 100;
+    for (int n = 0; n < 64; n++) ids.push_back(add_packet($urandom_range(0, 3), $urandom_range(8, 16)));
+    repeat (800) step();
+    if (streams_empty()) fail("set-up: the mirror never filled");
+
+    // Heads not on the pins when the port starts dropping are counted
+    live = 1'b0;
+    dead_head_count = 0;
+    expected = 0;
+    left = 0;
+    foreach (ids[k]) begin
+      if (packet_received[ids[k]] == 0) expected++;
+      packet_expect[ids[k]] = packet_received[ids[k]];
+      packet_done[ids[k]]   = 1;
+      packet_loose[ids[k]]  = 0;
+    end
+    for (int v = 0; v < NUM_VCS; v++) left += stream[v].size();
+    waited = 0;
+    while (!(streams_empty() && (&dut.queue_empty)) && waited < left + 40) begin
+      step();
+      waited++;
+    end
+    repeat (6) step();
+    $display("FIGURE outq_dead_drop_cycles %0d for %0d flits", waited, left);
+    if (!streams_empty()) fail($sformatf("%0d flits still waiting %0d cycles after the death",
+                                        left, waited));
+    if (dead_head_count != expected)
+      fail($sformatf("%0d heads counted, %0d packets had no flit sent", dead_head_count, expected));
+
+    // Disabled with the link up: no free pass, nothing dropped or counted
+    enabled = 1'b0;
+    live = 1'b0;
+    for (int v = 0; v < NUM_VCS; v++) down_open[v] = -1;
+    dead_head_count = 0;
+    repeat (3) step();
+    if (credit.dead) fail("disabled port reported dead");
+    for (int n = 0; n < 20; n++) void'(add_packet($urandom_range(0, 3), $urandom_range(1, 8)));
+    repeat (100) step();
+    if (streams_empty()) fail("disabled port took flits without credits");
+    settle(cycle + 20000);
+    if (dead_head_count != 0) fail($sformatf("disabled port counted %0d heads", dead_head_count));
+    enabled = 1'b1;
+    live = 1'b1;
+    for (int n = 0; n < 20; n++) void'(add_packet($urandom_range(0, 3), $urandom_range(1, 8)));
+    settle(cycle + 20000);
+  endtask
+
   // Reset in mid-traffic, then traffic from the first cycle after it
   task automatic test_reset();
     int fresh;
@@ -689,6 +751,7 @@ module hmk_outq_tb;
     leave_events      = 0;
     leave_epoch_events = 0;
     vote_pulses       = 0;
+    dead_head_count   = 0;
     sent_flits        = 0;
     packet_count      = 0;
     credit_rate       = 100;
@@ -727,6 +790,7 @@ module hmk_outq_tb;
       "outq_check": test_check();
       "outq_lane": test_lane();
       "outq_dead": test_dead();
+      "outq_dead_drop": test_dead_drop();
       "outq_pool": test_pool();
       "outq_reset": test_reset();
       "outq_upset": test_upset();
