@@ -69,14 +69,19 @@ without failing.
 |      |                                              | and the transmitter does not use it yet. The     |
 |      |                                              | large build ties coming low.                     |
 +------+----------------------------------------------+--------------------------------------------------+
-| K6   | VC0 overtaking behind a dead group link      | VC0 moves back to a re-enabled group link only   |
-|      |                                              | after the group's VC0 credits have returned      |
-|      |                                              | (fault_vc0_return). A VC0 packet that the peer   |
-|      |                                              | received whole on the dead link and still holds  |
-|      |                                              | can be overtaken through the substitute link,    |
-|      |                                              | when the link failed toward this router only or  |
-|      |                                              | the peer's VC0 output stays blocked past the     |
-|      |                                              | death decision.                                  |
+| K6   | VC0 order behind a group link, two routers   | The receiving router now holds table-addressed   |
+|      |                                              | VC0 from the other links of the group until the  |
+|      |                                              | VC0 flits it held on a link that left up have    |
+|      |                                              | left (fault_inflow, top_group_oneway). The order |
+|      |                                              | guarantee needs the peer to apply the same rules |
+|      |                                              | and the peer INIT to arrive before its first     |
+|      |                                              | moved packet is routed, which is argued from the |
+|      |                                              | stage counts and not measured. No fabric run     |
+|      |                                              | with a link group has checked it. A held head    |
+|      |                                              | has no running timer, so the hold can last as    |
+|      |                                              | long as the old VC0 packets of the failed link   |
+|      |                                              | take to leave, each within its own packet        |
+|      |                                              | timeout.                                         |
 +------+----------------------------------------------+--------------------------------------------------+
 | K7   | Epoch accounting after head loss             | A packet destroyed without a readable head is    |
 |      |                                              | not attributed to an epoch. The table-update     |
@@ -183,21 +188,27 @@ without failing.
 |      |                                              | the packet is truncated by its timer. It fails   |
 |      |                                              | only on the counts of K8.                        |
 +------+----------------------------------------------+--------------------------------------------------+
-| K22  | VC0 wait and loss at a dead group port       | In the group death tests a VC0 tail took up to   |
-|      |                                              | 1,906 cycles after the mask, and up to seven     |
-|      |                                              | packets routed toward the dead group port were   |
-|      |                                              | lost with no counter (top_group_death). Review   |
-|      |                                              | F4 gives the likely cause (the 16 cycles between |
-|      |                                              | the death decision and the mask) and its fix,    |
-|      |                                              | which is not built.                              |
+| K22  | Timer truncation expected at a dead output   | A packet committed to a dropping output now      |
+|      |                                              | drains at once and its rest is dropped there     |
+|      |                                              | (review F4), so the held VC1 packet of           |
+|      |                                              | top_death_escape is closed by the peer within    |
+|      |                                              | cycles of the death, and IN_TRUNCATION of its    |
+|      |                                              | input stays 0. The test and its test plan row    |
+|      |                                              | still expect the input timer to cut it after     |
+|      |                                              | 2,048 cycles, and use case 3 words the bound the |
+|      |                                              | same way. The losses that this item listed       |
+|      |                                              | before are counted now: in top_group_death 7     |
+|      |                                              | packets toward the dead port are lost and 7      |
+|      |                                              | counted in DROP_NO_PORT, and the worst VC0 tail  |
+|      |                                              | after the mask is 71 cycles (291 in              |
+|      |                                              | top_group_vc0_order, against 1,906 and 2,030     |
+|      |                                              | before).                                         |
 +------+----------------------------------------------+--------------------------------------------------+
-| K23  | Open findings of the containment review      | G1 to G4, H1, H2, H4, V2 to V4, W1 and W3 of     |
+| K23  | Open findings of the containment review      | H1, H2, H4, V2 to V4, W1 and W3 of               |
 |      |                                              | doc/design_review.rst are open, and the counting |
-|      |                                              | rule that F1 to F7 review is not in this release |
-|      |                                              | (K8). H1 (an upset in a reset synchronizer       |
-|      |                                              | resets the router) and G1 to G4 (VC0 order       |
-|      |                                              | across a link group when a port leaves up        |
-|      |                                              | without its own death) are the largest.          |
+|      |                                              | rule that F1 to F3 and F5 to F7 review is not in |
+|      |                                              | this release (K8). H1 (an upset in a reset       |
+|      |                                              | synchronizer resets the router) is the largest.  |
 +------+----------------------------------------------+--------------------------------------------------+
 | K24  | Large-build pool credits and escape hold     | large_pool_credits fills a stalled port to 509   |
 |      |                                              | of 512 flits, because 3 pool credits stay with   |
@@ -209,4 +220,15 @@ without failing.
 | K25  | IRQ FLUSH after a cut-through flush          | A flush that only closes packets whose heads had |
 |      |                                              | already left sets no FLUSH cause, because FLUSH  |
 |      |                                              | is raised only for packets counted in IN_FLUSH.  |
++------+----------------------------------------------+--------------------------------------------------+
+| K26  | Dropping-output edge cases                   | A flit granted without a credit in the last      |
+|      |                                              | cycle a port drops, and arriving once it is live |
+|      |                                              | again, is sent without a mirror check if it      |
+|      |                                              | starts a packet, which the paid bit of K19 would |
+|      |                                              | close. A port cleared in PORT_ENABLE while its   |
+|      |                                              | link is down is not a dropping output, so        |
+|      |                                              | packets committed to it wait for the link.       |
+|      |                                              | DROP_NO_PORT takes one event per cycle and keeps |
+|      |                                              | up to 15 more per port, beyond which counts are  |
+|      |                                              | lost. None of these is tested.                   |
 +------+----------------------------------------------+--------------------------------------------------+

@@ -41,7 +41,11 @@ exercise them today.
 |                                  | mgmt_upset (unit level only)                  |
 +----------------------------------+-----------------------------------------------+
 | VC0 across a link group          | route_vc0_return, fault_vc0_return,           |
-|                                  | route_link_group (unit level only)            |
+|                                  | fault_group_close, fault_group_claim,         |
+|                                  | fault_group_path, fault_inflow,               |
+|                                  | fault_no_port, outq_dead_drop,                |
+|                                  | route_link_group, top_group_move,             |
+|                                  | top_group_enable, top_group_oneway            |
 +----------------------------------+-----------------------------------------------+
 | 6. Link errors retried           | top_bit_errors, link_random_ber6,             |
 |                                  | link_crc_credit, link_alias, link_both_lose   |
@@ -110,6 +114,25 @@ The tests are listed below.
 | top_group_vc0_order    | As top_group_death with a VC0 backlog behind port 5 (its       |
 |                        | endpoint withholds 85% of VC0 credits), so VC0 packets are in  |
 |                        | the replay buffer and queued in the router when it dies.       |
++------------------------+----------------------------------------------------------------+
+| top_group_move         | As top_group_vc0_order, with the checks of the group rule      |
+|                        | only. VC0 for the row moves to port 6 and back to port 5, VC0  |
+|                        | order per source and row holds on the transmit pins, no VC0    |
+|                        | tail after the mask takes a packet timeout, and every packet   |
+|                        | lost toward port 5 outside its replay windows and open packets |
+|                        | is counted in DROP_NO_PORT or IN_TRUNCATION.                   |
++------------------------+----------------------------------------------------------------+
+| top_group_enable       | Port 5 of the group is cleared in PORT_ENABLE for 1,500 cycles |
+|                        | under the same traffic and set again. VC0 for the row leaves   |
+|                        | on port 6 while port 5 is disabled and on port 5 afterwards,   |
+|                        | in order, with no packet lost and every loss counter at zero.  |
++------------------------+----------------------------------------------------------------+
+| top_group_oneway       | Port 5 sends VC0 to port 2, whose VC0 credits are frozen, and  |
+|                        | then only the direction toward the router is cut, so the       |
+|                        | router decides the death. Port 6 then sends VC0 to port 2.     |
+|                        | After the credits are released, no VC0 packet that reached     |
+|                        | port 6 two cycles or more after port 5 left up leaves before   |
+|                        | the last one the router received on port 5.                    |
 +------------------------+----------------------------------------------------------------+
 | top_upset_inbuf        | Port 2 withholds VC2 credits so packets from port 1 wait in    |
 |                        | its buffer. One bit in a head and in a body is corrected       |

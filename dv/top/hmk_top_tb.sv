@@ -1427,6 +1427,7 @@ module hmk_top_tb;
 
 `ifdef HMK_TOP_FAULT_TESTS
 `include "dv/top/hmk_top_fault_tests.svh"
+`include "dv/top/hmk_top_group_tests.svh"
 `endif
 `include "hmk_top_large_tests.svh"
 
@@ -1471,6 +1472,7 @@ module hmk_top_tb;
     begin
       bit found;
       run_fault_test(test_name, found);
+      if (!found) run_group_test(test_name, found);
       if (!found) fail($sformatf("unknown test %s", test_name));
     end
 `else

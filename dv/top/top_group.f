@@ -1,0 +1,3 @@
++define+HMK_TOP_FAULT_TESTS
++define+HMK_GROUP_TESTS
+-f dv/top/top_tb.f
