@@ -17,3 +17,4 @@ dv/unit/prim/tb_arb.sv
 dv/unit/prim/ram_1r1w_check.sv
 dv/unit/prim/ram_1rw_check.sv
 dv/unit/prim/tb_ram.sv
+dv/unit/prim/tb_rst_sync.sv

@@ -1,0 +1,256 @@
+// =============================================================================
+// tb_rst_sync.sv
+// Voted reset synchronizer under upsets and real resets
+// =============================================================================
+
+module tb_rst_sync;
+
+  localparam int unsigned COPIES = 3;
+  localparam int unsigned STAGES = 3;
+  localparam int unsigned ENTRY_EDGES = 3;
+  localparam int unsigned EXIT_EDGES = 2;
+  localparam int unsigned WATCHDOG_CYCLES = 20000;
+
+  logic        clk;
+  logic        rst_in_n;
+  logic        rst_n;
+  logic [15:0] count_q;
+  logic [15:0] count_model;
+
+  string       test_name = "prim_rst_sync";
+  string       first_error = "";
+  int          errors = 0;
+  int          seed = 1;
+  int          cycle = 0;
+  int          resets_seen = 0;
+
+  // ---------------------------------------------------------------------------
+  // Device under test and a load that any reset would clear
+  // ---------------------------------------------------------------------------
+
+  hmk_rst_sync_voted u_dut (
+      .clk     (clk),
+      .rst_in_n(rst_in_n),
+      .rst_n   (rst_n)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count_q <= '0;
+    end else begin
+      count_q <= count_q + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Clock, watchdog, report
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle >= WATCHDOG_CYCLES) begin
+      $display("TEST FAILED %s: watchdog after %0d cycles", test_name, cycle);
+      $fatal(1);
+    end
+  end
+
+  function automatic void check(input bit ok, input string what);
+    if (!ok) begin
+      errors++;
+      if (first_error == "") first_error = what;
+      $display("ERROR cycle %0d: %s", cycle, what);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Upsets
+  // ---------------------------------------------------------------------------
+
+  // Stages 0 and 1 are the synchronizer flops of a copy, stage 2 its filter
+  task automatic flip(input int copy, input int stage);
+    case (copy)
+      0: begin
+        if (stage < 2) u_dut.g_copy[0].u_sync.stage_q[stage] = ~u_dut.g_copy[0].u_sync.stage_q[stage];
+        else u_dut.g_copy[0].filter_q = ~u_dut.g_copy[0].filter_q;
+      end
+      1: begin
+        if (stage < 2) u_dut.g_copy[1].u_sync.stage_q[stage] = ~u_dut.g_copy[1].u_sync.stage_q[stage];
+        else u_dut.g_copy[1].filter_q = ~u_dut.g_copy[1].filter_q;
+      end
+      default: begin
+        if (stage < 2) u_dut.g_copy[2].u_sync.stage_q[stage] = ~u_dut.g_copy[2].u_sync.stage_q[stage];
+        else u_dut.g_copy[2].filter_q = ~u_dut.g_copy[2].filter_q;
+      end
+    endcase
+  endtask
+
+  // rst_n is sampled just before each rising edge, and the load is checked
+  // against a count that no reset has touched
+  task automatic run_clean(input int cycles, input string what);
+    repeat (cycles) begin
+      @(posedge clk);
+      #1;
+      count_model = count_model + 1'b1;
+      check(rst_n === 1'b1, $sformatf("%s: reset asserted", what));
+      check(count_q === count_model, $sformatf("%s: load count %0d, expected %0d", what, count_q,
+                                               count_model));
+    end
+  endtask
+
+  task automatic hold_reset(input int cycles, input string what);
+    repeat (cycles) begin
+      @(posedge clk);
+      #1;
+      check(rst_n === 1'b0, $sformatf("%s: reset released", what));
+    end
+  endtask
+
+  // The pin changes at a random point of the cycle, as an asynchronous pin
+  // may. The first rising edge after the change is edge 1.
+  task automatic set_pin(input logic value);
+    @(negedge clk);
+    #($urandom_range(1, 4));
+    rst_in_n = value;
+  endtask
+
+  task automatic real_reset(input int low_cycles, input string what);
+    set_pin(1'b0);
+    for (int edge_number = 1; edge_number <= ENTRY_EDGES + low_cycles; edge_number++) begin
+      @(posedge clk);
+      #1;
+      if (edge_number < ENTRY_EDGES) begin
+        count_model = count_model + 1'b1;
+        check(rst_n === 1'b1, $sformatf("%s: reset after %0d edges", what, edge_number));
+      end else begin
+        check(rst_n === 1'b0, $sformatf("%s: no reset after %0d edges", what, edge_number));
+      end
+    end
+    set_pin(1'b1);
+    for (int edge_number = 1; edge_number <= EXIT_EDGES; edge_number++) begin
+      @(posedge clk);
+      #1;
+      if (edge_number < EXIT_EDGES)
+        check(rst_n === 1'b0, $sformatf("%s: released after %0d edges", what, edge_number));
+      else check(rst_n === 1'b1, $sformatf("%s: not released after %0d edges", what, edge_number));
+    end
+    count_model = 16'd0;
+    check(count_q === 16'd0, $sformatf("%s: load not cleared", what));
+    resets_seen++;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    void'($value$plusargs("test=%s", test_name));
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    rst_in_n = 1'b0;
+    count_model = '0;
+
+    // Power-up with the pin low
+    repeat (6) @(posedge clk);
+    #1;
+    check(rst_n === 1'b0, "power-up: rst_n not low");
+    set_pin(1'b1);
+    @(posedge clk);
+    #1;
+    check(rst_n === 1'b0, "power-up: released after one edge");
+    @(posedge clk);
+    #1;
+    check(rst_n === 1'b1, "power-up: not released after two edges");
+    count_model = count_q;
+    run_clean(20, "after power-up");
+
+    // Every flop of every copy flipped once while running, at random points
+    // of the cycle
+    for (int copy = 0; copy < COPIES; copy++) begin
+      for (int stage = 0; stage < STAGES; stage++) begin
+        @(negedge clk);
+        #($urandom_range(0, 4));
+        flip(copy, stage);
+        run_clean(6, $sformatf("copy %0d stage %0d flipped", copy, stage));
+      end
+    end
+
+    // A whole copy wrong at once, and one flop of each copy in turn on
+    // consecutive cycles
+    for (int copy = 0; copy < COPIES; copy++) begin
+      @(negedge clk);
+      for (int stage = 0; stage < STAGES; stage++) flip(copy, stage);
+      run_clean(6, $sformatf("copy %0d wholly flipped", copy));
+    end
+    for (int stage = 0; stage < STAGES; stage++) begin
+      for (int copy = 0; copy < COPIES; copy++) begin
+        @(negedge clk);
+        flip(copy, stage);
+        run_clean(1, $sformatf("stage %0d flipped in copy %0d after copy %0d", stage, copy,
+                               copy - 1));
+      end
+      run_clean(5, $sformatf("stage %0d walk", stage));
+    end
+
+    // A pin low for one sample is filtered
+    for (int n = 0; n < 20; n++) begin
+      @(negedge clk);
+      #($urandom_range(1, 3));
+      rst_in_n = 1'b0;
+      @(posedge clk);
+      #($urandom_range(1, 3));
+      rst_in_n = 1'b1;
+      count_model = count_model + 1'b1;
+      run_clean(6, "single-sample pin low");
+    end
+
+    // Real resets at random phases, of two cycles and longer
+    for (int n = 0; n < 10; n++) begin
+      real_reset(n % 4, $sformatf("reset %0d", n));
+      run_clean(10 + $urandom_range(0, 10), $sformatf("after reset %0d", n));
+    end
+
+    // Upsets during a reset do not release it
+    set_pin(1'b0);
+    repeat (ENTRY_EDGES) @(posedge clk);
+    #1;
+    check(rst_n === 1'b0, "held reset: not asserted");
+    for (int copy = 0; copy < COPIES; copy++) begin
+      for (int stage = 0; stage < STAGES; stage++) begin
+        @(negedge clk);
+        flip(copy, stage);
+        hold_reset(4, $sformatf("copy %0d stage %0d flipped in reset", copy, stage));
+      end
+    end
+    set_pin(1'b1);
+    @(posedge clk);
+    @(posedge clk);
+    #1;
+    check(rst_n === 1'b1, "held reset: not released");
+    count_model = count_q;
+
+    // A reset that starts in the cycle after an upset
+    for (int copy = 0; copy < COPIES; copy++) begin
+      run_clean(5, "before upset and reset");
+      @(negedge clk);
+      flip(copy, 1);
+      real_reset(1, $sformatf("reset after copy %0d upset", copy));
+    end
+    run_clean(10, "end");
+
+    check(resets_seen == 13, $sformatf("%0d real resets taken, 13 applied", resets_seen));
+    if (errors == 0) begin
+      $display("FIGURE prim_rst_sync_real_resets %0d", resets_seen);
+      $display("TEST PASSED %s", test_name);
+      $finish;
+    end else begin
+      $display("TEST FAILED %s: %0d errors, first: %s", test_name, errors, first_error);
+      $fatal(1);
+    end
+  end
+
+endmodule
