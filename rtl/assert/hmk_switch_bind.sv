@@ -13,6 +13,8 @@ bind hmk_switch hmk_switch_chk u_switch_chk (
     .available     (available),
     .grant_vc      (grant_vc),
     .select        (select),
+    .release_valid (release_valid),
+    .front_word    (front_word),
     .allocated     (allocated),
     .allocated_port(allocated_port),
     .allocated_vc  (allocated_vc),

@@ -17,6 +17,8 @@ module hmk_switch_chk #(
     input logic [ NUM_PORTS-1:0][hmk_pkg::NUM_VCS-1:0]                  available,
     input logic [ NUM_PORTS-1:0][   hmk_pkg::VC_W-1:0]                  grant_vc,
     input logic [ NUM_PORTS-1:0][       NUM_PORTS-1:0]                  select,
+    input logic [ NUM_PORTS-1:0]                                        release_valid,
+    input hmk_pkg::flit_word_t [NUM_PORTS-1:0][hmk_pkg::NUM_VCS-1:0]     front_word,
     input logic [REQUESTERS-1:0]                                        allocated,
     input logic [REQUESTERS-1:0][ hmk_pkg::PORT_W-1:0]                  allocated_port,
     input logic [REQUESTERS-1:0][   hmk_pkg::VC_W-1:0]                  allocated_vc,
@@ -81,6 +83,25 @@ module hmk_switch_chk #(
                         && (va_owner[o][grant_vc[o]] == REQUESTER_W'(p * NUM_VCS + int'(pop_vc[p]))))
       else $error("hmk_switch_chk: input %0d sent on output %0d without owning its VC", p, o);
     end
+
+    // A VC is released exactly when the flit that wins the output ends its
+    // packet, as the staging register shows it in that cycle
+    logic end_granted;
+    always_comb begin
+      end_granted = 1'b0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (select[o][p]) begin
+          end_granted = front_word[p][pop_vc[p]].flit.kind inside {KIND_TAIL, KIND_SINGLE,
+                                                                     KIND_ERROR};
+        end
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!checking) release_valid[o] |-> end_granted)
+    else $error("hmk_switch_chk: output %0d released its VC without an end flit", o);
+
+    assert property (@(posedge clk) disable iff (!checking) end_granted |-> release_valid[o])
+    else $error("hmk_switch_chk: output %0d sent an end flit without a release", o);
 
     // One grant per output, and a spend only with a credit
     assert property (@(posedge clk) disable iff (!checking) $onehot0(select[o]))

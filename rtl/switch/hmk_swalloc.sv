@@ -455,8 +455,10 @@ module hmk_swalloc #(
   // Allocation records
   // ===========================================================================
 
-  // A free record follows the route result every cycle, so only the
-  // allocated bit and the VC wait for the grant
+  // A free record is rewritten from the route result every cycle, so in the
+  // grant cycle it holds the port and rewrite of the request that was
+  // granted. The route unit re-selects waiting heads, and a port kept from an
+  // earlier cycle would let an abort free a VC of another output.
   always_comb begin
     for (int p = 0; p < NUM_INPUTS; p++) begin
       for (int v = 0; v < NUM_VCS; v++) begin

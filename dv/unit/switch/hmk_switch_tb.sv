@@ -175,6 +175,10 @@ module hmk_switch_tb;
   bit                  hold_front        [         NP] [NUM_VCS];
   bit                  route_stall       [         NP] [NUM_VCS];
   bit                  refill_gap;
+  bit                  reroute;
+  bit                  rerouted_now      [         NP] [NUM_VCS];
+  bit                  packet_changed_grant[MAX_PACKETS];
+  int                  changed_grants;
   longint              last_pop          [         NP] [NUM_VCS];
 
   // Output VC0 owner and next owner seen at the interfaces, and how long an
@@ -248,6 +252,7 @@ module hmk_switch_tb;
     packet_done[id]     = 0;
     packet_cut[id]      = 0;
     packet_may_cut[id]  = 0;
+    packet_changed_grant[id] = 0;
     packet_start[id]    = -1;
     for (int i = 0; i < length; i++) begin
       queue[source][vc].push_back('{packet: id, index: i, kind: kind_of(i, length)});
@@ -294,6 +299,15 @@ module hmk_switch_tb;
         if (queue[p][v].size() > 0) begin
           front_word[p][v]  = make_front_word(flit_of(queue[p][v][0]));
           front_index[p][v] = INDEX_W'(queue[p][v][0].index);
+        end
+        // The route unit re-selects a bulk head every cycle until it is
+        // granted, so the route may change in the grant cycle
+        rerouted_now[p][v] = 0;
+        if (reroute && route_phase[p][v] == ROUTE_VALID && v >= VC_ADAPTIVE_A
+            && $urandom_range(0, 1) == 1) begin
+          packet_dest[queue[p][v][0].packet] = $urandom_range(0, NP - 1);
+          packet_mask[queue[p][v][0].packet] = class_mask(v);
+          rerouted_now[p][v] = 1;
         end
         route_valid[p][v]   = (route_phase[p][v] == ROUTE_VALID);
         route_port[p][v]    = '0;
@@ -368,6 +382,10 @@ module hmk_switch_tb;
         if (route_ack[p][v]) begin
           if (route_phase[p][v] != ROUTE_VALID) fail($sformatf("ack without route %0d/%0d", p, v));
           route_phase[p][v] = ROUTE_ACKED;
+          if (rerouted_now[p][v]) begin
+            changed_grants++;
+            packet_changed_grant[queue[p][v][0].packet] = 1;
+          end
           if (v == VC_CONTROL) begin
             int o;
             o = packet_dest[queue[p][v][0].packet];
@@ -919,6 +937,67 @@ module hmk_switch_tb;
     if (!packet_done[second]) fail("abort did not release output VC0");
   endtask
 
+  // Bulk routes change every cycle until granted, under random traffic. A
+  // head whose route changed in its grant cycle is held at the front and
+  // then aborted, which must free its own output VC and no other. The
+  // checker compares every allocation record with the owners.
+  task automatic test_reroute();
+    int aborted;
+    int aborted_changed;
+    reroute = 1;
+    for (int n = 0; n < 600; n++) begin
+      int p;
+      int v;
+      p = $urandom_range(0, NP - 1);
+      v = $urandom_range(0, NUM_VCS - 1);
+      void'(add_packet(p, v, $urandom_range(0, NP - 1), class_mask(v), $urandom_range(1, 8)));
+    end
+    for (int o = 0; o < NP; o++) begin
+      credit_rate[o] = $urandom_range(30, 100);
+      ready_rate[o]  = $urandom_range(70, 100);
+    end
+
+    aborted = 0;
+    aborted_changed = 0;
+    for (int k = 0; k < 400 && aborted_changed < 40; k++) begin
+      int p;
+      int v;
+      int id;
+      int waited;
+      p = $urandom_range(0, NP - 1);
+      v = $urandom_range(VC_ADAPTIVE_A, NUM_VCS - 1);
+      if (queue[p][v].size() == 0 || queue[p][v][0].index != 0) begin
+        step();
+        continue;
+      end
+      id = queue[p][v][0].packet;
+      hold_front[p][v] = 1;
+      waited = 0;
+      while (route_phase[p][v] != ROUTE_ACKED && waited < 400) begin
+        step();
+        waited++;
+      end
+      repeat ($urandom_range(0, 3)) step();
+      if (route_phase[p][v] == ROUTE_ACKED) begin
+        aborted++;
+        if (packet_changed_grant[id]) aborted_changed++;
+      end
+      packet_may_cut[id] = 1;
+      front_abort[p][v]  = 1'b1;
+      while (queue[p][v].size() > 0 && queue[p][v][0].packet == id) void'(queue[p][v].pop_front());
+      route_phase[p][v] = ROUTE_NONE;
+      hold_front[p][v]  = 0;
+      step();
+    end
+    drain(cycle + 60000);
+    $display("FIGURE switch_reroute_changed_grants %0d", changed_grants);
+    $display("FIGURE switch_reroute_aborts %0d after a grant, %0d of them in a route change cycle",
+             aborted, aborted_changed);
+    if (changed_grants < 100) fail($sformatf("only %0d grants in a route change cycle", changed_grants));
+    if (aborted_changed < 20)
+      fail($sformatf("only %0d aborts after a grant in a route change cycle", aborted_changed));
+  endtask
+
   // A VC0 head that may not send yet must not take the input's picks from a
   // bulk packet streaming beside it: first an unrouted head, then a routed
   // head whose output VC0 has both an owner and a next owner
@@ -1042,6 +1121,8 @@ module hmk_switch_tb;
     rate_gaps         = 0;
     rate_handoffs     = 0;
     refill_gap        = 0;
+    reroute           = 0;
+    changed_grants    = 0;
     front_abort       = '0;
     load              = '0;
     load_count        = '0;
@@ -1078,6 +1159,7 @@ module hmk_switch_tb;
       "switch_upset":    test_upset();
       "switch_dead":     test_dead();
       "switch_abort":    test_abort();
+      "switch_reroute":  test_reroute();
       "switch_waiting":  test_waiting_heads();
       "switch_reset":    test_reset();
       "switch_latency":  test_latency();
