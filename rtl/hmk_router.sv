@@ -34,13 +34,13 @@ module hmk_router
   logic rst_n;
   logic apb_rst_n;
 
-  hmk_rst_sync u_core_rst_sync (
+  hmk_rst_sync_voted u_core_rst_sync (
       .clk     (clk),
       .rst_in_n(rst_core_n),
       .rst_n   (rst_n)
   );
 
-  hmk_rst_sync u_apb_rst_sync (
+  hmk_rst_sync_voted u_apb_rst_sync (
       .clk     (clk),
       .rst_in_n(rst_apb_n),
       .rst_n   (apb_rst_n)
@@ -277,12 +277,18 @@ module hmk_router
   logic [NUM_PORTS-1:0]            port_dead;
   logic [NUM_PORTS-1:0]            port_up;
   logic [NUM_PORTS-1:0]            port_restarting;
+  logic [NUM_PORTS-1:0]            flush_request;
   logic                            vote_corrected;
 
   // Driven by the link units once they report unknown replays
   logic [NUM_PORTS-1:0][SEQ_W-1:0] link_replay_unknown;
 
   assign link_replay_unknown = '0;
+
+  // Buffer flushes after a pointer or free-list error, for the FLUSH cause
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_flush
+    assign flush_request[port] = port_ctrl[port].restart_req;
+  end
 
   // VC0 credit traffic of each output, for the link group rule
   logic [NUM_PORTS-1:0]             vc0_spend;
@@ -364,6 +370,7 @@ module hmk_router
       .port_dead      (port_dead),
       .port_up        (port_up),
       .port_restarting(port_restarting),
+      .flush_request  (flush_request),
       .repaired       (repaired),
       .replay_unknown (link_replay_unknown),
       .response       (rx_flit[0]),

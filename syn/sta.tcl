@@ -8,7 +8,7 @@ load_design 1_synth.odb 1_synth.sdc
 
 # The reset nets are not buffered until placement, so their fanout would
 # swamp the report. Reset paths are timed after resizing in the layout run.
-set reset_starts [concat [get_ports -quiet *rst*_n] [get_cells -quiet *rst_sync.stage_q*]]
+set reset_starts [concat [get_ports -quiet *rst*_n] [get_cells -quiet *rst_sync*stage_q*] [get_cells -quiet *rst_sync*filter_q*]]
 if { [llength $reset_starts] > 0 } {
   set_false_path -from $reset_starts
 }

@@ -19,6 +19,7 @@ module hmk_mgmt_counters
     input  route_events_t [      NUM_PORTS-1:0]                                 route_events,
     input  outq_events_t  [      NUM_PORTS-1:0]                                 outq_events,
     input  table_events_t [     NUM_GROUPS-1:0]                                 table_events,
+    input  logic          [      NUM_PORTS-1:0]                                 flush_request,
     input  logic                                                                vote_corrected,
     input  logic                                                                inband_served,
     input  logic                                                                inband_discarded,
@@ -102,6 +103,8 @@ module hmk_mgmt_counters
     table_events_t [NUM_GROUPS-1:0]                   table_events;
     logic [GLOBAL_COUNTERS-1:0]                       global_event;
     logic [1:0][EPOCH_COUNTERS-1:0][EPOCH_STEP_W-1:0] epoch_step;
+    logic [NUM_PORTS-1:0]                             flush_level;
+    logic [NUM_PORTS-1:0]                             flush_start;
   } event_state_t;
 
   event_state_t events_q;
@@ -126,6 +129,12 @@ module hmk_mgmt_counters
         || (|global_fixed)
   };
   assign events_d.epoch_step = epoch_step_d;
+
+  // A flush request stays high until the port restart starts, so only its
+  // first cycle is taken. FLUSH follows the flush itself, not IN_FLUSH,
+  // because a flush may close packets without discarding any.
+  assign events_d.flush_level = flush_request;
+  assign events_d.flush_start = flush_request & ~events_q.flush_level;
 
   hmk_tmr_reg #(
       .WIDTH      ($bits(event_state_t)),
@@ -304,7 +313,7 @@ module hmk_mgmt_counters
     cause_truncation    = 1'b0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       cause_link_death |= link_q[p].link_death;
-      cause_flush |= inbuf_q[p].flush;
+      cause_flush |= events_q.flush_start[p];
       cause_uncorrectable |= link_q[p].ecc_uncorrectable | inbuf_q[p].head_discard
           | inbuf_q[p].body_error | outq_q[p].xbar_error | route_q[p].drop_uncorrectable;
       cause_truncation |= inbuf_q[p].truncation | inbuf_q[p].link_close

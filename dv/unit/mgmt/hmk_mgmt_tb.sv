@@ -104,6 +104,7 @@ module hmk_mgmt_tb;
   logic          [P-1:0]            port_dead;
   logic          [P-1:0]            port_up;
   logic          [P-1:0]            port_restarting;
+  logic          [P-1:0]            flush_request;
   logic                             vote_corrected;
   logic          [P-1:0]            link_vote_corrected;
   logic          [P-1:0]            outq_vote_corrected;
@@ -268,6 +269,7 @@ module hmk_mgmt_tb;
       .port_dead      (port_dead),
       .port_up        (port_up),
       .port_restarting(port_restarting),
+      .flush_request  (flush_request),
       .repaired       (repaired),
       .replay_unknown (replay_unknown),
       .response       (response_bus),
@@ -1043,9 +1045,24 @@ module hmk_mgmt_tb;
     link_dead[3] = 1'b0;
     expect_irq(IRQ_PORT_MASKED, 7'h02, "port masked");
 
+    // Packets discarded by a commanded restart count in IN_FLUSH only
     inbuf_events[2].flush = 1'b1;
     pulse_events();
+    step(3);
+    check_read(A_IRQ_STATUS, 32'h0, "restart discard");
+
+    // A pointer or free-list flush sets FLUSH once, whatever it discards
+    flush_request[2] = 1'b1;
+    step(3);
     expect_irq(IRQ_FLUSH, 7'h04, "flush");
+    step(3);
+    check_read(A_IRQ_STATUS, 32'h0, "flush request still high");
+    flush_request[2] = 1'b0;
+    step();
+    flush_request[P-1] = 1'b1;
+    step();
+    flush_request[P-1] = 1'b0;
+    expect_irq(IRQ_FLUSH, 7'h04, "one-cycle flush");
 
     for (int source = 0; source < 6; source++) begin
       unique case (source)
@@ -1908,6 +1925,7 @@ module hmk_mgmt_tb;
     cycle          = 0;
     events_on      = 1'b0;
     manual_events  = 1'b0;
+    flush_request  = '0;
     flip_enable    = 1'b0;
     flips          = 0;
     repair_on      = 1'b0;
