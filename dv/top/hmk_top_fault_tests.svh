@@ -976,6 +976,7 @@
     localparam int unsigned HELD_FLITS = 120;
     localparam int unsigned POINTER_SPAN = 2 * INBUF_SLOTS;
     localparam int unsigned FILL_SOURCE = 3;
+    localparam int unsigned FILL_PACKETS = 30;
     int unsigned     read_pointer;
     int unsigned     write_pointer;
     int unsigned     listed;
@@ -991,13 +992,20 @@
     int unsigned   cut;
 
     if (free_list) begin
-      // Slots come from the fresh counter until released slots have filled
-      // the free list, so the list is filled by traffic through the port
-      // first. The word to be read after HELD_FLITS stored flits is flipped
-      // while the port is idle, and the held packets then wait behind a
-      // target whose VC2 credits are used up, so that every flit is stored.
-      for (int n = 0; n < 50; n++)
+      // Slots come from the fresh counter only while the free list is empty,
+      // so the list holds as many words as the port ever stored at once. It
+      // is filled by holding FILL_PACKETS packets in the port behind a target
+      // whose VC2 credits are used up, and draining them. The word to be
+      // read after HELD_FLITS stored flits is then flipped while the port is
+      // idle, and the held packets again wait behind the stopped target, so
+      // that every flit is stored.
+      credit_freeze[UPSET_TARGET][VC_ADAPTIVE_A] = 1;
+      for (int n = 0; n < 75; n++)
+        send(make_packet(FILL_SOURCE, VC_ADAPTIVE_A, hop_to(UPSET_TARGET), 6));
+      wait_cycles(1000);
+      for (int n = 0; n < FILL_PACKETS; n++)
         send(make_packet(UPSET_PORT, VC_ADAPTIVE_A, hop_to(UPSET_TARGET), 6));
+      wait_cycles(1500);
       drain({label, " fill"});
       read_pointer = 32'(dut.g_input[UPSET_PORT].u_inbuf.u_alloc.state_q.read_pointer);
       write_pointer = 32'(dut.g_input[UPSET_PORT].u_inbuf.u_alloc.state_q.write_pointer);
@@ -1389,8 +1397,10 @@
     int unsigned flips[GROUPS];
     int unsigned held;
     int unsigned total;
-    bit          accesses_on;
-    bit          accesses_done;
+    // Static, because the simulator gives a forked process its own copy of
+    // the automatic variables it reads
+    static bit   accesses_on;
+    static bit   accesses_done;
     logic [31:0] value;
     logic [31:0] zero_path;
     int unsigned hops[PATH_HOPS];

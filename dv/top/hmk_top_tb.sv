@@ -162,16 +162,17 @@ module hmk_top_tb;
   // Checks every cycle
   // ---------------------------------------------------------------------------
 
-  // Internal reset windows, from the pins through the two-flop synchronizer
-  // PREADY may still show its registered value in the first cycle of a reset
-  logic [2:0] core_sync;
-  logic [2:0] apb_sync;
+  // Internal reset windows, from the pins through the synchronizer: entry
+  // three cycles after the pin falls, exit two cycles after it rises. PREADY
+  // may still show its registered value in the first cycle of a reset.
+  logic [3:0] core_sync;
+  logic [3:0] apb_sync;
 
   always @(posedge clk) begin
-    core_sync <= {core_sync[1:0], rst_core_n};
-    apb_sync  <= {apb_sync[1:0], rst_apb_n};
-    if (cycle > 4 && ((!core_sync[1] && !core_sync[2]) || (!apb_sync[1] && !apb_sync[2])) &&
-        apb.pready !== 1'b0)
+    core_sync <= {core_sync[2:0], rst_core_n};
+    apb_sync  <= {apb_sync[2:0], rst_apb_n};
+    if (cycle > 4 && ((!core_sync[1] && !core_sync[2] && !core_sync[3])
+        || (!apb_sync[1] && !apb_sync[2] && !apb_sync[3])) && apb.pready !== 1'b0)
       fail("PREADY not low during a reset");
     for (int p = 1; p < NUM_PORTS; p++)
     if (rst_core_n && core_sync[1] && link_tx_valid[p] === 1'bx)
@@ -1427,6 +1428,7 @@ module hmk_top_tb;
 
 `ifdef HMK_TOP_FAULT_TESTS
 `include "dv/top/hmk_top_fault_tests.svh"
+`include "dv/top/hmk_top_guard_tests.svh"
 `endif
 `include "hmk_top_large_tests.svh"
 
@@ -1471,6 +1473,7 @@ module hmk_top_tb;
     begin
       bit found;
       run_fault_test(test_name, found);
+      if (!found) run_guard_test(test_name, found);
       if (!found) fail($sformatf("unknown test %s", test_name));
     end
 `else
