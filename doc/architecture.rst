@@ -501,8 +501,11 @@ registers, written each cycle from the owner update and the live port mask.
 The live mask and the vote of the owner state are therefore off the grant
 path, and a dead port stops receiving heads one cycle after its live bit
 falls, which stays within the 16 cycles allowed for masking. The allocation
-record of an input VC without a VC follows the route result every cycle, so
-only its allocated bit and VC wait for the grant. In the large build each output
+record of an input VC is written in the grant cycle from the request that was
+granted: the output port and rewrite of that cycle's route result and the VC
+of the grant. The route unit re-selects a waiting bulk head every cycle, so a
+port kept from an earlier cycle could name a VC of another output, and a later
+abort of the head would free a VC that another packet owns. In the large build each output
 has 128 requesters. They are arbitrated in four groups of 32, one per group of
 eight inputs, each with its own round robin, and a four-way round robin picks
 among the group winners in the same cycle. Each round robin finds its winner
@@ -511,8 +514,8 @@ arbiters and a 4:1 select, within one cycle. A group pointer moves only when
 its group wins.
 
 Switch allocation is separable and speculative. The input stage picks one VC
-per input port in cycle 5 and writes the pick (input VC, output port, class,
-end of packet) into a voted pick register. A head may be picked in the cycle
+per input port in cycle 5 and writes the pick (input VC and output port) into
+a voted pick register. A head may be picked in the cycle
 it requests its VC, and the output stage in cycle 6 grants it only if VC
 allocation succeeded, which the record then shows. The output stage picks one
 input per output among the registered picks. A pick is granted only when its
@@ -523,7 +526,9 @@ packet reaches the front of its VC, one matrix for each group of eight ports,
 so no stage compares timestamps.
 
 The grant pops the staging register, spends the downstream credit and selects
-the crossbar input. Because the pick for cycle t+1 is made before the grant of
+the crossbar input. Whether the flit ends its packet, and so releases the
+output VC, is read from the staging register in the grant cycle and never
+carried in the pick, because a pick can be made before its flit has arrived. Because the pick for cycle t+1 is made before the grant of
 cycle t is known, the VC already in the pick register may be picked again only
 when its current flit does not end the packet. The front in cycle t+1 is then
 that flit or its successor, so every input and output can move one flit per
@@ -537,7 +542,10 @@ both staging registers of a waiting VC are full, so when the VC starts to send
 from the buffer RAM its third flit reaches staging a cycle late. The extra pick
 lets that flit leave in the cycle it arrives, which limits the loss to one
 cycle per packet. A pick made this way that finds no flit is lost, and no
-further pick is made until the VC moves again.
+further extra pick is made until the VC moves again. The ordinary pick of the
+VC resumes as soon as a flit is in staging. The arriving flit may be a body
+flit or the tail, and only a tail, single flit or error end mark that wins the
+output stage releases the VC.
 
 Credits are checked against a registered per-output-VC credit flag, computed
 one cycle ahead in hmk_outq. Only the owner spends the credits of an output VC,
@@ -947,15 +955,18 @@ of their port. "Counted" in the table below refers to these two counters.
 | VC allocator owners, switch allocator     | hmk_switch    | Voted             | None, counted                            |
 | records, crossbar steering and valid      |               |                   |                                          |
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
+| Free and open VC masks of each output,    | hmk_vcalloc   | Voted             | None, counted                            |
+| registered a cycle ahead of the grant     |               |                   |                                          |
++-------------------------------------------+---------------+-------------------+------------------------------------------+
 | Switch allocator arrival register         | hmk_swalloc   | Not protected     | Age order of one packet changed          |
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
 | Crossbar input and output words           | hmk_xbar      | SEC-DED codeword, | Corrected at the output, counted         |
 |                                           |               | index and port    |                                          |
 |                                           |               | check             |                                          |
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
-| Core and APB reset synchronizers          | hmk_rst_sync  | Not protected     | The whole router, or the APB slave, is   |
-|                                           |               |                   | reset for one cycle, and every counter   |
-|                                           |               |                   | is cleared                               |
+| Core and APB reset synchronizers          | hmk_router    | Three copies,     | None, not counted                        |
+|                                           |               | voted, two-cycle  |                                          |
+|                                           |               | filter            |                                          |
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
 
 Management
@@ -997,12 +1008,24 @@ unit.
 Resets
 ======
 
-There is one clock. The core reset and the APB reset each pass a two-flop
-synchronizer (hmk_rst_sync), and each unit then uses a synchronous, active-low
-rst_n. Control state is reset, and nothing relies on initial values. RAM
+There is one clock. The core reset and the APB reset each pass a voted
+synchronizer (hmk_rst_sync_voted), and each unit then uses a synchronous,
+active-low rst_n. Control state is reset, and nothing relies on initial
+values. RAM
 contents are not reset. The fresh-slot counter makes the input buffer usable
 without clearing its RAM, and the route table must be written by software
 before it is used.
+
+A voted synchronizer holds three two-flop synchronizers (hmk_rst_sync), each
+followed by a filter flop. A copy asserts reset only when its synchronizer
+output and its filter flop are both low, so the pin must be seen low at two
+rising edges in a row. The output is the majority of the three copies. One
+upset in any of the nine flops therefore neither asserts nor releases the
+reset, and a low pin sampled at a single edge is ignored. The filter adds a
+cycle to reset entry only, so reset takes effect three cycles after the pin
+falls and ends two cycles after it rises. The synchronizer flops are not
+reset, and their repairs are not counted. A transient on the voted reset net
+after the majority gate is not filtered.
 
 The core reset clears the whole router. The APB reset clears only the APB
 slave, and forwarding and in-band management continue. A port restart, started

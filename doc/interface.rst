@@ -81,9 +81,11 @@ has no word to send. link_tx_valid and link_tx_word are driven from flops.
 The APB slave follows the AMBA APB protocol with wait states (pready) and an
 error response (pslverr). Accesses are 32 bits wide.
 
-The two reset inputs pass through a two-flop synchronizer, so the logic sees a
-change of either pin two cycles later. After that the resets are synchronous.
-Section `Resets and port restart`_ gives what each one does.
+The two reset inputs are asynchronous to clk and pass through a voted
+synchronizer. A reset takes effect three cycles after its pin is first
+sampled low and ends two cycles after the pin is first sampled high. After
+that the resets are synchronous. Section `Resets and port restart`_ gives what
+each one does.
 
 Link layer
 ==========
@@ -840,8 +842,11 @@ Port restart     Register write, or an          The input buffer of the port is 
                  buffer pointers or free list
 ================ ============================== ================================================================
 
-Each reset takes effect two cycles after its pin falls, because of the
-synchronizer, and ends two cycles after the pin rises. The core reset must be
+Each reset takes effect three cycles after its pin falls, because of the
+synchronizer and its filter, and ends two cycles after the pin rises. A pin
+must be sampled low at two rising edges in a row to be taken as a reset, and
+a low pulse sampled at one edge only is ignored. A single upset in a
+synchronizer flop neither starts nor ends a reset. The core reset must be
 held for longer than the round trip of the slowest link. A core reset sets the
 training token back to 0, and an INIT_ACK that answers an INIT sent before the
 reset could otherwise arrive after it and be taken for an answer to a new INIT

@@ -162,11 +162,15 @@ without failing.
 +------+----------------------------------------------+--------------------------------------------------+
 | K18  | Free-list double error at the top level      | The design flushes and restarts a port on a      |
 |      |                                              | double error in a live free-list word            |
-|      |                                              | (inbuf_free_double). top_upset_free_double now   |
-|      |                                              | fills the free list first and flips a live word. |
-|      |                                              | It fails on its own set-up, because the bench    |
-|      |                                              | fills the free list to 94 live words and needs   |
-|      |                                              | 121.                                             |
+|      |                                              | (inbuf_free_double). top_upset_free_double holds |
+|      |                                              | 30 packets in port 1 behind a stopped target to  |
+|      |                                              | fill the free list, which then holds 178 words   |
+|      |                                              | (121 needed). The flip flushes the port and      |
+|      |                                              | FLUSH is raised, but IN_FLUSH plus IN_LINK_CLOSE |
+|      |                                              | reads 21 while the bench counts 22 to 25 heads   |
+|      |                                              | held at the flush. Whether the missing packet is |
+|      |                                              | a count the design owes or a head the bench      |
+|      |                                              | places too early is not yet known.               |
 +------+----------------------------------------------+--------------------------------------------------+
 | K19  | Spurious credit refund in the large build    | A flit granted without a credit while its port   |
 |      |                                              | is dead, and arriving after the port is live     |
@@ -191,13 +195,12 @@ without failing.
 |      |                                              | the death decision and the mask) and its fix,    |
 |      |                                              | which is not built.                              |
 +------+----------------------------------------------+--------------------------------------------------+
-| K23  | Open findings of the containment review      | G1 to G4, H1, H2, H4, V2 to V4, W1 and W3 of     |
+| K23  | Open findings of the containment review      | G1 to G4, H2, H4 and V2 to V4 of                 |
 |      |                                              | doc/design_review.rst are open, and the counting |
 |      |                                              | rule that F1 to F7 review is not in this release |
-|      |                                              | (K8). H1 (an upset in a reset synchronizer       |
-|      |                                              | resets the router) and G1 to G4 (VC0 order       |
-|      |                                              | across a link group when a port leaves up        |
-|      |                                              | without its own death) are the largest.          |
+|      |                                              | (K8). G1 to G4 (VC0 order across a link group    |
+|      |                                              | when a port leaves up without its own death) are |
+|      |                                              | the largest.                                     |
 +------+----------------------------------------------+--------------------------------------------------+
 | K24  | Large-build pool credits and escape hold     | large_pool_credits fills a stalled port to 509   |
 |      |                                              | of 512 flits, because 3 pool credits stay with   |
@@ -205,8 +208,4 @@ without failing.
 |      |                                              | send the escape packet while the packet ahead in |
 |      |                                              | its input VC is stopped (make large, both before |
 |      |                                              | the output stage split).                         |
-+------+----------------------------------------------+--------------------------------------------------+
-| K25  | IRQ FLUSH after a cut-through flush          | A flush that only closes packets whose heads had |
-|      |                                              | already left sets no FLUSH cause, because FLUSH  |
-|      |                                              | is raised only for packets counted in IN_FLUSH.  |
 +------+----------------------------------------------+--------------------------------------------------+

@@ -50,11 +50,15 @@ exercise them today.
 +----------------------------------+-----------------------------------------------+
 | Switch core and output VC        | switch_*, vcalloc_*, outq_*; switch_handoff   |
 | handoff                          | checks that no idle cycle separates a tail    |
-|                                  | from the next head on one output VC           |
+|                                  | from the next head on one output VC, and      |
+|                                  | switch_reroute that a route changed in its    |
+|                                  | grant cycle and then aborted frees only its   |
+|                                  | own output VC                                 |
 +----------------------------------+-----------------------------------------------+
 | Resets                           | top_core_reset, top_apb_reset,                |
 |                                  | top_port_restart, link_core_reset,            |
-|                                  | mgmt_apb_reset, mgmt_core_reset               |
+|                                  | mgmt_apb_reset, mgmt_core_reset,              |
+|                                  | prim_rst_sync, top_upset_reset_sync           |
 +----------------------------------+-----------------------------------------------+
 | Large-build crossbar, unit level | xbar_hier_random, xbar_hier_random_s2,        |
 |                                  | xbar_hier_hotspot, xbar_hier_stream,          |
@@ -119,10 +123,14 @@ The tests are listed below.
 |                        | word of the data, next-pointer and free-list RAMs, and no      |
 |                        | packet is altered.                                             |
 +------------------------+----------------------------------------------------------------+
-| top_upset_next_double, | Two bits flipped in every next-pointer (or free-list) word of  |
-| top_upset_free_double  | port 1 while packets wait. The port is flushed and restarted,  |
-|                        | FLUSH is raised, held packets are discarded (IN_FLUSH) or cut  |
-|                        | (IN_LINK_CLOSE), and traffic resumes.                          |
+| top_upset_next_double, | Two bits flipped in every next-pointer word of port 1 while    |
+| top_upset_free_double  | packets wait, or in the free-list word read after 120 stored   |
+|                        | flits. For the free-list case the list is first filled by      |
+|                        | holding 30 six-flit packets in port 1 behind a target whose    |
+|                        | VC2 credits are used up, and draining them, and the list must  |
+|                        | then hold more than 120 words. The port is flushed and         |
+|                        | restarted, FLUSH is raised, held packets are discarded         |
+|                        | (IN_FLUSH) or cut (IN_LINK_CLOSE), and traffic resumes.        |
 +------------------------+----------------------------------------------------------------+
 | top_upset_table        | One bit in each half of a route table row under traffic is     |
 |                        | corrected and written back by the scrubber. Two bits in each   |
@@ -150,7 +158,10 @@ The tests are listed below.
 |                        | One voted flip in four is kept wrong for 2 to 4 cycles. No     |
 |                        | packet or response is lost or altered, every counter the model |
 |                        | predicts reads right, and VOTE_CORRECTED equals the cycles     |
-|                        | with a wrong copy.                                             |
+|                        | with a wrong copy. The flags that stop the access process are  |
+|                        | static variables, because Verilator gives a process started by |
+|                        | fork ... join_none its own copy of the automatic variables it  |
+|                        | reads, and with automatic flags the test never ended.          |
 +------------------------+----------------------------------------------------------------+
 | top_upset_outq         | As top_upset_groups, with 480 flips in the voted groups of the |
 |                        | output queues (fix registers, lane and FIFO pointers and tags, |
@@ -159,6 +170,23 @@ The tests are listed below.
 |                        | allocator state and grantable masks, pick register,            |
 |                        | allocation records, crossbar valid). It builds only where      |
 |                        | these groups are voted.                                        |
++------------------------+----------------------------------------------------------------+
+| top_upset_reset_sync   | Each of the nine flops of the core reset synchronizer and of   |
+|                        | the APB reset synchronizer is inverted once, 40 to 80 cycles   |
+|                        | apart, under traffic and APB reads. Neither internal reset     |
+|                        | goes low, no packet is lost, NONMINIMAL_BIAS keeps its written |
+|                        | value and every traffic counter reads the model's count.       |
+|                        | prim_rst_sync checks the same flips on the synchronizer alone, |
+|                        | a pin low at one edge only, and the entry and exit delays of   |
+|                        | real resets applied at random phases.                          |
++------------------------+----------------------------------------------------------------+
+| top_upset_flush_close  | Port 1 sends one 32-flit packet to port 2 while port 3 streams |
+|                        | to port 2 on VC3, so the packet's later flits are stored in    |
+|                        | the buffer. When its head has left on the transmit pins, two   |
+|                        | bits are flipped in every free-list word of port 1, and the    |
+|                        | next slot read flushes the port. The flush closes the packet   |
+|                        | and discards nothing, so IN_LINK_CLOSE is 1, IN_FLUSH is 0,    |
+|                        | the packet arrives cut, and IRQ_STATUS shows FLUSH.            |
 +------------------------+----------------------------------------------------------------+
 | top_ber_stress,        | Bit error rate 1.25e-5 (word error rate 1e-3) or 1e-4 (word    |
 | top_ber_stress_1e4     | error rate 8e-3) in both directions of every link. Nothing     |
