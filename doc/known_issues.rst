@@ -209,3 +209,13 @@ without failing.
 |      |                                              | its input VC is stopped (make large, both before |
 |      |                                              | the output stage split).                         |
 +------+----------------------------------------------+--------------------------------------------------+
+| K26  | Voted reset synchronizer not yet run at the  | The synchronizer passes prim_rst_sync, and the   |
+|      | top level                                    | router with it passes top_upset_next_double,     |
+|      |                                              | top_upset_voted and top_upset_flush_close. The   |
+|      |                                              | bench builds for top_core_reset, top_apb_reset,  |
+|      |                                              | top_port_restart and the other tests of the      |
+|      |                                              | plain top-level bench did not finish on the      |
+|      |                                              | loaded host, so those tests were not rerun after |
+|      |                                              | reset entry moved to three cycles, and the new   |
+|      |                                              | top_upset_reset_sync has no verdict.             |
++------+----------------------------------------------+--------------------------------------------------+
