@@ -169,11 +169,15 @@ without failing.
 +------+----------------------------------------------+--------------------------------------------------+
 | K18  | Free-list double error at the top level      | The design flushes and restarts a port on a      |
 |      |                                              | double error in a live free-list word            |
-|      |                                              | (inbuf_free_double). top_upset_free_double now   |
-|      |                                              | fills the free list first and flips a live word. |
-|      |                                              | It fails on its own set-up, because the bench    |
-|      |                                              | fills the free list to 94 live words and needs   |
-|      |                                              | 121.                                             |
+|      |                                              | (inbuf_free_double). top_upset_free_double holds |
+|      |                                              | 30 packets in port 1 behind a stopped target to  |
+|      |                                              | fill the free list, which then holds 178 words   |
+|      |                                              | (121 needed). The flip flushes the port and      |
+|      |                                              | FLUSH is raised, but IN_FLUSH plus IN_LINK_CLOSE |
+|      |                                              | reads 21 while the bench counts 22 to 25 heads   |
+|      |                                              | held at the flush. Whether the missing packet is |
+|      |                                              | a count the design owes or a head the bench      |
+|      |                                              | places too early is not yet known.               |
 +------+----------------------------------------------+--------------------------------------------------+
 | K19  | Spurious credit refund in the large build    | A flit granted without a credit while its port   |
 |      |                                              | is dead, and arriving after the port is live     |
@@ -203,11 +207,9 @@ without failing.
 |      |                                              | top_group_vc0_order, against 1,906 and 2,030     |
 |      |                                              | before).                                         |
 +------+----------------------------------------------+--------------------------------------------------+
-| K23  | Open findings of the containment review      | H1, H2, H4, V2 to V4, W1 and W3 of               |
-|      |                                              | doc/design_review.rst are open, and the counting |
-|      |                                              | rule that F1 to F3 and F5 to F7 review is not in |
-|      |                                              | this release (K8). H1 (an upset in a reset       |
-|      |                                              | synchronizer resets the router) is the largest.  |
+| K23  | Open findings of the containment review      | H2, H4 and the counting rule that F1 to F3 and   |
+|      |                                              | F5 to F7 review (K8) are open in                 |
+|      |                                              | doc/design_review.rst.                           |
 +------+----------------------------------------------+--------------------------------------------------+
 | K24  | Large-build pool credits and escape hold     | large_pool_credits fills a stalled port to 509   |
 |      |                                              | of 512 flits, because 3 pool credits stay with   |
@@ -216,21 +218,15 @@ without failing.
 |      |                                              | its input VC is stopped (make large, both before |
 |      |                                              | the output stage split).                         |
 +------+----------------------------------------------+--------------------------------------------------+
-| K25  | IRQ FLUSH after a cut-through flush          | A flush that only closes packets whose heads had |
-|      |                                              | already left sets no FLUSH cause, because FLUSH  |
-|      |                                              | is raised only for packets counted in IN_FLUSH.  |
-+------+----------------------------------------------+--------------------------------------------------+
-| K26  | More route changes while a head waits        | The waiting-head term of the selection moves a   |
-|      |                                              | waiting bulk head from its minimal port to a     |
-|      |                                              | non-minimal one, which is a route change in a    |
-|      |                                              | cycle in which the VC allocator may grant it.    |
-|      |                                              | Review finding W1 (such a change leaves the      |
-|      |                                              | allocation record with a VC of the wrong port)   |
-|      |                                              | is open, so the term makes it likelier. No       |
-|      |                                              | fabric run has shown a misrouted, interleaved or |
-|      |                                              | lost packet. top_latency and top_vc0_load pass   |
-|      |                                              | after the change, and the other top-level load   |
-|      |                                              | tests were not rerun.                            |
+| K26  | Voted reset synchronizer not yet run at the  | The synchronizer passes prim_rst_sync, and the   |
+|      | top level                                    | router with it passes top_upset_next_double,     |
+|      |                                              | top_upset_voted and top_upset_flush_close. The   |
+|      |                                              | bench builds for top_core_reset, top_apb_reset,  |
+|      |                                              | top_port_restart and the other tests of the      |
+|      |                                              | plain top-level bench did not finish on the      |
+|      |                                              | loaded host, so those tests were not rerun after |
+|      |                                              | reset entry moved to three cycles, and the new   |
+|      |                                              | top_upset_reset_sync has no verdict.             |
 +------+----------------------------------------------+--------------------------------------------------+
 | K27  | Dropping-output edge cases                   | A flit granted without a credit in the last      |
 |      |                                              | cycle a port drops, and arriving once it is live |
