@@ -577,11 +577,20 @@ Allocation and input stage
 
 The route result of each input VC is decoded into a request for one output
 port and registered together with its port, VC mask and rewrite. hmk_vcalloc
-of each output port grants one free VC per cycle among the 128 input VCs, and
-the grant is written into the voted allocation record of the input VC. The
+of each output port grants one VC per cycle among the 128 input VCs, and the
+grant is written into the voted allocation record of the input VC. The
 registered request is masked by that record from the next cycle on, so a head
-is never granted twice. An abort clears the record and releases a VC that was
-already granted, as in the small build.
+is never granted twice. A free VC is granted only while hmk_outq shows a
+credit for it or the credit assigner of the output holds a returned credit
+for it. As in the small build, a VC0 or escape head can also be granted the
+next-owner slot of a busy VC (see Output VC handoff below).
+
+An abort clears the record of its input VC and, while that record is
+allocated, releases the VC it owns or empties the next-owner slot it holds.
+The input buffer aborts a packet only before its head has left, so once the
+record has cleared at the last flit, an abort on the same input VC belongs to
+the packet behind. It is not passed to the allocator then, because the packet
+that left may still own or follow an output VC with flits in a subswitch.
 
 The input stage of each port picks one of its VCs per cycle, VC0 first and
 then the oldest packet. A VC may send when its staging head is valid, it holds
@@ -623,17 +632,20 @@ the loop closes in four cycles and one VC streams
 at one flit per cycle with exactly four slots. A wire stage on the row bus or
 on the return adds a cycle to the loop and needs a fifth slot.
 
-Buffers are kept per input VC. A head that asks for VC0 or VC1, including a
-bulk head that falls to the escape VC, does so only when its target buffer
-is empty, with all 4 credits back, and when no other packet of its input port
-has claimed that buffer. The claim is taken at the VC grant and dropped when
+Buffers are numbered like the VCs. A packet on VC0 uses buffer 0, a packet
+given VC1 uses buffer 1 whatever its input VC, and an adaptive packet uses the
+buffer of its input VC. A head that asks for VC0 or VC1, including a bulk head
+that falls to the escape VC, does so only when that buffer is empty, with all
+4 credits back, and when no other packet of its input port has claimed it. The claim is taken at the VC grant and dropped when
 the last flit of the packet leaves the input or the packet is aborted. Only
 one claim per buffer and port is requested in a cycle, lowest VC first, so
 two allocators cannot grant the same buffer at once. A control or escape
 packet thus never holds an output VC while it waits behind another packet in
 a subswitch, and an escape packet never waits behind an adaptive one. Adaptive
 packets may hold an output VC while they wait behind an earlier packet of
-their input VC.
+their input VC. An escape packet that follows a stopped adaptive packet of its
+input VC therefore leaves through buffer 1 while the adaptive packet stays in
+buffer 2 or 3.
 
 Subswitch output stage
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -644,8 +656,8 @@ matrix per subswitch covers its 32 input VCs, and a head becomes the youngest
 when it reaches the front of its buffer. Each buffer gives at most one flit
 per cycle, and different buffers of one input can feed different outputs in
 the same cycle. A head may win when its output VC holds a downstream credit at
-this subswitch, or when its output port is dead, and when its output register
-has room.
+this subswitch that is tagged with its input, or when its output port is dead
+and its input owns the output VC, and when its output register has room.
 
 The grant, the front slot of every buffer and the VC and last mark of each
 granted flit are registered. The buffer is popped, the credit spent and the
@@ -670,7 +682,8 @@ Column stage
 ~~~~~~~~~~~~
 
 The column stage of output port o chooses among the four VC0 registers first
-and then among the four bulk registers. Within a class the flit with the
+and then among the four bulk registers. A flit is a candidate only when its
+output VC is busy and owned by an input of the flit's row. Within a class the flit with the
 oldest coarse age wins, and round robin breaks ties. The coarse age is the
 time the flit entered its output register, counted in units of 8 cycles in a
 3-bit field. A flit is taken only when hmk_outq signals room in its lane (VC0
@@ -686,21 +699,24 @@ hmk_outq keeps the credit mirror, the reserved counts and the shared pool as
 in the small build. The credit assigner of each output draws at most one
 credit per cycle from it through the spend port, and hmk_outq counts the
 credit as spent at that moment. Each credit drawn goes to exactly one holder.
-A holder is a counter for one output VC at one subswitch, and a subswitch
-grants only against the credits in its own holders. An output VC has a single
-owner packet, so only the subswitch in the row of its owner holds credits for
-it. Credits are assigned while the VC is busy in hmk_vcalloc and its tail has
-not yet passed the subswitch, up to 4 per holder, VC0 first among the VCs
-that need one.
+A holder is a counter for one output VC at one subswitch, with a tag that
+names the input of that subswitch whose packet the credits belong to. A
+subswitch grants only against the credits in its own holders, and only to a
+flit from the input named by the tag.
 
-When the tail passes the subswitch output stage, or when the VC is released
-by an abort, the assigner stops assigning and sends a recall to the holder.
-The recall follows every assignment on the same registered wire, so it finds
-all of them, and the holder sends its remaining credits back. Returned
+The assigner serves one packet of each output VC at a time, up to 4 credits
+in its holder, VC0 first among the VCs that need one. It serves the owner
+until the owner's tail has passed the subswitch output stage, and then the
+next owner, if there is one, until that packet's tail has passed too. When
+the packet served changes, because its tail passed, or because it was aborted
+or replaced, the assigner sends a recall to the holder of that packet, and in
+the same cycle it may send the first credit of the next packet. The recall
+follows every assignment on the same registered wire, so it finds all of
+them. A holder that receives a recall returns every credit it held before,
+and a credit that arrives with the recall stays under its new tag. Returned
 credits stay with the assigner for the same output VC and are assigned before
-any new credit is drawn. A returned credit therefore serves the next packet
-of that VC, whichever row it comes from, and no credit is spent twice. The
-loop of one VC streaming to one output is shown below.
+any new credit is drawn, so no credit is spent twice. The loop of one VC
+streaming to one output is shown below.
 
 ======= ================================== ====================================== ==========
 Cycle   Assigner                           Holder at the subswitch                Assigned
@@ -715,30 +731,78 @@ The last column counts the credits assigned and not yet seen spent at the end
 of each cycle. A credit can be used in the cycle it arrives, and the spend is
 registered on its way back, so the loop closes in two cycles. With up to 4
 credits per holder, one VC keeps one flit per cycle, and two credits are
-spare for a wire stage each way on the column. The handoff of an output VC from one packet
-to the next is shown below, where the tail of packet A passes the subswitch in
-cycle t and the head of packet B comes from another row.
+spare for a wire stage each way on the column.
+
+A free VC is given to a new owner while hmk_outq shows a credit for it or the
+assigner holds a returned credit for it, because either can pay for the first
+flit at once. Without the second case a VC whose returned credits were drawn
+from the shared pool could not be given out again once the pool is empty, and
+a stalled port would never fill.
+
+Output VC handoff
+~~~~~~~~~~~~~~~~~
+
+hmk_vcalloc keeps a next-owner slot for each output VC, as in the small
+build. A VC0 head, or a head asking for the escape VC, can be granted the slot
+of a busy VC, and its record is allocated at that grant. The input stage then
+launches its flits, which wait in its own subswitch buffer (buffer 0 or 1,
+claimed as above) until its holder has credits. The following rules make the
+handoff safe.
+
+1. A holder credit serves only the input named by its tag. The assigner tags
+   every credit with the input of the packet it serves, so the next owner
+   cannot spend the owner's credits even when both sit in the same row.
+2. The column stage takes a flit only from the row of the owner of its
+   output VC. After the owner's tail wins the column stage and releases the
+   VC, hmk_vcalloc makes the next owner the owner in the following cycle, and
+   its flits can win from then on.
+3. On a dead port a flit passes the subswitch output stage without a credit
+   only when its input owns the output VC. A next owner waits until it owns
+   the VC, so only the owner's tail can release it.
+4. An abort reaches hmk_vcalloc only while the allocation record of its input
+   VC is allocated, so it always names the packet that holds the owner or
+   next-owner entry, and that packet has launched no flit.
+
+The handoff between an owner A whose tail passes the subswitch in cycle t and
+a next owner B whose head waits at its subswitch is shown below.
 
 ======= ================================================================================
 Cycle   Event
 ======= ================================================================================
 t       Tail of A wins the subswitch output stage and reports its last spend
-t+1     Tail of A moves into its output register. The assigner sees the tail, stops
-        assigning and sends the recall
-t+2     Tail of A wins the column stage and releases the VC. The holder of row A returns
-        its credits
-t+3     hmk_vcalloc grants the VC to B
-t+4     The assigner sees B as owner and assigns from its returned credits or draws a new
-        one. The input stage launches the head of B
-t+5     The credit reaches the holder of row B. The head of B is on the row bus
-t+6     The head of B wins the subswitch output stage
-t+7     The head of B moves into its output register
-t+8     The head of B wins the column stage
+t+1     Tail of A moves into its output register. The assigner sees the tail, sends the
+        recall to the holder of A and the first credit to the holder of B
+t+2     Tail of A wins the column stage and releases the VC. The credit reaches the
+        holder of B and the head of B wins the subswitch output stage on it
+t+3     B owns the VC. The head of B moves into its output register
+t+4     The head of B wins the column stage
 ======= ================================================================================
 
-An output VC that passes from one packet to the next therefore leaves its
-output idle for five cycles. Credits that an idle VC keeps at the assigner
-stay counted as spent in the mirror, at most 8 for each VC.
+The output VC therefore carries no flit in one cycle per handoff, against
+five cycles when the VC is freed before it is granted again. Other VCs of the
+output can use that cycle. Credits that an idle VC keeps at the assigner stay
+counted as spent in the mirror, at most 8 for each VC.
+
+The cases that failed an earlier version of the handoff go through the rules
+as follows.
+
+* Next owner in the owner's row (V2). A (input 1) owns VC1 of port 13 and B
+  (input 2, same row) holds the slot. The holder of row 0 has credits tagged 1,
+  and B's head at the front of its buffer does not match the tag, so it waits.
+  When A's tail passes, the recall and B's first credit reach the holder in
+  the same cycle, and the holder returns A's credits and keeps one tagged 2.
+* Next owner aborted (V3). B holds the slot and has launched its flits, and
+  the packet C behind it on the same input VC is aborted. B's record cleared
+  when its last flit left the input, so the abort is not passed on, and B
+  keeps the slot. An abort of B itself can only come before its head left.
+  The assigner then sees the next-owner entry change, recalls any credits
+  it had sent to B's holder and banks them for the next packet.
+* Next owner on a dead port (V4). A owns VC0 of a port that dies, and B, a
+  single flit from another row, holds the slot. A's flits pass without credits
+  by rule 3. B's flit waits at the subswitch until B owns the VC, so it cannot
+  pass ahead of A's tail or release A's VC. Had B been in A's row, rule 2 alone
+  would not be enough, because the output register is shared, and rule 3 keeps
+  B behind A's tail there too.
 
 Crossbar ports
 ~~~~~~~~~~~~~~
@@ -764,12 +828,16 @@ dead               in    [32]                   Output port o is dead
 room               in    [32][2]                hmk_outq can take a flit in its VC0 lane [0]
                                                 or bulk FIFO [1]
 spend, spend_vc    out   [32], [32][2]          A credit of that VC is drawn from hmk_outq
+banked             out   [32][4]                The assigner holds a returned credit of that VC
 vc_busy            in    [32][4]                Output VC v of port o is allocated
-vc_owner_row       in    [32][4][2]             Row of the input that owns it
+vc_owner           in    [32][4][5]             Input port that owns it
+vc_next_valid      in    [32][4]                It has a next owner
+vc_next            in    [32][4][5]             Input port of the next owner
 coming             out   [32]                   An output register of the column of port o
                                                 holds a flit for it
 out_valid          out   [32]                   Column register holds a flit for hmk_outq
 out_word           out   [32] xbar_word_t       Column register word
+out_paid           out   [32]                   The flit spent a downstream credit
 release_valid      out   [32]                   A tail won the column stage of port o
 release_vc         out   [32][2]                Output VC it releases
 ================== ===== ====================== =============================================
@@ -780,16 +848,18 @@ in cycle u+2 at the earliest, and out_valid in cycle u+4. The release pulse
 comes in the cycle the tail wins the column stage, one cycle before the tail
 is in the column register. The sender must keep at most 4 flits outstanding
 per buffer, counting a flit from its launch to its slot_free pulse. It must
-launch flits for output VC (o, v) only while vc_busy is set with the owner row
-of the sender, and vc_busy must be low for at least one cycle between two
-owners. A spend is counted by hmk_outq in the cycle it is asserted and only
+launch flits for output VC (o, v) only while the sender is its owner or next
+owner. After a release the next owner must appear as owner in the following
+cycle, as hmk_vcalloc does, and vc_busy may stay set from one owner to the
+next. A spend is counted by hmk_outq in the cycle it is asserted and only
 when available was set for that VC in the same cycle.
 
 Faults
 ~~~~~~
 
-Every flit for a dead port passes the subswitch output stage without a
-credit, and hmk_outq drops it. A packet cut by a link death therefore drains
+Every flit of the owner of an output VC on a dead port passes the subswitch
+output stage without a credit, and hmk_outq drops it. The flit carries a paid
+bit, clear in that case, to the column register. A packet cut by a link death therefore drains
 from the subswitch even when the mirror of the dead port is full, and its
 error end mark releases the output VC. hmk_outq refunds the flits it drops,
 which can take its counts below the true value while the port is dead, and

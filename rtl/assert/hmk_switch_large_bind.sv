@@ -15,5 +15,7 @@ bind hmk_switch_large hmk_switch_large_chk u_switch_large_chk (
     .allocated_port(allocated_port),
     .allocated_vc  (allocated_vc),
     .va_busy       (va_busy),
-    .va_owner      (va_owner)
+    .va_owner      (va_owner),
+    .va_next_valid (va_next_valid),
+    .va_next       (va_next)
 );

@@ -22,7 +22,9 @@ module hmk_switch_large_chk #(
     input logic [REQUESTERS-1:0][hmk_pkg::PORT_W-1:0] allocated_port,
     input logic [REQUESTERS-1:0][hmk_pkg::VC_W-1:0] allocated_vc,
     input logic [NUM_PORTS-1:0][NUM_VCS-1:0] va_busy,
-    input logic [NUM_PORTS-1:0][NUM_VCS-1:0][REQUESTER_W-1:0] va_owner
+    input logic [NUM_PORTS-1:0][NUM_VCS-1:0][REQUESTER_W-1:0] va_owner,
+    input logic [NUM_PORTS-1:0][NUM_VCS-1:0] va_next_valid,
+    input logic [NUM_PORTS-1:0][NUM_VCS-1:0][REQUESTER_W-1:0] va_next
 );
 
   // Checks start after a reset of two cycles or more, because state is
@@ -45,8 +47,11 @@ module hmk_switch_large_chk #(
   for (genvar r = 0; r < REQUESTERS; r++) begin : g_record
     assert property (@(posedge clk) disable iff (!checking)
         allocated[r] |-> va_busy[allocated_port[r]][allocated_vc[r]]
-                      && (va_owner[allocated_port[r]][allocated_vc[r]] == REQUESTER_W'(r)))
-    else $error("hmk_switch_large_chk: requester %0d holds an output VC it does not own", r);
+                      && ((va_owner[allocated_port[r]][allocated_vc[r]] == REQUESTER_W'(r))
+                          || (va_next_valid[allocated_port[r]][allocated_vc[r]]
+                              && (va_next[allocated_port[r]][allocated_vc[r]] == REQUESTER_W'(r)))))
+    else $error("hmk_switch_large_chk: requester %0d holds an output VC it neither owns nor follows",
+                r);
   end
 
   // ---------------------------------------------------------------------------

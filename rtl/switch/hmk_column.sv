@@ -8,7 +8,8 @@ module hmk_column
 #(
     parameter  int unsigned ROWS  = NUM_PORTS / GROUP_SIZE,
     parameter  int unsigned AGE_W = 3,
-    localparam int unsigned LANES = 2
+    localparam int unsigned LANES = 2,
+    localparam int unsigned GRID_ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -18,14 +19,20 @@ module hmk_column
     input  xbar_word_t [ROWS-1:0][LANES-1:0]            head_word,
     input  logic       [ROWS-1:0][LANES-1:0][ VC_W-1:0] head_vc,
     input  logic       [ROWS-1:0][LANES-1:0]            head_last,
+    input  logic       [ROWS-1:0][LANES-1:0]            head_paid,
     input  logic       [ROWS-1:0][LANES-1:0][AGE_W-1:0] head_age,
     output logic       [ROWS-1:0][LANES-1:0]            take,
 
     // Room in the VC0 lane and bulk FIFO of hmk_outq
     input logic [LANES-1:0] room,
 
+    // Owner row of each output VC
+    input logic [NUM_VCS-1:0]                 vc_busy,
+    input logic [NUM_VCS-1:0][GRID_ROW_W-1:0] vc_owner_row,
+
     output logic                  out_valid,
     output xbar_word_t            out_word,
+    output logic                  out_paid,
     output logic                  release_valid,
     output logic       [VC_W-1:0] release_vc
 );
@@ -44,15 +51,20 @@ module hmk_column
   xbar_word_t                           winner_word;
   logic       [     VC_W-1:0]           winner_vc;
   logic                                 winner_last;
+  logic                                 winner_paid;
 
   // ---------------------------------------------------------------------------
   // Lane choice
   // ---------------------------------------------------------------------------
 
+  // A flit leaves only from the row of its VC's owner. The next owner's
+  // flits wait in their output register until the owner's tail has won here,
+  // so two packets never interleave on one output VC.
   always_comb begin
     for (int k = 0; k < LANES; k++) begin
       for (int r = 0; r < ROWS; r++) begin
-        candidate[k][r] = head_valid[r][k] && room[k];
+        candidate[k][r] = head_valid[r][k] && room[k] && vc_busy[head_vc[r][k]]
+            && (vc_owner_row[head_vc[r][k]] == GRID_ROW_W'(r));
       end
     end
     control_active = |candidate[0];
@@ -93,12 +105,14 @@ module hmk_column
     winner_word  = '0;
     winner_vc    = '0;
     winner_last  = 1'b0;
+    winner_paid  = 1'b0;
     for (int r = 0; r < ROWS; r++) begin
       if (pick[r]) begin
         take[r][lane] = 1'b1;
         winner_word   = head_word[r][lane];
         winner_vc     = head_vc[r][lane];
         winner_last   = head_last[r][lane];
+        winner_paid   = head_paid[r][lane];
       end
     end
   end
@@ -137,5 +151,17 @@ module hmk_column
       out_word <= winner_word;
     end
   end
+
+  hmk_tmr_reg #(
+      .WIDTH      (1),
+      .RESET_VALUE('0)
+  ) u_paid (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (winner_valid),
+      .d       (winner_paid),
+      .q       (out_paid),
+      .mismatch()
+  );
 
 endmodule

@@ -9,6 +9,7 @@ module hmk_credit_assign
     parameter int unsigned ROWS = NUM_PORTS / GROUP_SIZE,
     parameter int unsigned HOLD = 4,
     localparam int unsigned GRID_ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1,
+    localparam int unsigned LOCAL_W = $clog2(GROUP_SIZE),
     localparam int unsigned HOLD_W = $clog2(HOLD + 1)
 ) (
     input logic clk,
@@ -18,17 +19,23 @@ module hmk_credit_assign
     input  logic [NUM_VCS-1:0] available,
     output logic               spend,
     output logic [   VC_W-1:0] spend_vc,
+    output logic [NUM_VCS-1:0] banked,
 
-    // Output VC ownership
-    input logic [NUM_VCS-1:0]                 vc_busy,
-    input logic [NUM_VCS-1:0][GRID_ROW_W-1:0] vc_owner_row,
+    // Output VC owner and next owner, and releases at the column stage
+    input logic [NUM_VCS-1:0]             vc_busy,
+    input logic [NUM_VCS-1:0][PORT_W-1:0] vc_owner,
+    input logic [NUM_VCS-1:0]             vc_next_valid,
+    input logic [NUM_VCS-1:0][PORT_W-1:0] vc_next,
+    input logic                           release_valid,
+    input logic [   VC_W-1:0]             release_vc,
 
     // Holders of this output in the subswitches of the column
-    input  logic [ROWS-1:0][NUM_VCS-1:0]             spent,
-    input  logic [ROWS-1:0][NUM_VCS-1:0]             tail_passed,
-    input  logic [ROWS-1:0][NUM_VCS-1:0][HOLD_W-1:0] returned,
-    output logic [ROWS-1:0][NUM_VCS-1:0]             assign_credit,
-    output logic [ROWS-1:0][NUM_VCS-1:0]             recall
+    input  logic [ROWS-1:0][NUM_VCS-1:0]              spent,
+    input  logic [ROWS-1:0][NUM_VCS-1:0]              tail_passed,
+    input  logic [ROWS-1:0][NUM_VCS-1:0][ HOLD_W-1:0] returned,
+    output logic [ROWS-1:0][NUM_VCS-1:0]              assign_credit,
+    output logic [NUM_VCS-1:0][LOCAL_W-1:0]           assign_tag,
+    output logic [ROWS-1:0][NUM_VCS-1:0]              recall
 );
 
   // Vote mismatches are repaired in place and not counted by this unit
@@ -38,27 +45,37 @@ module hmk_credit_assign
   localparam int unsigned BANK_W = HOLD_W + 1;
 
   typedef struct packed {
-    logic [HOLD_W-1:0]     assigned;
-    logic [BANK_W-1:0]     bank;
-    logic                  tail_seen;
-    logic                  active;
-    logic [GRID_ROW_W-1:0] row;
+    logic [HOLD_W-1:0] assigned;
+    logic [BANK_W-1:0] bank;
+    logic              owner_done;
+    logic              next_done;
+    logic              active;
+    logic [PORT_W-1:0] port;
+    logic              busy;
+    logic [PORT_W-1:0] owner;
+    logic              released;
   } vc_state_t;
 
-  vc_state_t [NUM_VCS-1:0]              state_q;
-  vc_state_t [NUM_VCS-1:0]              state_next;
-  logic      [NUM_VCS-1:0]              active;
-  logic      [NUM_VCS-1:0]              spent_any;
-  logic      [NUM_VCS-1:0]              tail_any;
-  logic      [NUM_VCS-1:0][ BANK_W-1:0] returned_sum;
-  logic      [NUM_VCS-1:0]              want;
-  logic      [NUM_VCS-1:0]              from_bank;
-  logic      [NUM_VCS-1:0]              draw_request;
-  logic      [NUM_VCS-1:0]              draw_bulk;
-  logic      [NUM_VCS-1:0]              draw;
-  logic      [NUM_VCS-1:0]              give;
-  logic      [   ROWS-1:0][NUM_VCS-1:0] assign_d;
-  logic      [   ROWS-1:0][NUM_VCS-1:0] recall_d;
+  vc_state_t [NUM_VCS-1:0]                          state_q;
+  vc_state_t [NUM_VCS-1:0]                          state_next;
+  logic      [NUM_VCS-1:0]                          spent_any;
+  logic      [NUM_VCS-1:0]                          tail_any;
+  logic      [NUM_VCS-1:0][ BANK_W-1:0]             returned_sum;
+  logic      [NUM_VCS-1:0]                          owner_changed;
+  logic      [NUM_VCS-1:0]                          owner_done;
+  logic      [NUM_VCS-1:0]                          next_done;
+  logic      [NUM_VCS-1:0]                          target_valid;
+  logic      [NUM_VCS-1:0][ PORT_W-1:0]             target;
+  logic      [NUM_VCS-1:0]                          ended;
+  logic      [NUM_VCS-1:0]                          want;
+  logic      [NUM_VCS-1:0]                          from_bank;
+  logic      [NUM_VCS-1:0]                          draw_request;
+  logic      [NUM_VCS-1:0]                          draw_bulk;
+  logic      [NUM_VCS-1:0]                          draw;
+  logic      [NUM_VCS-1:0]                          give;
+  logic      [   ROWS-1:0][NUM_VCS-1:0]             assign_d;
+  logic      [   ROWS-1:0][NUM_VCS-1:0]             recall_d;
+  logic      [NUM_VCS-1:0][LOCAL_W-1:0]             tag_d;
 
   // ---------------------------------------------------------------------------
   // Reports from the holders
@@ -78,17 +95,49 @@ module hmk_credit_assign
   end
 
   // ---------------------------------------------------------------------------
+  // Packet served
+  // ---------------------------------------------------------------------------
+
+  // The owner is served until its tail passes the subswitch, then the next
+  // owner. A release at the column or an owner abort moves the next owner's
+  // state into the owner's place. Only the packet served can pass a tail,
+  // because no other packet holds credits of the VC.
+  always_comb begin
+    for (int v = 0; v < NUM_VCS; v++) begin
+      owner_changed[v] = state_q[v].released
+          || (state_q[v].busy && (!vc_busy[v] || (vc_owner[v] != state_q[v].owner)));
+      owner_done[v] = owner_changed[v] ? state_q[v].next_done : state_q[v].owner_done;
+      next_done[v] = !owner_changed[v] && state_q[v].next_done;
+      if (tail_any[v]) begin
+        next_done[v]  = next_done[v] | owner_done[v];
+        owner_done[v] = 1'b1;
+      end
+
+      if (vc_busy[v] && !owner_done[v]) begin
+        target_valid[v] = 1'b1;
+        target[v]       = vc_owner[v];
+      end else begin
+        target_valid[v] = vc_busy[v] && vc_next_valid[v] && !next_done[v];
+        target[v]       = vc_next[v];
+      end
+
+      ended[v] = state_q[v].active
+          && (tail_any[v] || !target_valid[v] || (target[v] != state_q[v].port));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Assignment
   // ---------------------------------------------------------------------------
 
-  // A VC takes credits from its busy cycle until its tail passes the
-  // subswitch. Returned credits go out before new ones are drawn.
+  // Returned credits go out before new ones are drawn
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
-      active[v] = vc_busy[v] && !state_q[v].tail_seen && !tail_any[v];
-      want[v] = active[v] && ((state_q[v].assigned < HOLD_W'(HOLD)) || spent_any[v]);
+      want[v] = target_valid[v] && (!state_q[v].active || ended[v]
+          || (state_q[v].assigned < HOLD_W'(HOLD)) || spent_any[v]);
       from_bank[v] = want[v] && (state_q[v].bank != '0);
       draw_request[v] = want[v] && (state_q[v].bank == '0) && available[v];
+      banked[v] = state_q[v].bank != '0;
     end
   end
 
@@ -121,14 +170,16 @@ module hmk_credit_assign
 
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
-      state_next[v] = state_q[v];
-      state_next[v].tail_seen = vc_busy[v] && (state_q[v].tail_seen || tail_any[v]);
-      state_next[v].active = active[v];
-      if (active[v]) begin
-        state_next[v].row = vc_owner_row[v];
-      end
-      if (state_q[v].active && !active[v]) begin
-        state_next[v].assigned = '0;
+      state_next[v]            = state_q[v];
+      state_next[v].owner_done = vc_busy[v] && owner_done[v];
+      state_next[v].next_done  = vc_busy[v] && next_done[v];
+      state_next[v].active     = target_valid[v];
+      state_next[v].port       = target[v];
+      state_next[v].busy       = vc_busy[v];
+      state_next[v].owner      = vc_owner[v];
+      state_next[v].released   = release_valid && (release_vc == VC_W'(v));
+      if (!state_q[v].active || ended[v]) begin
+        state_next[v].assigned = HOLD_W'(give[v]);
       end else begin
         state_next[v].assigned = state_q[v].assigned + HOLD_W'(give[v]) - HOLD_W'(spent_any[v]);
       end
@@ -153,25 +204,30 @@ module hmk_credit_assign
   // ---------------------------------------------------------------------------
 
   // The recall goes to the row that held the VC, on the same registered wire
-  // as the assignments, so it arrives after all of them.
+  // as the assignments, so it arrives after all of them. The first credit of
+  // the next packet may leave with it, and a holder that gets both returns
+  // its old credits and keeps the new one under the new tag.
   always_comb begin
+    for (int v = 0; v < NUM_VCS; v++) begin
+      tag_d[v] = target[v][LOCAL_W-1:0];
+    end
     for (int r = 0; r < ROWS; r++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
-        assign_d[r][v] = give[v] && (vc_owner_row[v] == GRID_ROW_W'(r));
-        recall_d[r][v] = state_q[v].active && !active[v] && (state_q[v].row == GRID_ROW_W'(r));
+        assign_d[r][v] = give[v] && (GRID_ROW_W'(target[v] >> LOCAL_W) == GRID_ROW_W'(r));
+        recall_d[r][v] = ended[v] && (GRID_ROW_W'(state_q[v].port >> LOCAL_W) == GRID_ROW_W'(r));
       end
     end
   end
 
   hmk_tmr_reg #(
-      .WIDTH      (2 * ROWS * NUM_VCS),
+      .WIDTH      (2 * ROWS * NUM_VCS + NUM_VCS * LOCAL_W),
       .RESET_VALUE('0)
   ) u_wire (
       .clk     (clk),
       .rst_n   (rst_n),
       .we      (1'b1),
-      .d       ({assign_d, recall_d}),
-      .q       ({assign_credit, recall}),
+      .d       ({assign_d, recall_d, tag_d}),
+      .q       ({assign_credit, recall, assign_tag}),
       .mismatch()
   );
 

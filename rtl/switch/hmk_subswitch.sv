@@ -30,7 +30,10 @@ module hmk_subswitch
 
     // Downstream credit holders of the eight outputs
     input  logic [GROUP_SIZE-1:0]                          dead,
+    input  logic [GROUP_SIZE-1:0][NUM_VCS-1:0]             owner_here,
+    input  logic [GROUP_SIZE-1:0][NUM_VCS-1:0][LOCAL_W-1:0] owner_local,
     input  logic [GROUP_SIZE-1:0][NUM_VCS-1:0]             assign_credit,
+    input  logic [GROUP_SIZE-1:0][NUM_VCS-1:0][LOCAL_W-1:0] assign_tag,
     input  logic [GROUP_SIZE-1:0][NUM_VCS-1:0]             recall,
     output logic [GROUP_SIZE-1:0][NUM_VCS-1:0]             spent,
     output logic [GROUP_SIZE-1:0][NUM_VCS-1:0]             tail_passed,
@@ -43,6 +46,7 @@ module hmk_subswitch
     output xbar_word_t [GROUP_SIZE-1:0][LANES-1:0]            head_word,
     output logic       [GROUP_SIZE-1:0][LANES-1:0][ VC_W-1:0] head_vc,
     output logic       [GROUP_SIZE-1:0][LANES-1:0]            head_last,
+    output logic       [GROUP_SIZE-1:0][LANES-1:0]            head_paid,
     output logic       [GROUP_SIZE-1:0][LANES-1:0][AGE_W-1:0] head_age
 );
 
@@ -83,6 +87,7 @@ module hmk_subswitch
   typedef struct packed {
     logic [OUT_DEPTH-1:0][VC_W-1:0] vc;
     logic [OUT_DEPTH-1:0]           last;
+    logic [OUT_DEPTH-1:0]           paid;
     logic [OUT_SLOT_W-1:0]          read;
     logic [OUT_SLOT_W-1:0]          count;
   } out_state_t;
@@ -91,6 +96,7 @@ module hmk_subswitch
     logic            valid;
     logic [VC_W-1:0] vc;
     logic            last;
+    logic            paid;
   } move_t;
 
   typedef struct packed {
@@ -121,10 +127,14 @@ module hmk_subswitch
 
   logic       [   OUTPUTS-1:0][   NUM_VCS-1:0][    HOLD_W-1:0]            hold_q;
   logic       [   OUTPUTS-1:0][   NUM_VCS-1:0][    HOLD_W-1:0]            hold_next;
+  logic       [   OUTPUTS-1:0][   NUM_VCS-1:0][   LOCAL_W-1:0]            tag_q;
+  logic       [   OUTPUTS-1:0][   NUM_VCS-1:0][   LOCAL_W-1:0]            tag_next;
   logic       [   OUTPUTS-1:0][   NUM_VCS-1:0][    HOLD_W-1:0]            returned_d;
   logic       [   OUTPUTS-1:0][   NUM_VCS-1:0]                            spent_d;
   logic       [   OUTPUTS-1:0][   NUM_VCS-1:0]                            tail_d;
-  logic       [   OUTPUTS-1:0][   NUM_VCS-1:0]                            credit_ok;
+  logic       [   OUTPUTS-1:0][   NUM_VCS-1:0][    INPUTS-1:0]            credit_ok;
+  logic       [   OUTPUTS-1:0][   NUM_VCS-1:0][    INPUTS-1:0]            free_pass;
+  logic       [   OUTPUTS-1:0]                                            granted_paid;
 
   logic       [   OUTPUTS-1:0][REQUESTERS-1:0]                            request;
   logic       [   OUTPUTS-1:0][REQUESTERS-1:0]                            tier;
@@ -344,15 +354,23 @@ module hmk_subswitch
   // Output stage
   // ===========================================================================
 
-  // An arriving credit can be spent in the cycle it arrives. Every flit for
-  // a dead port passes without one, because hmk_outq drops it and a full
-  // mirror would otherwise strand it here until the link came back.
+  // A holder credit serves only the input named by its tag, so a next owner
+  // in the owner's row cannot spend the owner's credits. An arriving credit
+  // can be spent in the cycle it arrives, while credits being recalled
+  // cannot. Every flit of the owner of an output VC on a dead port passes
+  // without a credit, because hmk_outq drops it and a full mirror would
+  // otherwise strand it here until the link came back.
   // A flit granted in the previous cycle still counts against the room of
   // its output register, where it lands at the end of this cycle.
   always_comb begin
     for (int j = 0; j < OUTPUTS; j++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
-        credit_ok[j][v] = (hold_q[j][v] != '0) || assign_credit[j][v];
+        for (int i = 0; i < INPUTS; i++) begin
+          credit_ok[j][v][i] = ((hold_q[j][v] != '0) && !recall[j][v]
+              && (tag_q[j][v] == LOCAL_W'(i)))
+              || (assign_credit[j][v] && (assign_tag[j][v] == LOCAL_W'(i)));
+          free_pass[j][v][i] = dead[j] && owner_here[j][v] && (owner_local[j][v] == LOCAL_W'(i));
+        end
       end
       for (int k = 0; k < LANES; k++) begin
         logic moving;
@@ -370,7 +388,8 @@ module hmk_subswitch
         logic bulk;
         bulk = front_tag[n].vc != VC_W'(VC_CONTROL);
         request[j][n] = front_valid[n] && (front_tag[n].target == LOCAL_W'(j))
-            && out_room[j][bulk] && (dead[j] || credit_ok[j][front_tag[n].vc]);
+            && out_room[j][bulk] && (dead[j] ? free_pass[j][front_tag[n].vc][n/NUM_VCS]
+            : credit_ok[j][front_tag[n].vc][n/NUM_VCS]);
       end
     end
   end
@@ -434,6 +453,7 @@ module hmk_subswitch
       transfer_d.move[j].valid = |grant[j];
       transfer_d.move[j].vc    = '0;
       transfer_d.move[j].last  = |granted_tail[j];
+      transfer_d.move[j].paid  = granted_paid[j];
       for (int v = 0; v < NUM_VCS; v++) begin
         if (granted_vc[j][v]) begin
           transfer_d.move[j].vc = transfer_d.move[j].vc | VC_W'(v);
@@ -472,31 +492,38 @@ module hmk_subswitch
   // ===========================================================================
 
   // A recall follows every assignment on the same wire, so the holder
-  // returns everything it has and starts again from zero.
+  // returns everything it had before it. A credit arriving with the recall
+  // belongs to the next packet and stays, under its tag.
   always_comb begin
     for (int j = 0; j < OUTPUTS; j++) begin
+      granted_paid[j] = 1'b0;
       for (int v = 0; v < NUM_VCS; v++) begin
-        logic              use_credit;
-        logic [HOLD_W-1:0] level;
+        logic use_credit;
         use_credit = granted_vc[j][v] && !dead[j];
+        granted_paid[j] = granted_paid[j] | use_credit;
         spent_d[j][v] = use_credit;
         tail_d[j][v] = granted_tail[j][v];
-        level = hold_q[j][v] + HOLD_W'(assign_credit[j][v]) - HOLD_W'(use_credit);
-        hold_next[j][v] = recall[j][v] ? '0 : level;
-        returned_d[j][v] = recall[j][v] ? level : '0;
+        if (recall[j][v]) begin
+          hold_next[j][v]  = HOLD_W'(assign_credit[j][v]) - HOLD_W'(use_credit);
+          returned_d[j][v] = hold_q[j][v];
+        end else begin
+          hold_next[j][v]  = hold_q[j][v] + HOLD_W'(assign_credit[j][v]) - HOLD_W'(use_credit);
+          returned_d[j][v] = '0;
+        end
+        tag_next[j][v] = assign_credit[j][v] ? assign_tag[j][v] : tag_q[j][v];
       end
     end
   end
 
   hmk_tmr_reg #(
-      .WIDTH      ($bits(hold_q)),
+      .WIDTH      ($bits(hold_q) + $bits(tag_q)),
       .RESET_VALUE('0)
   ) u_hold (
       .clk     (clk),
       .rst_n   (rst_n),
       .we      (1'b1),
-      .d       (hold_next),
-      .q       (hold_q),
+      .d       ({hold_next, tag_next}),
+      .q       ({hold_q, tag_q}),
       .mismatch()
   );
 
@@ -537,6 +564,7 @@ module hmk_subswitch
         if (out_push[j][k]) begin
           out_next[j][k].vc[write_slot]   = transfer_q.move[j].vc;
           out_next[j][k].last[write_slot] = transfer_q.move[j].last;
+          out_next[j][k].paid[write_slot] = transfer_q.move[j].paid;
         end
         if (take[j][k]) begin
           out_next[j][k].read = out_slot(out_q[j][k].read, OUT_SLOT_W'(1'b1));
@@ -597,6 +625,7 @@ module hmk_subswitch
         head_word[j][k]  = out_word_q[j][k][out_q[j][k].read];
         head_vc[j][k]    = out_q[j][k].vc[out_q[j][k].read];
         head_last[j][k]  = out_q[j][k].last[out_q[j][k].read];
+        head_paid[j][k]  = out_q[j][k].paid[out_q[j][k].read];
         head_age[j][k]   = out_age_q[j][k][out_q[j][k].read];
       end
     end

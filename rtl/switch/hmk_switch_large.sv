@@ -26,7 +26,6 @@ module hmk_switch_large
   logic [NUM_PORTS-1:0][LANES-1:0] room;
   localparam int unsigned NUM_ROWS = NUM_PORTS / GROUP_SIZE;
   localparam int unsigned NUM_COLUMNS = NUM_PORTS / GROUP_SIZE;
-  localparam int unsigned GRID_ROW_W = (NUM_ROWS > 1) ? $clog2(NUM_ROWS) : 1;
   localparam int unsigned COLUMN_W = (NUM_COLUMNS > 1) ? $clog2(NUM_COLUMNS) : 1;
   localparam int unsigned LOCAL_W = $clog2(GROUP_SIZE);
   localparam int unsigned BUFFER_DEPTH = 4;
@@ -94,7 +93,13 @@ module hmk_switch_large
   logic [NUM_PORTS-1:0][REQUESTERS-1:0][VC_W-1:0] va_grant_vc_port;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] va_busy;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0][REQUESTER_W-1:0] va_owner;
-  logic [NUM_PORTS-1:0][NUM_VCS-1:0][GRID_ROW_W-1:0] va_owner_row;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] va_next_valid;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0][REQUESTER_W-1:0] va_next;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0][PORT_W-1:0] va_owner_port;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0][PORT_W-1:0] va_next_port;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] grant_credit;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] banked;
+  logic [REQUESTERS-1:0] allocation_abort;
   logic [REQUESTERS-1:0] va_grant;
   logic [REQUESTERS-1:0][VC_W-1:0] va_grant_vc;
 
@@ -105,6 +110,7 @@ module hmk_switch_large
   logic [NUM_PORTS-1:0][NUM_COLUMNS-1:0][NUM_VCS-1:0][SLOT_COUNT_W-1:0] slots_next;
   logic [NUM_PORTS-1:0][NUM_COLUMNS-1:0][NUM_VCS-1:0] slot_free;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0][COLUMN_W-1:0] column;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0][VC_W-1:0] buffer;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0][SLOT_COUNT_W-1:0] target_slots;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0][COLUMN_W-1:0] request_column;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] request_strict;
@@ -135,6 +141,7 @@ module hmk_switch_large
   logic [NUM_PORTS-1:0] coming;
   logic [NUM_PORTS-1:0] out_valid;
   xbar_word_t [NUM_PORTS-1:0] out_word;
+  logic [NUM_PORTS-1:0] out_paid;
   logic [NUM_PORTS-1:0] release_valid;
   logic [NUM_PORTS-1:0][VC_W-1:0] release_vc;
 
@@ -183,6 +190,7 @@ module hmk_switch_large
     assign out[p].valid       = out_valid[p];
     assign out[p].word        = out_word[p];
     assign out[p].coming      = coming[p];
+    assign out[p].paid        = out_paid[p];
   end
 
   always_comb begin
@@ -205,6 +213,13 @@ module hmk_switch_large
   // the port has claimed it, so a control or escape packet never holds an
   // output VC while it waits behind another packet. One claim per buffer is
   // resolved here, lowest VC first.
+  // Control packets use buffer 0 and escape packets buffer 1, whatever
+  // their input VC, so an escape packet from VC2 or VC3 never waits behind
+  // the adaptive packet ahead of it in its input VC.
+  function automatic logic [VC_W-1:0] strict_buffer(input int unsigned vc);
+    return (vc == VC_CONTROL) ? VC_W'(VC_CONTROL) : VC_W'(VC_ESCAPE);
+  endfunction
+
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       logic [NUM_COLUMNS-1:0][NUM_VCS-1:0] taken;
@@ -213,10 +228,11 @@ module hmk_switch_large
         request_column[p][v] = COLUMN_W'(route_port[p][v] >> LOCAL_W);
         request_strict[p][v] = (v == VC_CONTROL) || route_mask[p][v][VC_ESCAPE];
         request_ready[p][v] = !request_strict[p][v]
-            || ((slots_q[p][request_column[p][v]][v] == SLOT_COUNT_W'(BUFFER_DEPTH))
-                && !taken[request_column[p][v]][v]);
+            || ((slots_q[p][request_column[p][v]][strict_buffer(v)]
+                 == SLOT_COUNT_W'(BUFFER_DEPTH))
+                && !taken[request_column[p][v]][strict_buffer(v)]);
         if (request_ready[p][v] && request_strict[p][v]) begin
-          taken[request_column[p][v]][v] = 1'b1;
+          taken[request_column[p][v]][strict_buffer(v)] = 1'b1;
         end
       end
     end
@@ -235,6 +251,7 @@ module hmk_switch_large
         request_d[p*NUM_VCS+v].rewrite = route_rewrite[p][v];
         request_mask[p*NUM_VCS+v] = request_q[p*NUM_VCS+v].vc_mask;
         request_abort[p*NUM_VCS+v] = front_abort[p][v];
+        allocation_abort[p*NUM_VCS+v] = front_abort[p][v] && record_q[p][v].allocated;
       end
     end
   end
@@ -258,22 +275,32 @@ module hmk_switch_large
       for (int p = 0; p < NUM_PORTS; p++) begin
         for (int v = 0; v < NUM_VCS; v++) begin
           va_request[o][p*NUM_VCS+v] = request_q[p*NUM_VCS+v].valid
-              && (request_q[p*NUM_VCS+v].port == PORT_W'(o)) && !record_q[p][v].allocated;
+              && (request_q[p*NUM_VCS+v].port == PORT_W'(o)) && !record_q[p][v].allocated
+              && !request_abort[p*NUM_VCS+v];
         end
       end
     end
 
+    // A credit banked at the assigner serves a new owner's first flit as
+    // well as one in hmk_outq, and a VC whose credits sit there idle could
+    // otherwise never be given out again once the pool is empty.
+    assign grant_credit[o] = available[o] | banked[o];
+
+    // The abort of an input VC reaches the allocator only while that VC holds
+    // an allocation. A packet whose head has left is never aborted, so an
+    // abort after its record cleared belongs to the packet behind it and must
+    // not release or empty the slot of the one still in the crossbar.
     hmk_vcalloc #(
         .PORT      (o),
         .NUM_INPUTS(NUM_PORTS),
-        .NEXT_OWNER(1'b0)
+        .NEXT_OWNER(1'b1)
     ) u_vcalloc (
         .clk          (clk),
         .rst_n        (rst_n),
         .request      (va_request[o]),
         .vc_mask      (request_mask),
-        .abort        (request_abort),
-        .available    (available[o]),
+        .abort        (allocation_abort),
+        .available    (grant_credit[o]),
         .live         (cfg.port_live[o]),
         .release_valid(release_valid[o]),
         .release_vc   (release_vc[o]),
@@ -282,14 +309,15 @@ module hmk_switch_large
         .grant_vc     (va_grant_vc_port[o]),
         .busy         (va_busy[o]),
         .owner        (va_owner[o]),
-        .next_valid   (),
-        .next_owner   (),
+        .next_valid   (va_next_valid[o]),
+        .next_owner   (va_next[o]),
         .active       (),
         .corrected    ()
     );
 
     for (genvar v = 0; v < NUM_VCS; v++) begin : g_owner
-      assign va_owner_row[o][v] = GRID_ROW_W'(va_owner[o][v] >> $clog2(GROUP_SIZE * NUM_VCS));
+      assign va_owner_port[o][v] = PORT_W'(va_owner[o][v] >> VC_W);
+      assign va_next_port[o][v]  = PORT_W'(va_next[o][v] >> VC_W);
     end
   end
 
@@ -356,10 +384,10 @@ module hmk_switch_large
         logic [COLUMN_W-1:0] granted_column;
         granted_column = COLUMN_W'(request_q[p*NUM_VCS+v].port >> LOCAL_W);
         if (record_q[p][v].allocated && record_q[p][v].strict && !record_next[p][v].allocated) begin
-          claimed_next[p][column[p][v]][v] = 1'b0;
+          claimed_next[p][column[p][v]][strict_buffer(v)] = 1'b0;
         end
         if (va_grant[p*NUM_VCS+v] && record_next[p][v].strict) begin
-          claim_now[p][granted_column][v] = 1'b1;
+          claim_now[p][granted_column][strict_buffer(v)] = 1'b1;
         end
       end
       claimed_next[p] = claimed_next[p] | claim_now[p];
@@ -397,7 +425,8 @@ module hmk_switch_large
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
         column[p][v] = COLUMN_W'(record_q[p][v].port >> LOCAL_W);
-        target_slots[p][v] = slots_q[p][column[p][v]][v];
+        buffer[p][v] = record_q[p][v].strict ? strict_buffer(v) : VC_W'(v);
+        target_slots[p][v] = slots_q[p][column[p][v]][buffer[p][v]];
         input_request[p][v] = front_valid[p][v] && record_q[p][v].allocated
             && !front_abort[p][v] && (target_slots[p][v] != '0);
       end
@@ -438,7 +467,8 @@ module hmk_switch_large
       for (int c = 0; c < NUM_COLUMNS; c++) begin
         for (int v = 0; v < NUM_VCS; v++) begin
           slots_next[p][c][v] = slots_q[p][c][v] + SLOT_COUNT_W'(slot_free[p][c][v])
-              - SLOT_COUNT_W'(input_pick[p][v] && (column[p][v] == COLUMN_W'(c)));
+              - SLOT_COUNT_W'(pop[p] && (column[p][pop_vc[p]] == COLUMN_W'(c))
+                              && (buffer[p][pop_vc[p]] == VC_W'(v)));
         end
       end
     end
@@ -490,7 +520,7 @@ module hmk_switch_large
     assign launch_word_d[p].check = upper_check ^ front_word[p][pop_vc[p]].check;
 
     assign launch_d[p].valid      = pop[p];
-    assign launch_d[p].in_vc      = pop_vc[p];
+    assign launch_d[p].in_vc      = buffer[p][pop_vc[p]];
     assign launch_d[p].port       = fields.port;
     assign launch_d[p].out_vc     = fields.vc;
     assign launch_d[p].first      = is_start[p][pop_vc[p]];
@@ -551,11 +581,15 @@ module hmk_switch_large
       .room         (room),
       .spend        (spend),
       .spend_vc     (spend_vc),
+      .banked       (banked),
       .vc_busy      (va_busy),
-      .vc_owner_row (va_owner_row),
+      .vc_owner     (va_owner_port),
+      .vc_next_valid(va_next_valid),
+      .vc_next      (va_next_port),
       .coming       (coming),
       .out_valid    (out_valid),
       .out_word     (out_word),
+      .out_paid     (out_paid),
       .release_valid(release_valid),
       .release_vc   (release_vc)
   );

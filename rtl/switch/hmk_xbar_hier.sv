@@ -33,15 +33,19 @@ module hmk_xbar_hier
     input  logic [NUM_PORTS-1:0][  LANES-1:0] room,
     output logic [NUM_PORTS-1:0]              spend,
     output logic [NUM_PORTS-1:0][   VC_W-1:0] spend_vc,
+    output logic [NUM_PORTS-1:0][NUM_VCS-1:0] banked,
 
-    // Output VC ownership from the VC allocators
-    input logic [NUM_PORTS-1:0][NUM_VCS-1:0]                 vc_busy,
-    input logic [NUM_PORTS-1:0][NUM_VCS-1:0][GRID_ROW_W-1:0] vc_owner_row,
+    // Output VC owners and next owners from the VC allocators, by input port
+    input logic [NUM_PORTS-1:0][NUM_VCS-1:0]             vc_busy,
+    input logic [NUM_PORTS-1:0][NUM_VCS-1:0][PORT_W-1:0] vc_owner,
+    input logic [NUM_PORTS-1:0][NUM_VCS-1:0]             vc_next_valid,
+    input logic [NUM_PORTS-1:0][NUM_VCS-1:0][PORT_W-1:0] vc_next,
 
     // Column registers and VC release
     output logic       [NUM_PORTS-1:0]           coming,
     output logic       [NUM_PORTS-1:0]           out_valid,
     output xbar_word_t [NUM_PORTS-1:0]           out_word,
+    output logic       [NUM_PORTS-1:0]           out_paid,
     output logic       [NUM_PORTS-1:0]           release_valid,
     output logic       [NUM_PORTS-1:0][VC_W-1:0] release_vc
 );
@@ -62,6 +66,9 @@ module hmk_xbar_hier
 
   // Subswitch side, indexed [row][column][local output]
   logic [NUM_ROWS-1:0][NUM_COLUMNS-1:0][GROUP_SIZE-1:0][NUM_VCS-1:0] sub_assign;
+  logic [NUM_ROWS-1:0][NUM_COLUMNS-1:0][GROUP_SIZE-1:0][NUM_VCS-1:0][LOCAL_W-1:0] sub_tag;
+  logic [NUM_ROWS-1:0][NUM_COLUMNS-1:0][GROUP_SIZE-1:0][NUM_VCS-1:0] sub_owner_here;
+  logic [NUM_ROWS-1:0][NUM_COLUMNS-1:0][GROUP_SIZE-1:0][NUM_VCS-1:0][LOCAL_W-1:0] sub_owner_local;
   logic [NUM_ROWS-1:0][NUM_COLUMNS-1:0][GROUP_SIZE-1:0][NUM_VCS-1:0] sub_recall;
   logic [NUM_ROWS-1:0][NUM_COLUMNS-1:0][GROUP_SIZE-1:0][NUM_VCS-1:0] sub_spent;
   logic [NUM_ROWS-1:0][NUM_COLUMNS-1:0][GROUP_SIZE-1:0][NUM_VCS-1:0] sub_tail;
@@ -71,6 +78,7 @@ module hmk_xbar_hier
   xbar_word_t [NUM_ROWS-1:0][NUM_COLUMNS-1:0][GROUP_SIZE-1:0][LANES-1:0] sub_word;
   logic [NUM_ROWS-1:0][NUM_COLUMNS-1:0][GROUP_SIZE-1:0][LANES-1:0][VC_W-1:0] sub_vc;
   logic [NUM_ROWS-1:0][NUM_COLUMNS-1:0][GROUP_SIZE-1:0][LANES-1:0] sub_last;
+  logic [NUM_ROWS-1:0][NUM_COLUMNS-1:0][GROUP_SIZE-1:0][LANES-1:0] sub_paid;
   logic [NUM_ROWS-1:0][NUM_COLUMNS-1:0][GROUP_SIZE-1:0][LANES-1:0][AGE_W-1:0] sub_age;
 
   // ---------------------------------------------------------------------------
@@ -121,7 +129,10 @@ module hmk_xbar_hier
           .bus_error    (launch_error[r*GROUP_SIZE+:GROUP_SIZE]),
           .slot_free    (freed),
           .dead         (dead[c*GROUP_SIZE+:GROUP_SIZE]),
+          .owner_here   (sub_owner_here[r][c]),
+          .owner_local  (sub_owner_local[r][c]),
           .assign_credit(sub_assign[r][c]),
+          .assign_tag   (sub_tag[r][c]),
           .recall       (sub_recall[r][c]),
           .spent        (sub_spent[r][c]),
           .tail_passed  (sub_tail[r][c]),
@@ -132,6 +143,7 @@ module hmk_xbar_hier
           .head_word    (sub_word[r][c]),
           .head_vc      (sub_vc[r][c]),
           .head_last    (sub_last[r][c]),
+          .head_paid    (sub_paid[r][c]),
           .head_age     (sub_age[r][c])
       );
     end
@@ -149,6 +161,9 @@ module hmk_xbar_hier
     xbar_word_t [NUM_ROWS-1:0][  LANES-1:0]             word;
     logic       [NUM_ROWS-1:0][  LANES-1:0][  VC_W-1:0] vc;
     logic       [NUM_ROWS-1:0][  LANES-1:0]             last;
+    logic       [NUM_ROWS-1:0][  LANES-1:0]             paid;
+    logic       [ NUM_VCS-1:0][GRID_ROW_W-1:0]          owner_row;
+    logic       [ NUM_VCS-1:0][ LOCAL_W-1:0]            tag;
     logic       [NUM_ROWS-1:0][  LANES-1:0][ AGE_W-1:0] age;
     logic       [NUM_ROWS-1:0][  LANES-1:0]             take;
     logic       [NUM_ROWS-1:0][NUM_VCS-1:0]             spent;
@@ -161,11 +176,22 @@ module hmk_xbar_hier
     // register in the next cycle, so the transmitter gets its warning here
     assign coming[o] = |valid;
 
+    for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
+      assign owner_row[v] = GRID_ROW_W'(vc_owner[o][v] >> LOCAL_W);
+    end
+
     for (genvar r = 0; r < NUM_ROWS; r++) begin : g_row
+      for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
+        assign sub_owner_here[r][COLUMN][LOCAL][v] = vc_busy[o][v]
+            && (owner_row[v] == GRID_ROW_W'(r));
+        assign sub_owner_local[r][COLUMN][LOCAL][v] = vc_owner[o][v][LOCAL_W-1:0];
+      end
+      assign sub_tag[r][COLUMN][LOCAL]    = tag;
       assign valid[r]                     = sub_valid[r][COLUMN][LOCAL];
       assign word[r]                      = sub_word[r][COLUMN][LOCAL];
       assign vc[r]                        = sub_vc[r][COLUMN][LOCAL];
       assign last[r]                      = sub_last[r][COLUMN][LOCAL];
+      assign paid[r]                      = sub_paid[r][COLUMN][LOCAL];
       assign age[r]                       = sub_age[r][COLUMN][LOCAL];
       assign sub_take[r][COLUMN][LOCAL]   = take[r];
       assign spent[r]                     = sub_spent[r][COLUMN][LOCAL];
@@ -185,11 +211,15 @@ module hmk_xbar_hier
         .head_word    (word),
         .head_vc      (vc),
         .head_last    (last),
+        .head_paid    (paid),
         .head_age     (age),
         .take         (take),
         .room         (room[o]),
+        .vc_busy      (vc_busy[o]),
+        .vc_owner_row (owner_row),
         .out_valid    (out_valid[o]),
         .out_word     (out_word[o]),
+        .out_paid     (out_paid[o]),
         .release_valid(release_valid[o]),
         .release_vc   (release_vc[o])
     );
@@ -203,12 +233,18 @@ module hmk_xbar_hier
         .available    (available[o]),
         .spend        (spend[o]),
         .spend_vc     (spend_vc[o]),
+        .banked       (banked[o]),
         .vc_busy      (vc_busy[o]),
-        .vc_owner_row (vc_owner_row[o]),
+        .vc_owner     (vc_owner[o]),
+        .vc_next_valid(vc_next_valid[o]),
+        .vc_next      (vc_next[o]),
+        .release_valid(release_valid[o]),
+        .release_vc   (release_vc[o]),
         .spent        (spent),
         .tail_passed  (tail),
         .returned     (returned),
         .assign_credit(assign_credit),
+        .assign_tag   (tag),
         .recall       (recall)
     );
   end

@@ -8,7 +8,6 @@ module tb_xbar_hier;
 
   localparam int unsigned COLUMNS = NUM_PORTS / GROUP_SIZE;
   localparam int unsigned ROWS = NUM_PORTS / GROUP_SIZE;
-  localparam int unsigned ROW_BITS = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam int unsigned LANES = 2;
   localparam int unsigned LANE_VC0 = 0;
   localparam int unsigned LANE_BULK = 1;
@@ -18,6 +17,7 @@ module tb_xbar_hier;
   localparam int unsigned FIRST_OUT_DELAY = 3;
   localparam int unsigned VC0_LATENCY_LIMIT = 12;
   localparam int unsigned MAX_ERRORS_SHOWN = 40;
+  localparam int unsigned HANDOFF_IDLE_LIMIT = 1;
 
   // ---------------------------------------------------------------------------
   // Packets
@@ -31,6 +31,8 @@ module tb_xbar_hier;
     int unsigned     out_vc;
     bit              escape;
     bit              cut;
+    bit              hold_launch;
+    bit              aborted;
     xbar_word_t      words          [$];
     longint unsigned launch_cycle   [$];
     int unsigned     launched;
@@ -79,6 +81,7 @@ module tb_xbar_hier;
 
   // Traffic settings of the running test
   int unsigned reserved;
+  bit          next_enabled;
   int unsigned pool;
   int unsigned launch_gap_percent;
   int unsigned lane_stall_percent[NUM_PORTS];
@@ -88,6 +91,7 @@ module tb_xbar_hier;
 
   xh_packet        pending     [NUM_PORTS][NUM_VCS][$];
   xh_packet        owner       [NUM_PORTS][NUM_VCS];
+  xh_packet        next_owner  [NUM_PORTS][NUM_VCS];
   xh_packet        out_order   [NUM_PORTS][NUM_VCS][$];
   xh_packet        all_packets [$];
   int unsigned     next_id;
@@ -98,6 +102,8 @@ module tb_xbar_hier;
   int              spent       [NUM_PORTS][NUM_VCS];
   int unsigned     spends      [NUM_PORTS][NUM_VCS];
   int unsigned     paid_flits  [NUM_PORTS][NUM_VCS];
+  bit              lane_paid   [NUM_PORTS][LANES][$];
+  longint unsigned dead_seen   [NUM_PORTS];
   int unsigned     held        [NUM_PORTS][NUM_VCS];
   xbar_word_t      lane        [NUM_PORTS][LANES][$];
   int unsigned     out_flits   [NUM_PORTS];
@@ -121,10 +127,15 @@ module tb_xbar_hier;
   logic       [NUM_PORTS-1:0][    LANES-1:0]               room;
   logic       [NUM_PORTS-1:0]                              spend;
   logic       [NUM_PORTS-1:0][     VC_W-1:0]               spend_vc;
+  logic       [NUM_PORTS-1:0][  NUM_VCS-1:0]               banked;
   logic       [NUM_PORTS-1:0][  NUM_VCS-1:0]               vc_busy;
-  logic       [NUM_PORTS-1:0][  NUM_VCS-1:0][ROW_BITS-1:0] vc_owner_row;
+  logic       [NUM_PORTS-1:0][  NUM_VCS-1:0][  PORT_W-1:0] vc_owner;
+  logic       [NUM_PORTS-1:0][  NUM_VCS-1:0]               vc_next_valid;
+  logic       [NUM_PORTS-1:0][  NUM_VCS-1:0][  PORT_W-1:0] vc_next;
+  logic       [NUM_PORTS-1:0]                              coming;
   logic       [NUM_PORTS-1:0]                              out_valid;
   xbar_word_t [NUM_PORTS-1:0]                              out_word;
+  logic       [NUM_PORTS-1:0]                              out_paid;
   logic       [NUM_PORTS-1:0]                              release_valid;
   logic       [NUM_PORTS-1:0][     VC_W-1:0]               release_vc;
 
@@ -145,10 +156,15 @@ module tb_xbar_hier;
       .room         (room),
       .spend        (spend),
       .spend_vc     (spend_vc),
+      .banked       (banked),
       .vc_busy      (vc_busy),
-      .vc_owner_row (vc_owner_row),
+      .vc_owner     (vc_owner),
+      .vc_next_valid(vc_next_valid),
+      .vc_next      (vc_next),
+      .coming       (coming),
       .out_valid    (out_valid),
       .out_word     (out_word),
+      .out_paid     (out_paid),
       .release_valid(release_valid),
       .release_vc   (release_vc)
   );
@@ -249,7 +265,8 @@ module tb_xbar_hier;
         spent[o][spend_vc[o]]++;
         spends[o][spend_vc[o]]++;
       end
-      if (out_valid[o]) observe_flit(o, out_word[o]);
+      if (dead[o]) dead_seen[o] = cycle;
+      if (out_valid[o]) observe_flit(o, out_word[o], out_paid[o]);
       if (release_valid[o]) observe_release(o, release_vc[o]);
     end
   endtask
@@ -271,14 +288,14 @@ module tb_xbar_hier;
            ));
     packet.released = 1;
     packet.release_cycle = cycle;
-    owner[port][vc] = null;
+    owner[port][vc] = next_owner[port][vc];
+    next_owner[port][vc] = null;
   endtask
 
-  task automatic observe_flit(input int unsigned port, input xbar_word_t word);
+  task automatic observe_flit(input int unsigned port, input xbar_word_t word, input bit paid);
     xh_packet    packet;
     int unsigned vc;
     int unsigned lane_index;
-    bit          free_pass;
 
     vc = word.flit.vc;
     lane_index = (vc == VC_CONTROL) ? LANE_VC0 : LANE_BULK;
@@ -317,9 +334,14 @@ module tb_xbar_hier;
       fail($sformatf("%s flit %0d out %0d cycles after launch", packet.describe(),
                      packet.delivered, cycle - packet.launch_cycle[packet.delivered]));
 
-    // Every flit spends one credit, except an error end mark to a dead port
-    free_pass = dead[port] && word.flit.flit.kind == KIND_ERROR;
-    if (!free_pass) begin
+    // Every flit spends one credit, except a flit of the owner to a dead port
+    if (!paid && cycle > dead_seen[port] + 8)
+      fail($sformatf("%s: flit %0d passed without a credit to a live port", packet.describe(),
+                     packet.delivered));
+    if (packet != owner[port][vc] && !(packet.delivered == packet.length() - 1 && packet.released))
+      fail($sformatf("%s: flit %0d out while the packet does not own vc %0d", packet.describe(),
+                     packet.delivered, vc));
+    if (paid) begin
       paid_flits[port][vc]++;
       if (paid_flits[port][vc] > spends[port][vc])
         fail($sformatf(
@@ -331,6 +353,7 @@ module tb_xbar_hier;
              ));
     end
     lane[port][lane_index].push_back(word);
+    lane_paid[port][lane_index].push_back(paid);
     out_flits[port]++;
     if (packet.delivered == 0) packet.first_out_cycle = cycle;
     packet.delivered++;
@@ -361,8 +384,9 @@ module tb_xbar_hier;
         word = lane[o][pick].pop_front();
         vc = word.flit.vc;
         if (dead[o]) begin
-          if (word.flit.flit.kind != KIND_ERROR) spent[o][vc]--;
+          if (lane_paid[o][pick].pop_front()) spent[o][vc]--;
         end else begin
+          void'(lane_paid[o][pick].pop_front());
           held[o][vc]++;
           if (!buffer_within_rule(o) || held[o][vc] > reserved + pool)
             fail($sformatf(
@@ -421,7 +445,9 @@ module tb_xbar_hier;
   endfunction
 
   // One grant per output per cycle, oldest request first; a VC released in
-  // this cycle is not given out before the next one
+  // this cycle is not given out before the next one. VC0 and VC1 take a next
+  // owner while they are busy, which owns the VC from the cycle after the
+  // release of the owner.
   task automatic allocate(input bit released[NUM_PORTS][NUM_VCS]);
     for (int o = 0; o < NUM_PORTS; o++) begin
       xh_packet best;
@@ -429,7 +455,10 @@ module tb_xbar_hier;
       best = null;
       best_vc = -1;
       for (int v = 0; v < NUM_VCS; v++) begin
-        if (owner[o][v] != null || released[o][v]) continue;
+        if (released[o][v]) continue;
+        if (owner[o][v] != null &&
+            (next_owner[o][v] != null || (v != VC_CONTROL && v != VC_ESCAPE) || !next_enabled))
+          continue;
         for (int p = 0; p < NUM_PORTS; p++)
           for (int iv = 0; iv < NUM_VCS; iv++) begin
             xh_packet front;
@@ -447,7 +476,8 @@ module tb_xbar_hier;
         best.granted = 1;
         best.out_vc = best_vc;
         foreach (best.words[i]) best.words[i].flit.vc = VC_W'(best_vc);
-        owner[o][best_vc] = best;
+        if (owner[o][best_vc] == null) owner[o][best_vc] = best;
+        else next_owner[o][best_vc] = best;
         out_order[o][best_vc].push_back(best);
         if (best_vc == VC_CONTROL || best_vc == VC_ESCAPE)
           claim[best.in_port][o / GROUP_SIZE][buffer_of(best, best_vc)] = best;
@@ -473,7 +503,7 @@ module tb_xbar_hier;
         xh_packet front;
         if (pending[p][v].size() == 0) continue;
         front = pending[p][v][0];
-        if (!front.granted || front.launched == front.length()) continue;
+        if (!front.granted || front.launched == front.length() || front.hold_launch) continue;
         column = front.out_port / GROUP_SIZE;
         if (credits[p][column][buffer_of(front, front.out_vc)] <= 0) continue;
         if (best == null || (v == VC_CONTROL) ||
@@ -524,8 +554,9 @@ module tb_xbar_hier;
         for (int v = 0; v < NUM_VCS; v++) begin
           available[o][v] <= !credit_block[o][v] && rule_allows(o, v);
           vc_busy[o][v] <= owner[o][v] != null;
-          vc_owner_row[o][v] <= (owner[o][v] != null) ?
-              ROW_BITS'(owner[o][v].in_port / GROUP_SIZE) : '0;
+          vc_owner[o][v] <= (owner[o][v] != null) ? PORT_W'(owner[o][v].in_port) : '0;
+          vc_next_valid[o][v] <= next_owner[o][v] != null;
+          vc_next[o][v] <= (next_owner[o][v] != null) ? PORT_W'(next_owner[o][v].in_port) : '0;
         end
         for (int l = 0; l < LANES; l++)
           room[o][l] <= !lane_block[o][l] && lane[o][l].size() + 2 <= LANE_DEPTH;
@@ -544,7 +575,8 @@ module tb_xbar_hier;
   function automatic int unsigned undelivered();
     int unsigned count;
     count = 0;
-    foreach (all_packets[i]) if (all_packets[i].delivered != all_packets[i].length()) count++;
+    foreach (all_packets[i])
+    if (!all_packets[i].aborted && all_packets[i].delivered != all_packets[i].length()) count++;
     return count;
   endfunction
 
@@ -797,6 +829,158 @@ module tb_xbar_hier;
     check_rest("escape");
   endtask
 
+  // The next owner of a VC is dropped before its head is launched, as the
+  // allocator does on an abort, and a packet that owned it passes the VC on
+  task automatic abort_packet(input xh_packet packet);
+    int unsigned o;
+    int unsigned v;
+    int unsigned column;
+    o = packet.out_port;
+    v = packet.out_vc;
+    column = o / GROUP_SIZE;
+    if (packet.launched != 0) fail($sformatf("abort: %s already launched", packet.describe()));
+    if (next_owner[o][v] == packet) next_owner[o][v] = null;
+    if (owner[o][v] == packet) begin
+      owner[o][v] = next_owner[o][v];
+      next_owner[o][v] = null;
+    end
+    foreach (out_order[o][v][i])
+    if (out_order[o][v][i] == packet) begin
+      out_order[o][v].delete(i);
+      break;
+    end
+    foreach (pending[packet.in_port][packet.in_vc][i])
+    if (pending[packet.in_port][packet.in_vc][i] == packet) begin
+      pending[packet.in_port][packet.in_vc].delete(i);
+      break;
+    end
+    if (claim[packet.in_port][column][buffer_of(packet, v)] == packet)
+      claim[packet.in_port][column][buffer_of(packet, v)] = null;
+    packet.aborted = 1;
+  endtask
+
+  // VC0 packets from two inputs of every row to one output, so each handoff
+  // finds the next owner's head waiting at its subswitch. The gaps between
+  // one packet's tail and the next one's head show the handoff.
+  task automatic test_handoff();
+    localparam int unsigned TARGET = 13;
+    int unsigned first_id;
+    int unsigned handoffs;
+    int unsigned worst_gap;
+    int unsigned gaps;
+    xh_packet    ordered   [$];
+    for (int n = 0; n < 12; n++)
+      for (int r = 0; r < ROWS; r++)
+        for (int k = 0; k < 2; k++)
+          void'(make_packet(r * GROUP_SIZE + 1 + 3 * k, (n % 2 == 0) ? VC_CONTROL : VC_ESCAPE,
+                            TARGET + (n % 2), 0, 8, 0));
+    first_id = 1;
+    drain("handoff", 20000);
+    handoffs = 0;
+    worst_gap = 0;
+    gaps = 0;
+    for (int port = TARGET; port <= TARGET + 1; port++) begin
+      ordered.delete();
+      foreach (all_packets[i]) if (all_packets[i].out_port == port) ordered.push_back(all_packets[i]);
+      ordered.sort(x) with (x.first_out_cycle);
+      for (int i = 1; i < ordered.size(); i++) begin
+        longint unsigned gap;
+        // Only handoffs whose next head sat at its subswitch count
+        if (ordered[i].launch_cycle[0] + 4 >= ordered[i-1].done_cycle) continue;
+        gap = ordered[i].first_out_cycle - ordered[i-1].done_cycle - 1;
+        handoffs++;
+        gaps += int'(gap);
+        if (gap > worst_gap) worst_gap = int'(gap);
+      end
+    end
+    $display("FIGURE xbar_hier_handoff_count %0d", handoffs);
+    $display("FIGURE xbar_hier_handoff_idle_worst_cycles %0d", worst_gap);
+    $display("FIGURE xbar_hier_handoff_idle_total_cycles %0d", gaps);
+    if (handoffs < 40) fail($sformatf("handoff: only %0d handoffs with a waiting head", handoffs));
+    if (worst_gap > HANDOFF_IDLE_LIMIT)
+      fail($sformatf("handoff: %0d idle cycles at a handoff, limit %0d", worst_gap, HANDOFF_IDLE_LIMIT));
+    check_rest("handoff");
+  endtask
+
+  // Owner and next owner in one row, with the owner slowed downstream so its
+  // holder keeps credits while the next owner waits beside it
+  task automatic test_next_row();
+    localparam int unsigned TARGET = 13;
+    return_percent = 30;
+    lane_stall_percent[TARGET] = 50;
+    for (int n = 0; n < 10; n++) begin
+      for (int r = 0; r < ROWS; r++) begin
+        void'(make_packet(r * GROUP_SIZE + 1, VC_ESCAPE, TARGET, 0, 24, 0));
+        void'(make_packet(r * GROUP_SIZE + 2, VC_ESCAPE, TARGET, 0, 1 + n % 3, 0));
+        void'(make_packet(r * GROUP_SIZE + 4, VC_CONTROL, TARGET, 0, 16, 0));
+        void'(make_packet(r * GROUP_SIZE + 5, VC_CONTROL, TARGET, 0, 1 + n % 2, 0));
+      end
+      wait_cycles(80);
+    end
+    drain("next row", 50000);
+    check_rest("next row");
+  endtask
+
+  // A next owner is served with credits after the owner's tail passed its
+  // subswitch, then dropped before it launches. Its credits must come back
+  // and serve the packet that takes the VC after it.
+  task automatic test_next_abort();
+    localparam int unsigned TARGET = 21;
+    xh_packet first;
+    xh_packet dropped;
+    xh_packet later;
+    return_percent = 100;
+    lane_block[TARGET][LANE_VC0] = 1;
+    first = make_packet(9, VC_CONTROL, TARGET, 0, 3, 0);
+    wait_cycles(5);
+    dropped = make_packet(17, VC_CONTROL, TARGET, 0, 8, 0);
+    dropped.hold_launch = 1;
+    wait_cycles(60);
+    if (next_owner[TARGET][VC_CONTROL] != dropped || first.launched != first.length())
+      fail("next abort: next owner not set up");
+    abort_packet(dropped);
+    wait_cycles(20);
+    lane_block[TARGET][LANE_VC0] = 0;
+    later = make_packet(25, VC_CONTROL, TARGET, 0, 8, 0);
+    wait_cycles(200);
+    if (first.delivered != first.length() || later.delivered != later.length())
+      fail($sformatf("next abort: %0d of %0d and %0d of %0d flits delivered", first.delivered,
+                     first.length(), later.delivered, later.length()));
+    $display("FIGURE xbar_hier_next_abort_credits_idle %0d",
+             spends[TARGET][VC_CONTROL] - paid_flits[TARGET][VC_CONTROL]);
+    drain("next abort", 20000);
+    check_rest("next abort");
+  endtask
+
+  // Owner, next owner from another row and next owner from the owner's row
+  // on a port that dies with all three waiting. Only the owner passes
+  // without a credit and only its tail releases the VC.
+  task automatic test_next_dead();
+    localparam int unsigned TARGET = 29;
+    return_percent = 100;
+    for (int n = 0; n < 6; n++) begin
+      lane_block[TARGET][LANE_VC0] = 1;
+      lane_block[TARGET][LANE_BULK] = 1;
+      void'(make_packet(3, VC_CONTROL, TARGET, 0, 8, 0));
+      void'(make_packet(4, VC_CONTROL, TARGET, 0, 1, 0));
+      void'(make_packet(11, VC_CONTROL, TARGET, 0, 1, 0));
+      void'(make_packet(12, VC_ESCAPE, TARGET, 0, 6, 0));
+      void'(make_packet(13, VC_ESCAPE, TARGET, 0, 1, 0));
+      void'(make_packet(20, VC_ESCAPE, TARGET, 0, 1, 0));
+      wait_cycles(40);
+      dead[TARGET] <= 1'b1;
+      wait_cycles(2);
+      lane_block[TARGET][LANE_VC0] = 0;
+      lane_block[TARGET][LANE_BULK] = 0;
+      wait_cycles(100);
+      if (undelivered() != 0) fail($sformatf("next dead: %0d packets left, round %0d", undelivered(), n));
+      dead[TARGET] <= 1'b0;
+      wait_cycles(20);
+    end
+    drain("next dead", 20000);
+    check_rest("next dead");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -820,8 +1004,10 @@ module tb_xbar_hier;
     for (int p = 0; p < NUM_PORTS; p++) begin
       lane_stall_percent[p] = 0;
       out_flits[p] = 0;
+      dead_seen[p] = 0;
       for (int v = 0; v < NUM_VCS; v++) begin
         owner[p][v] = null;
+        next_owner[p][v] = null;
         spent[p][v] = 0;
         spends[p][v] = 0;
         paid_flits[p][v] = 0;
@@ -846,7 +1032,10 @@ module tb_xbar_hier;
     dead = '0;
     room = '0;
     vc_busy = '0;
-    vc_owner_row = '0;
+    vc_owner = '0;
+    vc_next_valid = '0;
+    vc_next = '0;
+    next_enabled = 1;
 
     rst_n = 1'b0;
     wait_cycles(8);
@@ -869,6 +1058,10 @@ module tb_xbar_hier;
       "xbar_hier_vc0_first": test_vc0_first();
       "xbar_hier_pool":      test_pool();
       "xbar_hier_escape":    test_escape();
+      "xbar_hier_handoff":   test_handoff();
+      "xbar_hier_next_row":  test_next_row();
+      "xbar_hier_next_abort": test_next_abort();
+      "xbar_hier_next_dead": test_next_dead();
       default:               fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
