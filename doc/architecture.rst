@@ -1028,6 +1028,52 @@ of their port. "Counted" in the table below refers to these two counters.
 |                                           |               |                   | is cleared                               |
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
 
+The large build replaces hmk_switch with the groups below. Its units repair a
+voted copy in place and report no repair, so VOTE_CORRECTED does not count
+them.
+
++-------------------------------------------+-------------------+-------------------+------------------------------------------+
+| State group                               | Unit              | Protection        | Single upset                             |
++===========================================+===================+===================+==========================================+
+| VA request registers, allocation records, | hmk_switch_large  | Voted             | None, not counted                        |
+| buffer claims, subswitch credit counters  |                   |                   |                                          |
++-------------------------------------------+-------------------+-------------------+------------------------------------------+
+| VC allocator owners, next owners and      | hmk_vcalloc       | Voted             | None, not counted                        |
+| grantable masks                           |                   |                   |                                          |
++-------------------------------------------+-------------------+-------------------+------------------------------------------+
+| Launch sideband, row-bus sideband         | hmk_switch_large, | Voted             | None, not counted                        |
+|                                           | hmk_subswitch     |                   |                                          |
++-------------------------------------------+-------------------+-------------------+------------------------------------------+
+| Buffer pointers, counts and slot tags,    | hmk_subswitch     | Voted             | None, not counted                        |
+| registered output-stage grants            |                   |                   |                                          |
++-------------------------------------------+-------------------+-------------------+------------------------------------------+
+| Holders and their tags                    | hmk_subswitch     | Voted             | None, not counted                        |
++-------------------------------------------+-------------------+-------------------+------------------------------------------+
+| Output register control (VC, last and     | hmk_subswitch     | Voted             | None, not counted                        |
+| paid marks, pointers, counts)             |                   |                   |                                          |
++-------------------------------------------+-------------------+-------------------+------------------------------------------+
+| Assigner state, assign, tag and recall    | hmk_credit_assign | Voted             | None, not counted                        |
+| wires                                     |                   |                   |                                          |
++-------------------------------------------+-------------------+-------------------+------------------------------------------+
+| Column register valid and paid bits       | hmk_column        | Voted             | None, not counted                        |
++-------------------------------------------+-------------------+-------------------+------------------------------------------+
+| slot_free, spent, tail and returned       | hmk_subswitch     | Voted             | None, not counted                        |
+| report registers                          |                   |                   |                                          |
++-------------------------------------------+-------------------+-------------------+------------------------------------------+
+| Order matrices, tie pointer and front     | hmk_subswitch     | Reset, not voted  | Another request wins one arbitration     |
+| marks of the output stage                 |                   |                   |                                          |
++-------------------------------------------+-------------------+-------------------+------------------------------------------+
+| Input-stage age arbiters                  | hmk_switch_large  | Not protected     | Age order of one packet changed          |
++-------------------------------------------+-------------------+-------------------+------------------------------------------+
+| Coarse age fields and age counter,        | hmk_subswitch,    | Not protected     | Another row wins one column arbitration  |
+| column pointer, draw arbiter pointer      | hmk_column,       |                   |                                          |
+|                                           | hmk_credit_assign |                   |                                          |
++-------------------------------------------+-------------------+-------------------+------------------------------------------+
+| Row-bus, slot, output register and column | hmk_subswitch,    | SEC-DED codeword, | Corrected at the output, counted         |
+| register words                            | hmk_column        | index and port    |                                          |
+|                                           |                   | check             |                                          |
++-------------------------------------------+-------------------+-------------------+------------------------------------------+
+
 Management
 ==========
 

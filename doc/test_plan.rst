@@ -59,7 +59,9 @@ exercise them today.
 | Large-build crossbar, unit level | xbar_hier_random, xbar_hier_random_s2,        |
 |                                  | xbar_hier_hotspot, xbar_hier_stream,          |
 |                                  | xbar_hier_vc0_first, xbar_hier_pool,          |
-|                                  | xbar_hier_escape                              |
+|                                  | xbar_hier_escape, xbar_hier_handoff,          |
+|                                  | xbar_hier_next_row, xbar_hier_next_abort,     |
+|                                  | xbar_hier_next_dead                           |
 +----------------------------------+-----------------------------------------------+
 
 The large-build crossbar tests are described in the large-build section
@@ -547,8 +549,8 @@ between 15 and 35, are given below.
 
 The 32-port build does not fit the ten minutes that CI aims at, so no
 32-port test runs in CI and the large-build tests are checked only by
-``make large``. The crossbar unit bench runs in CI, and its seven tests with
-the build take 3.5 minutes.
+``make large``. The crossbar unit bench runs in CI, and its eleven tests with
+the build take about 4 minutes.
 
 Results
 -------
@@ -634,6 +636,24 @@ Its longest test runs for about 25 s.
 | xbar_hier_escape     | Packet A stopped with its flits in a subswitch buffer, escape     |
 |                      | packet B launched behind it on the same input VC under the rule   |
 |                      | of the architecture document. B must leave while A is stopped.    |
++----------------------+-------------------------------------------------------------------+
+| xbar_hier_handoff    | 8-flit VC0 and VC1 packets from two inputs of every row to one    |
+|                      | output each, so every handoff goes to a next owner whose head     |
+|                      | waits at its subswitch. At most 1 idle cycle between one packet's |
+|                      | tail and the next head, over at least 40 such handoffs.           |
++----------------------+-------------------------------------------------------------------+
+| xbar_hier_next_row   | Owner and next owner of VC0 and VC1 in the same row, the owner    |
+|                      | slowed downstream. No interleaving, and no flit leaves while its  |
+|                      | packet is neither owner nor the releasing tail.                   |
++----------------------+-------------------------------------------------------------------+
+| xbar_hier_next_abort | A next owner served with credits after the owner's tail passed    |
+|                      | its subswitch is dropped before it launches. The packet granted   |
+|                      | after it is delivered and at most 8 credits per VC stay idle.     |
++----------------------+-------------------------------------------------------------------+
+| xbar_hier_next_dead  | Owner, next owner in its row and next owner in another row, on a  |
+|                      | port that dies while all wait. Only the owner passes without a    |
+|                      | credit (paid bit clear), releases come in packet order, and no    |
+|                      | flit passes to a live port without a credit.                      |
 +----------------------+-------------------------------------------------------------------+
 
 Planned tests

@@ -92,6 +92,89 @@
   end
 
   // ---------------------------------------------------------------------------
+  // Idle causes at the column registers
+  // ---------------------------------------------------------------------------
+
+  // Each cycle without a flit in the column register of an output is given
+  // one cause, checked in this order: no output VC owned, every owned VC
+  // without a downstream credit, no room in hmk_outq, or the flit not yet
+  // there (input, subswitch or handoff). Inputs count the cycles in which
+  // nothing is launched while a head waits for its output VC.
+  localparam int unsigned CAUSES = 4;
+  localparam int unsigned CAUSE_NO_OWNER = 0;
+  localparam int unsigned CAUSE_NO_CREDIT = 1;
+  localparam int unsigned CAUSE_NO_ROOM = 2;
+  localparam int unsigned CAUSE_UPSTREAM = 3;
+
+  bit          cause_counting;
+  int unsigned idle_cause   [NUM_PORTS][CAUSES];
+  int unsigned column_flits [NUM_PORTS];
+  int unsigned input_va_wait[NUM_PORTS];
+
+  function automatic void clear_causes();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int c = 0; c < CAUSES; c++) idle_cause[p][c] = 0;
+      column_flits[p]  = 0;
+      input_va_wait[p] = 0;
+    end
+  endfunction
+
+`ifdef HMK_LARGE
+  always @(posedge clk) begin
+    if (cause_counting) begin
+      for (int o = 1; o < NUM_PORTS; o++) begin
+        logic credited;
+        if (dut.g_switch.u_switch.out_valid[o]) begin
+          column_flits[o]++;
+          continue;
+        end
+        credited = 1'b0;
+        for (int v = 0; v < NUM_VCS; v++)
+          credited |= dut.g_switch.u_switch.va_busy[o][v] && dut.g_switch.u_switch.available[o][v];
+        if (dut.g_switch.u_switch.va_busy[o] == '0) idle_cause[o][CAUSE_NO_OWNER]++;
+        else if (!credited) idle_cause[o][CAUSE_NO_CREDIT]++;
+        else if (dut.g_switch.u_switch.room[o] == '0) idle_cause[o][CAUSE_NO_ROOM]++;
+        else idle_cause[o][CAUSE_UPSTREAM]++;
+      end
+      for (int p = 1; p < NUM_PORTS; p++) begin
+        logic waiting;
+        waiting = 1'b0;
+        for (int v = 0; v < NUM_VCS; v++)
+          waiting |= dut.g_switch.u_switch.request_q[p*NUM_VCS+v].valid;
+        if (waiting && !dut.g_switch.u_switch.pop[p]) input_va_wait[p]++;
+      end
+    end
+  end
+`endif
+
+  task automatic print_causes(input string label, input int unsigned window);
+    real   share[CAUSES];
+    real   flits;
+    real   wait_share;
+    string line;
+    flits = 0.0;
+    wait_share = 0.0;
+    for (int c = 0; c < CAUSES; c++) share[c] = 0.0;
+    line = "";
+    for (int o = 1; o < NUM_PORTS; o++) begin
+      flits += real'(column_flits[o]) / window;
+      for (int c = 0; c < CAUSES; c++) share[c] += real'(idle_cause[o][c]) / window;
+      wait_share += real'(input_va_wait[o]) / window;
+      line = {line, $sformatf(" %0d:%0d/%0d/%0d/%0d", o, idle_cause[o][CAUSE_NO_OWNER],
+                              idle_cause[o][CAUSE_NO_CREDIT], idle_cause[o][CAUSE_NO_ROOM],
+                              idle_cause[o][CAUSE_UPSTREAM])};
+    end
+    $display("SUMMARY %s: idle cycles by output (no owner/no credit/no room/upstream):%s", label,
+             line);
+    $display("FIGURE %s_column_load_mean %0.3f", label, flits / LINKS);
+    $display("FIGURE %s_idle_no_owner_mean %0.3f", label, share[CAUSE_NO_OWNER] / LINKS);
+    $display("FIGURE %s_idle_no_credit_mean %0.3f", label, share[CAUSE_NO_CREDIT] / LINKS);
+    $display("FIGURE %s_idle_no_room_mean %0.3f", label, share[CAUSE_NO_ROOM] / LINKS);
+    $display("FIGURE %s_idle_upstream_mean %0.3f", label, share[CAUSE_UPSTREAM] / LINKS);
+    $display("FIGURE %s_input_idle_waiting_for_vc_mean %0.3f", label, wait_share / LINKS);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Tables and packets
   // ---------------------------------------------------------------------------
 
@@ -318,9 +401,12 @@
     // Steady state before the window opens
     wait_cycles(1500);
     clear_pin_counts();
+    clear_causes();
     pin_counting = 1;
+    cause_counting = 1;
     wait_cycles(window);
     pin_counting = 0;
+    cause_counting = 0;
     traffic_on = 0;
 
     lowest = 2.0;
@@ -341,6 +427,7 @@
     for (int p = 1; p < NUM_PORTS; p++)
     line = {line, $sformatf(" %0d:%0.3f", p, real'(rx_data_words[p]) / window)};
     $display("SUMMARY large_uniform: flits per cycle by input:%s", line);
+    print_causes("large_uniform", window);
     $display("FIGURE large_uniform_output_load_min %0.3f", lowest);
     $display("FIGURE large_uniform_output_load_mean %0.3f", total / LINKS);
     if (lowest < UNIFORM_LOAD_TARGET)

@@ -9,7 +9,8 @@ module hmk_subswitch_chk #(
     localparam int unsigned INPUTS     = hmk_pkg::GROUP_SIZE,
     localparam int unsigned REQUESTERS = INPUTS * hmk_pkg::NUM_VCS,
     localparam int unsigned COUNT_W    = $clog2(DEPTH + 1),
-    localparam int unsigned HOLD_W     = $clog2(HOLD + 1)
+    localparam int unsigned HOLD_W     = $clog2(HOLD + 1),
+    localparam int unsigned LOCAL_W    = $clog2(hmk_pkg::GROUP_SIZE)
 ) (
     input logic                                                     clk,
     input logic                                                     rst_n,
@@ -21,6 +22,9 @@ module hmk_subswitch_chk #(
     input logic [REQUESTERS-1:0]                                    front_last,
     input logic [    INPUTS-1:0][hmk_pkg::NUM_VCS-1:0][ HOLD_W-1:0] hold,
     input logic [    INPUTS-1:0][hmk_pkg::NUM_VCS-1:0]              assign_credit,
+    input logic [    INPUTS-1:0][hmk_pkg::NUM_VCS-1:0][LOCAL_W-1:0] assign_tag,
+    input logic [    INPUTS-1:0][hmk_pkg::NUM_VCS-1:0][LOCAL_W-1:0] tag,
+    input logic [    INPUTS-1:0][hmk_pkg::NUM_VCS-1:0]              recall,
     input logic [    INPUTS-1:0][hmk_pkg::NUM_VCS-1:0]              spent,
     input logic [    INPUTS-1:0][                 1:0][        1:0] out_count,
     input logic [    INPUTS-1:0][                 1:0]              take,
@@ -91,6 +95,11 @@ module hmk_subswitch_chk #(
       assert property (@(posedge clk) disable iff (!checking)
           spent[j][v] |-> (hold[j][v] != '0) || assign_credit[j][v])
       else $error("hmk_subswitch_chk: holder %0d.%0d spent without a credit", j, v);
+
+      // Credits of two packets never share a holder
+      assert property (@(posedge clk) disable iff (!checking)
+          assign_credit[j][v] && !recall[j][v] && (hold[j][v] != '0) |-> assign_tag[j][v] == tag[j][v])
+      else $error("hmk_subswitch_chk: holder %0d.%0d given a credit of another packet", j, v);
     end
 
     for (genvar k = 0; k < 2; k++) begin : g_lane

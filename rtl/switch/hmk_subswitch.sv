@@ -426,13 +426,17 @@ module hmk_subswitch
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      slot_free <= '0;
-    end else begin
-      slot_free <= pop;
-    end
-  end
+  hmk_tmr_reg #(
+      .WIDTH      ($bits(slot_free)),
+      .RESET_VALUE('0)
+  ) u_slot_free (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .d       (pop),
+      .q       (slot_free),
+      .mismatch()
+  );
 
   // ===========================================================================
   // Data select
@@ -527,17 +531,17 @@ module hmk_subswitch
       .mismatch()
   );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      spent       <= '0;
-      tail_passed <= '0;
-      returned    <= '0;
-    end else begin
-      spent       <= spent_d;
-      tail_passed <= tail_d;
-      returned    <= returned_d;
-    end
-  end
+  hmk_tmr_reg #(
+      .WIDTH      ($bits(spent) + $bits(tail_passed) + $bits(returned)),
+      .RESET_VALUE('0)
+  ) u_report (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .d       ({spent_d, tail_d, returned_d}),
+      .q       ({spent, tail_passed, returned}),
+      .mismatch()
+  );
 
   // ===========================================================================
   // Output registers
