@@ -754,3 +754,31 @@ outcomes are listed below.
 
 A double flip in a coded counter sets it to 0xFFFF_FFFF and raises the
 UNCORRECTABLE interrupt cause.
+
+The voted groups of the large-build crossbar are reached by the paths below,
+relative to hmk_router with HMK_LARGE defined. No test forces them yet, and
+their repairs are not counted, so a flip there can only be checked for an
+unaltered packet.
+
++------------------------------------------------------+------------------------------------+
+| Path                                                 | Group                              |
++======================================================+====================================+
+| g_switch.u_switch.g_request[p].u_request,            | VA requests, allocation records,   |
+| g_record[p].u_record, g_claim[p].u_claim,            | claims and subswitch credit        |
+| g_slots[p].u_slots                                   | counters of input port p           |
++------------------------------------------------------+------------------------------------+
+| g_switch.u_switch.g_vcalloc[o].u_vcalloc.u_state,    | Owners, next owners and grantable  |
+| u_grantable                                          | masks of output port o             |
++------------------------------------------------------+------------------------------------+
+| g_switch.u_switch.u_launch                           | Launch sideband                    |
++------------------------------------------------------+------------------------------------+
+| g_switch.u_switch.u_xbar.g_row[r].g_column[c].       | Row-bus sideband, buffers, output  |
+| u_subswitch.u_bus, g_buffer[i].u_state, u_transfer,  | stage grants, holders and tags,    |
+| u_hold, u_out, u_slot_free, u_report                 | output registers, report registers |
++------------------------------------------------------+------------------------------------+
+| g_switch.u_switch.u_xbar.g_output[o].u_assign.       | Assigner state and its wires       |
+| u_state, u_wire                                      |                                    |
++------------------------------------------------------+------------------------------------+
+| g_switch.u_switch.u_xbar.g_output[o].u_column.       | Column register valid and paid     |
+| u_valid, u_paid                                      |                                    |
++------------------------------------------------------+------------------------------------+

@@ -97,14 +97,13 @@
 
   // Each cycle without a flit in the column register of an output is given
   // one cause, checked in this order: no output VC owned, every owned VC
-  // without a downstream credit, no room in hmk_outq, or the flit not yet
-  // there (input, subswitch or handoff). Inputs count the cycles in which
-  // nothing is launched while a head waits for its output VC.
-  localparam int unsigned CAUSES = 4;
+  // without a downstream credit, or the flit not yet there (input, subswitch,
+  // handoff or no room in hmk_outq). Inputs count the cycles in which nothing
+  // is launched while a head waits for its output VC.
+  localparam int unsigned CAUSES = 3;
   localparam int unsigned CAUSE_NO_OWNER = 0;
   localparam int unsigned CAUSE_NO_CREDIT = 1;
-  localparam int unsigned CAUSE_NO_ROOM = 2;
-  localparam int unsigned CAUSE_UPSTREAM = 3;
+  localparam int unsigned CAUSE_UPSTREAM = 2;
 
   bit          cause_counting;
   int unsigned idle_cause   [NUM_PORTS][CAUSES];
@@ -133,14 +132,14 @@
           credited |= dut.g_switch.u_switch.va_busy[o][v] && dut.g_switch.u_switch.available[o][v];
         if (dut.g_switch.u_switch.va_busy[o] == '0) idle_cause[o][CAUSE_NO_OWNER]++;
         else if (!credited) idle_cause[o][CAUSE_NO_CREDIT]++;
-        else if (dut.g_switch.u_switch.room[o] == '0) idle_cause[o][CAUSE_NO_ROOM]++;
         else idle_cause[o][CAUSE_UPSTREAM]++;
       end
       for (int p = 1; p < NUM_PORTS; p++) begin
         logic waiting;
         waiting = 1'b0;
-        for (int v = 0; v < NUM_VCS; v++)
-          waiting |= dut.g_switch.u_switch.request_q[p*NUM_VCS+v].valid;
+        for (int o = 0; o < NUM_PORTS; o++)
+          for (int v = 0; v < NUM_VCS; v++)
+            waiting |= dut.g_switch.u_switch.va_request[o][p*NUM_VCS+v];
         if (waiting && !dut.g_switch.u_switch.pop[p]) input_va_wait[p]++;
       end
     end
@@ -160,16 +159,13 @@
       flits += real'(column_flits[o]) / window;
       for (int c = 0; c < CAUSES; c++) share[c] += real'(idle_cause[o][c]) / window;
       wait_share += real'(input_va_wait[o]) / window;
-      line = {line, $sformatf(" %0d:%0d/%0d/%0d/%0d", o, idle_cause[o][CAUSE_NO_OWNER],
-                              idle_cause[o][CAUSE_NO_CREDIT], idle_cause[o][CAUSE_NO_ROOM],
-                              idle_cause[o][CAUSE_UPSTREAM])};
+      line = {line, $sformatf(" %0d:%0d/%0d/%0d", o, idle_cause[o][CAUSE_NO_OWNER],
+                              idle_cause[o][CAUSE_NO_CREDIT], idle_cause[o][CAUSE_UPSTREAM])};
     end
-    $display("SUMMARY %s: idle cycles by output (no owner/no credit/no room/upstream):%s", label,
-             line);
+    $display("SUMMARY %s: idle cycles by output (no owner/no credit/upstream):%s", label, line);
     $display("FIGURE %s_column_load_mean %0.3f", label, flits / LINKS);
     $display("FIGURE %s_idle_no_owner_mean %0.3f", label, share[CAUSE_NO_OWNER] / LINKS);
     $display("FIGURE %s_idle_no_credit_mean %0.3f", label, share[CAUSE_NO_CREDIT] / LINKS);
-    $display("FIGURE %s_idle_no_room_mean %0.3f", label, share[CAUSE_NO_ROOM] / LINKS);
     $display("FIGURE %s_idle_upstream_mean %0.3f", label, share[CAUSE_UPSTREAM] / LINKS);
     $display("FIGURE %s_input_idle_waiting_for_vc_mean %0.3f", label, wait_share / LINKS);
   endtask

@@ -190,7 +190,9 @@ module hmk_switch_large
     assign out[p].valid       = out_valid[p];
     assign out[p].word        = out_word[p];
     assign out[p].coming      = coming[p];
+`ifdef HMK_LARGE
     assign out[p].paid        = out_paid[p];
+`endif
   end
 
   always_comb begin

@@ -953,25 +953,35 @@ module tb_xbar_hier;
   endtask
 
   // Owner, next owner from another row and next owner from the owner's row
-  // on a port that dies with all three waiting. Only the owner passes
-  // without a credit and only its tail releases the VC.
+  // on a port that dies with all three waiting. The owner's last flit is
+  // held at its input after the others have drained, so the next owner in
+  // its row finds the subswitch free. Only the owner passes without a credit
+  // and only its tail releases the VC.
   task automatic test_next_dead();
     localparam int unsigned TARGET = 29;
+    xh_packet owners[2];
     return_percent = 100;
     for (int n = 0; n < 6; n++) begin
       lane_block[TARGET][LANE_VC0] = 1;
       lane_block[TARGET][LANE_BULK] = 1;
-      void'(make_packet(3, VC_CONTROL, TARGET, 0, 8, 0));
+      owners[0] = make_packet(3, VC_CONTROL, TARGET, 0, 10, 0);
       void'(make_packet(4, VC_CONTROL, TARGET, 0, 1, 0));
       void'(make_packet(11, VC_CONTROL, TARGET, 0, 1, 0));
-      void'(make_packet(12, VC_ESCAPE, TARGET, 0, 6, 0));
+      owners[1] = make_packet(12, VC_ESCAPE, TARGET, 0, 10, 0);
       void'(make_packet(13, VC_ESCAPE, TARGET, 0, 1, 0));
       void'(make_packet(20, VC_ESCAPE, TARGET, 0, 1, 0));
       wait_cycles(40);
+      foreach (owners[k]) begin
+        if (owners[k].launched >= owners[k].length())
+          fail($sformatf("next dead: %s launched whole while blocked", owners[k].describe()));
+        owners[k].hold_launch = 1;
+      end
       dead[TARGET] <= 1'b1;
       wait_cycles(2);
       lane_block[TARGET][LANE_VC0] = 0;
       lane_block[TARGET][LANE_BULK] = 0;
+      wait_cycles(40);
+      foreach (owners[k]) owners[k].hold_launch = 0;
       wait_cycles(100);
       if (undelivered() != 0) fail($sformatf("next dead: %0d packets left, round %0d", undelivered(), n));
       dead[TARGET] <= 1'b0;
