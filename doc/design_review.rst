@@ -212,11 +212,12 @@ and given out again, and the large-build VC allocation depth.
 | No.  | Failing case                             | Severity | Fix                              | Status         | Test or run                |
 +======+==========================================+==========+==================================+================+============================+
 | C1   | A large-build escape or control packet   | High     | A head asking for VC0 or VC1,    | Built          | xbar_hier_escape (unit).   |
-|      | shares subswitch buffer 1 with other VC1 |          | falling bulk heads included,     |                | large_escape_hold is       |
-|      | traffic of its input. A falling bulk     |          | uses the buffer of its own input |                | written and not yet run    |
-|      | head waits behind a VC1 arrival in the   |          | VC and is requested only when    |                | (make large).              |
-|      | same buffer, so three routers in a ring  |          | that buffer is empty, holds all  |                |                            |
-|      | each wait on the next and the escape     |          | 4 credits and is not claimed.    |                |                            |
+|      | shares subswitch buffer 1 with other VC1 |          | falling bulk heads included,     |                | large_escape_hold          |
+|      | traffic of its input. A falling bulk     |          | uses buffer 0 or 1 (changed from |                | (make large).              |
+|      | head waits behind a VC1 arrival in the   |          | its own VC's buffer for R8) and  |                |                            |
+|      | same buffer, so three routers in a ring  |          | is requested only when that      |                |                            |
+|      | each wait on the next and the escape     |          | buffer is empty, holds all 4     |                |                            |
+|      |                                          |          | credits and is not claimed.      |                |                            |
 |      | network deadlocks. Two heads of one      |          | One claim per buffer and port is |                |                            |
 |      | input can also both see buffer 1 empty   |          | granted per cycle, and           |                |                            |
 |      | in one cycle, be granted by two          |          | same-cycle grants are counted.   |                |                            |
@@ -408,9 +409,9 @@ in the retimed VC allocation.
 |      | which repairs VOTE_CORRECTED counts.     |          | VOTE_CORRECTED.                  |                | pass. Link repairs are not |
 |      |                                          |          |                                  |                | counted (K12).             |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| H4   | The large-build groups (allocation       | Medium   | Add the rows with their          | Open           | None                       |
-|      | records, subswitch credits and pointers, |          | protection and force paths.      |                |                            |
-|      | holders, column control, age fields) are |          |                                  |                |                            |
+| H4   | The large-build groups (allocation       | Medium   | Rows and force paths added. The  | Built, not     | None. No forced upset in   |
+|      | records, subswitch credits and pointers, |          | subswitch report registers were  | tested         | the large build.           |
+|      | holders, column control, age fields) are |          | plain flops and are now voted.   |                |                            |
 |      | missing from the state-group table.      |          |                                  |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
 | H5   | One flip in the cost order matrix can    | Low      | Reduce the best vector by a      | Pick built, no | None                       |
@@ -423,18 +424,22 @@ in the retimed VC allocation.
 |      | 8-flit VC0 tails leaves at 59 cycles     |          | adds no cycle, and land the      |                |                            |
 |      | (limit 60).                              |          | next-owner handoff.              |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| V2   | In the proposed large-build next-owner   | High     | Tag holder credits with the      | Open, handoff  | None                       |
-|      | handoff, a next owner in the owner's row |          | owner's port.                    | not built      |                            |
-|      | spends the owner's credits, interleaving |          |                                  |                |                            |
-|      | the two packets.                         |          |                                  |                |                            |
+| V2   | In the proposed large-build next-owner   | High     | Holder credits carry the input   | Built          | xbar_hier_next_row and     |
+|      | handoff, a next owner in the owner's row |          | of the packet served, and only   |                | xbar_hier_handoff; both    |
+|      | spends the owner's credits, interleaving |          | that input spends them.          |                | fail with the tag check    |
+|      | the two packets.                         |          |                                  |                | removed (one-off run).     |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| V3   | A next owner aborted after it launched   | High     | Close it as an owner abort is    | Open, handoff  | None                       |
-|      | flits leaves them stranded in its        |          | closed.                          | not built      |                            |
-|      | subswitch buffer.                        |          |                                  |                |                            |
+| V3   | A next owner aborted after it launched   | High     | An abort reaches the allocator   | Built          | xbar_hier_next_abort (a    |
+|      | flits leaves them stranded in its        |          | only while its input VC's record |                | next owner dropped before  |
+|      | subswitch buffer.                        |          | is allocated, which is before    |                | launch, credits return).   |
+|      |                                          |          | the head leaves, so an abort of  |                | The masking in             |
+|      |                                          |          | the packet behind leaves the     |                | hmk_switch_large has no    |
+|      |                                          |          | owner and next owner alone.      |                | test.                      |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| V4   | On a dead port, a next owner's single    | High     | The free pass and the release    | Open, handoff  | None                       |
-|      | flit passes without a credit and         |          | apply to the owner only.         | not built      |                            |
-|      | releases the owner's VC.                 |          |                                  |                |                            |
+| V4   | On a dead port, a next owner's single    | High     | The free pass applies to the     | Built          | xbar_hier_next_dead; it    |
+|      | flit passes without a credit and         |          | owner only, and the column stage |                | fails with the owner check |
+|      | releases the owner's VC.                 |          | takes a flit only from the       |                | of the free pass removed   |
+|      |                                          |          | owner's row.                     |                | (one-off run).             |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
 | W1   | In the retimed VC allocation, a route    | High     | Write the record from the        | Open           | None                       |
 |      | change in the grant cycle leaves the     |          | granted request.                 |                |                            |

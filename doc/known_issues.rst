@@ -67,7 +67,8 @@ without failing.
 |      |                                              | the cycle before a head. hmk_outq now announces  |
 |      |                                              | a flit one cycle ahead on hmk_txq_if (coming),   |
 |      |                                              | and the transmitter does not use it yet. The     |
-|      |                                              | large build ties coming low.                     |
+|      |                                              | large build drives coming from the output        |
+|      |                                              | registers of the column.                         |
 +------+----------------------------------------------+--------------------------------------------------+
 | K6   | VC0 overtaking behind a dead group link      | VC0 moves back to a re-enabled group link only   |
 |      |                                              | after the group's VC0 credits have returned      |
@@ -168,12 +169,14 @@ without failing.
 |      |                                              | fills the free list to 94 live words and needs   |
 |      |                                              | 121.                                             |
 +------+----------------------------------------------+--------------------------------------------------+
-| K19  | Spurious credit refund in the large build    | A flit granted without a credit while its port   |
-|      |                                              | is dead, and arriving after the port is live     |
-|      |                                              | again, makes hmk_outq refund a credit that was   |
-|      |                                              | never drawn. The fix needs a paid bit on         |
-|      |                                              | hmk_xbar_if, and it is not built. The small      |
-|      |                                              | build has the same race for one cycle.           |
+| K19  | Spurious credit refund in the small build    | The large build carries a paid bit on            |
+|      |                                              | hmk_xbar_if, and hmk_outq refunds only flits     |
+|      |                                              | that spent a credit. The small build still       |
+|      |                                              | decides from the dead bit at arrival, so an      |
+|      |                                              | error end mark granted free in the cycle before  |
+|      |                                              | its port comes back is refunded. Its switch does |
+|      |                                              | not drive the paid bit yet. No top-level test    |
+|      |                                              | forces either race.                              |
 +------+----------------------------------------------+--------------------------------------------------+
 | K20  | hmk_table over the split size                | hmk_mgmt is split into four units. hmk_table     |
 |      |                                              | holds 635 lines of logic and is not split.       |

@@ -24,7 +24,6 @@ module hmk_switch_large
   localparam int unsigned REQUESTER_W = $clog2(REQUESTERS);
 
   logic [NUM_PORTS-1:0][LANES-1:0] room;
-  localparam int unsigned NUM_ROWS = NUM_PORTS / GROUP_SIZE;
   localparam int unsigned NUM_COLUMNS = NUM_PORTS / GROUP_SIZE;
   localparam int unsigned COLUMN_W = (NUM_COLUMNS > 1) ? $clog2(NUM_COLUMNS) : 1;
   localparam int unsigned LOCAL_W = $clog2(GROUP_SIZE);
