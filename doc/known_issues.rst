@@ -67,7 +67,8 @@ without failing.
 |      |                                              | the cycle before a head. hmk_outq now announces  |
 |      |                                              | a flit one cycle ahead on hmk_txq_if (coming),   |
 |      |                                              | and the transmitter does not use it yet. The     |
-|      |                                              | large build ties coming low.                     |
+|      |                                              | large build drives coming from the output        |
+|      |                                              | registers of the column.                         |
 +------+----------------------------------------------+--------------------------------------------------+
 | K6   | VC0 order behind a group link, two routers   | The receiving router now holds table-addressed   |
 |      |                                              | VC0 from the other links of the group until the  |
@@ -179,12 +180,14 @@ without failing.
 |      |                                              | a count the design owes or a head the bench      |
 |      |                                              | places too early is not yet known.               |
 +------+----------------------------------------------+--------------------------------------------------+
-| K19  | Spurious credit refund in the large build    | A flit granted without a credit while its port   |
-|      |                                              | is dead, and arriving after the port is live     |
-|      |                                              | again, makes hmk_outq refund a credit that was   |
-|      |                                              | never drawn. The fix needs a paid bit on         |
-|      |                                              | hmk_xbar_if, and it is not built. The small      |
-|      |                                              | build has the same race for one cycle.           |
+| K19  | Spurious credit refund in the small build    | The large build carries a paid bit on            |
+|      |                                              | hmk_xbar_if, and hmk_outq refunds only flits     |
+|      |                                              | that spent a credit. The small build still       |
+|      |                                              | decides from the dead bit at arrival, so an      |
+|      |                                              | error end mark granted free in the cycle before  |
+|      |                                              | its port comes back is refunded. Its switch does |
+|      |                                              | not drive the paid bit yet. No top-level test    |
+|      |                                              | forces either race.                              |
 +------+----------------------------------------------+--------------------------------------------------+
 | K21  | Escape-VC death case                         | top_death_escape now sets up a VC1 packet held   |
 |      |                                              | open at the router input when its link dies, and |

@@ -67,7 +67,9 @@ exercise them today.
 | Large-build crossbar, unit level | xbar_hier_random, xbar_hier_random_s2,        |
 |                                  | xbar_hier_hotspot, xbar_hier_stream,          |
 |                                  | xbar_hier_vc0_first, xbar_hier_pool,          |
-|                                  | xbar_hier_escape                              |
+|                                  | xbar_hier_escape, xbar_hier_handoff,          |
+|                                  | xbar_hier_next_row, xbar_hier_next_abort,     |
+|                                  | xbar_hier_next_dead                           |
 +----------------------------------+-----------------------------------------------+
 
 The large-build crossbar tests are described in the large-build section
@@ -625,8 +627,8 @@ between 15 and 35, are given below.
 
 The 32-port build does not fit the ten minutes that CI aims at, so no
 32-port test runs in CI and the large-build tests are checked only by
-``make large``. The crossbar unit bench runs in CI, and its seven tests with
-the build take 3.5 minutes.
+``make large``. The crossbar unit bench runs in CI, and its eleven tests with
+the build take about 4 minutes.
 
 Results
 -------
@@ -712,6 +714,24 @@ Its longest test runs for about 25 s.
 | xbar_hier_escape     | Packet A stopped with its flits in a subswitch buffer, escape     |
 |                      | packet B launched behind it on the same input VC under the rule   |
 |                      | of the architecture document. B must leave while A is stopped.    |
++----------------------+-------------------------------------------------------------------+
+| xbar_hier_handoff    | 8-flit VC0 and VC1 packets from two inputs of every row to one    |
+|                      | output each, so every handoff goes to a next owner whose head     |
+|                      | waits at its subswitch. At most 1 idle cycle between one packet's |
+|                      | tail and the next head, over at least 40 such handoffs.           |
++----------------------+-------------------------------------------------------------------+
+| xbar_hier_next_row   | Owner and next owner of VC0 and VC1 in the same row, the owner    |
+|                      | slowed downstream. No interleaving, and no flit leaves while its  |
+|                      | packet is neither owner nor the releasing tail.                   |
++----------------------+-------------------------------------------------------------------+
+| xbar_hier_next_abort | A next owner served with credits after the owner's tail passed    |
+|                      | its subswitch is dropped before it launches. The packet granted   |
+|                      | after it is delivered and at most 8 credits per VC stay idle.     |
++----------------------+-------------------------------------------------------------------+
+| xbar_hier_next_dead  | Owner, next owner in its row and next owner in another row, on a  |
+|                      | port that dies while all wait. Only the owner passes without a    |
+|                      | credit (paid bit clear), releases come in packet order, and no    |
+|                      | flit passes to a live port without a credit.                      |
 +----------------------+-------------------------------------------------------------------+
 
 Planned tests
@@ -812,3 +832,31 @@ outcomes are listed below.
 
 A double flip in a coded counter sets it to 0xFFFF_FFFF and raises the
 UNCORRECTABLE interrupt cause.
+
+The voted groups of the large-build crossbar are reached by the paths below,
+relative to hmk_router with HMK_LARGE defined. No test forces them yet, and
+their repairs are not counted, so a flip there can only be checked for an
+unaltered packet.
+
++------------------------------------------------------+------------------------------------+
+| Path                                                 | Group                              |
++======================================================+====================================+
+| g_switch.u_switch.g_request[p].u_request,            | VA requests, allocation records,   |
+| g_record[p].u_record, g_claim[p].u_claim,            | claims and subswitch credit        |
+| g_slots[p].u_slots                                   | counters of input port p           |
++------------------------------------------------------+------------------------------------+
+| g_switch.u_switch.g_vcalloc[o].u_vcalloc.u_state,    | Owners, next owners and grantable  |
+| u_grantable                                          | masks of output port o             |
++------------------------------------------------------+------------------------------------+
+| g_switch.u_switch.u_launch                           | Launch sideband                    |
++------------------------------------------------------+------------------------------------+
+| g_switch.u_switch.u_xbar.g_row[r].g_column[c].       | Row-bus sideband, buffers, output  |
+| u_subswitch.u_bus, g_buffer[i].u_state, u_transfer,  | stage grants, holders and tags,    |
+| u_hold, u_out, u_slot_free, u_report                 | output registers, report registers |
++------------------------------------------------------+------------------------------------+
+| g_switch.u_switch.u_xbar.g_output[o].u_assign.       | Assigner state and its wires       |
+| u_state, u_wire                                      |                                    |
++------------------------------------------------------+------------------------------------+
+| g_switch.u_switch.u_xbar.g_output[o].u_column.       | Column register valid and paid     |
+| u_valid, u_paid                                      |                                    |
++------------------------------------------------------+------------------------------------+
