@@ -1,6 +1,6 @@
 # =============================================================================
 # Makefile
-# Lint, elaboration, tests and mutants of Hummock-RTR
+# Lint, elaboration, tests, mutants and proofs of Hummock-RTR
 # =============================================================================
 
 SHELL  := /bin/bash
@@ -13,9 +13,9 @@ export HMK_BUILD := $(abspath $(BUILD))
 export TMPDIR    := /tmp
 export TERM      ?= dumb
 
-.PHONY: ci lint elab test mutants model fabric large clean
+.PHONY: ci lint elab test mutants formal model fabric large clean
 
-ci: lint elab test mutants
+ci: lint elab test mutants formal
 
 # -----------------------------------------------------------------------------
 # Static checks
@@ -36,6 +36,14 @@ test:
 
 mutants:
 	$(PYTHON) scripts/mutants.py run -j $(JOBS)
+
+# -----------------------------------------------------------------------------
+# Proofs
+# -----------------------------------------------------------------------------
+
+# Two proofs at a time, whatever JOBS is, to stay within the CI budget
+formal:
+	JOBS=2 bash scripts/run_formal.sh
 
 # Fabric and 32-port top-level runs stay outside CI, because their benches
 # take too long to build for the CI budget. FABRIC_MANIFEST=dv/fabric/ci_tests.txt
