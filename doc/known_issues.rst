@@ -113,7 +113,13 @@ without failing.
 |      |                                              | fault since fixed, and has not been rerun. No    |
 |      |                                              | full-length fabric run has a verdict.            |
 +------+----------------------------------------------+--------------------------------------------------+
-| K10  | Coverage and formal targets not in CI        | Not written yet.                                 |
+| K10  | Coverage target not in CI, formal gaps       | make coverage is not written yet. make formal    |
+|      |                                              | runs in CI, but the SEC-DED proof at the flit    |
+|      |                                              | width was undecided within 400 s and is proved   |
+|      |                                              | at 9 and 11 bits only, the VC allocator proof is |
+|      |                                              | bounded at 12 cycles, and hmk_link_replay,       |
+|      |                                              | hmk_credit_assign, hmk_tmr_reg and hmk_ecc_reg   |
+|      |                                              | have no proof.                                   |
 +------+----------------------------------------------+--------------------------------------------------+
 | K12  | Unprotected link state and uncounted link    | hmk_outq's fix registers, FIFO pointers and      |
 |      | repairs                                      | tags, pulses and pool shares are voted, and      |

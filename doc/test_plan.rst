@@ -636,6 +636,156 @@ Its longest test runs for about 25 s.
 |                      | of the architecture document. B must leave while A is stopped.    |
 +----------------------+-------------------------------------------------------------------+
 
+Formal proofs
+=============
+
+``make formal`` runs SymbiYosys on every proof in dv/formal, two at a time,
+through scripts/run_formal.sh, and it is part of ``make ci``. A proof is a
+.sby file and a wrapper module. The wrapper places the unit at a small size,
+holds reset in the first cycle, assumes the legal use of the ports and nothing
+else, and asserts the properties with immediate assertions. Reference state
+(queues, holders, wait counts, arrival order) is kept in registers of the
+wrapper, because the proof flow reads no SVA sequences. The properties are
+written from the port lists, the architecture document and the interface
+specification, not from the unit bodies.
+
+Every task has a limit of 240 s (FORMAL_TIMEOUT). A task that ends in an
+error, an undecided result or the limit fails the target, and so does a
+failed assertion, unless the task is named in dv/formal/expected_fail.txt.
+That list is empty. A listed task that passes also fails the target, so that
+the list is kept current.
+
+Proofs
+------
+
+The proofs, the RTL files each one reads and the way each is decided are
+listed below. "Unbounded" means that abc pdr found an inductive invariant, so
+the property holds in every reachable state. A bounded proof holds for every
+input sequence of the stated number of cycles after reset.
+
++---------------------+----------------------------------+-------------------+---------------------------------------------------+
+| Task                | RTL read                         | Size and bound    | Properties                                        |
++=====================+==================================+===================+===================================================+
+| hmk_fifo_depth4,    | rtl/prim/hmk_fifo.sv             | 3-bit words,      | The head equals the oldest word pushed and not    |
+| hmk_fifo_depth3     |                                  | depth 4 and 3,    | popped, so nothing is lost, duplicated or         |
+|                     |                                  | unbounded         | reordered. count equals the words held, empty and |
+|                     |                                  |                   | full are exact. A push into a full FIFO with a    |
+|                     |                                  |                   | pop is taken.                                     |
++---------------------+----------------------------------+-------------------+---------------------------------------------------+
+| hmk_rr_arb_n4,      | rtl/prim/hmk_rr_arb.sv           | 4 and 5           | At most one grant, only to a requester, and one   |
+| hmk_rr_arb_n5       |                                  | requesters,       | whenever any request is up. A held request is     |
+|                     |                                  | unbounded         | passed over by at most N-1 advancing grants.      |
++---------------------+----------------------------------+-------------------+---------------------------------------------------+
+| hmk_age_arb_n4,     | rtl/prim/hmk_age_arb.sv          | 4 and 6           | Grant rules as above. No requester is granted     |
+| hmk_age_arb_n6      |                                  | requesters,       | while a requester that arrived in an earlier      |
+|                     |                                  | unbounded         | cycle is requesting.                              |
++---------------------+----------------------------------+-------------------+---------------------------------------------------+
+| hmk_secded_pointer  | rtl/hmk_pkg.sv,                  | 9 data bits (free | No flip gives a zero syndrome and no flag. Any    |
+|                     | rtl/prim/hmk_secded_enc.sv,      | list), 11 bits    | single flip of data or check bits is flagged as   |
+|                     | rtl/prim/hmk_secded_dec.sv       | (next pointer)    | single and corrected. Any double flip is flagged  |
+|                     |                                  | for the prefix,   | as double only. The code is linear, and the       |
+|                     |                                  | combinational     | 11-bit code of a zero-extended 9-bit word equals  |
+|                     |                                  |                   | its 9-bit code.                                   |
++---------------------+----------------------------------+-------------------+---------------------------------------------------+
+| hmk_inbuf_alloc     | rtl/hmk_pkg.sv,                  | 4 slots,          | A slot offered is never one the buffer holds.     |
+|                     | rtl/prim/hmk_secded_enc.sv,      | unbounded         | ready is low while every slot is held, and high   |
+|                     | rtl/prim/hmk_secded_dec.sv,      |                   | when a slot is free and four cycles have passed   |
+|                     | rtl/prim/hmk_tmr_reg.sv,         |                   | since the last take, release, flush or reset.     |
+|                     | rtl/prim/hmk_ram_1r1w.sv,        |                   | No correction, error or vote mismatch is          |
+|                     | rtl/inbuf/hmk_inbuf_alloc.sv     |                   | reported without an upset.                        |
++---------------------+----------------------------------+-------------------+---------------------------------------------------+
+| hmk_vcalloc         | rtl/hmk_pkg.sv,                  | 2 inputs (8       | A grant goes to a requester, within its VC mask,  |
+|                     | rtl/prim/hmk_tmr_reg.sv,         | requesters),      | one per output VC per cycle. An adaptive head is  |
+|                     | rtl/switch/hmk_vcalloc.sv        | bounded, 12       | granted only a VC that is not busy, a busy VC     |
+|                     |                                  | cycles            | only into an empty next-owner slot, and a free VC |
+|                     |                                  |                   | only while available is set. Each VC has at most  |
+|                     |                                  |                   | an owner and a different next owner, and no       |
+|                     |                                  |                   | requester holds two VCs. The owner stays until    |
+|                     |                                  |                   | a release of its VC or its own abort, the next    |
+|                     |                                  |                   | owner takes over in the cycle after the release,  |
+|                     |                                  |                   | and no owner or next owner appears without a      |
+|                     |                                  |                   | grant of that VC in the cycle before.             |
++---------------------+----------------------------------+-------------------+---------------------------------------------------+
+
+The legal use assumed is the following. The FIFO is not popped when empty and
+not pushed when full without a pop. The allocator is taken only while ready,
+released only for slots the buffer holds, and neither is done during a flush.
+A VC allocator requester asks with a non-zero VC mask and only while it holds
+no VC, and only a busy VC is released. The hmk_inbuf_alloc and hmk_vcalloc
+proofs must be rerun after any change of the files they read.
+
+Checks in simulation
+--------------------
+
+Each property that needs history also runs as concurrent SVA in the bound
+checkers, so every simulation that contains the unit checks it. The checkers
+are listed below.
+
++--------------------------+-------------------------------------+--------------------------------------+
+| Property                 | Checker                             | Assertions                           |
++==========================+=====================================+======================================+
+| FIFO order and status    | rtl/assert/hmk_prim_chk_fifo.sv     | count_exact, data_in_order           |
++--------------------------+-------------------------------------+--------------------------------------+
+| Round-robin wait bound   | rtl/assert/hmk_prim_chk_arb.sv      | g_wait.g_requester[i].wait_bound     |
++--------------------------+-------------------------------------+--------------------------------------+
+| Age order                | rtl/assert/hmk_prim_chk_arb.sv      | g_age.g_requester[j].oldest_first    |
++--------------------------+-------------------------------------+--------------------------------------+
+| Slot ownership           | rtl/assert/hmk_inbuf_chk.sv         | write_to_free_slot,                  |
+|                          |                                     | release_owned_slot (already present) |
++--------------------------+-------------------------------------+--------------------------------------+
+| Free slot offered        | rtl/assert/hmk_inbuf_chk.sv         | free_slot_offered                    |
++--------------------------+-------------------------------------+--------------------------------------+
+| Output VC ownership      | rtl/assert/hmk_switch_chk.sv        | Records against owner and next owner |
+|                          |                                     | (already present)                    |
++--------------------------+-------------------------------------+--------------------------------------+
+
+The arbiter checks stop when prim_arb forces the pointer or the order matrix,
+because their reference state no longer follows the arbiter after that. The
+free slot check stops from a double error in the free list until the flush
+that follows it. The SEC-DED properties are combinational and are checked in
+simulation by prim_secded, not by concurrent SVA.
+
+Checks of the proofs
+--------------------
+
+Each proof was run against a copy of its unit with one line changed, and
+against a wrong property, outside the repository. Every run below failed, as
+it must.
+
++---------------------+------------------------------------------------------------+----------------------+
+| Task                | Change                                                     | Failing property     |
++=====================+============================================================+======================+
+| hmk_fifo_depth4     | A push into a full FIFO with a pop is dropped              | Head equals oldest   |
++---------------------+------------------------------------------------------------+----------------------+
+| hmk_fifo_depth4     | Property compares the head with the second word            | Head equals oldest   |
++---------------------+------------------------------------------------------------+----------------------+
+| hmk_fifo_depth3     | Pointers wrap one entry early                              | Head equals oldest   |
++---------------------+------------------------------------------------------------+----------------------+
+| hmk_rr_arb_n5       | Pointer stays on the winner                                | Wait bound           |
++---------------------+------------------------------------------------------------+----------------------+
+| hmk_rr_arb_n4       | Requester at the pointer excluded from the upper search    | Wait bound           |
++---------------------+------------------------------------------------------------+----------------------+
+| hmk_age_arb_n4      | An arrival makes the requester older, not younger          | Age order            |
++---------------------+------------------------------------------------------------+----------------------+
+| hmk_inbuf_alloc     | Free list written whenever no recycle happens (the line of | Slot not held        |
+|                     | mutant M007)                                               |                      |
++---------------------+------------------------------------------------------------+----------------------+
+| hmk_inbuf_alloc     | Last fresh slot never handed out                           | Free slot offered    |
++---------------------+------------------------------------------------------------+----------------------+
+| hmk_vcalloc         | Open mask ignores a full next-owner slot                   | Busy VC granted only |
+|                     |                                                            | into an empty slot   |
++---------------------+------------------------------------------------------------+----------------------+
+
+Not proved
+----------
+
+The SEC-DED proof at the flit width (67 data bits, 8 check bits) and its
+prefix against the crossbar word were not decided by abc pdr, yices or
+bitwuzla within 150 s to 400 s, so only the 9-bit and 11-bit sizes are in the
+target. hmk_tmr_reg and hmk_ecc_reg are not proved, because an upset cannot be
+applied through their ports. The replay window of hmk_link_replay and the
+credit conservation of hmk_credit_assign have no proof yet.
+
 Planned tests
 =============
 

@@ -59,9 +59,9 @@ module hmk_fifo_prop #(
   // Reference queue, head at index 0
   // ---------------------------------------------------------------------------
 
-  logic [WIDTH-1:0] queue      [DEPTH];
-  int unsigned      queue_size;
-  int unsigned      write_index;
+  logic        [WIDTH-1:0] queue       [DEPTH];
+  int unsigned             queue_size;
+  int unsigned             write_index;
 
   assign write_index = queue_size - 32'(pop);
 

@@ -7,11 +7,11 @@ module hmk_secded_prop #(
     parameter int unsigned DATA_W = hmk_pkg::FLIT_BITS,
     parameter int unsigned LONG_W = hmk_pkg::XBAR_BITS
 ) (
-    input logic [DATA_W-1:0] data,
-    input logic [DATA_W-1:0] other,
-    input logic [ LONG_W-1:0] upper,
-    input int unsigned       first,
-    input int unsigned       second
+    input logic        [DATA_W-1:0] data,
+    input logic        [DATA_W-1:0] other,
+    input logic        [LONG_W-1:0] upper,
+    input int unsigned              first,
+    input int unsigned              second
 );
 
   localparam int unsigned CHECK_W = hmk_pkg::secded_check_w(DATA_W);

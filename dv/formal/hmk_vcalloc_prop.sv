@@ -10,15 +10,15 @@ module hmk_vcalloc_prop #(
     localparam int unsigned REQUESTERS  = NUM_INPUTS * NUM_VCS,
     localparam int unsigned REQUESTER_W = $clog2(REQUESTERS)
 ) (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic [REQUESTERS-1:0]                request,
-    input logic [REQUESTERS-1:0][  NUM_VCS-1:0] vc_mask,
-    input logic [REQUESTERS-1:0]                abort,
-    input logic [   NUM_VCS-1:0]                available,
-    input logic                                 live,
-    input logic                                 release_valid,
-    input logic [      VC_W-1:0]                release_vc
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic [REQUESTERS-1:0]              request,
+    input logic [REQUESTERS-1:0][NUM_VCS-1:0] vc_mask,
+    input logic [REQUESTERS-1:0]              abort,
+    input logic [   NUM_VCS-1:0]              available,
+    input logic                               live,
+    input logic                               release_valid,
+    input logic [      VC_W-1:0]              release_vc
 );
 
   logic [REQUESTERS-1:0]                  eligible;

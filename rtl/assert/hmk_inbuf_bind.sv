@@ -14,6 +14,7 @@ bind hmk_inbuf hmk_inbuf_chk #(
     .to_ram      (to_ram),
     .write_slot  (alloc_slot),
     .slot_ready  (slot_ready),
+    .free_lost   (alloc_uncorrectable),
     .accept      (accept),
     .release_slot(release_slot),
     .choose      (choose),

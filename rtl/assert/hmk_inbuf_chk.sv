@@ -16,6 +16,7 @@ module hmk_inbuf_chk #(
     input logic [hmk_pkg::NUM_VCS-1:0]              to_ram,
     input logic [          ADDR_W-1:0]              write_slot,
     input logic                                     slot_ready,
+    input logic                                     free_lost,
     input logic [hmk_pkg::NUM_VCS-1:0]              accept,
     input logic [          ADDR_W-1:0]              release_slot,
     input logic [hmk_pkg::NUM_VCS-1:0]              choose,
@@ -100,6 +101,31 @@ module hmk_inbuf_chk #(
   release_owned_slot :
   assert property (@(posedge clk) disable iff (!checking || clear) (|accept) |-> owned[release_slot])
   else $error("slot %0d released but not owned", release_slot);
+
+  // A free slot is offered again within four cycles of the last write or
+  // release. A double error in the free list drops its word until the flush.
+  localparam int unsigned SETTLE_CYCLES = 4;
+
+  int unsigned settled;
+  logic        list_broken;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear || (|to_ram) || (|accept)) begin
+      settled <= 0;
+    end else if (settled < SETTLE_CYCLES) begin
+      settled <= settled + 1;
+    end
+    if (!rst_n || clear) begin
+      list_broken <= 1'b0;
+    end else if (free_lost) begin
+      list_broken <= 1'b1;
+    end
+  end
+
+  free_slot_offered :
+  assert property (@(posedge clk) disable iff (!checking || clear || list_broken || free_lost)
+      settled >= SETTLE_CYCLES && owned != '1 |-> slot_ready)
+  else $error("a slot is free but none is offered");
 
   // ---------------------------------------------------------------------------
   // One read and one write

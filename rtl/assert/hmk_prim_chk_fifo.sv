@@ -4,13 +4,16 @@
 // =============================================================================
 
 module hmk_prim_chk_fifo #(
+    parameter int unsigned WIDTH   = 8,
     parameter int unsigned DEPTH   = 4,
     parameter int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
     input logic               clk,
     input logic               rst_n,
     input logic               push,
+    input logic [  WIDTH-1:0] wdata,
     input logic               pop,
+    input logic [  WIDTH-1:0] rdata,
     input logic               full,
     input logic               empty,
     input logic [COUNT_W-1:0] count
@@ -40,6 +43,39 @@ module hmk_prim_chk_fifo #(
   count_range :
   assert property (@(posedge clk) disable iff (!checking) 32'(count) <= DEPTH)
   else $error("hmk_fifo: count beyond depth");
+
+  // ---------------------------------------------------------------------------
+  // Order against a reference queue
+  // ---------------------------------------------------------------------------
+
+  logic        [WIDTH-1:0] queue      [DEPTH];
+  int unsigned             queue_size;
+  logic                    taken_pop;
+  logic                    taken_push;
+
+  assign taken_pop  = pop && (queue_size != 0);
+  assign taken_push = push && ((queue_size < DEPTH) || taken_pop);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queue_size <= 0;
+    end else begin
+      if (taken_pop) begin
+        for (int i = 0; i + 1 < DEPTH; i++) queue[i] <= queue[i+1];
+      end
+      if (taken_push) queue[queue_size-32'(taken_pop)] <= wdata;
+      queue_size <= queue_size + 32'(taken_push) - 32'(taken_pop);
+    end
+  end
+
+  count_exact :
+  assert property (@(posedge clk) disable iff (!checking)
+      32'(count) == queue_size && empty == (queue_size == 0) && full == (queue_size == DEPTH))
+  else $error("hmk_fifo: count %0d, %0d words held", count, queue_size);
+
+  data_in_order :
+  assert property (@(posedge clk) disable iff (!checking) (queue_size != 0) |-> rdata == queue[0])
+  else $error("hmk_fifo: head %h, expected %h", rdata, queue[0]);
 
   full_seen :
   cover property (@(posedge clk) disable iff (!checking) full);

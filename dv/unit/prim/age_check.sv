@@ -123,6 +123,7 @@ module age_check #(
 
     // Corrupted matrix: at most one grant, exactly one when any request
     @(negedge clk);
+    u_arb.u_chk.order_check = 1'b0;
     for (int n = 0; n < CORRUPTIONS; n++) begin
       for (int b = 0; b < PAIRS; b++) matrix[b] = 1'($urandom);
       force u_arb.older_q = matrix;

@@ -93,6 +93,7 @@ module rr_check #(
     end
 
     // Any pointer value, including ones past N-1
+    u_arb.u_chk.order_check = 1'b0;
     for (int value = 0; value < (1 << POINTER_W); value++) begin
       @(negedge clk);
       force u_arb.pointer_q = POINTER_W'(value);
