@@ -12,6 +12,8 @@ rtl/assert/hmk_route_chk.sv
 rtl/assert/hmk_route_bind.sv
 rtl/assert/hmk_switch_chk.sv
 rtl/assert/hmk_switch_bind.sv
+rtl/assert/hmk_vcalloc_chk.sv
+rtl/assert/hmk_vcalloc_bind.sv
 rtl/assert/hmk_switch_large_chk.sv
 rtl/assert/hmk_switch_large_bind.sv
 rtl/assert/hmk_subswitch_chk.sv

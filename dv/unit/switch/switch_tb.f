@@ -21,6 +21,8 @@ rtl/switch/hmk_switch.sv
 rtl/switch/hmk_outq.sv
 rtl/assert/hmk_switch_chk.sv
 rtl/assert/hmk_switch_bind.sv
+rtl/assert/hmk_vcalloc_chk.sv
+rtl/assert/hmk_vcalloc_bind.sv
 rtl/assert/hmk_outq_chk.sv
 rtl/assert/hmk_outq_bind.sv
 dv/unit/switch/hmk_switch_tb_pkg.sv

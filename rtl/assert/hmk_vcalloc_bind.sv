@@ -1,0 +1,23 @@
+// =============================================================================
+// hmk_vcalloc_bind.sv
+// Checker bind for the VC allocator
+// =============================================================================
+
+bind hmk_vcalloc hmk_vcalloc_chk #(
+    .REQUESTERS(REQUESTERS)
+) u_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .request      (request),
+    .vc_mask      (vc_mask),
+    .abort        (abort),
+    .available    (available),
+    .release_valid(release_valid),
+    .release_vc   (release_vc),
+    .grant        (grant),
+    .grant_vc     (grant_vc),
+    .busy         (busy),
+    .owner        (owner),
+    .next_valid   (next_valid),
+    .next_owner   (next_owner)
+);

@@ -1,0 +1,154 @@
+// =============================================================================
+// hmk_vcalloc_chk.sv
+// Output VC grant and ownership checks
+// =============================================================================
+
+module hmk_vcalloc_chk #(
+    parameter  int unsigned REQUESTERS  = hmk_pkg::NUM_PORTS * hmk_pkg::NUM_VCS,
+    localparam int unsigned REQUESTER_W = $clog2(REQUESTERS)
+) (
+    input logic                                              clk,
+    input logic                                              rst_n,
+    input logic [      REQUESTERS-1:0]                       request,
+    input logic [      REQUESTERS-1:0][hmk_pkg::NUM_VCS-1:0] vc_mask,
+    input logic [      REQUESTERS-1:0]                       abort,
+    input logic [hmk_pkg::NUM_VCS-1:0]                       available,
+    input logic                                              release_valid,
+    input logic [   hmk_pkg::VC_W-1:0]                       release_vc,
+    input logic [      REQUESTERS-1:0]                       grant,
+    input logic [      REQUESTERS-1:0][   hmk_pkg::VC_W-1:0] grant_vc,
+    input logic [hmk_pkg::NUM_VCS-1:0]                       busy,
+    input logic [hmk_pkg::NUM_VCS-1:0][     REQUESTER_W-1:0] owner,
+    input logic [hmk_pkg::NUM_VCS-1:0]                       next_valid,
+    input logic [hmk_pkg::NUM_VCS-1:0][     REQUESTER_W-1:0] next_owner
+);
+
+  // Checks start after a reset of two cycles or more, because state is
+  // random before it and the synchronizer output can glitch at power-up
+  logic reset_low = 1'b0;
+  logic reset_seen = 1'b0;
+  logic checking;
+
+  always @(posedge clk) begin
+    reset_low <= !rst_n;
+    if (!rst_n && reset_low) reset_seen <= 1'b1;
+  end
+
+  assign checking = rst_n && reset_seen;
+
+  import hmk_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Grants
+  // ---------------------------------------------------------------------------
+
+  for (genvar r = 0; r < REQUESTERS; r++) begin : g_requester
+    grant_in_mask :
+    assert property (@(posedge clk) disable iff (!checking)
+        grant[r] |-> request[r] && vc_mask[r][grant_vc[r]])
+    else $error("hmk_vcalloc: requester %0d granted VC %0d outside its request", r, grant_vc[r]);
+
+    adaptive_gets_free :
+    assert property (@(posedge clk) disable iff (!checking) grant[r] && !$onehot(
+        vc_mask[r]
+    ) |-> !busy[grant_vc[r]])
+    else $error("hmk_vcalloc: adaptive requester %0d granted busy VC %0d", r, grant_vc[r]);
+
+    busy_into_open_slot :
+    assert property (@(posedge clk) disable iff (!checking)
+        grant[r] && busy[grant_vc[r]] |-> !next_valid[grant_vc[r]])
+    else
+      $error(
+          "hmk_vcalloc: requester %0d granted VC %0d with a full next-owner slot", r, grant_vc[r]
+      );
+
+    free_needs_credit :
+    assert property (@(posedge clk) disable iff (!checking)
+        grant[r] && !busy[grant_vc[r]] |-> available[grant_vc[r]])
+    else $error("hmk_vcalloc: requester %0d granted VC %0d without a credit", r, grant_vc[r]);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Holders
+  // ---------------------------------------------------------------------------
+
+  logic [NUM_VCS-1:0][REQUESTERS-1:0] granted;
+  logic [NUM_VCS-1:0][REQUESTERS-1:0] held;
+
+  always_comb begin
+    for (int v = 0; v < NUM_VCS; v++) begin
+      granted[v] = '0;
+      held[v]    = '0;
+      for (int r = 0; r < REQUESTERS; r++) begin
+        granted[v][r] = grant[r] && (grant_vc[r] == VC_W'(v));
+      end
+      if (busy[v]) held[v][owner[v]] = 1'b1;
+      if (next_valid[v]) held[v][next_owner[v]] = 1'b1;
+    end
+  end
+
+  // Previous cycle
+  logic [NUM_VCS-1:0][ REQUESTERS-1:0] granted_q;
+  logic [NUM_VCS-1:0]                  busy_q;
+  logic [NUM_VCS-1:0][REQUESTER_W-1:0] owner_q;
+  logic [NUM_VCS-1:0]                  next_valid_q;
+  logic [NUM_VCS-1:0][REQUESTER_W-1:0] next_owner_q;
+  logic [NUM_VCS-1:0]                  kept_q;
+  logic [NUM_VCS-1:0]                  handed_q;
+  logic                                past_q;
+
+  always_ff @(posedge clk) begin
+    past_q       <= checking;
+    granted_q    <= granted;
+    busy_q       <= busy;
+    owner_q      <= owner;
+    next_valid_q <= next_valid;
+    next_owner_q <= next_owner;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      kept_q[v] <= busy[v] && !(release_valid && release_vc == VC_W'(v)) && !abort[owner[v]];
+      handed_q[v] <= busy[v] && release_valid && release_vc == VC_W'(v) && next_valid[v]
+          && !abort[next_owner[v]];
+    end
+  end
+
+  for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
+    one_grant :
+    assert property (@(posedge clk) disable iff (!checking) $onehot0(granted[v]))
+    else $error("hmk_vcalloc: VC %0d granted twice in a cycle", v);
+
+    next_differs :
+    assert property (@(posedge clk) disable iff (!checking)
+        next_valid[v] |-> busy[v] && next_owner[v] != owner[v])
+    else $error("hmk_vcalloc: VC %0d next owner without a different owner", v);
+
+    for (genvar w = v + 1; w < NUM_VCS; w++) begin : g_other
+      one_vc_each :
+      assert property (@(posedge clk) disable iff (!checking) (held[v] & held[w]) == '0)
+      else $error("hmk_vcalloc: a requester holds VC %0d and VC %0d", v, w);
+    end
+
+    owner_kept :
+    assert property (@(posedge clk) disable iff (!checking || !past_q)
+        kept_q[v] |-> busy[v] && owner[v] == owner_q[v])
+    else $error("hmk_vcalloc: VC %0d lost its owner without a release or abort", v);
+
+    next_takes_over :
+    assert property (@(posedge clk) disable iff (!checking || !past_q)
+        handed_q[v] |-> busy[v] && owner[v] == next_owner_q[v])
+    else $error("hmk_vcalloc: VC %0d not handed to its next owner", v);
+
+    owner_from_grant :
+    assert property (@(posedge clk) disable iff (!checking || !past_q)
+        busy[v] && !(busy_q[v] && owner[v] == owner_q[v])
+            && !(next_valid_q[v] && owner[v] == next_owner_q[v])
+        |-> granted_q[v][owner[v]])
+    else $error("hmk_vcalloc: VC %0d owned by %0d without a grant", v, owner[v]);
+
+    next_from_grant :
+    assert property (@(posedge clk) disable iff (!checking || !past_q)
+        next_valid[v] && !(next_valid_q[v] && next_owner[v] == next_owner_q[v])
+        |-> granted_q[v][next_owner[v]])
+    else $error("hmk_vcalloc: VC %0d next owner %0d without a grant", v, next_owner[v]);
+  end
+
+endmodule
