@@ -116,9 +116,9 @@ without failing.
 | K10  | Coverage target not in CI, formal gaps       | make coverage is not written yet. make formal    |
 |      |                                              | runs in CI, but the SEC-DED proof at the flit    |
 |      |                                              | width was undecided within 400 s and is proved   |
-|      |                                              | at 9 and 11 bits only, the VC allocator proof is |
-|      |                                              | bounded at 12 cycles, and hmk_link_replay,       |
-|      |                                              | hmk_credit_assign, hmk_tmr_reg and hmk_ecc_reg   |
+|      |                                              | at 9 and 11 bits only, the VC allocator and      |
+|      |                                              | credit assigner proofs are bounded at 12 cycles, |
+|      |                                              | and hmk_link_replay, hmk_tmr_reg and hmk_ecc_reg |
 |      |                                              | have no proof.                                   |
 +------+----------------------------------------------+--------------------------------------------------+
 | K12  | Unprotected link state and uncounted link    | hmk_outq's fix registers, FIFO pointers and      |

@@ -706,13 +706,28 @@ input sequence of the stated number of cycles after reset.
 |                     |                                  |                   | and no owner or next owner appears without a      |
 |                     |                                  |                   | grant of that VC in the cycle before.             |
 +---------------------+----------------------------------+-------------------+---------------------------------------------------+
+| hmk_credit_assign   | rtl/hmk_pkg.sv (HMK_LARGE),      | 2 rows, 4 credits | A credit is drawn only while available is set for |
+|                     | rtl/prim/hmk_tmr_reg.sv,         | per holder,       | its VC. Credits go to one row per VC per cycle,   |
+|                     | rtl/prim/hmk_rr_arb.sv,          | bounded, 12       | only to the owner row of a VC busy in the cycle   |
+|                     | rtl/switch/hmk_credit_assign.sv  | cycles            | before. A holder never holds more than 4. Credits |
+|                     |                                  |                   | drawn plus credits returned less credits assigned |
+|                     |                                  |                   | stay between 0 and 8 per VC, so no credit is      |
+|                     |                                  |                   | assigned twice or without being drawn.            |
++---------------------+----------------------------------+-------------------+---------------------------------------------------+
 
 The legal use assumed is the following. The FIFO is not popped when empty and
 not pushed when full without a pop. The allocator is taken only while ready,
 released only for slots the buffer holds, and neither is done during a flush.
 A VC allocator requester asks with a non-zero VC mask and only while it holds
-no VC, and only a busy VC is released. The hmk_inbuf_alloc and hmk_vcalloc
-proofs must be rerun after any change of the files they read.
+no VC, and only a busy VC is released. For the credit assigner, an output VC
+keeps its owner row while busy and is idle for a cycle between owners. The
+wrapper models the subswitch holders as the architecture document describes
+them: a credit can be used in the cycle it arrives, spends and tails are
+reported a cycle after the grant, a recall returns everything held in the
+next cycle, and the head of a new owner reaches the subswitch two cycles
+after the assigner sees the owner. The hmk_inbuf_alloc, hmk_vcalloc and
+hmk_credit_assign proofs must be rerun after any change of the files they
+read.
 
 Checks in simulation
 --------------------
@@ -735,15 +750,23 @@ are listed below.
 +--------------------------+-------------------------------------+--------------------------------------+
 | Free slot offered        | rtl/assert/hmk_inbuf_chk.sv         | free_slot_offered                    |
 +--------------------------+-------------------------------------+--------------------------------------+
-| Output VC ownership      | rtl/assert/hmk_switch_chk.sv        | Records against owner and next owner |
-|                          |                                     | (already present)                    |
+| Output VC grants and     | rtl/assert/hmk_vcalloc_chk.sv       | grant_in_mask, adaptive_gets_free,   |
+| ownership                |                                     | busy_into_open_slot,                 |
+|                          |                                     | free_needs_credit, one_grant,        |
+|                          |                                     | next_differs, one_vc_each,           |
+|                          |                                     | owner_kept, next_takes_over,         |
+|                          |                                     | owner_from_grant, next_from_grant    |
++--------------------------+-------------------------------------+--------------------------------------+
+| Holder size              | rtl/assert/hmk_subswitch_chk.sv     | Holder over its size (already        |
+|                          |                                     | present)                             |
 +--------------------------+-------------------------------------+--------------------------------------+
 
 The arbiter checks stop when prim_arb forces the pointer or the order matrix,
 because their reference state no longer follows the arbiter after that. The
 free slot check stops from a double error in the free list until the flush
 that follows it. The SEC-DED properties are combinational and are checked in
-simulation by prim_secded, not by concurrent SVA.
+simulation by prim_secded, not by concurrent SVA. The credit assignment
+properties other than the holder size have no concurrent SVA yet.
 
 Checks of the proofs
 --------------------
@@ -775,6 +798,32 @@ it must.
 | hmk_vcalloc         | Open mask ignores a full next-owner slot                   | Busy VC granted only |
 |                     |                                                            | into an empty slot   |
 +---------------------+------------------------------------------------------------+----------------------+
+| hmk_credit_assign   | A fifth credit assigned to a holder that has four          | Holder size          |
++---------------------+------------------------------------------------------------+----------------------+
+| hmk_credit_assign   | Returned credits never leave the assigner's bank           | Credits kept         |
++---------------------+------------------------------------------------------------+----------------------+
+
+The concurrent assertions were checked the same way in simulation, with the
+unit changed in a scratch copy. Each run below stopped on the assertion
+named.
+
++------------------------------------------------+-----------------+-----------------------------+
+| Change                                         | Test            | Assertion                   |
++================================================+=================+=============================+
+| FIFO head read at the write pointer            | prim_fifo       | data_in_order               |
++------------------------------------------------+-----------------+-----------------------------+
+| Round-robin pointer stays on the winner        | prim_arb        | wait_bound                  |
++------------------------------------------------+-----------------+-----------------------------+
+| An arrival makes the requester older           | prim_arb        | oldest_first                |
++------------------------------------------------+-----------------+-----------------------------+
+| Released slots never written to the free list  | inbuf_random    | free_slot_offered           |
++------------------------------------------------+-----------------+-----------------------------+
+| Open mask ignores a full next-owner slot       | vcalloc_random, | busy_into_open_slot         |
+|                                                | switch_handoff  |                             |
++------------------------------------------------+-----------------+-----------------------------+
+
+A lost fresh slot does not show in inbuf_fill, because the credits keep the
+RAM below 512 flits while the staging registers hold flits. The proof finds it.
 
 Not proved
 ----------
@@ -783,8 +832,8 @@ The SEC-DED proof at the flit width (67 data bits, 8 check bits) and its
 prefix against the crossbar word were not decided by abc pdr, yices or
 bitwuzla within 150 s to 400 s, so only the 9-bit and 11-bit sizes are in the
 target. hmk_tmr_reg and hmk_ecc_reg are not proved, because an upset cannot be
-applied through their ports. The replay window of hmk_link_replay and the
-credit conservation of hmk_credit_assign have no proof yet.
+applied through their ports. abc pdr did not decide hmk_vcalloc within 400 s,
+so it is bounded. The replay window of hmk_link_replay has no proof yet.
 
 Planned tests
 =============

@@ -70,7 +70,7 @@ if [ -f "$expected" ]; then
   done <"$expected"
 fi
 
-proved=0
+passed=0
 listed=0
 failed=0
 declare -A seen
@@ -80,13 +80,13 @@ for verdict in "$build"/*.verdict; do
   status=$(cat "$verdict")
   seen[$name]=1
   if [ "$status" = PASS ] && [ -z "${known[$name]:-}" ]; then
-    proved=$((proved + 1))
+    passed=$((passed + 1))
   elif [ "$status" = FAIL ] && [ -n "${known[$name]:-}" ]; then
     listed=$((listed + 1))
     echo "known failure: $name (trace in $build/$name)"
   elif [ "$status" = PASS ]; then
     failed=$((failed + 1))
-    echo "FAILED $name: proved but listed in $expected"
+    echo "FAILED $name: passed but listed in $expected"
   else
     failed=$((failed + 1))
     echo "FAILED $name: $status, log in $build/$name.log"
@@ -100,6 +100,6 @@ for name in "${!known[@]}"; do
   fi
 done
 
-total=$((proved + listed + failed))
-echo "formal: $proved proved, $listed known failing, $failed failed of $total in $((SECONDS - start)) s"
+total=$((passed + listed + failed))
+echo "formal: $passed passed, $listed known failing, $failed failed of $total in $((SECONDS - start)) s"
 [ "$total" -gt 0 ] && [ "$failed" -eq 0 ]

@@ -10,8 +10,11 @@ module hmk_prim_chk_arb #(
     input logic         clk,
     input logic         rst_n,
     input logic [N-1:0] req,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // A round-robin arbiter has no arrivals and an age arbiter no advance
     input logic         advance,
     input logic [N-1:0] arrive,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [N-1:0] gnt
 );
 
