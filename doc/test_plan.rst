@@ -734,6 +734,205 @@ Its longest test runs for about 25 s.
 |                      | flit passes to a live port without a credit.                      |
 +----------------------+-------------------------------------------------------------------+
 
+Formal proofs
+=============
+
+``make formal`` runs SymbiYosys on every proof in dv/formal, two at a time,
+through scripts/run_formal.sh, and it is part of ``make ci``. A proof is a
+.sby file and a wrapper module. The wrapper places the unit at a small size,
+holds reset in the first cycle, assumes the legal use of the ports and nothing
+else, and asserts the properties with immediate assertions. Reference state
+(queues, holders, wait counts, arrival order) is kept in registers of the
+wrapper, because the proof flow reads no SVA sequences. The properties are
+written from the port lists, the architecture document and the interface
+specification, not from the unit bodies.
+
+Every task has a limit of 240 s (FORMAL_TIMEOUT). A task that ends in an
+error, an undecided result or the limit fails the target, and so does a
+failed assertion, unless the task is named in dv/formal/expected_fail.txt.
+That list is empty. A listed task that passes also fails the target, so that
+the list is kept current.
+
+Proofs
+------
+
+The proofs, the RTL files each one reads and the way each is decided are
+listed below. "Unbounded" means that abc pdr found an inductive invariant, so
+the property holds in every reachable state. A bounded proof holds for every
+input sequence of the stated number of cycles after reset.
+
++---------------------+----------------------------------+-------------------+---------------------------------------------------+
+| Task                | RTL read                         | Size and bound    | Properties                                        |
++=====================+==================================+===================+===================================================+
+| hmk_fifo_depth4,    | rtl/prim/hmk_fifo.sv             | 3-bit words,      | The head equals the oldest word pushed and not    |
+| hmk_fifo_depth3     |                                  | depth 4 and 3,    | popped, so nothing is lost, duplicated or         |
+|                     |                                  | unbounded         | reordered. count equals the words held, empty and |
+|                     |                                  |                   | full are exact. A push into a full FIFO with a    |
+|                     |                                  |                   | pop is taken.                                     |
++---------------------+----------------------------------+-------------------+---------------------------------------------------+
+| hmk_rr_arb_n4,      | rtl/prim/hmk_rr_arb.sv           | 4 and 5           | At most one grant, only to a requester, and one   |
+| hmk_rr_arb_n5       |                                  | requesters,       | whenever any request is up. A held request is     |
+|                     |                                  | unbounded         | passed over by at most N-1 advancing grants.      |
++---------------------+----------------------------------+-------------------+---------------------------------------------------+
+| hmk_age_arb_n4,     | rtl/prim/hmk_age_arb.sv          | 4 and 6           | Grant rules as above. No requester is granted     |
+| hmk_age_arb_n6      |                                  | requesters,       | while a requester that arrived in an earlier      |
+|                     |                                  | unbounded         | cycle is requesting.                              |
++---------------------+----------------------------------+-------------------+---------------------------------------------------+
+| hmk_secded_pointer  | rtl/hmk_pkg.sv,                  | 9 data bits (free | No flip gives a zero syndrome and no flag. Any    |
+|                     | rtl/prim/hmk_secded_enc.sv,      | list), 11 bits    | single flip of data or check bits is flagged as   |
+|                     | rtl/prim/hmk_secded_dec.sv       | (next pointer)    | single and corrected. Any double flip is flagged  |
+|                     |                                  | for the prefix,   | as double only. The code is linear, and the       |
+|                     |                                  | combinational     | 11-bit code of a zero-extended 9-bit word equals  |
+|                     |                                  |                   | its 9-bit code.                                   |
++---------------------+----------------------------------+-------------------+---------------------------------------------------+
+| hmk_inbuf_alloc     | rtl/hmk_pkg.sv,                  | 4 slots,          | A slot offered is never one the buffer holds.     |
+|                     | rtl/prim/hmk_secded_enc.sv,      | unbounded         | ready is low while every slot is held, and high   |
+|                     | rtl/prim/hmk_secded_dec.sv,      |                   | when a slot is free and four cycles have passed   |
+|                     | rtl/prim/hmk_tmr_reg.sv,         |                   | since the last take, release, flush or reset.     |
+|                     | rtl/prim/hmk_ram_1r1w.sv,        |                   | No correction, error or vote mismatch is          |
+|                     | rtl/inbuf/hmk_inbuf_alloc.sv     |                   | reported without an upset.                        |
++---------------------+----------------------------------+-------------------+---------------------------------------------------+
+| hmk_vcalloc         | rtl/hmk_pkg.sv,                  | 2 inputs (8       | A grant goes to a requester, within its VC mask,  |
+|                     | rtl/prim/hmk_tmr_reg.sv,         | requesters),      | one per output VC per cycle. An adaptive head is  |
+|                     | rtl/switch/hmk_vcalloc.sv        | bounded, 12       | granted only a VC that is not busy, a busy VC     |
+|                     |                                  | cycles            | only into an empty next-owner slot, and a free VC |
+|                     |                                  |                   | only while available is set. Each VC has at most  |
+|                     |                                  |                   | an owner and a different next owner, and no       |
+|                     |                                  |                   | requester holds two VCs. The owner stays until    |
+|                     |                                  |                   | a release of its VC or its own abort, the next    |
+|                     |                                  |                   | owner takes over in the cycle after the release,  |
+|                     |                                  |                   | and no owner or next owner appears without a      |
+|                     |                                  |                   | grant of that VC in the cycle before.             |
++---------------------+----------------------------------+-------------------+---------------------------------------------------+
+| hmk_credit_assign   | rtl/hmk_pkg.sv (HMK_LARGE),      | 2 rows, 4 credits | A credit is drawn only while available is set for |
+|                     | rtl/prim/hmk_tmr_reg.sv,         | per holder,       | its VC. Credits go to one row per VC per cycle,   |
+|                     | rtl/prim/hmk_rr_arb.sv,          | bounded, 12       | only to the owner row of a VC busy in the cycle   |
+|                     | rtl/switch/hmk_credit_assign.sv  | cycles            | before. A holder never holds more than 4. Credits |
+|                     |                                  |                   | drawn plus credits returned less credits assigned |
+|                     |                                  |                   | stay between 0 and 8 per VC, so no credit is      |
+|                     |                                  |                   | assigned twice or without being drawn.            |
++---------------------+----------------------------------+-------------------+---------------------------------------------------+
+
+The legal use assumed is the following. The FIFO is not popped when empty and
+not pushed when full without a pop. The allocator is taken only while ready,
+released only for slots the buffer holds, and neither is done during a flush.
+A VC allocator requester asks with a non-zero VC mask and only while it holds
+no VC, and only a busy VC is released. For the credit assigner, an output VC
+keeps its owner row while busy and is idle for a cycle between owners. The
+wrapper models the subswitch holders as the architecture document describes
+them: a credit can be used in the cycle it arrives, spends and tails are
+reported a cycle after the grant, a recall returns everything held in the
+next cycle, and the head of a new owner reaches the subswitch two cycles
+after the assigner sees the owner. The hmk_inbuf_alloc, hmk_vcalloc and
+hmk_credit_assign proofs must be rerun after any change of the files they
+read.
+
+Checks in simulation
+--------------------
+
+Each property that needs history also runs as concurrent SVA in the bound
+checkers, so every simulation that contains the unit checks it. The checkers
+are listed below.
+
++--------------------------+-------------------------------------+--------------------------------------+
+| Property                 | Checker                             | Assertions                           |
++==========================+=====================================+======================================+
+| FIFO order and status    | rtl/assert/hmk_prim_chk_fifo.sv     | count_exact, data_in_order           |
++--------------------------+-------------------------------------+--------------------------------------+
+| Round-robin wait bound   | rtl/assert/hmk_prim_chk_arb.sv      | g_wait.g_requester[i].wait_bound     |
++--------------------------+-------------------------------------+--------------------------------------+
+| Age order                | rtl/assert/hmk_prim_chk_arb.sv      | g_age.g_requester[j].oldest_first    |
++--------------------------+-------------------------------------+--------------------------------------+
+| Slot ownership           | rtl/assert/hmk_inbuf_chk.sv         | write_to_free_slot,                  |
+|                          |                                     | release_owned_slot (already present) |
++--------------------------+-------------------------------------+--------------------------------------+
+| Free slot offered        | rtl/assert/hmk_inbuf_chk.sv         | free_slot_offered                    |
++--------------------------+-------------------------------------+--------------------------------------+
+| Output VC grants and     | rtl/assert/hmk_vcalloc_chk.sv       | grant_in_mask, adaptive_gets_free,   |
+| ownership                |                                     | busy_into_open_slot,                 |
+|                          |                                     | free_needs_credit, one_grant,        |
+|                          |                                     | next_differs, one_vc_each,           |
+|                          |                                     | owner_kept, next_takes_over,         |
+|                          |                                     | owner_from_grant, next_from_grant    |
++--------------------------+-------------------------------------+--------------------------------------+
+| Holder size              | rtl/assert/hmk_subswitch_chk.sv     | Holder over its size (already        |
+|                          |                                     | present)                             |
++--------------------------+-------------------------------------+--------------------------------------+
+
+The arbiter checks stop when prim_arb forces the pointer or the order matrix,
+because their reference state no longer follows the arbiter after that. The
+free slot check stops from a double error in the free list until the flush
+that follows it. The SEC-DED properties are combinational and are checked in
+simulation by prim_secded, not by concurrent SVA. The credit assignment
+properties other than the holder size have no concurrent SVA yet.
+
+Checks of the proofs
+--------------------
+
+Each proof was run against a copy of its unit with one line changed, and
+against a wrong property, outside the repository. Every run below failed, as
+it must.
+
++---------------------+------------------------------------------------------------+----------------------+
+| Task                | Change                                                     | Failing property     |
++=====================+============================================================+======================+
+| hmk_fifo_depth4     | A push into a full FIFO with a pop is dropped              | Head equals oldest   |
++---------------------+------------------------------------------------------------+----------------------+
+| hmk_fifo_depth4     | Property compares the head with the second word            | Head equals oldest   |
++---------------------+------------------------------------------------------------+----------------------+
+| hmk_fifo_depth3     | Pointers wrap one entry early                              | Head equals oldest   |
++---------------------+------------------------------------------------------------+----------------------+
+| hmk_rr_arb_n5       | Pointer stays on the winner                                | Wait bound           |
++---------------------+------------------------------------------------------------+----------------------+
+| hmk_rr_arb_n4       | Requester at the pointer excluded from the upper search    | Wait bound           |
++---------------------+------------------------------------------------------------+----------------------+
+| hmk_age_arb_n4      | An arrival makes the requester older, not younger          | Age order            |
++---------------------+------------------------------------------------------------+----------------------+
+| hmk_inbuf_alloc     | Free list written whenever no recycle happens (the line of | Slot not held        |
+|                     | mutant M007)                                               |                      |
++---------------------+------------------------------------------------------------+----------------------+
+| hmk_inbuf_alloc     | Last fresh slot never handed out                           | Free slot offered    |
++---------------------+------------------------------------------------------------+----------------------+
+| hmk_vcalloc         | Open mask ignores a full next-owner slot                   | Busy VC granted only |
+|                     |                                                            | into an empty slot   |
++---------------------+------------------------------------------------------------+----------------------+
+| hmk_credit_assign   | A fifth credit assigned to a holder that has four          | Holder size          |
++---------------------+------------------------------------------------------------+----------------------+
+| hmk_credit_assign   | Returned credits never leave the assigner's bank           | Credits kept         |
++---------------------+------------------------------------------------------------+----------------------+
+
+The concurrent assertions were checked the same way in simulation, with the
+unit changed in a scratch copy. Each run below stopped on the assertion
+named.
+
++------------------------------------------------+-----------------+-----------------------------+
+| Change                                         | Test            | Assertion                   |
++================================================+=================+=============================+
+| FIFO head read at the write pointer            | prim_fifo       | data_in_order               |
++------------------------------------------------+-----------------+-----------------------------+
+| Round-robin pointer stays on the winner        | prim_arb        | wait_bound                  |
++------------------------------------------------+-----------------+-----------------------------+
+| An arrival makes the requester older           | prim_arb        | oldest_first                |
++------------------------------------------------+-----------------+-----------------------------+
+| Released slots never written to the free list  | inbuf_random    | free_slot_offered           |
++------------------------------------------------+-----------------+-----------------------------+
+| Open mask ignores a full next-owner slot       | vcalloc_random, | busy_into_open_slot         |
+|                                                | switch_handoff  |                             |
++------------------------------------------------+-----------------+-----------------------------+
+
+A lost fresh slot does not show in inbuf_fill, because the credits keep the
+RAM below 512 flits while the staging registers hold flits. The proof finds it.
+
+Not proved
+----------
+
+The SEC-DED proof at the flit width (67 data bits, 8 check bits) and its
+prefix against the crossbar word were not decided by abc pdr, yices or
+bitwuzla within 150 s to 400 s, so only the 9-bit and 11-bit sizes are in the
+target. hmk_tmr_reg and hmk_ecc_reg are not proved, because an upset cannot be
+applied through their ports. abc pdr did not decide hmk_vcalloc within 400 s,
+so it is bounded. The replay window of hmk_link_replay has no proof yet.
+
 Planned tests
 =============
 

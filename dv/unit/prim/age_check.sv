@@ -124,6 +124,7 @@ module age_check #(
     // Corrupted matrix: at most one grant, exactly one when any request
     @(negedge clk);
     arrive = '0;
+    u_arb.u_chk.order_check = 1'b0;
     for (int n = 0; n < CORRUPTIONS; n++) begin
       for (int b = 0; b < PAIRS; b++) matrix[b] = 1'($urandom);
       force u_arb.older_q = matrix;
@@ -136,10 +137,11 @@ module age_check #(
     end
     release u_arb.older_q;
 
-    // All arriving at once rewrites the whole matrix from the tie pointer
     // The tie pointer is walked to N - 1 by single arrivals with no request,
     // rather than forced, so no released flop is read before its next write.
     while (tie != N - 1) step(N'(1) << ($urandom % N), '0);
+
+    // All arriving at once rewrites the whole matrix from the tie pointer
     step('1, '0);
     for (int n = 0; n < STEPS / 4; n++) begin
       step(N'(1) << ($urandom % N), N'($urandom));
