@@ -294,6 +294,7 @@ package hmk_pkg;
     logic link_death;
     logic retrain;
     logic replay_truncated;
+    logic replay_unresolved;
     logic ecc_corrected;
     logic ecc_uncorrectable;
     logic protocol_error;

@@ -77,6 +77,10 @@ module hmk_router
   outq_events_t  [ NUM_PORTS-1:0]                 outq_events;
   table_events_t [NUM_GROUPS-1:0]                 table_events;
 
+  logic          [ NUM_PORTS-1:0][     SEQ_W-1:0] link_replay_unknown;
+  logic          [ NUM_PORTS-1:0][     SEQ_W-1:0] link_rx_expected;
+  logic          [ NUM_PORTS-1:0]                 link_vote_corrected;
+
   // ---------------------------------------------------------------------------
   // Link ports
   // ---------------------------------------------------------------------------
@@ -98,13 +102,19 @@ module hmk_router
         .heartbeat_period(cfg_bus.cfg.heartbeat_period),
         .hint_tx         (hint_router),
         .hint_rx         (hint_rx[port]),
-        .events          (link_events[port])
+        .events          (link_events[port]),
+        .replay_unknown  (link_replay_unknown[port]),
+        .rx_expected_number(link_rx_expected[port]),
+        .vote_corrected  (link_vote_corrected[port])
     );
   end
 
   // Management port has no link
   assign hint_rx[0]                = '0;
   assign link_events[0]            = '0;
+  assign link_replay_unknown[0]    = '0;
+  assign link_rx_expected[0]       = '0;
+  assign link_vote_corrected[0]    = 1'b0;
   assign port_ctrl[0].link_up      = 1'b1;
   assign port_ctrl[0].link_dead    = 1'b0;
   assign port_ctrl[0].link_retrain = 1'b0;
@@ -279,10 +289,6 @@ module hmk_router
   logic [NUM_PORTS-1:0]            port_restarting;
   logic                            vote_corrected;
 
-  // Driven by the link units once they report unknown replays
-  logic [NUM_PORTS-1:0][SEQ_W-1:0] link_replay_unknown;
-
-  assign link_replay_unknown = '0;
 
   // VC0 credit traffic of each output, for the link group rule
   logic [NUM_PORTS-1:0]             vc0_spend;
@@ -323,11 +329,7 @@ module hmk_router
   // Repair pulses, one bit per source
   localparam int unsigned REPAIR_SOURCES = 2 + 2 * NUM_PORTS;
 
-  logic [     NUM_PORTS-1:0] link_vote_corrected;
   logic [REPAIR_SOURCES-1:0] repaired;
-
-  // The links do not report their repairs yet
-  assign link_vote_corrected = '0;
 
   assign repaired = {
     outq_vote_corrected, link_vote_corrected, switch_vote_corrected, vote_corrected
@@ -366,6 +368,7 @@ module hmk_router
       .port_restarting(port_restarting),
       .repaired       (repaired),
       .replay_unknown (link_replay_unknown),
+      .rx_expected    (link_rx_expected),
       .response       (rx_flit[0]),
       .response_credit(return_credit[0]),
       .request        (txq[0]),

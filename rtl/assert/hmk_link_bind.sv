@@ -38,5 +38,6 @@ bind hmk_link hmk_link_chk u_chk (
     .mirror_load    (mirror.load),
     .tx_valid       (tx_valid),
     .tx_kind        (tx_word.kind),
+    .tx_ctype       (hmk_pkg::ctrl_type_e'(tx_word.payload[47:45])),
     .tx_credit_valid(tx_word.credit_valid)
 );

@@ -6,41 +6,42 @@
 module hmk_link_chk
   import hmk_pkg::*;
 (
-    input logic                            clk,
-    input logic                            rst_n,
-    input logic                            restart,
-    input logic                            link_up,
-    input logic                            link_death,
-    input logic                            discard_mode,
-    input logic                            rebase_valid,
-    input logic  [  SEQ_W-1:0]             next_seq,
-    input logic  [  SEQ_W-1:0]             ack_seq,
-    input logic  [  SEQ_W-1:0]             send_seq,
-    input logic  [NUM_VCS-1:0][HELD_W-1:0] pending,
-    input logic                            credit_attach,
-    input logic  [NUM_VCS-1:0]             credit_grant,
-    input logic                            return_valid,
-    input logic  [   VC_W-1:0]             return_vc,
-    input logic                            slot_send,
-    input logic                            send_replay,
-    input logic                            send_flit,
-    input logic                            send_null,
-    input logic                            replay_block,
-    input logic                            present_valid,
-    input logic                            ram_write,
-    input logic  [  SEQ_W-2:0]             ram_write_addr,
-    input logic                            ram_read,
-    input logic  [  SEQ_W-2:0]             ram_read_addr,
-    input logic                            flit_valid,
-    input logic                            flit_ready,
-    input kind_e                           flit_kind,
-    input logic                            rx_flit_valid,
-    input kind_e                           rx_flit_kind,
-    input logic                            rx_credit_valid,
-    input logic                            mirror_load,
-    input logic                            tx_valid,
-    input kind_e                           tx_kind,
-    input logic                            tx_credit_valid
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 restart,
+    input logic                                 link_up,
+    input logic                                 link_death,
+    input logic                                 discard_mode,
+    input logic                                 rebase_valid,
+    input logic       [  SEQ_W-1:0]             next_seq,
+    input logic       [  SEQ_W-1:0]             ack_seq,
+    input logic       [  SEQ_W-1:0]             send_seq,
+    input logic       [NUM_VCS-1:0][HELD_W-1:0] pending,
+    input logic                                 credit_attach,
+    input logic       [NUM_VCS-1:0]             credit_grant,
+    input logic                                 return_valid,
+    input logic       [   VC_W-1:0]             return_vc,
+    input logic                                 slot_send,
+    input logic                                 send_replay,
+    input logic                                 send_flit,
+    input logic                                 send_null,
+    input logic                                 replay_block,
+    input logic                                 present_valid,
+    input logic                                 ram_write,
+    input logic       [  SEQ_W-2:0]             ram_write_addr,
+    input logic                                 ram_read,
+    input logic       [  SEQ_W-2:0]             ram_read_addr,
+    input logic                                 flit_valid,
+    input logic                                 flit_ready,
+    input kind_e                                flit_kind,
+    input logic                                 rx_flit_valid,
+    input kind_e                                rx_flit_kind,
+    input logic                                 rx_credit_valid,
+    input logic                                 mirror_load,
+    input logic                                 tx_valid,
+    input kind_e                                tx_kind,
+    input ctrl_type_e                           tx_ctype,
+    input logic                                 tx_credit_valid
 );
 
   // Checks start after a reset of two cycles or more, because state is
@@ -90,9 +91,11 @@ module hmk_link_chk
   a_no_reserved_kind :
   assert property (@(posedge clk) disable iff (!checking) tx_valid |-> tx_kind != KIND_RESERVED);
 
+  // In INIT and INIT_ACK the credit_valid bit is the kept flag
   a_control_without_credit :
   assert property (@(posedge clk) disable iff (!checking)
-      (tx_valid && (tx_kind == KIND_CONTROL)) |-> !tx_credit_valid);
+      (tx_valid && (tx_kind == KIND_CONTROL) && !(tx_ctype inside {CTRL_INIT, CTRL_INIT_ACK}))
+      |-> !tx_credit_valid);
 
   // The last word sent is written a cycle late, and a replay read must never meet it
   a_no_read_write_collision :
@@ -132,6 +135,10 @@ module hmk_link_chk
   assert property (@(posedge clk) disable iff (!checking)
       rx_flit_valid |-> rx_flit_kind inside {KIND_BODY, KIND_HEAD, KIND_TAIL, KIND_SINGLE,
       KIND_ERROR});
+
+  // Not disabled by the reset it checks
+  a_tx_quiet_in_reset :
+  assert property (@(posedge clk) disable iff (!reset_seen) (!rst_n || restart) |-> !tx_valid);
 
   a_quiet_in_restart :
   assert property (@(posedge clk) disable iff (!checking)

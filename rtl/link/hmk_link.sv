@@ -19,7 +19,10 @@ module hmk_link (
     input  logic                  [                7:0] heartbeat_period,
     input  logic                  [hmk_pkg::HINT_W-1:0] hint_tx,
     output logic                  [hmk_pkg::HINT_W-1:0] hint_rx,
-    output hmk_pkg::link_events_t                       events
+    output hmk_pkg::link_events_t                       events,
+    output logic                  [ hmk_pkg::SEQ_W-1:0] replay_unknown,
+    output logic                  [ hmk_pkg::SEQ_W-1:0] rx_expected_number,
+    output logic                                        vote_corrected
 );
 
   import hmk_pkg::*;
@@ -34,6 +37,7 @@ module hmk_link (
   logic                        retrain;
 
   logic      [      SEQ_W-1:0] rx_expected;
+  logic                        rx_expected_kept;
   logic                        seq_accepted;
   logic                        nak_request;
   logic                        peer_ack_valid;
@@ -44,6 +48,7 @@ module hmk_link (
   logic                        peer_init_is_ack;
   logic      [       VC_W-1:0] peer_init_token;
   logic      [       VC_W-1:0] peer_init_echo;
+  logic                        peer_init_kept;
   logic                        peer_seen;
   logic      [       VC_W-1:0] token;
   logic      [       VC_W-1:0] echo_token;
@@ -57,6 +62,9 @@ module hmk_link (
   logic      [      SEQ_W-1:0] apply_seq;
   logic                        resume_error;
   logic                        discard_mode;
+  logic                        resolve_mode;
+  logic                        resolve_known;
+  logic      [      SEQ_W-1:0] resolve_seq;
   logic                        rebase_valid;
   logic      [      SEQ_W-1:0] rebase_seq;
 
@@ -79,6 +87,11 @@ module hmk_link (
   logic                        link_death;
   logic                        replay_event;
   logic                        truncated;
+  logic                        unresolved;
+  logic                        rx_vote_corrected;
+  logic                        train_vote_corrected;
+  logic                        tx_vote_corrected;
+  logic                        replay_vote_corrected;
   logic                        ecc_corrected;
   logic                        ecc_uncorrectable;
 
@@ -100,6 +113,7 @@ module hmk_link (
       .credit_valid    (rx_credit.valid),
       .credit_vc       (rx_credit.vc),
       .expected        (rx_expected),
+      .expected_kept   (rx_expected_kept),
       .seq_accepted    (seq_accepted),
       .peer_seen       (peer_seen),
       .nak_request     (nak_request),
@@ -111,12 +125,14 @@ module hmk_link (
       .peer_init_is_ack(peer_init_is_ack),
       .peer_init_token (peer_init_token),
       .peer_init_echo  (peer_init_echo),
+      .peer_init_kept  (peer_init_kept),
       .peer_init       (peer_init),
       .link_dead       (link_dead),
       .hint_rx         (hint_rx),
       .crc_error       (crc_error),
       .protocol_error  (rx_protocol_error),
-      .link_death      (link_death)
+      .link_death      (link_death),
+      .vote_corrected  (rx_vote_corrected)
   );
 
   // ---------------------------------------------------------------------------
@@ -132,6 +148,7 @@ module hmk_link (
       .peer_init_is_ack(peer_init_is_ack),
       .peer_init_token (peer_init_token),
       .peer_init_echo  (peer_init_echo),
+      .peer_init_kept  (peer_init_kept),
       .peer_init       (peer_init),
       .seq_accepted    (seq_accepted),
       .peer_seen       (peer_seen),
@@ -140,6 +157,7 @@ module hmk_link (
       .resume_error    (resume_error),
       .walk_idle       (walk_idle),
       .tx_next_seq     (next_seq),
+      .tx_ack_seq      (ack_seq),
       .link_up         (link_up),
       .lost_state      (lost_state),
       .token           (token),
@@ -151,11 +169,15 @@ module hmk_link (
       .apply_peer_lost (apply_peer_lost),
       .apply_seq       (apply_seq),
       .discard_mode    (discard_mode),
+      .resolve_mode    (resolve_mode),
+      .resolve_known   (resolve_known),
+      .resolve_seq     (resolve_seq),
       .rebase_valid    (rebase_valid),
       .rebase_seq      (rebase_seq),
       .mirror_load     (mirror.load),
       .mirror_count    (mirror.count),
-      .retrain         (retrain)
+      .retrain         (retrain),
+      .vote_corrected  (train_vote_corrected)
   );
 
   // ---------------------------------------------------------------------------
@@ -177,6 +199,7 @@ module hmk_link (
       .return_vc       (return_credit.vc),
       .buffer_held     (ctrl.held),
       .rx_expected     (rx_expected),
+      .rx_expected_kept(rx_expected_kept),
       .nak_request     (nak_request),
       .init_request    (init_request),
       .answer_request  (answer_request),
@@ -207,7 +230,8 @@ module hmk_link (
       .write_valid     (write_valid),
       .write_seq       (write_seq),
       .replay_event    (replay_event),
-      .protocol_error  (tx_protocol_error)
+      .protocol_error  (tx_protocol_error),
+      .vote_corrected  (tx_vote_corrected)
   );
 
   // ---------------------------------------------------------------------------
@@ -230,29 +254,40 @@ module hmk_link (
       .lost             (replay_lost),
       .ack_seq          (ack_seq),
       .discard_mode     (discard_mode),
+      .resolve_mode     (resolve_mode),
+      .resolve_known    (resolve_known),
+      .resolve_seq      (resolve_seq),
       .rebase_valid     (rebase_valid),
       .rebase_seq       (rebase_seq),
       .walk_idle        (walk_idle),
+      .unknown          (replay_unknown),
       .truncated        (truncated),
+      .unresolved       (unresolved),
       .ecc_corrected    (ecc_corrected),
-      .ecc_uncorrectable(ecc_uncorrectable)
+      .ecc_uncorrectable(ecc_uncorrectable),
+      .vote_corrected   (replay_vote_corrected)
   );
 
   // ---------------------------------------------------------------------------
   // Port state and events
   // ---------------------------------------------------------------------------
 
-  assign ctrl.link_up             = link_up;
-  assign ctrl.link_dead           = link_dead;
-  assign ctrl.link_retrain        = retrain;
+  assign ctrl.link_up = link_up;
+  assign ctrl.link_dead = link_dead;
+  assign ctrl.link_retrain = retrain;
 
-  assign events.crc_error         = crc_error;
-  assign events.replay            = replay_event;
-  assign events.link_death        = link_death;
-  assign events.retrain           = retrain;
-  assign events.replay_truncated  = truncated;
-  assign events.ecc_corrected     = ecc_corrected;
+  assign events.crc_error = crc_error;
+  assign events.replay = replay_event;
+  assign events.link_death = link_death;
+  assign events.retrain = retrain;
+  assign events.replay_truncated = truncated;
+  assign events.replay_unresolved = unresolved;
+  assign events.ecc_corrected = ecc_corrected;
   assign events.ecc_uncorrectable = ecc_uncorrectable;
-  assign events.protocol_error    = rx_protocol_error || tx_protocol_error;
+  assign events.protocol_error = rx_protocol_error || tx_protocol_error;
+
+  assign rx_expected_number = rx_expected;
+  assign vote_corrected           = rx_vote_corrected || train_vote_corrected || tx_vote_corrected
+      || replay_vote_corrected;
 
 endmodule

@@ -24,12 +24,18 @@ module hmk_link_replay
     output logic                   lost,
     input  logic [      SEQ_W-1:0] ack_seq,
     input  logic                   discard_mode,
+    input  logic                   resolve_mode,
+    input  logic                   resolve_known,
+    input  logic [      SEQ_W-1:0] resolve_seq,
     input  logic                   rebase_valid,
     input  logic [      SEQ_W-1:0] rebase_seq,
     output logic                   walk_idle,
+    output logic [      SEQ_W-1:0] unknown,
     output logic                   truncated,
+    output logic                   unresolved,
     output logic                   ecc_corrected,
-    output logic                   ecc_uncorrectable
+    output logic                   ecc_uncorrectable,
+    output logic                   vote_corrected
 );
 
   localparam int unsigned ADDR_W = $clog2(REPLAY_DEPTH);
@@ -37,23 +43,22 @@ module hmk_link_replay
   localparam int unsigned RAM_W = BODY_CHECK_W + LINK_BODY_W;
 
   typedef struct packed {
-    logic               read_valid;
-    logic               fix_valid;
-    logic               broken;
-    logic [SEQ_W-1:0]   read_seq;
-    logic               walk_valid;
-    logic [SEQ_W-1:0]   walk_seq;
-    logic [NUM_VCS-1:0] seen;
+    logic             read_valid;
+    logic             fix_valid;
+    logic             broken;
+    logic [SEQ_W-1:0] read_seq;
+    logic             walk_valid;
+    logic [SEQ_W-1:0] walk_seq;
+    logic             walk_after;
+    logic             passed;
+    logic [SEQ_W-1:0] unknown;
   } replay_state_t;
 
   localparam int unsigned STATE_W = $bits(replay_state_t);
 
   replay_state_t state_q;
   replay_state_t state_d;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The copies repair themselves, and link_events_t has no field for a repair
   logic          state_mismatch;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   hmk_tmr_reg #(
       .WIDTH      (STATE_W),
@@ -143,29 +148,39 @@ module hmk_link_replay
   assign present_body = state_q.fix_valid ? fix_body_q : read_data[LINK_BODY_W-1:0];
   assign present_cancel = !state_q.fix_valid && (|read_syndrome);
 
-  always_ff @(posedge clk) begin
-    if (ram_consumed && read_single) begin
-      fix_body_q <= read_corrected;
-    end
-  end
+  // The corrected word is sent under a fresh CRC, so it is voted
+  logic fix_mismatch;
+
+  hmk_tmr_reg #(
+      .WIDTH      (LINK_BODY_W),
+      .RESET_VALUE('0)
+  ) u_fix (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (ram_consumed && read_single),
+      .d       (read_corrected),
+      .q       (fix_body_q),
+      .mismatch(fix_mismatch)
+  );
 
   // ---------------------------------------------------------------------------
-  // Discard walk
+  // Discard walks
   // ---------------------------------------------------------------------------
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // Only kind and VC are needed to count packets
+  // Only the kind is needed to count packets
   link_word_t walk_word;
   /* verilator lint_on UNUSEDSIGNAL */
   logic       walk_enable;
-  logic       walk_data;
-  logic       walk_opens;
-  logic       walk_counted;
+  logic       walk_head;
 
-  // Words from the acknowledge point on are read once to count the packets
-  // they belong to. The read port is free, because nothing is replayed then.
-  // A walk started by a link death can meet the write of the last word sent,
-  // so it waits out that cycle.
+  // Words from the acknowledge point on are read once, and each head or
+  // single word is one packet. A death walk adds them to the unknown level.
+  // A resolution walk counts those at or after the peer's expected number as
+  // truncated, or every one as unresolved when that number is not known. The
+  // read port is free, because nothing is replayed then. A walk started by a
+  // link death can meet the write of the last word sent, so it waits out
+  // that cycle.
   assign walk_enable = discard_mode && !rebase_valid && !write_valid
       && (state_q.walk_seq != end_seq);
   assign walk_idle = (state_q.walk_seq == end_seq) && !state_q.walk_valid;
@@ -174,11 +189,8 @@ module hmk_link_replay
   assign read_addr = ADDR_W'(discard_mode ? state_q.walk_seq : state_q.read_seq);
 
   assign walk_word = link_word_t'({CRC_W'(0), read_corrected});
-  assign walk_data    = (walk_word.kind != KIND_NULL) && (walk_word.kind != KIND_CONTROL)
-      && (walk_word.kind != KIND_RESERVED);
-  assign walk_opens   = (walk_word.kind == KIND_HEAD) || (walk_word.kind == KIND_SINGLE)
-      || !state_q.seen[walk_word.vc];
-  assign walk_counted = state_q.walk_valid && !read_double && walk_data;
+  assign walk_head = state_q.walk_valid && !read_double
+      && ((walk_word.kind == KIND_HEAD) || (walk_word.kind == KIND_SINGLE));
 
   // ---------------------------------------------------------------------------
   // Next state
@@ -209,13 +221,22 @@ module hmk_link_replay
     if (!discard_mode || rebase_valid) begin
       state_d.walk_valid = 1'b0;
       state_d.walk_seq   = rebase_valid ? rebase_seq : ack_seq;
-      state_d.seen       = '0;
+      state_d.walk_after = 1'b0;
+      state_d.passed     = 1'b0;
     end else begin
       state_d.walk_valid = walk_enable;
       state_d.walk_seq   = state_q.walk_seq + SEQ_W'(walk_enable);
-      if (walk_counted) begin
-        state_d.seen[walk_word.vc] = 1'b1;
+      if (walk_enable) begin
+        state_d.walk_after = state_q.passed || (state_q.walk_seq == resolve_seq);
+        state_d.passed     = state_q.passed || (state_q.walk_seq == resolve_seq);
       end
+    end
+
+    // Unknown level, held from a death walk until the retrain resolves it
+    if (rebase_valid) begin
+      state_d.unknown = '0;
+    end else if (walk_head && !resolve_mode) begin
+      state_d.unknown = state_q.unknown + SEQ_W'(1);
     end
   end
 
@@ -229,18 +250,50 @@ module hmk_link_replay
   assign replay_single = ram_consumed && read_single && !state_q.broken;
   assign replay_double = ram_consumed && read_double && !state_q.broken;
 
+  typedef struct packed {
+    logic lost;
+    logic truncated;
+    logic unresolved;
+    logic ecc_corrected;
+    logic ecc_uncorrectable;
+  } replay_events_t;
+
+  replay_events_t events_q;
+  replay_events_t events_d;
+  logic           events_mismatch;
+
+  assign events_d.lost = replay_double;
+  assign events_d.truncated = walk_head && resolve_mode && resolve_known && state_q.walk_after;
+  assign events_d.unresolved = walk_head && resolve_mode && !resolve_known;
+  assign events_d.ecc_corrected = replay_single || (state_q.walk_valid && read_single);
+  assign events_d.ecc_uncorrectable = replay_double || (state_q.walk_valid && read_double);
+
+  hmk_tmr_reg #(
+      .WIDTH      ($bits(replay_events_t)),
+      .RESET_VALUE('0)
+  ) u_events (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .d       (events_d),
+      .q       (events_q),
+      .mismatch(events_mismatch)
+  );
+
+  assign lost              = events_q.lost;
+  assign truncated         = events_q.truncated;
+  assign unresolved        = events_q.unresolved;
+  assign ecc_corrected     = events_q.ecc_corrected;
+  assign ecc_uncorrectable = events_q.ecc_uncorrectable;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      lost              <= 1'b0;
-      truncated         <= 1'b0;
-      ecc_corrected     <= 1'b0;
-      ecc_uncorrectable <= 1'b0;
+      vote_corrected <= 1'b0;
     end else begin
-      lost              <= replay_double;
-      truncated         <= walk_counted && walk_opens;
-      ecc_corrected     <= replay_single || (state_q.walk_valid && read_single);
-      ecc_uncorrectable <= replay_double || (state_q.walk_valid && read_double);
+      vote_corrected <= state_mismatch || fix_mismatch || events_mismatch;
     end
   end
+
+  assign unknown = state_q.unknown;
 
 endmodule

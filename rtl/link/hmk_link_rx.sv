@@ -21,6 +21,7 @@ module hmk_link_rx
     output logic                    credit_valid,
     output logic       [  VC_W-1:0] credit_vc,
     output logic       [ SEQ_W-1:0] expected,
+    output logic                    expected_kept,
     output logic                    seq_accepted,
     output logic                    peer_seen,
     output logic                    nak_request,
@@ -32,12 +33,14 @@ module hmk_link_rx
     output logic                    peer_init_is_ack,
     output logic       [  VC_W-1:0] peer_init_token,
     output logic       [  VC_W-1:0] peer_init_echo,
+    output logic                    peer_init_kept,
     output init_msg_t               peer_init,
     output logic                    link_dead,
     output logic       [HINT_W-1:0] hint_rx,
     output logic                    crc_error,
     output logic                    protocol_error,
-    output logic                    link_death
+    output logic                    link_death,
+    output logic                    vote_corrected
 );
 
   localparam int unsigned NAK_TIMER_W = $clog2(NAK_TIMEOUT);
@@ -48,6 +51,7 @@ module hmk_link_rx
     logic                   discard;
     logic                   dead;
     logic                   was_up;
+    logic                   kept;
     logic [SEQ_W-1:0]       expected;
     logic [NAK_TIMER_W-1:0] nak_timer;
     logic [WATCHDOG_W-1:0]  watchdog;
@@ -82,10 +86,7 @@ module hmk_link_rx
 
   rx_state_t state_q;
   rx_state_t state_d;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The copies repair themselves, and link_events_t has no field for a repair
   logic      state_mismatch;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   hmk_tmr_reg #(
       .WIDTH      (STATE_W),
@@ -211,10 +212,14 @@ module hmk_link_rx
       state_d.discard = 1'b0;
     end
 
-    if (restart) begin
-      state_d.expected = '0;
-    end else if (data_accept) begin
+    // A port restart keeps the expected number, so that the peer can
+    // resolve its replay window against it. Only a core reset loses it, and
+    // it is known again once the link is up.
+    if (data_accept && !restart) begin
       state_d.expected = state_q.expected + SEQ_W'(1);
+    end
+    if (link_up) begin
+      state_d.kept = 1'b1;
     end
 
     if (up_fail || !state_q.discard || nak_expired) begin
@@ -238,69 +243,123 @@ module hmk_link_rx
     end
   end
 
-  assign expected   = state_q.expected;
-  assign link_dead  = state_q.dead;
+  assign expected      = state_q.expected;
+  assign expected_kept = state_q.kept;
+  assign link_dead     = state_q.dead;
 
   // ---------------------------------------------------------------------------
   // Flit output
   // ---------------------------------------------------------------------------
 
-  assign flit_valid = data_accept && (word_q.kind != KIND_NULL);
-  assign flit_vc    = word_q.vc;
-  assign flit.data  = word_q.payload;
-  assign flit.kind  = word_q.kind;
+  assign flit_valid    = data_accept && (word_q.kind != KIND_NULL);
+  assign flit_vc       = word_q.vc;
+  assign flit.data     = word_q.payload;
+  assign flit.kind     = word_q.kind;
 
   // ---------------------------------------------------------------------------
   // Registered results
   // ---------------------------------------------------------------------------
 
-  logic protocol_fault;
-  logic credit_q;
+  typedef struct packed {
+    logic              credit;
+    logic [VC_W-1:0]   credit_vc;
+    logic              seq_accepted;
+    logic              peer_seen;
+    logic              nak_request;
+    logic              ack_valid;
+    logic [SEQ_W-1:0]  ack;
+    logic              nak_valid;
+    logic [SEQ_W-1:0]  nak_seq;
+    logic              init_valid;
+    logic              init_is_ack;
+    logic [VC_W-1:0]   init_token;
+    logic [VC_W-1:0]   init_echo;
+    logic              init_kept;
+    init_msg_t         init;
+    logic              crc_error;
+    logic              protocol_error;
+    logic              death;
+    logic [HINT_W-1:0] hint;
+  } rx_result_t;
 
-  assign credit_valid = credit_q && !restart && rst_n;
+  localparam int unsigned RESULT_W = $bits(rx_result_t);
+
+  rx_result_t result_q;
+  rx_result_t result_d;
+  logic       result_mismatch;
+  logic       protocol_fault;
+
+  hmk_tmr_reg #(
+      .WIDTH      (RESULT_W),
+      .RESET_VALUE('0)
+  ) u_result (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .d       (result_d),
+      .q       (result_q),
+      .mismatch(result_mismatch)
+  );
 
   // Checks passed but the content is illegal
   assign protocol_fault = up_fail && crc8_expected_ok
       && ((word_q.kind == KIND_RESERVED) || (is_control && crc16_ok));
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      credit_q        <= 1'b0;
-      seq_accepted    <= 1'b0;
-      peer_seen       <= 1'b0;
-      nak_request     <= 1'b0;
-      peer_ack_valid  <= 1'b0;
-      peer_nak_valid  <= 1'b0;
-      peer_init_valid <= 1'b0;
-      crc_error       <= 1'b0;
-      protocol_error  <= 1'b0;
-      link_death      <= 1'b0;
-      hint_rx         <= '0;
-    end else begin
-      credit_q        <= data_accept && word_q.credit_valid;
-      seq_accepted    <= data_accept;
-      peer_seen       <= data_accept || ctrl_accept || discard_ctrl;
-      nak_request     <= up_fail || (link_up && !restart && nak_expired && !replay_resume);
-      peer_ack_valid  <= ctrl_accept || discard_ctrl;
-      peer_nak_valid  <= (ctrl_accept || discard_ctrl) && (ctrl_view.ctype == CTRL_NAK);
-      peer_init_valid <= good_init;
-      crc_error       <= up_fail && !protocol_fault;
-      protocol_error  <= protocol_fault;
-      link_death      <= death_now;
-      if (ctrl_accept || discard_ctrl) begin
-        hint_rx <= ctrl_view.hint;
-      end
+  always_comb begin
+    result_d                = result_q;
+    result_d.credit         = data_accept && word_q.credit_valid;
+    result_d.credit_vc      = word_q.credit_vc;
+    result_d.seq_accepted   = data_accept;
+    result_d.peer_seen      = data_accept || ctrl_accept || discard_ctrl;
+    result_d.nak_request    = up_fail || (link_up && !restart && nak_expired && !replay_resume);
+    result_d.ack_valid      = ctrl_accept || discard_ctrl;
+    result_d.ack            = ctrl_view.ack;
+    result_d.nak_valid      = (ctrl_accept || discard_ctrl) && (ctrl_view.ctype == CTRL_NAK);
+    result_d.nak_seq        = ctrl_view.seq;
+    result_d.init_valid     = good_init;
+    result_d.init_is_ack    = (ctrl_view.ctype == CTRL_INIT_ACK);
+    result_d.init_token     = word_q.vc;
+    result_d.init_echo      = word_q.credit_vc;
+    result_d.init_kept      = word_q.credit_valid;
+    result_d.init           = init_view;
+    result_d.crc_error      = up_fail && !protocol_fault;
+    result_d.protocol_error = protocol_fault;
+    result_d.death          = death_now;
+    if (ctrl_accept || discard_ctrl) begin
+      result_d.hint = ctrl_view.hint;
     end
   end
 
+  assign credit_valid     = result_q.credit && !restart && rst_n;
+  assign credit_vc        = result_q.credit_vc;
+  assign seq_accepted     = result_q.seq_accepted;
+  assign peer_seen        = result_q.peer_seen;
+  assign nak_request      = result_q.nak_request;
+  assign peer_ack_valid   = result_q.ack_valid;
+  assign peer_ack         = result_q.ack;
+  assign peer_nak_valid   = result_q.nak_valid;
+  assign peer_nak_seq     = result_q.nak_seq;
+  assign peer_init_valid  = result_q.init_valid;
+  assign peer_init_is_ack = result_q.init_is_ack;
+  assign peer_init_token  = result_q.init_token;
+  assign peer_init_echo   = result_q.init_echo;
+  assign peer_init_kept   = result_q.init_kept;
+  assign peer_init        = result_q.init;
+  assign crc_error        = result_q.crc_error;
+  assign protocol_error   = result_q.protocol_error;
+  assign link_death       = result_q.death;
+  assign hint_rx          = result_q.hint;
+
+  // ---------------------------------------------------------------------------
+  // Repairs
+  // ---------------------------------------------------------------------------
+
   always_ff @(posedge clk) begin
-    credit_vc        <= word_q.credit_vc;
-    peer_ack         <= ctrl_view.ack;
-    peer_nak_seq     <= ctrl_view.seq;
-    peer_init_is_ack <= (ctrl_view.ctype == CTRL_INIT_ACK);
-    peer_init_token  <= word_q.vc;
-    peer_init_echo   <= word_q.credit_vc;
-    peer_init        <= init_view;
+    if (!rst_n) begin
+      vote_corrected <= 1'b0;
+    end else begin
+      vote_corrected <= state_mismatch || result_mismatch;
+    end
   end
 
 endmodule

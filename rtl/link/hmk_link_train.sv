@@ -14,6 +14,7 @@ module hmk_link_train
     input  logic                                peer_init_is_ack,
     input  logic      [   VC_W-1:0]             peer_init_token,
     input  logic      [   VC_W-1:0]             peer_init_echo,
+    input  logic                                peer_init_kept,
     /* verilator lint_off UNUSEDSIGNAL */
     // Type and CRC-16 were checked by the receiver
     input  init_msg_t                           peer_init,
@@ -25,6 +26,7 @@ module hmk_link_train
     input  logic                                resume_error,
     input  logic                                walk_idle,
     input  logic      [  SEQ_W-1:0]             tx_next_seq,
+    input  logic      [  SEQ_W-1:0]             tx_ack_seq,
     output logic                                link_up,
     output logic                                lost_state,
     output logic      [   VC_W-1:0]             token,
@@ -36,35 +38,43 @@ module hmk_link_train
     output logic                                apply_peer_lost,
     output logic      [  SEQ_W-1:0]             apply_seq,
     output logic                                discard_mode,
+    output logic                                resolve_mode,
+    output logic                                resolve_known,
+    output logic      [  SEQ_W-1:0]             resolve_seq,
     output logic                                rebase_valid,
     output logic      [  SEQ_W-1:0]             rebase_seq,
     output logic                                mirror_load,
     output logic      [NUM_VCS-1:0][HELD_W-1:0] mirror_count,
-    output logic                                retrain
+    output logic                                retrain,
+    output logic                                vote_corrected
 );
 
   // Contents of the peer's INIT, compared to spot a repeated one
   typedef struct packed {
     logic [VC_W-1:0]                token;
     logic [SEQ_W-1:0]               expected;
+    logic                           kept;
     logic                           lost_state;
     logic [NUM_VCS-1:0][HELD_W-1:0] held;
   } peer_info_t;
 
   typedef struct packed {
-    logic            up;
-    logic            lost;
-    logic            restarting;
-    logic [VC_W-1:0] token;
-    logic            have_peer;
-    logic            have_ack;
-    logic            peer_accepted;
-    logic            peer_seen;
-    logic            apply_pending;
-    logic            discard_pending;
-    logic            death_discard;
-    logic [7:0]      init_timer;
-    peer_info_t      info;
+    logic             up;
+    logic             lost;
+    logic             restarting;
+    logic [VC_W-1:0]  token;
+    logic             have_peer;
+    logic             have_ack;
+    logic             peer_accepted;
+    logic             peer_seen;
+    logic             apply_pending;
+    logic             discard_pending;
+    logic             death_discard;
+    logic             resolve_known;
+    logic [SEQ_W-1:0] resolve_seq;
+    logic             retrain;
+    logic [7:0]       init_timer;
+    peer_info_t       info;
   } train_state_t;
 
   localparam int unsigned STATE_W = $bits(train_state_t);
@@ -82,16 +92,16 @@ module hmk_link_train
       apply_pending: 1'b0,
       discard_pending: 1'b0,
       death_discard: 1'b0,
+      resolve_known: 1'b0,
+      resolve_seq: '0,
+      retrain: 1'b0,
       init_timer: 8'd0,
       info: '0
   };
 
   train_state_t state_q;
   train_state_t state_d;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The copies repair themselves, and link_events_t has no field for a repair
   logic         state_mismatch;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   hmk_tmr_reg #(
       .WIDTH      (STATE_W),
@@ -119,10 +129,13 @@ module hmk_link_train
   logic       discard_now;
   logic       go_up;
   logic       death_now;
+  logic       death_walk_done;
+  logic       expected_in_window;
   logic       init_due;
 
   assign received.token = peer_init_token;
   assign received.expected = peer_init.expected;
+  assign received.kept = peer_init_kept;
   assign received.lost_state = peer_init.lost_state;
   assign received.held = peer_init.held;
 
@@ -132,10 +145,13 @@ module hmk_link_train
   assign repeated = (received == state_q.info);
   assign fault_lost = replay_lost || resume_error;
 
-  // A death discards the replay buffer at once, without waiting for the peer.
-  // Old words replayed after recovery could reach the neighbor behind newer
-  // VC0 words that were moved to another link of the group meanwhile.
+  // A death walks the replay buffer at once to count its packets as
+  // unknown. The words are kept for the resolution walk but never replayed,
+  // because the side retrains with lost state. Old words sent after recovery
+  // could reach the neighbor behind newer VC0 words moved to another link of
+  // the group meanwhile.
   assign death_now = link_death && !restart;
+  assign death_walk_done = state_q.discard_pending && state_q.death_discard && walk_idle;
 
   // While up, a new INIT or INIT_ACK retrains at once. A repeat of the one the
   // link came up on is a retry, unless it is an INIT arriving after the peer
@@ -148,9 +164,13 @@ module hmk_link_train
   // The INIT is applied a cycle after it is taken, from registered state only,
   // so the mirror is never reloaded in a cycle in which the link still sends
   // and the INIT compare stays out of the rewind path. An INIT taken in the
-  // same cycle is applied again in the next one.
-  assign apply_now = state_q.apply_pending && !state_q.up && !restart;
+  // same cycle is applied again in the next one. An INIT that arrives while a
+  // walk runs waits for its end, because the words from the peer's expected
+  // number on would overwrite slots the walk has not read yet.
+  assign apply_now = state_q.apply_pending && !state_q.up && !restart && !state_q.discard_pending;
   assign discard_now = state_q.info.lost_state || state_q.lost || fault_lost;
+  assign expected_in_window = SEQ_W'(state_q.info.expected - tx_ack_seq)
+      <= SEQ_W'(tx_next_seq - tx_ack_seq);
 
   assign go_up = !state_q.up && !restart && state_q.have_peer && state_q.have_ack
       && !state_q.apply_pending && !state_q.discard_pending && !take_info && !fault_lost
@@ -169,12 +189,15 @@ module hmk_link_train
       state_d.restarting      = 1'b1;
       state_d.token           = state_q.token + VC_W'(!state_q.restarting);
 
-      // A discard walk runs on through a restart and ends at the own next
-      // number. Starting it again later would count its packets twice.
-      state_d.discard_pending = state_q.discard_pending;
-      state_d.death_discard   = state_q.discard_pending;
+      // A walk runs on through a restart. Starting it again later would
+      // count its packets twice.
+      state_d.discard_pending = state_q.discard_pending && !death_walk_done;
+      state_d.death_discard   = state_q.death_discard && !death_walk_done;
+      state_d.resolve_known   = state_q.resolve_known;
+      state_d.resolve_seq     = state_q.resolve_seq;
     end else begin
       state_d.restarting = 1'b0;
+      state_d.retrain    = retrain_now;
 
       if (fault_lost || death_now) begin
         state_d.lost      = 1'b1;
@@ -189,13 +212,16 @@ module hmk_link_train
         state_d.have_ack  = 1'b0;
       end
 
-      // Once a peer INIT is applied, the walk ends at the peer's expected number
+      // Once a peer INIT is applied, the resolution walk ends at the peer's
+      // expected number. That number resolves the window only when the peer
+      // kept it and it lies inside the window.
+      if (apply_now && discard_now) begin
+        state_d.discard_pending = 1'b1;
+        state_d.resolve_known   = state_q.info.kept && expected_in_window;
+        state_d.resolve_seq     = state_q.info.expected;
+      end
       if (apply_now) begin
         state_d.apply_pending = 1'b0;
-        state_d.death_discard = 1'b0;
-        if (discard_now) begin
-          state_d.discard_pending = 1'b1;
-        end
       end
 
       if (take_info) begin
@@ -207,7 +233,7 @@ module hmk_link_train
         end
       end
 
-      if (rebase_valid) begin
+      if (rebase_valid || death_walk_done) begin
         state_d.discard_pending = 1'b0;
         state_d.death_discard   = 1'b0;
       end
@@ -251,6 +277,9 @@ module hmk_link_train
   assign token = state_q.token;
   assign echo_token = state_q.info.token;
   assign discard_mode = state_q.discard_pending;
+  assign resolve_mode = !state_q.death_discard;
+  assign resolve_known = state_q.resolve_known;
+  assign resolve_seq = state_q.resolve_seq;
 
   // Once the peer's INIT is known, the periodic word is an INIT_ACK. It is
   // repeated after going up until the peer's first data word arrives, because
@@ -267,19 +296,21 @@ module hmk_link_train
   assign apply_peer_lost = state_q.info.lost_state;
   assign apply_seq = state_q.info.expected;
 
-  // A death walk empties the buffer at the own next number. The peer INIT that
-  // follows starts a second, empty walk that moves it to the peer's expected.
-  assign rebase_valid = state_q.discard_pending && walk_idle && !apply_now && !restart;
-  assign rebase_seq = state_q.death_discard ? tx_next_seq : state_q.info.expected;
+  // A death walk leaves the buffer as it is. The resolution walk that
+  // follows the peer INIT empties it and moves it to the peer's expected.
+  assign rebase_valid = state_q.discard_pending && !state_q.death_discard && walk_idle && !restart;
+  assign rebase_seq = state_q.resolve_seq;
 
   assign mirror_load = apply_now && discard_now && rst_n;
   assign mirror_count = state_q.info.held;
 
+  assign retrain = state_q.retrain;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      retrain <= 1'b0;
+      vote_corrected <= 1'b0;
     end else begin
-      retrain <= retrain_now && !restart;
+      vote_corrected <= state_mismatch;
     end
   end
 

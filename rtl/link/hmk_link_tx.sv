@@ -23,6 +23,7 @@ module hmk_link_tx
     input  logic       [       VC_W-1:0]             return_vc,
     input  logic       [    NUM_VCS-1:0][HELD_W-1:0] buffer_held,
     input  logic       [      SEQ_W-1:0]             rx_expected,
+    input  logic                                     rx_expected_kept,
     input  logic                                     nak_request,
     input  logic                                     init_request,
     input  logic                                     answer_request,
@@ -53,7 +54,8 @@ module hmk_link_tx
     output logic                                     write_valid,
     output logic       [      SEQ_W-1:0]             write_seq,
     output logic                                     replay_event,
-    output logic                                     protocol_error
+    output logic                                     protocol_error,
+    output logic                                     vote_corrected
 );
 
   localparam int unsigned HEARTBEAT_W = 9;
@@ -95,10 +97,7 @@ module hmk_link_tx
 
   tx_state_t state_q;
   tx_state_t state_d;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The copies repair themselves, and link_events_t has no field for a repair
   logic      state_mismatch;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   localparam tx_state_t RESET_STATE = '{ack_batch: BATCH_W'(ACK_BATCH), slot_type: SLOT_LINK, default: '0};
 
@@ -113,6 +112,26 @@ module hmk_link_tx
       .q       (state_q),
       .mismatch(state_mismatch)
   );
+
+  // INIT and INIT_ACK carry the training token in vc, the kept flag in
+  // credit_valid and the token of the answered INIT in credit_vc. All three
+  // are covered by the CRC-8 with context 0.
+  typedef struct packed {
+    logic [VC_W-1:0]  slot_token;
+    logic [VC_W-1:0]  slot_echo;
+    logic             slot_kept;
+    logic             snapshot_kept;
+    init_msg_t        snapshot;
+    logic             write_valid;
+    logic [SEQ_W-1:0] write_seq;
+    logic             replay_event;
+    logic             protocol_error;
+    logic             resume_error;
+  } tx_held_t;
+
+  tx_held_t held_q;
+  tx_held_t held_d;
+  logic     held_mismatch;
 
   // ---------------------------------------------------------------------------
   // Word selection
@@ -176,8 +195,6 @@ module hmk_link_tx
   // ---------------------------------------------------------------------------
 
   logic       [CTRL_BODY_W+CRC16_W-1:0] slot_payload_q;
-  logic       [               VC_W-1:0] slot_token_q;
-  logic       [               VC_W-1:0] slot_echo_q;
   /* verilator lint_off UNUSEDSIGNAL */
   // The CRC field is filled in after the CRC is computed over the body
   link_word_t                           body_word;
@@ -188,10 +205,11 @@ module hmk_link_tx
   always_comb begin
     body_word = '0;
     if (slot_send) begin
-      body_word.kind      = KIND_CONTROL;
-      body_word.vc        = slot_token_q;
-      body_word.credit_vc = slot_echo_q;
-      body_word.payload   = slot_payload_q;
+      body_word.kind         = KIND_CONTROL;
+      body_word.vc           = held_q.slot_token;
+      body_word.credit_valid = held_q.slot_kept;
+      body_word.credit_vc    = held_q.slot_echo;
+      body_word.payload      = slot_payload_q;
     end else if (send_replay) begin
       body_word[LINK_BODY_W-1:0] = replay_body;
     end else begin
@@ -216,6 +234,7 @@ module hmk_link_tx
   // ---------------------------------------------------------------------------
 
   logic tx_valid_d;
+  logic tx_valid_q;
   logic write_valid_d;
 
   // A replayed word with a non-zero syndrome is cancelled here and sent
@@ -225,20 +244,24 @@ module hmk_link_tx
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      tx_valid    <= 1'b0;
-      write_valid <= 1'b0;
+      tx_valid_q <= 1'b0;
     end else begin
-      tx_valid    <= tx_valid_d;
-      write_valid <= write_valid_d;
+      tx_valid_q <= tx_valid_d;
     end
   end
+
+  // The register clears one cycle into a reset or restart, so its output is
+  // gated to keep the pins quiet from the first cycle
+  assign tx_valid = tx_valid_q && rst_n && !restart;
 
   always_ff @(posedge clk) begin
     if (tx_valid_d) begin
       tx_word <= {crc, body_word[LINK_BODY_W-1:0]};
     end
-    write_seq <= state_q.next_seq;
   end
+
+  assign write_valid = held_q.write_valid;
+  assign write_seq   = held_q.write_seq;
 
   // ---------------------------------------------------------------------------
   // Control slot
@@ -255,7 +278,6 @@ module hmk_link_tx
   logic                        heartbeat_due;
   logic                        ack_due;
   logic                        tail_due;
-  init_msg_t                   init_snapshot_q;
   /* verilator lint_off UNUSEDSIGNAL */
   // The CRC-16 field is computed from the chosen body below
   ctrl_msg_t                   link_msg;
@@ -311,7 +333,7 @@ module hmk_link_tx
 
     // Once up, answers repeat the contents the link came up with
     if (link_up) begin
-      init_msg = init_snapshot_q;
+      init_msg = held_q.snapshot;
     end else begin
       init_msg            = '0;
       init_msg.expected   = rx_expected;
@@ -337,16 +359,12 @@ module hmk_link_tx
       .crc (slot_crc16)
   );
 
-  // INIT and INIT_ACK carry the training token in vc and the token of the
-  // answered INIT in credit_vc. Both are covered by the CRC-8 with context 0.
+  // The payload carries its own CRC-16, so the peer finds an upset in it.
+  // The header fields and the snapshot below are sent under a fresh CRC and
+  // are voted instead.
   always_ff @(posedge clk) begin
     if (load_any) begin
       slot_payload_q <= {slot_crc16, slot_body};
-      slot_token_q   <= (load_answer || load_init) ? token : '0;
-      slot_echo_q    <= load_answer ? echo_token : '0;
-    end
-    if (!link_up) begin
-      init_snapshot_q <= init_msg;
     end
   end
 
@@ -535,23 +553,58 @@ module hmk_link_tx
   end
 
   // ---------------------------------------------------------------------------
-  // Events
+  // Voted slot header, INIT snapshot, replay write and events
   // ---------------------------------------------------------------------------
+
+  hmk_tmr_reg #(
+      .WIDTH      ($bits(tx_held_t)),
+      .RESET_VALUE('0)
+  ) u_held (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .d       (held_d),
+      .q       (held_q),
+      .mismatch(held_mismatch)
+  );
 
   logic resume_error_d;
 
   assign resume_error_d = apply_valid && !apply_discard && !apply_in_window;
 
+  always_comb begin
+    held_d                = held_q;
+    held_d.write_valid    = write_valid_d;
+    held_d.write_seq      = state_q.next_seq;
+    held_d.replay_event   = nak_accept;
+    held_d.protocol_error = (link_up && peer_nak_valid && !nak_in_window)
+        || (link_up && peer_ack_valid && !ack_in_window) || resume_error_d;
+    held_d.resume_error   = resume_error_d;
+    if (load_any) begin
+      held_d.slot_token = (load_answer || load_init) ? token : '0;
+      held_d.slot_echo  = load_answer ? echo_token : '0;
+      held_d.slot_kept  = (load_answer || load_init)
+          && (link_up ? held_q.snapshot_kept : rx_expected_kept);
+    end
+    if (!link_up) begin
+      held_d.snapshot      = init_msg;
+      held_d.snapshot_kept = rx_expected_kept;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Events
+  // ---------------------------------------------------------------------------
+
+  assign replay_event   = held_q.replay_event;
+  assign protocol_error = held_q.protocol_error;
+  assign resume_error   = held_q.resume_error;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      replay_event   <= 1'b0;
-      protocol_error <= 1'b0;
-      resume_error   <= 1'b0;
+      vote_corrected <= 1'b0;
     end else begin
-      replay_event <= nak_accept;
-      protocol_error <= (link_up && peer_nak_valid && !nak_in_window)
-          || (link_up && peer_ack_valid && !ack_in_window) || resume_error_d;
-      resume_error <= resume_error_d;
+      vote_corrected <= state_mismatch || held_mismatch;
     end
   end
 

@@ -64,6 +64,7 @@ module hmk_mgmt_counters
   localparam int unsigned W_OUT_FLITS = 27;
   localparam int unsigned W_OUT_PACKETS = 28;
   localparam int unsigned W_OUT_LEAVE = 29;
+  localparam int unsigned W_LINK_REPLAY_UNRESOLVED = 31;
   localparam int unsigned W_FIRST_COUNTER = W_LINK_CRC_ERROR;
   localparam int unsigned W_LAST_COUNTER = W_OUT_LEAVE;
 
@@ -182,12 +183,14 @@ module hmk_mgmt_counters
       port_event[p][W_OUT_FLITS]              = outq_q[p].flit_out;
       port_event[p][W_OUT_PACKETS]            = outq_q[p].packet_out;
       port_event[p][W_OUT_LEAVE]              = outq_q[p].leave;
+      port_event[p][W_LINK_REPLAY_UNRESOLVED] = link_q[p].replay_unresolved;
     end
   end
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     for (genvar w = 0; w < PORT_WORDS; w++) begin : g_word
-      if (w >= W_FIRST_COUNTER && w <= W_LAST_COUNTER) begin : g_counter
+      if ((w >= W_FIRST_COUNTER && w <= W_LAST_COUNTER) || w == W_LINK_REPLAY_UNRESOLVED)
+      begin : g_counter
         hmk_mgmt_counter u_counter (
             .clk          (clk),
             .rst_n        (rst_n),

@@ -82,7 +82,7 @@ module hmk_mgmt_engine
     result.error  = 1'b0;
 
     if (address[1:0] == 2'b00 && address[15:12] == 4'h1) begin
-      if (32'(address[11:7]) < NUM_PORTS && address[6:2] <= W_REPLAY_UNKNOWN) begin
+      if (32'(address[11:7]) < NUM_PORTS) begin
         result.target = REG_PORT;
       end
     end else if (address[1:0] == 2'b00 && address[15:12] == 4'h0) begin

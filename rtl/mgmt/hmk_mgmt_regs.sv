@@ -26,6 +26,7 @@ module hmk_mgmt_regs
     input logic [NUM_PORTS-1:0] port_up,
     input logic [NUM_PORTS-1:0] port_restarting,
     input logic [NUM_PORTS-1:0][SEQ_W-1:0] replay_unknown,
+    input logic [NUM_PORTS-1:0][SEQ_W-1:0] rx_expected,
     input logic inband_busy,
     input logic [NUM_PORTS-1:0][PORT_WORDS-1:0][WORD_W-1:0] port_count,
     input logic [NUM_GROUPS-1:0][TABLE_COUNTERS-1:0][WORD_W-1:0] table_count,
@@ -118,7 +119,7 @@ module hmk_mgmt_regs
         port_up[p],
         cfg.cfg.port_enable[p] && port_up[p] && !port_masked[p] && !port_restarting[p]
       };
-      port_words[p][W_REPLAY_UNKNOWN] = WORD_W'(replay_unknown[p]);
+      port_words[p][W_REPLAY_UNKNOWN] = WORD_W'({rx_expected[p], replay_unknown[p]});
     end
   end
 

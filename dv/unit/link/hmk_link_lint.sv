@@ -35,7 +35,10 @@ module hmk_link_lint
     input  logic         [        7:0]             heartbeat_period,
     input  logic         [ HINT_W-1:0]             hint_tx,
     output logic         [ HINT_W-1:0]             hint_rx,
-    output link_events_t                           events
+    output link_events_t                           events,
+    output logic         [  SEQ_W-1:0]             replay_unknown,
+    output logic         [  SEQ_W-1:0]             rx_expected_number,
+    output logic                                   vote_corrected
 );
 
   hmk_flit_if rx_flit ();
@@ -82,7 +85,10 @@ module hmk_link_lint
       .heartbeat_period(heartbeat_period),
       .hint_tx         (hint_tx),
       .hint_rx         (hint_rx),
-      .events          (events)
+      .events          (events),
+      .replay_unknown  (replay_unknown),
+      .rx_expected_number(rx_expected_number),
+      .vote_corrected  (vote_corrected)
   );
 
 endmodule

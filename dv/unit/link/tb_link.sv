@@ -57,6 +57,9 @@ module tb_link;
   logic         [ HINT_W-1:0]             hint_tx     [SIDES];
   logic         [ HINT_W-1:0]             hint_rx     [SIDES];
   link_events_t                           events      [SIDES];
+  logic         [  SEQ_W-1:0]             unknown     [SIDES];
+  logic         [  SEQ_W-1:0]             rx_expected [SIDES];
+  logic                                   repaired    [SIDES];
 
   // Interface members by variable index
   logic                                   link_up     [SIDES];
@@ -85,7 +88,10 @@ module tb_link;
         .heartbeat_period(DEFAULT_HEARTBEAT_PERIOD),
         .hint_tx         (hint_tx[s]),
         .hint_rx         (hint_rx[s]),
-        .events          (events[s])
+        .events          (events[s]),
+        .replay_unknown  (unknown[s]),
+        .rx_expected_number(rx_expected[s]),
+        .vote_corrected  (repaired[s])
     );
 
     hmk_flit_source #(
@@ -142,7 +148,7 @@ module tb_link;
   longint             delivered_total   [SIDES];
   bit                 credit_exact = 1;
   bit                 forbid_load = 0;
-  int                 event_count       [SIDES] [      8];
+  int                 event_count       [SIDES] [      9];
 
   // Packets per sending side, numbered in order of acceptance, and the
   // acceptance order of every flit not yet delivered
@@ -195,7 +201,7 @@ module tb_link;
         delivered[s][v] = 0;
         credited[s][v]  = 0;
       end
-      for (int e = 0; e < 8; e++) event_count[s][e] = 0;
+      for (int e = 0; e < 9; e++) event_count[s][e] = 0;
       reloaded[s] = 0;
       put_ready[s] = 0;
       down_cycles[s] = 0;
@@ -225,6 +231,7 @@ module tb_link;
     logic            load;
     link_events_t    link_events;
     logic            up;
+    logic            sending;
   } port_sample_t;
 
   bit debug = 0;
@@ -317,6 +324,7 @@ module tb_link;
     // Nothing crosses a port held in restart or reset
     if (!port.reset_n || port.restarting) begin
       if (port.ready) fail($sformatf("side %0d accepted a flit during reset or restart", s));
+      if (port.sending) fail($sformatf("side %0d sent a word during reset or restart", s));
       if (port.reset_n && port.deliver)
         fail($sformatf("side %0d delivered a flit during restart", s));
     end
@@ -339,6 +347,7 @@ module tb_link;
       if (port.link_events.ecc_corrected) event_count[s][5]++;
       if (port.link_events.ecc_uncorrectable) event_count[s][6]++;
       if (port.link_events.protocol_error) event_count[s][7]++;
+      if (port.link_events.replay_unresolved) event_count[s][8]++;
     end
   endfunction
 
@@ -360,6 +369,7 @@ module tb_link;
       port.load = mirror[s].load;
       port.link_events = events[s];
       port.up = ctrl[s].link_up;
+      port.sending = tx_valid[s];
       observe(s, port);
     end
   end
@@ -475,16 +485,21 @@ module tb_link;
     end
   endfunction
 
-  // Every packet of side s with a flit never delivered must be counted as
-  // truncated by side s, and its flits must have been in the replay window
-  // when side s left UP
-  task automatic check_truncation(int s);
-    int missing = 0;
+  // Each packet of side s whose head never arrived must be counted by side s,
+  // as truncated when the peer kept its expected number and as unresolved
+  // when it did not. A packet whose head arrived and the rest did not is open
+  // at the peer, whose input buffer closes and counts it. Every lost flit must
+  // have been in the replay window when side s left UP.
+  task automatic check_truncation(int s, bit peer_kept = 1);
+    int headless = 0;
+    int partial = 0;
     int bound = 0;
+    int counted;
     for (int p = 0; p < packet_flits[s].size(); p++) begin
       if (packet_delivered[s][p] > packet_flits[s][p])
         fail($sformatf("side %0d packet %0d delivered more flits than sent", s, p));
-      if (packet_delivered[s][p] < packet_flits[s][p]) missing++;
+      if (packet_delivered[s][p] == 0) headless++;
+      else if (packet_delivered[s][p] < packet_flits[s][p]) partial++;
     end
     for (int v = 0; v < NUM_VCS; v++) begin
       foreach (order_of[s][v][number]) begin
@@ -507,23 +522,25 @@ module tb_link;
       end
       bound += seen.num();
     end
+    counted = peer_kept ? event_count[s][4] : event_count[s][8];
     $display(
-        "side %0d: %0d packets sent, %0d not delivered whole, %0d counted truncated, at most %0d in the replay buffer",
-        s, packet_flits[s].size(), missing, event_count[s][4], bound);
-    if (missing > event_count[s][4])
-      fail($sformatf(
-           "side %0d: %0d packets not delivered whole, only %0d counted truncated",
-           s,
-           missing,
-           event_count[s][4]
-           ));
-    if (event_count[s][4] > bound)
-      fail($sformatf(
-           "side %0d counted %0d truncated packets, the replay buffer held at most %0d",
-           s,
-           event_count[s][4],
-           bound
-           ));
+        "side %0d: %0d packets sent, %0d lost whole, %0d cut open at the peer, %0d counted truncated, %0d unresolved, at most %0d in the replay buffer",
+        s, packet_flits[s].size(), headless, partial, event_count[s][4], event_count[s][8], bound);
+    if (peer_kept && counted != headless)
+      fail($sformatf("side %0d: %0d packets lost whole, %0d counted truncated", s, headless,
+                     counted));
+    if (!peer_kept && counted < headless)
+      fail($sformatf("side %0d: %0d packets lost whole, only %0d counted unresolved", s,
+                     headless, counted));
+    if (!peer_kept && event_count[s][4] != 0)
+      fail($sformatf("side %0d counted %0d truncated although its peer lost its expected number",
+                     s, event_count[s][4]));
+    if (peer_kept && event_count[s][8] != 0)
+      fail($sformatf("side %0d counted %0d unresolved although its peer kept its expected number",
+                     s, event_count[s][8]));
+    if (counted > bound)
+      fail($sformatf("side %0d counted %0d packets, the replay buffer held at most %0d", s,
+                     counted, bound));
   endtask
 
   // ---------------------------------------------------------------------------

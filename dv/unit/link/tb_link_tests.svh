@@ -323,8 +323,17 @@ endtask
 // Link drop longer than the death time
 // ---------------------------------------------------------------------------
 
-// The dead side discards its replay buffer and retrains with lost_state set,
-// so the peer discards its own and both mirrors restart from the INIT counts
+// Largest unknown level seen on each side
+int unknown_peak[SIDES] = '{0, 0};
+
+always @(negedge clk) begin
+  for (int s = 0; s < SIDES; s++) if (int'(unknown[s]) > unknown_peak[s]) unknown_peak[s] = unknown[s];
+end
+
+// The dead side holds its replay window as unknown and retrains with
+// lost_state set, so the peer discards its own window too. Each side counts
+// the packets whose head the other did not receive, and both mirrors restart
+// from the INIT counts.
 task automatic long_drop(int first, int second, bit second_dies);
   wait_up();
   track_retrain = 1;
@@ -343,10 +352,154 @@ task automatic long_drop(int first, int second, bit second_dies);
     fail($sformatf("side %0d declared the link dead although it kept receiving", first));
   for (int s = 0; s < SIDES; s++) begin
     if (event_count[s][3] == 0) fail($sformatf("side %0d never retrained", s));
-    if (event_count[s][4] == 0) fail($sformatf("side %0d counted no truncated packet", s));
+    // Only a side whose own direction was cut loses whole packets
+    if ((s == first || s == second) && event_count[s][4] == 0)
+      fail($sformatf("side %0d counted no truncated packet", s));
     if (reload_checks[s] == 0) fail($sformatf("side %0d never restarted its mirror", s));
+    if (unknown[s] != 0)
+      fail($sformatf("side %0d still holds %0d unknown packets after the retrain", s, unknown[s]));
     check_truncation(s);
   end
+  for (int s = 0; s < SIDES; s++) begin
+    if (event_count[s][2] != 0 && unknown_peak[s] < event_count[s][4])
+      fail($sformatf("side %0d held %0d unknown packets while dead and counted %0d truncated",
+                     s, unknown_peak[s], event_count[s][4]));
+  end
+endtask
+
+// ---------------------------------------------------------------------------
+// Counting rule at a death
+// ---------------------------------------------------------------------------
+
+// Flit numbers and sequence numbers of side 0 agree while side 0 sends only
+// flits, which holds while side 1 sends none, so side 0 has no credit to
+// return. Packets are four flits on VC0.
+localparam int SPLIT_PACKET = 25;
+
+task automatic send_packets(int packets);
+  `SET(0, u_source.budget, 4 * packets)
+  `SET(0, u_source.enable, 1)
+  while (`PICK(0, u_source.budget) != 0) @(negedge clk);
+  `SET(0, u_source.enable, 0)
+endtask
+
+task automatic quiet_source_setup();
+  `SET(0, u_source.vc_enable, 4'b0001)
+  `SET(0, u_source.min_length, 4)
+  `SET(0, u_source.max_length, 4)
+  `SET(0, u_source.rate_percent, 100)
+endtask
+
+// Packet P is words 100 to 103, both directions are cut once word 101 has
+// reached side 1. Side 1 expects 102, holds P open and closes it. Side 0
+// holds P as unknown while dead and does not count it after the retrain.
+task automatic test_death_split();
+  int unsigned cut_cycle;
+  wait_up();
+  track_retrain = 1;
+  quiet_source_setup();
+  send_packets(SPLIT_PACKET);
+  wait_cycles(500);
+  fork
+    send_packets(1);
+    begin
+      do @(negedge clk);
+      while (!(rx_valid[1] && rx_word[1].kind == KIND_BODY
+               && tag_number(rx_word[1].payload) == 4 * SPLIT_PACKET + 1));
+      `SET(0, u_serializer.cut, 1)
+      `SET(1, u_serializer.cut, 1)
+      cut_cycle = cycle;
+    end
+  join
+  while (!(events[0].link_death || `PICK(0, u_link.link_dead))) @(negedge clk);
+  wait_cycles(300);
+  if (unknown[0] != 1)
+    fail($sformatf("side 0 holds %0d unknown packets while dead, expected 1", unknown[0]));
+  if (rx_expected[1] != 8'(4 * SPLIT_PACKET + 2))
+    fail($sformatf("side 1 reads expected number %0d while dead, expected %0d", rx_expected[1],
+                   4 * SPLIT_PACKET + 2));
+  `SET(0, u_serializer.cut, 0)
+  `SET(1, u_serializer.cut, 0)
+  wait_up(6000);
+  wait_cycles(200);
+  if (unknown[0] != 0) fail($sformatf("side 0 holds %0d unknown packets after the retrain",
+                                      unknown[0]));
+  if (event_count[0][4] != 0)
+    fail($sformatf("side 0 counted %0d truncated packets, packet P is closed by side 1",
+                   event_count[0][4]));
+  if (packet_delivered[0][SPLIT_PACKET] != 2)
+    fail($sformatf("packet P delivered %0d flits before the cut, expected 2",
+                   packet_delivered[0][SPLIT_PACKET]));
+  $display("FIGURE death_split cut at cycle %0d, unknown 1, truncated %0d", cut_cycle,
+           event_count[0][4]);
+  traffic(1, 60);
+  wait_cycles(2000);
+  drain_and_check();
+  check_truncation(0);
+  check_truncation(1);
+endtask
+
+// A full replay window on both sides, both directions cut, and the cut
+// ends as the first side declares the link dead. The peer INIT then arrives
+// while the death walk of 128 words still runs.
+task automatic test_death_quick_init();
+  bit init_in_walk = 0;
+  wait_up();
+  track_retrain = 1;
+  traffic(1, 100);
+  wait_cycles(700);
+  `SET(0, u_serializer.cut, 1)
+  `SET(1, u_serializer.cut, 1)
+  while (!(events[0].link_death || events[1].link_death)) @(negedge clk);
+  `SET(0, u_serializer.cut, 0)
+  `SET(1, u_serializer.cut, 0)
+  fork
+    begin
+      repeat (400) begin
+        @(negedge clk);
+        for (int s = 0; s < SIDES; s++)
+          if (`PICK(s, u_link.discard_mode) && !`PICK(s, u_link.resolve_mode)
+              && `PICK(s, u_link.peer_init_valid))
+            init_in_walk = 1;
+      end
+    end
+    wait_up(6000);
+  join
+  if (!init_in_walk) fail("no peer INIT arrived during a death walk");
+  wait_cycles(1000);
+  drain_and_check();
+  for (int s = 0; s < SIDES; s++) check_truncation(s);
+endtask
+
+// Side 1 is core reset while side 0 has ten packets unacknowledged. Side 1
+// comes back with kept clear, so side 0 counts them unresolved.
+task automatic test_peer_core_reset();
+  wait_up();
+  quiet_source_setup();
+  send_packets(4);
+  wait_cycles(300);
+  `SET(1, u_serializer.cut, 1)
+  send_packets(10);
+  wait_cycles(20);
+  state_lost(0);
+  state_lost(1);
+  rst_n[1] = 0;
+  wait_cycles(20);
+  `SET(1, u_serializer.cut, 0)
+  rst_n[1] = 1;
+  wait_up(6000);
+  wait_cycles(200);
+  if (event_count[0][8] != 10)
+    fail($sformatf("side 0 counted %0d unresolved packets, expected 10", event_count[0][8]));
+  if (event_count[0][4] != 0)
+    fail($sformatf("side 0 counted %0d truncated packets after a core reset of its peer",
+                   event_count[0][4]));
+  if (event_count[0][2] != 0) fail("side 0 declared the link dead");
+  for (int s = 0; s < SIDES; s++)
+    if (unknown[s] != 0) fail($sformatf("side %0d holds unknown packets without a death", s));
+  traffic(1, 60);
+  wait_cycles(2000);
+  drain_and_check();
 endtask
 
 // ---------------------------------------------------------------------------
@@ -497,6 +650,64 @@ task automatic test_core_reset_restart();
 endtask
 
 // ---------------------------------------------------------------------------
+// Upsets in voted state
+// ---------------------------------------------------------------------------
+
+`define LINK_FLIP_COPY(path) \
+  begin \
+    int unsigned copy_index; \
+    int unsigned bit_index; \
+    copy_index = $urandom % 3; \
+    bit_index = $urandom % $bits(path.copy_q[0]); \
+    path.copy_q[copy_index][bit_index] = ~path.copy_q[copy_index][bit_index]; \
+  end
+
+// One bit of one copy of a voted register flipped every 20 to 40 cycles on
+// side 0 under traffic in both directions. Each flip must be repaired and
+// reported once, and nothing may be lost or repeated.
+task automatic test_upset_voted();
+  int flips = 0;
+  int reported = 0;
+  wait_up();
+  forbid_load = 1;
+  traffic(1, 80);
+  wait_cycles(500);
+  fork
+    begin
+      repeat (400) begin
+        @(negedge clk);
+        case ($urandom % 8)
+          0: `LINK_FLIP_COPY(g_side[0].u_link.u_rx.u_state)
+          1: `LINK_FLIP_COPY(g_side[0].u_link.u_rx.u_result)
+          2: `LINK_FLIP_COPY(g_side[0].u_link.u_tx.u_state)
+          3: `LINK_FLIP_COPY(g_side[0].u_link.u_tx.u_held)
+          4: `LINK_FLIP_COPY(g_side[0].u_link.u_train.u_state)
+          5: `LINK_FLIP_COPY(g_side[0].u_link.u_replay.u_state)
+          6: `LINK_FLIP_COPY(g_side[0].u_link.u_replay.u_fix)
+          default: `LINK_FLIP_COPY(g_side[0].u_link.u_replay.u_events)
+        endcase
+        flips++;
+        wait_cycles(20 + $urandom % 20);
+      end
+    end
+    begin
+      forever begin
+        @(posedge clk);
+        if (repaired[0]) reported++;
+      end
+    end
+  join_any
+  wait_cycles(10);
+  disable fork;
+  $display("FIGURE upset_voted %0d copy flips on side 0, %0d repairs reported", flips, reported);
+  if (reported != flips)
+    fail($sformatf("side 0 reported %0d repairs for %0d flips", reported, flips));
+  if (repaired[1]) fail("side 1 reported a repair");
+  drain_and_check();
+  expect_resumed(SIDES);
+endtask
+
+// ---------------------------------------------------------------------------
 // Random runs
 // ---------------------------------------------------------------------------
 
@@ -543,6 +754,10 @@ task automatic run_test(string name);
     "retrain_held":       test_retrain_held();
     "death_drop":         long_drop(0, 1, 1);
     "death_one_way":      long_drop(0, -1, 0);
+    "death_split":        test_death_split();
+    "death_quick_init":   test_death_quick_init();
+    "peer_core_reset":    test_peer_core_reset();
+    "upset_voted":        test_upset_voted();
     "restart_held":       test_restart_held();
     "restart_full":       test_restart_full();
     "restart_seq0":       test_restart_seq0();

@@ -43,6 +43,7 @@ module hmk_mgmt_tb;
   localparam logic [15:0] A_TABLE_COUNTERS = 16'h0280;
   localparam logic [15:0] A_EPOCH_COUNTERS = 16'h0300;
   localparam logic [15:0] O_REPLAY_UNKNOWN = 16'h0078;
+  localparam logic [15:0] O_REPLAY_UNRESOLVED = 16'h007C;
   localparam logic [15:0] A_PORT_BASE = 16'h1000;
   localparam int unsigned PORT_STRIDE = 128;
   localparam logic [15:0] O_PORT_CTRL = 16'h00;
@@ -109,6 +110,7 @@ module hmk_mgmt_tb;
   logic          [P-1:0]            outq_vote_corrected;
   logic                             switch_vote_corrected;
   logic          [P-1:0][SEQ_W-1:0] replay_unknown;
+  logic          [P-1:0][SEQ_W-1:0] rx_expected;
 
   logic          [P-1:0]            link_up;
   logic          [P-1:0]            link_dead;
@@ -270,6 +272,7 @@ module hmk_mgmt_tb;
       .port_restarting(port_restarting),
       .repaired       (repaired),
       .replay_unknown (replay_unknown),
+      .rx_expected    (rx_expected),
       .response       (response_bus),
       .response_credit(response_credit_bus),
       .request        (request_bus),
@@ -365,6 +368,7 @@ module hmk_mgmt_tb;
         add_register(port_address(p, o), K_RC, '1, '0);
       end
       add_register(port_address(p, O_REPLAY_UNKNOWN), K_RO, '0, '0);
+      add_register(port_address(p, O_REPLAY_UNRESOLVED), K_RC, '1, '0);
     end
     foreach (reset_of[a]) model[a] = reset_of[a];
   endtask
@@ -470,6 +474,7 @@ module hmk_mgmt_tb;
       'h6C: return outq_events[p].flit_out;
       'h70: return outq_events[p].packet_out;
       'h74: return outq_events[p].leave;
+      'h7C: return link_events[p].replay_unresolved;
       default: return 1'b0;
     endcase
   endfunction
@@ -521,7 +526,7 @@ module hmk_mgmt_tb;
   // Events are driven after the falling edge and counted into the model at once
   task automatic account_events();
     for (int p = 0; p < P; p++) begin
-      for (int w = 2; w <= 29; w++) begin
+      for (int w = 2; w <= 31; w++) begin
         if (port_event(p, w)) port_model[p][w] = saturate(port_model[p][w], 1);
       end
       if (route_events[p].stamp) begin
@@ -589,7 +594,9 @@ module hmk_mgmt_tb;
 
   task automatic check_all_counters(input string what);
     for (int p = 0; p < P; p++) begin
-      for (int w = 2; w <= 29; w++) check_read(port_address(p, 16'(4 * w)), port_model[p][w], what);
+      for (int w = 2; w <= 31; w++) begin
+        if (w != 30) check_read(port_address(p, 16'(4 * w)), port_model[p][w], what);
+      end
     end
     for (int g = 0; g < G; g++) begin
       for (int k = 0; k < 4; k++)
@@ -821,8 +828,6 @@ module hmk_mgmt_tb;
         16'h8000,
         16'hFFFC
     };
-    unmapped.push_back(port_address(0, 16'h7C));
-    unmapped.push_back(port_address(P - 1, 16'h7C));
     if (P < 32) begin
       unmapped.push_back(A_LINK_GROUP + 16'(4 * P));
       unmapped.push_back(port_address(P, 16'h0));
@@ -885,8 +890,8 @@ module hmk_mgmt_tb;
 
     // Clear half of the counters
     for (int p = 0; p < P; p++) begin
-      for (int w = 2; w <= 29; w++) begin
-        if ($urandom_range(1)) begin
+      for (int w = 2; w <= 31; w++) begin
+        if (w != 30 && $urandom_range(1)) begin
           apb_write(port_address(p, 16'(4 * w)), $urandom());
           port_model[p][w] = '0;
         end
@@ -1293,15 +1298,21 @@ module hmk_mgmt_tb;
     apb_write(port_address(2, O_PORT_CTRL), 32'h2);
     check_read(port_address(2, O_PORT_STATUS), 32'h3, "re-enabled");
 
-    // Unknown replay count is a level from the link, read-only
-    for (int p = 0; p < P; p++) replay_unknown[p] = SEQ_W'($urandom);
+    // Unknown replay count and expected number are levels from the link, read-only
+    for (int p = 0; p < P; p++) begin
+      replay_unknown[p] = SEQ_W'($urandom);
+      rx_expected[p] = SEQ_W'($urandom);
+    end
     step();
     for (int p = 0; p < P; p++) begin
-      check_read(port_address(p, O_REPLAY_UNKNOWN), 32'(replay_unknown[p]), "replay unknown");
+      check_read(port_address(p, O_REPLAY_UNKNOWN), {16'h0, rx_expected[p], replay_unknown[p]},
+                 "replay unknown");
     end
     apb_write(port_address(1, O_REPLAY_UNKNOWN), 32'h0, 1'b1);
-    check_read(port_address(1, O_REPLAY_UNKNOWN), 32'(replay_unknown[1]), "replay unknown kept");
+    check_read(port_address(1, O_REPLAY_UNKNOWN), {16'h0, rx_expected[1], replay_unknown[1]},
+               "replay unknown kept");
     replay_unknown = '0;
+    rx_expected = '0;
 
     // Restart of port 3 lasts the stated cycles
     fork
@@ -1934,6 +1945,7 @@ module hmk_mgmt_tb;
     link_up        = '0;
     link_dead      = '0;
     replay_unknown = '0;
+    rx_expected    = '0;
     clear_events();
     clear_models();
     build_map();
