@@ -236,9 +236,13 @@ echoes its current token, so a stale answer to an earlier attempt, still in
 flight across a port restart, cannot bring the link up with old counts. A side
 that kept its state resumes from the peer's expected number, so a retrain
 between two such sides loses, repeats or miscounts nothing. A link declared
-dead discards its replay buffer and counts the packets in it, and retrains as
-a side that lost its state. It does not replay old words after it recovers, so
-VC0 order holds when the port comes back.
+dead walks its replay window at once and holds its packets as unknown, and it
+retrains as a side that lost its state. At the bring-up a second walk counts
+the packets whose head the peer never received, by the expected number in the
+peer's INIT, and the peer closes the packets it holds open. The rule is given
+once, in section Replay window after a lost state of the interface
+specification. Old words are never replayed after recovery, so VC0 order
+holds when the port comes back.
 
 The retry, credit and retrain protocol is model-checked in Murphi (dv/model,
 run by make model, 13 configurations of at most 300 s each). The message model
@@ -385,9 +389,9 @@ When the VC0 port of a group changes, because a link died or came back, VC0
 packets move to the new port only after the earlier VC0 packets on the old
 path have left or been discarded and counted.
 
-A link that dies discards its replay buffer at once and counts it, rather than
-replaying it after recovery, and the peer discards its own on the INIT that
-follows. VC0 therefore moves to the substitute link in the same 16 cycles as
+A link that dies never replays its window after recovery, and the peer
+discards its own on the INIT that follows. Their packets are counted by the
+replay-window rule of the interface specification. VC0 therefore moves to the substitute link in the same 16 cycles as
 the port mask, with no hold.
 
 A re-enabled link takes VC0 back only when the link carrying it has drained.
@@ -854,7 +858,7 @@ Double-bit error in input-buffer pointers or free list    Port flushed and resta
                                                           with an error end mark, counted
 Link error detected by CRC                                Go-back-N replay, counted
 Uncorrectable error in the replay buffer                  Link retrained with lost state, packets in the replay
-                                                          buffer truncated, counted
+                                                          buffer counted by the replay-window rule
 Link death                                                Port masked within 16 cycles of the decision
 Packet forwards no flit for PACKET_TIMEOUT                Truncated, rest dropped at the input, error end mark on
                                                           its output VC, counted
@@ -925,15 +929,22 @@ of their port. "Counted" in the table below refers to these two counters.
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
 | Epoch counters                            | hmk_mgmt      | Voted             | None, counted                            |
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
-| Receive, transmit, replay and training    | hmk_link      | Voted             | None                                     |
-| state                                     |               |                   |                                          |
+| Receive, transmit, replay and training    | hmk_link      | Voted             | None, counted                            |
+| state, unknown count                      |               |                   |                                          |
++-------------------------------------------+---------------+-------------------+------------------------------------------+
+| Receive results (credit, ack, NAK and     | hmk_link      | Voted             | None, counted                            |
+| INIT fields, hint, death and error        |               |                   |                                          |
+| pulses), control slot header, INIT        |               |                   |                                          |
+| snapshot, replay write address, replay    |               |                   |                                          |
+| fix register                              |               |                   |                                          |
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
 | Receive word register, transmit word,     | hmk_link      | CRC-8, CRC-16     | Word fails the peer's check and is       |
-| control slot                              |               |                   | replayed                                 |
+| control slot payload                      |               |                   | replayed                                 |
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
-| Receive results (credit, ack, NAK and     | hmk_link      | Not protected     | A credit, acknowledgement or NAK misread |
-| INIT fields, hint), control slot and INIT |               |                   | for one cycle, so a credit is miscounted |
-| snapshot, replay fix register, events     |               |                   | or a replay starts from the wrong word   |
+| Receive valid register, transmit valid    | hmk_link      | Not protected     | A word is lost or repeated, and the      |
+| and replay write enable                   |               |                   | peer's check fails and it is replayed    |
++-------------------------------------------+---------------+-------------------+------------------------------------------+
+| Replay, ECC and protocol event pulses     | hmk_link      | Not protected     | One event miscounted                     |
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
 | Credit arbiter pointer                    | hmk_link      | None needed       | Another VC returns its credit first      |
 +-------------------------------------------+---------------+-------------------+------------------------------------------+

@@ -76,7 +76,9 @@ the same clock. A link word is transferred in each cycle in which its valid
 bit is high. There is no ready signal, so the receiver takes each word, and
 flow control is done with credits inside the words. The word bits are ignored
 while valid is low. Either side may leave valid low in any cycle in which it
-has no word to send. link_tx_valid and link_tx_word are driven from flops.
+has no word to send. link_tx_valid and link_tx_word are driven from flops,
+and link_tx_valid is gated low from the first cycle of a core reset or port
+restart.
 
 The APB slave follows the AMBA APB protocol with wait states (pready) and an
 error response (pslverr). Accesses are 32 bits wide.
@@ -122,7 +124,7 @@ Kind   Name           Sequenced Use
 In a null word the vc and payload fields are ignored by the receiver. In an
 ACK, NAK or REPLAY word the vc, credit_valid and credit_vc fields are sent as
 zero and ignored by the receiver. INIT and INIT_ACK words use them for the
-training token (section `Bring-up and retrain`_).
+training token and the kept flag (section `Bring-up and retrain`_).
 
 Sequence numbers
 ----------------
@@ -406,13 +408,20 @@ control word is one accepted in UP or read in UP_DISCARD, or a good INIT or
 INIT_ACK. Within 16 cycles of the decision the port is masked and is no longer
 a choice for any route.
 
-After death the side retrains with lost_state set, and it handles its replay
-buffer and its open packets at once as listed for a bring-up that lost state.
-The input buffer is not flushed. The side does not replay old words after the
-link recovers, because VC0 may have moved to another link of the group
-meanwhile. The port stays masked after the link is up again, until management
-re-enables it. A drop of the serializer link shorter than the death time is
-recovered by retry alone, and nothing is lost or repeated.
+After death the side retrains with lost_state set. It closes its open
+packets at once, as listed for a bring-up that lost state, and holds the
+packets of its replay window as unknown until the peer's INIT resolves them
+(section `Replay window after a lost state`_). The input buffer is not
+flushed. The side never replays old words after the link recovers, because
+VC0 may have moved to another link of the group meanwhile. The port stays
+masked after the link is up again, until management re-enables it. A drop of
+the serializer link shorter than the death time is recovered by retry alone,
+and nothing is lost or repeated.
+
+HEARTBEAT_PERIOD must lie between 16 and 255 cycles. The transmitter loads a
+control word one cycle before the period runs out, so a period of 0 or 1
+leaves no cycle for data words, and short periods spend a growing share of
+the link on control words. Only the reset value of 64 is tested.
 
 Bring-up and retrain
 --------------------
@@ -432,7 +441,8 @@ below.
 Bits     Field        Use in INIT and INIT_ACK
 ======== ============ ==========================================================
 68:67    vc           Training token of the sender
-66       credit_valid Zero
+66       credit_valid kept: the expected number was kept since the link was
+                      last up (0 after a core reset until the link is up)
 65:64    credit_vc    INIT_ACK: token of the peer INIT it answers. INIT: zero
 ======== ============ ==========================================================
 
@@ -441,15 +451,16 @@ holds an INIT from the peer, it sends INIT_ACK in place of INIT, echoing the
 token of the last INIT or INIT_ACK received from the peer. It sends no data
 word. It ignores all data words and all ACK, NAK and REPLAY words, including
 their ack fields. A good INIT or INIT_ACK is one whose CRC-8 with context 0
-and CRC-16 both pass, and its contents (token, expected, lost_state and held)
-are recorded as the peer's INIT. A side goes up when it receives a good
-INIT_ACK whose echo equals its own current token. An INIT_ACK with another
+and CRC-16 both pass, and its contents (token, kept, expected, lost_state
+and held) are recorded as the peer's INIT. A side goes up when it receives a
+good INIT_ACK whose echo equals its own current token. An INIT_ACK with another
 echo answers an earlier training attempt and is taken as an INIT only.
 
 On going up, the side keeps a copy of the INIT contents it sent, and its
 transmitter continues from the expected number in the peer's recorded INIT.
-The receiver expects 0 after a core reset or a port restart and otherwise
-keeps its expected number across a retrain.
+The receiver expects 0 after a core reset and otherwise keeps its expected
+number, across a port restart and a retrain as well. Its kept flag is 0 from
+a core reset until the link is first up again, and 1 after that.
 
 When neither side has lost_state set, nothing is lost, repeated or counted
 twice. The peer's expected number must lie between the oldest unacknowledged
@@ -461,10 +472,11 @@ protocol error is counted and the side retrains with lost_state set.
 When either side has lost_state set, both sides act as follows:
 
 * The replay buffer is discarded together with the credits its words carry,
-  and every packet with a word in it is counted as truncated. The next number
-  to be sent becomes the peer's expected number.
+  and its packets are counted as given in section `Replay window after a
+  lost state`_. The next number to be sent becomes the peer's expected
+  number.
 * Every packet open in the input buffer is closed with an error end mark and
-  counted.
+  counted (IN_LINK_CLOSE).
 * The rest of every packet open on an output VC is dropped.
 * count[v] is set to the peer's held[v] for each VC.
 * Pending credits stay pending and are sent after the link is up.
@@ -481,6 +493,58 @@ follows:
   because the peer has restarted.
 * Other contents retrain the link at once, and the word is recorded as the
   peer's INIT.
+
+Replay window after a lost state
+--------------------------------
+
+Each packet whose head or single word is in the replay window is counted
+once, on one side of the link, when the window is discarded. Error end marks
+and the body and tail words of packets whose head was already acknowledged
+are not counted by the sender, because those packets are open at the peer.
+
+At a link death the side walks its replay window at once, from the oldest
+unacknowledged number to its next number, and counts its heads and single
+words in LINK_REPLAY_UNKNOWN. The register holds this number as a level while
+the link is down. The words stay in the buffer and are never sent again. Each
+walk reads one word per cycle and ends within 136 cycles of its start.
+
+At the bring-up that follows, the side resolves its window against the
+expected number e of the peer's INIT, in a second walk, as listed below.
+LINK_REPLAY_UNKNOWN reads 0 once this walk is done.
+
+============================================ ============================================
+Packet, by its head or single word           Counted
+============================================ ============================================
+At or after e, peer kept 1                   LINK_REPLAY_TRUNCATED of this side. The
+                                             peer never received any of it.
+Before e, peer kept 1                        Not here. The peer delivered it whole or
+                                             holds it open and closes it in
+                                             IN_LINK_CLOSE.
+Anywhere in the window, peer kept 0, or e    LINK_REPLAY_UNRESOLVED of this side. The
+outside the window                           peer lost its receive state, so delivery
+                                             cannot be decided.
+============================================ ============================================
+
+A packet that the sender had already cut with an error end mark, and whose
+end mark lies at or after e, is closed by the peer as well. This is the only
+case that the rule counts twice.
+
+A peer INIT that arrives while the death walk runs is recorded and applied
+when the walk ends, because the words from e onward would overwrite slots the
+walk has not read yet. In every bring-up that loses state the side goes up
+only after its resolution walk, so it can follow its peer up by as much as
+one walk.
+
+A port restart keeps the expected number and sends kept 1, so its peer
+resolves the window as above, and packets the restarted side had already
+received are counted by its own flush (IN_FLUSH or IN_LINK_CLOSE). After a
+core reset the peer counts its whole window in LINK_REPLAY_UNRESOLVED and
+nothing in LINK_REPLAY_TRUNCATED.
+
+The expected number of a receiver can be read in LINK_REPLAY_UNKNOWN bits
+15:8 at any time, and it stays there while the link is dead. The packets of a
+window whose link never comes back stay in LINK_REPLAY_UNKNOWN. A write that
+applies the expected number read at the peer to such a window is not built.
 
 Packets
 =======
@@ -586,8 +650,9 @@ place. When the group has no live port the packet is dropped and counted
 (drop_no_port). When the VC0 port of a group changes, because a link died or
 came back, VC0 packets move to the new port only after all earlier VC0 packet
 on the old port has left it or been discarded and counted, so VC0 order holds
-across the change. On a death the dead port's replay buffer is discarded and
-counted at once. When a masked port is re-enabled, the group's VC0 moves back
+across the change. On a death the dead port's replay buffer is never sent
+again, and its packets are counted as given in section `Replay window after a
+lost state`_. When a masked port is re-enabled, the group's VC0 moves back
 to it only once the port carrying that VC0 has no VC0 flit outstanding, which
 means its VC0 credit count is back to zero and no VC0 packet is open on it.
 
@@ -630,7 +695,8 @@ Some losses cannot be attributed to an epoch, because no head was read for
 them: a double-bit error in a head flit, packets removed from a flushed buffer
 before their lookup was granted, and packets in a replay buffer discarded
 after a lost state. These are counted only in their fault counters
-(IN_HEAD_DISCARD, IN_FLUSH and LINK_REPLAY_TRUNCATED), and the sums then do
+(IN_HEAD_DISCARD, IN_FLUSH, LINK_REPLAY_TRUNCATED and
+LINK_REPLAY_UNRESOLVED), and the sums then do
 not meet. The update procedure below therefore bounds its wait for the sums.
 
 Table update
@@ -676,6 +742,7 @@ Loss                                                            Counter
 Double-bit error in a head flit in an input buffer              IN_HEAD_DISCARD
 Packets removed by a flush or restart before their lookup       IN_FLUSH
 Packets in a replay buffer discarded after a lost state         LINK_REPLAY_TRUNCATED
+Packets in a replay buffer whose peer lost its receive state    LINK_REPLAY_UNRESOLVED
 Packets of a dead link whose delivery is not yet known          LINK_REPLAY_UNKNOWN
 Packets cut by their timer toward a dead output                 IN_TRUNCATION
 =============================================================== =======================
@@ -773,8 +840,8 @@ re-enabled, and the rules below then apply.
 
 When a link of the group dies, VC0 moves to the substitute port within 16
 cycles of the death decision, together with the port mask. The packets in the
-dead link's replay buffer are discarded and counted (LINK_REPLAY_TRUNCATED or
-LINK_REPLAY_UNKNOWN), a packet half sent on the dead link is ended at the peer
+dead link's replay buffer are never sent again and are counted as given in
+section `Replay window after a lost state`_, a packet half sent on the dead link is ended at the peer
 with an error end mark (IN_LINK_CLOSE there), and a VC0 packet that already
 holds the dead port's VC0 is truncated by its packet timer and counted
 (IN_TRUNCATION). No later
@@ -836,8 +903,8 @@ Core reset       rst_core_n low                 The whole router, including the 
 APB reset        rst_apb_n low                  Only the APB slave is reset. Forwarding, in-band management,
                                                 counters and configuration continue. pready is low throughout.
 Port restart     Register write, or an          The input buffer of the port is flushed and its link retrains
-                 uncorrectable error in the     as a side that lost state. Other ports are not affected.
-                 buffer pointers or free list
+                 uncorrectable error in the     as a side that lost state, keeping its expected number. Other
+                 buffer pointers or free list   ports are not affected.
 ================ ============================== ================================================================
 
 Each reset takes effect two cycles after its pin falls, because of the

@@ -33,12 +33,15 @@ exercise them today.
 | 1. VC0 latency and bound         | top_latency, top_vc0_load, top_hotspot        |
 +----------------------------------+-----------------------------------------------+
 | 3. Link death                    | top_link_death, link_death_drop,              |
-|                                  | link_death_one_way, fault_link                |
+|                                  | link_death_one_way, link_death_split,         |
+|                                  | link_death_quick_init, link_peer_core_reset,  |
+|                                  | fault_link                                    |
 +----------------------------------+-----------------------------------------------+
 | 4. Upsets corrected or contained | prim_secded, prim_regs, inbuf_ecc_single,     |
 |                                  | inbuf_ecc_double, table_ecc, outq_check,      |
 |                                  | switch_flip, route_upset, fault_upset,        |
-|                                  | mgmt_upset (unit level only)                  |
+|                                  | mgmt_upset, link_upset_voted (unit level      |
+|                                  | only)                                         |
 +----------------------------------+-----------------------------------------------+
 | VC0 across a link group          | route_vc0_return, fault_vc0_return,           |
 |                                  | route_link_group (unit level only)            |
@@ -194,17 +197,23 @@ The tests are listed below.
 |                        | holds.                                                         |
 +------------------------+----------------------------------------------------------------+
 
-The death ledger applies the counting rule of a retrain after a death. A side
-whose peer kept its state counts in LINK_REPLAY_TRUNCATED exactly the packets
-with a word at or after the expected number carried by the peer INIT, and a
-side whose peer was restarted counts its whole replay window. While the
-link is dead, LINK_REPLAY_UNKNOWN of the router port holds the packets of its
-replay window (top_death_escape, top_group_death, top_group_vc0_order), and it
-reads 0 after the retrain. The endpoint
-link is held to the same rule. IN_LINK_CLOSE must equal the packets open at
-the router input at the death. A packet delivered intact must not be counted
-when the peer kept its state, and a lost packet must not lie wholly before the
-expected number. Every other lost packet must have been routed toward the dead
+The death ledger applies the replay-window rule of doc/interface.rst, with
+the tracker's own record of the words on the pins. A side whose peer kept its
+expected number counts in LINK_REPLAY_TRUNCATED exactly the packets whose head
+or single word lies at or after the expected number carried by the peer INIT,
+and nothing in LINK_REPLAY_UNRESOLVED. A side whose peer lost it (kept 0)
+counts every packet with its head in the window in LINK_REPLAY_UNRESOLVED and
+nothing in LINK_REPLAY_TRUNCATED. A port restart of the endpoint keeps its
+expected number (top_peer_restart). While the link is dead,
+LINK_REPLAY_UNKNOWN bits 7:0 of the router port hold the packets whose head
+or single word is in its replay window (top_death_escape, top_group_death,
+top_group_vc0_order), and they read 0 after the retrain. The endpoint link is
+held to the same rule, and the endpoint model counts the packets it closes
+at a lost state as a payload chip's input buffer would. IN_LINK_CLOSE must
+equal the packets open at the router input at the death. A packet delivered
+intact must not be counted when the peer kept its state, and a lost packet
+must not have its head before the expected number unless it was open at the
+peer. Every other lost packet must have been routed toward the dead
 port, and their number must not exceed the IN_TRUNCATION and DROP_NO_PORT
 counts of the router.
 
@@ -702,6 +711,10 @@ alike are outside the fault model.
 +------------------------------------------------------+------------------------------------+
 | u_fault.u_timeout.u_shared, g_port[p].u_timer        | VOTE_CORRECTED                     |
 +------------------------------------------------------+------------------------------------+
+| g_link[p].u_link.u_rx.u_state, u_rx.u_result,        | VOTE_CORRECTED                     |
+| u_tx.u_state, u_tx.u_held, u_train.u_state,          |                                    |
+| u_replay.u_state, u_fix, u_events                    |                                    |
++------------------------------------------------------+------------------------------------+
 | u_mgmt.u_engine.u_apb and u_pipeline, u_regs         | VOTE_CORRECTED                     |
 +------------------------------------------------------+------------------------------------+
 | u_mgmt.u_inband.u_state, u_table.u_sequencer         | VOTE_CORRECTED                     |
@@ -720,7 +733,7 @@ outcomes are listed below.
 | Path                                                 | Outcome of a single flip           |
 +======================================================+====================================+
 | u_mgmt.u_counters.g_port[p].g_word[w].g_counter.     | Counter value kept, VOTE_CORRECTED |
-| u_counter.data_q or check_q (w from 2 to 29)         | plus one                           |
+| u_counter.data_q or check_q (w from 2 to 29, and 31) | plus one                           |
 +------------------------------------------------------+------------------------------------+
 | u_mgmt.u_counters.g_global[k].u_counter.data_q or    | As above                           |
 | check_q                                              |                                    |

@@ -178,6 +178,7 @@
 #define HMK_PORT_OUT_PACKETS            0x70u
 #define HMK_PORT_OUT_LEAVE              0x74u
 #define HMK_PORT_LINK_REPLAY_UNKNOWN    0x78u
+#define HMK_PORT_LINK_REPLAY_UNRESOLVED 0x7Cu
 
 #define HMK_PORT_CTRL_RESTART           (1u << 0)
 #define HMK_PORT_CTRL_REENABLE          (1u << 1)
@@ -187,6 +188,10 @@
 #define HMK_PORT_STATUS_MASKED          (1u << 2)
 #define HMK_PORT_STATUS_DEAD            (1u << 3)
 #define HMK_PORT_STATUS_RESTARTING      (1u << 4)
+
+#define HMK_PORT_REPLAY_UNKNOWN_MASK    0x000000FFu
+#define HMK_PORT_RX_EXPECTED_SHIFT      8u
+#define HMK_PORT_RX_EXPECTED_MASK       0x0000FF00u
 
 /* --------------------------------------------------------------------------
  * In-band request and response flits (64-bit words)

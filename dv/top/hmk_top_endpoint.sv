@@ -92,8 +92,14 @@ module hmk_top_endpoint
       // Credit presented in the cycle now ending leaves the buffer count
       if (return_credit.valid) next[return_credit.vc]--;
 
-      // Peer or own state lost: packets open here are closed
-      if (mirror.load) scoreboard.close_open(SLOT);
+      // Peer or own state lost: packets open here are closed and counted, as
+      // the input buffer of a payload chip does
+      if (mirror.load) begin
+        for (int v = 0; v < NUM_VCS; v++)
+        if (SLOT < NUM_PORTS && scoreboard.open[SLOT][v] && !scoreboard.open_is_response[SLOT][v])
+          endpoint_rx_close[SLOT]++;
+        scoreboard.close_open(SLOT);
+      end
 
       if (rx_flit.valid) begin
         scoreboard.receive(SLOT, rx_flit.vc, rx_flit.flit);
@@ -235,6 +241,7 @@ module hmk_top_endpoint
 
   always @(posedge clk) begin
     if (SLOT < NUM_PORTS && rst_n && events.replay_truncated) endpoint_replay_truncated[SLOT]++;
+    if (SLOT < NUM_PORTS && rst_n && events.replay_unresolved) endpoint_replay_unresolved[SLOT]++;
   end
 
   // ---------------------------------------------------------------------------

@@ -12,6 +12,10 @@
   localparam int unsigned TIMEOUT_CYCLES = 2048;
   localparam int unsigned TIMEOUT_RESOLUTION = 62;
   localparam int unsigned APB_POLL_CYCLES = 2 * (APB_WAIT_STATES + 2);
+
+  // A replay walk reads one word per cycle, a full window and a few cycles
+  // of pipeline
+  localparam int unsigned WALK_CYCLES = 128 + 8;
   localparam int unsigned UPSET_PORT = 1;
   localparam int unsigned UPSET_TARGET = 2;
   localparam int unsigned GROUP_FIRST = 5;
@@ -39,6 +43,7 @@
   int unsigned     track_next_seq    [SIDES] [NUM_PORTS];
   int unsigned     track_acked       [SIDES] [NUM_PORTS];
   int unsigned     track_word_id     [SIDES] [NUM_PORTS] [SEQ_SPACE];
+  bit              track_word_head   [SIDES] [NUM_PORTS] [SEQ_SPACE];
   int unsigned     track_send_open   [SIDES] [NUM_PORTS] [NUM_VCS];
   int unsigned     track_receive_open[SIDES] [NUM_PORTS] [NUM_VCS];
   int unsigned     track_peer_expected[SIDES][NUM_PORTS];
@@ -84,7 +89,8 @@
     endcase
   endfunction
 
-  // Words in the replay window and packets open at the receiver
+  // Packets whose head or single word is in the replay window, and packets
+  // open at the receiver
   function automatic void track_snapshot(input int unsigned side, input int unsigned port);
     int unsigned seq;
     int unsigned id;
@@ -93,7 +99,7 @@
     seq = track_acked[side][port];
     while (seq != track_next_seq[side][port]) begin
       id = track_word_id[side][port][seq];
-      if (id != 0 && !holds(replay_set[side][port], id)) replay_set[side][port].push_back(id);
+      if (id != 0 && track_word_head[side][port][seq]) replay_set[side][port].push_back(id);
       seq = (seq + 1) % SEQ_SPACE;
     end
     for (int v = 0; v < NUM_VCS; v++) begin
@@ -115,9 +121,10 @@
          ));
   endfunction
 
-  // Packets with a word at or after the expected number in the peer INIT
-  // are counted as truncated. An expected number outside the window counts
-  // the whole window.
+  // Packets whose head or single word lies at or after the expected number
+  // in the peer INIT are counted as truncated. A packet whose head lies
+  // before it is open or whole at the peer. An expected number outside the
+  // window resolves nothing.
   function automatic void count_from_expected(input int unsigned side, input int unsigned port);
     int unsigned seq;
     int unsigned id;
@@ -126,10 +133,10 @@
     count_set[side][port].delete();
     span = (death_next[side][port] - death_acked[side][port] + SEQ_SPACE) % SEQ_SPACE;
     offset = (track_peer_expected[side][port] - death_acked[side][port] + SEQ_SPACE) % SEQ_SPACE;
-    seq = offset <= span ? track_peer_expected[side][port] : death_acked[side][port];
+    seq = offset <= span ? track_peer_expected[side][port] : death_next[side][port];
     while (seq != death_next[side][port]) begin
       id = track_word_id[side][port][seq];
-      if (id != 0 && !holds(count_set[side][port], id)) count_set[side][port].push_back(id);
+      if (id != 0 && track_word_head[side][port][seq]) count_set[side][port].push_back(id);
       seq = (seq + 1) % SEQ_SPACE;
     end
   endfunction
@@ -165,6 +172,7 @@
     seq = track_next_seq[side][port];
     id  = word_packet(word, track_send_open[side][port][word.vc]);
     track_word_id[side][port][seq] = id;
+    track_word_head[side][port][seq] = word.kind inside {KIND_HEAD, KIND_SINGLE};
     track_next_seq[side][port] = (seq + 1) % SEQ_SPACE;
     if (side == SIDE_ROUTER && id != 0) track_last_word[id] = cycle;
     case (word.kind)
@@ -384,13 +392,17 @@
       fail($sformatf("%s: status %08h after the mask", label, status));
   endtask
 
+  // The router side goes up only after its resolution walk, one word of its
+  // replay window per cycle, so it can follow the endpoint by a window
   task automatic restore_link(input int unsigned port, input string label);
-    logic [31:0] status;
+    logic [31:0]     status;
+    longint unsigned endpoint_up_cycle;
     serdes_cut[0][port] = 0;
     serdes_cut[1][port] = 0;
     wait_links_up(label);
-    wait_cycles(50);
-    apb.read(port_reg(port, PORT_STATUS), status);
+    endpoint_up_cycle = cycle;
+    do apb.read(port_reg(port, PORT_STATUS), status);
+    while (!status[PORT_STATUS_LINK_UP] && cycle < endpoint_up_cycle + 50 + WALK_CYCLES);
     if (!status[PORT_STATUS_LINK_UP] || !status[PORT_STATUS_MASKED] || status[PORT_STATUS_LIVE])
       fail($sformatf("%s: status %08h after the link came back, expected up and masked", label,
                      status));
@@ -405,22 +417,25 @@
   // Packets in the replay window at the death stay unknown until the retrain
   task automatic check_unknown(input string label, input int unsigned port);
     logic [31:0] unknown;
+    while (cycle < track_death_cycle[SIDE_ROUTER][port] + WALK_CYCLES) @(posedge clk);
     apb.read(port_reg(port, LINK_REPLAY_UNKNOWN), unknown);
-    $display("SUMMARY %s: LINK_REPLAY_UNKNOWN[%0d] %0d while dead, %0d packets in the replay window",
-             label, port, unknown, replay_set[SIDE_ROUTER][port].size());
-    if (unknown != replay_set[SIDE_ROUTER][port].size())
+    $display("SUMMARY %s: LINK_REPLAY_UNKNOWN[%0d] %0d while dead (expected number %0d), %0d packets in the replay window",
+             label, port, unknown[7:0], unknown[15:8], replay_set[SIDE_ROUTER][port].size());
+    if (unknown[7:0] != replay_set[SIDE_ROUTER][port].size())
       fail($sformatf("%s: LINK_REPLAY_UNKNOWN[%0d] %0d while dead, expected %0d", label, port,
-                     unknown, replay_set[SIDE_ROUTER][port].size()));
+                     unknown[7:0], replay_set[SIDE_ROUTER][port].size()));
   endtask
 
   // Every packet is delivered once, or lost or cut and counted on the side
-  // where the spec places it
-  // A side whose peer kept its state counts the packets at or after the
-  // expected number of the peer INIT. A side whose peer was restarted
-  // counts its whole window and may count delivered packets.
+  // where the spec places it. A side whose peer kept its expected number
+  // counts as truncated the packets whose head lies at or after the expected
+  // number of the peer INIT. A side whose peer lost it (core reset) counts
+  // every packet with its head in the window as unresolved.
   task automatic death_ledger(input string label, input int unsigned port,
                               input bit router_peer_kept, input bit endpoint_peer_kept);
     logic [31:0] replay_counted;
+    logic [31:0] unresolved;
+    logic [31:0] unknown;
     logic [31:0] closed;
     int unsigned truncations;
     int unsigned no_port;
@@ -439,12 +454,22 @@
       note($sformatf("%s: port %0d IN_TRUNCATION %0d DROP_NO_PORT %0d", label, p, timeouts, drops));
     end
     apb.read(port_reg(port, LINK_REPLAY_TRUNCATED), replay_counted);
+    apb.read(port_reg(port, LINK_REPLAY_UNRESOLVED), unresolved);
     apb.read(port_reg(port, IN_LINK_CLOSE), closed);
-    apb.read_expect(port_reg(port, LINK_REPLAY_UNKNOWN), 0, {label, " LINK_REPLAY_UNKNOWN"});
-    expected_router = router_peer_kept ? count_set[SIDE_ROUTER][port].size() :
-        replay_set[SIDE_ROUTER][port].size();
-    expected_endpoint = endpoint_peer_kept ? count_set[SIDE_ENDPOINT][port].size() :
-        replay_set[SIDE_ENDPOINT][port].size();
+    apb.read(port_reg(port, LINK_REPLAY_UNKNOWN), unknown);
+    if (unknown[7:0] != 0)
+      fail($sformatf("%s: LINK_REPLAY_UNKNOWN[%0d] %0d after the retrain", label, port,
+                     unknown[7:0]));
+    expected_router = router_peer_kept ? count_set[SIDE_ROUTER][port].size() : 0;
+    expected_endpoint = endpoint_peer_kept ? count_set[SIDE_ENDPOINT][port].size() : 0;
+    if (unresolved != (router_peer_kept ? 0 : replay_set[SIDE_ROUTER][port].size()))
+      fail($sformatf("%s: LINK_REPLAY_UNRESOLVED[%0d] is %0d, expected %0d", label, port,
+                     unresolved, router_peer_kept ? 0 : replay_set[SIDE_ROUTER][port].size()));
+    if (endpoint_replay_unresolved[port] !=
+        (endpoint_peer_kept ? 0 : replay_set[SIDE_ENDPOINT][port].size()))
+      fail($sformatf("%s: endpoint %0d counted %0d unresolved packets, expected %0d", label, port,
+                     endpoint_replay_unresolved[port],
+                     endpoint_peer_kept ? 0 : replay_set[SIDE_ENDPOINT][port].size()));
     read_sum(IN_TRUNCATION, -1, truncations);
     read_sum(DROP_NO_PORT, -1, no_port);
 
@@ -1314,11 +1339,11 @@
     end
 
   // Groups 0 and 1 count in VOTE_CORRECTED and 2 to 5 in IN_ECC_CORRECTED of
-  // their port. Groups 6 to 12 have no counter named for them, and a
+  // their port. Groups 6 to 14 have no counter named for them, and a
   // repaired copy is expected in VOTE_CORRECTED.
   task automatic test_upset_voted(input string label, input int unsigned first_group,
                                   input int unsigned last_group);
-    localparam int unsigned GROUPS = 13;
+    localparam int unsigned GROUPS = 15;
     localparam int unsigned INBUF_PORT = 3;
     int unsigned flips[GROUPS];
     int unsigned voted;
@@ -1350,7 +1375,9 @@
         9: `HMK_FLIP_COPY(dut.g_output[4].u_outq.u_send_state)
         10: `HMK_FLIP_COPY(dut.g_output[2].u_outq.u_check_state)
         11: `HMK_FLIP_COPY(dut.g_switch.u_switch.g_vcalloc[6].u_vcalloc.u_state)
-        default: `HMK_FLIP_COPY(dut.g_link[2].u_link.u_rx.u_state)
+        12: `HMK_FLIP_COPY(dut.g_link[2].u_link.u_rx.u_state)
+        13: `HMK_FLIP_COPY(dut.g_link[3].u_link.u_rx.u_result)
+        default: `HMK_FLIP_COPY(dut.g_link[4].u_link.u_tx.u_held)
       endcase
       wait_cycles(20 + $urandom % 20);
     end
@@ -1896,7 +1923,7 @@
     check_delivery("peer_restart", lost_total);
     apb.read_expect(port_reg(PORT, LINK_RETRAIN), retrains + 2, "LINK_RETRAIN");
     apb.read_expect(port_reg(PORT, LINK_DEATH), 0, "LINK_DEATH");
-    death_ledger("peer_restart", PORT, 0, 1);
+    death_ledger("peer_restart", PORT, 1, 1);
     credit_probe(1, PORT, "peer_restart");
   endtask
 
@@ -1920,7 +1947,7 @@
       "top_upset_table":       test_upset_table();
       "top_upset_xbar":        test_upset_xbar();
       "top_upset_voted":       test_upset_voted("upset_voted", 0, 5);
-      "top_upset_voted_other": test_upset_voted("upset_voted_other", 6, 12);
+      "top_upset_voted_other": test_upset_voted("upset_voted_other", 6, 14);
       "top_upset_groups":      test_upset_groups();
 `endif
 `ifdef HMK_FAULT_OUTQ

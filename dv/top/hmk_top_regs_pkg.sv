@@ -126,6 +126,7 @@ package hmk_top_regs_pkg;
   localparam logic [15:0] OUT_PACKETS = 16'h70;
   localparam logic [15:0] OUT_LEAVE = 16'h74;
   localparam logic [15:0] LINK_REPLAY_UNKNOWN = 16'h78;
+  localparam logic [15:0] LINK_REPLAY_UNRESOLVED = 16'h7C;
 
   localparam logic [31:0] PORT_CTRL_RESTART = 32'h1;
   localparam logic [31:0] PORT_CTRL_REENABLE = 32'h2;

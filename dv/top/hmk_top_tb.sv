@@ -313,8 +313,9 @@ module hmk_top_tb;
   // Counters
   // ---------------------------------------------------------------------------
 
-  localparam logic [15:0] LOSS_COUNTERS[12] = '{
+  localparam logic [15:0] LOSS_COUNTERS[13] = '{
       LINK_REPLAY_TRUNCATED,
+      LINK_REPLAY_UNRESOLVED,
       IN_HEAD_DISCARD,
       IN_BODY_ERROR,
       IN_FLUSH,
@@ -1318,13 +1319,15 @@ module hmk_top_tb;
         "SUMMARY port_restart: restart written in cycle %0d, lost %0d packets that were inside port %0d before it, %0d from other ports routed to it",
         restart_cycle, lost_inbound, PORT, lost_outbound);
     $display(
-        "SUMMARY port_restart: %0d at-risk packets lost or cut, %0d counted by the router, %0d by the endpoint link",
-        lost_total, losses, endpoint_replay_truncated[PORT]);
-    if (lost_total > losses + endpoint_replay_truncated[PORT] + endpoint_tx_cut[PORT])
+        "SUMMARY port_restart: %0d at-risk packets lost or cut, %0d counted by the router, %0d by the endpoint link, %0d closed at the endpoint",
+        lost_total, losses, endpoint_replay_truncated[PORT], endpoint_rx_close[PORT]);
+    if (lost_total > losses + endpoint_replay_truncated[PORT] + endpoint_tx_cut[PORT] +
+        endpoint_rx_close[PORT])
       fail($sformatf(
            "port restart: %0d packets lost but only %0d counted",
            lost_total,
-           losses + endpoint_replay_truncated[PORT] + endpoint_tx_cut[PORT]
+           losses + endpoint_replay_truncated[PORT] + endpoint_tx_cut[PORT] +
+               endpoint_rx_close[PORT]
            ));
   endtask
 
@@ -1418,7 +1421,8 @@ module hmk_top_tb;
       fail($sformatf("link death: IRQ_STATUS %08h, expected LINK_DEATH and PORT_MASKED set", value
            ));
     read_loss_counters(losses);
-    counted = losses + endpoint_replay_truncated[PORT] + endpoint_tx_cut[PORT];
+    counted = losses + endpoint_replay_truncated[PORT] + endpoint_tx_cut[PORT] +
+        endpoint_rx_close[PORT];
     $display("SUMMARY link_death: %0d at-risk packets lost or cut, %0d counted", lost_total,
              counted);
     if (lost_total > counted)

@@ -659,6 +659,8 @@ package hmk_top_tb_pkg;
   // Endpoint state and events
   int unsigned endpoint_replay_truncated[NUM_PORTS];
   int unsigned endpoint_tx_cut[NUM_PORTS];
+  int unsigned endpoint_rx_close[NUM_PORTS];
+  int unsigned endpoint_replay_unresolved[NUM_PORTS];
   int endpoint_count[BENCH_SLOTS][NUM_VCS];
   int unsigned endpoint_buffered[BENCH_SLOTS][NUM_VCS];
   bit endpoint_idle[BENCH_SLOTS];
@@ -676,6 +678,8 @@ package hmk_top_tb_pkg;
     for (int p = 0; p < NUM_PORTS; p++) begin
       endpoint_replay_truncated[p] = 0;
       endpoint_tx_cut[p] = 0;
+      endpoint_rx_close[p] = 0;
+      endpoint_replay_unresolved[p] = 0;
     end
     for (int p = 0; p < BENCH_SLOTS; p++) begin
       vc0_sequence[p] = 0;
