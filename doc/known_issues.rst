@@ -87,19 +87,16 @@ without failing.
 |      |                                              | update cannot be forced in the fabric bench,     |
 |      |                                              | whose routers are one compiled model.            |
 +------+----------------------------------------------+--------------------------------------------------+
-| K8   | Truncation over-count after a link death     | The dead side counts every packet in its replay  |
-|      |                                              | buffer as truncated, including packets the peer  |
-|      |                                              | had already received, and LINK_REPLAY_UNKNOWN    |
-|      |                                              | reads 0. A rule that holds them as unknown and   |
-|      |                                              | resolves them by the peer's expected number at   |
-|      |                                              | the retrain was written and reviewed             |
-|      |                                              | (doc/design_review.rst, F1 to F7), but it is not |
-|      |                                              | in this release, because the link changes that   |
-|      |                                              | carried it made a 200-cycle cut of both          |
-|      |                                              | directions end in a retrain with packets lost    |
-|      |                                              | (top_drop_exactly_once). top_death_escape,       |
-|      |                                              | top_group_death, top_group_vc0_order and         |
-|      |                                              | top_peer_restart fail on it.                     |
+| K8   | Replay window of a link that never returns   | The replay-window rule of doc/interface.rst is   |
+|      |                                              | built. The packets of a window whose link stays  |
+|      |                                              | dead for good stay in LINK_REPLAY_UNKNOWN and    |
+|      |                                              | are never counted as truncated, because the      |
+|      |                                              | write that applies the peer's expected number to |
+|      |                                              | them is not built (review F3). The expected      |
+|      |                                              | number is readable (LINK_REPLAY_UNKNOWN bits     |
+|      |                                              | 15:8). A packet that the sender cut itself, with |
+|      |                                              | its end mark at or after the peer's expected     |
+|      |                                              | number, is counted on both sides (review F1b).   |
 +------+----------------------------------------------+--------------------------------------------------+
 | K9   | Use cases 2 and 5 not passing                | The fabric bench now runs as one compiled router |
 |      |                                              | model. In its cut runs (make fabric              |
@@ -115,17 +112,17 @@ without failing.
 +------+----------------------------------------------+--------------------------------------------------+
 | K10  | Coverage and formal targets not in CI        | Not written yet.                                 |
 +------+----------------------------------------------+--------------------------------------------------+
-| K12  | Unprotected link state and uncounted link    | hmk_outq's fix registers, FIFO pointers and      |
-|      | repairs                                      | tags, pulses and pool shares are voted, and      |
-|      |                                              | repairs in the output queues and the small-build |
-|      |                                              | switch core are counted in VOTE_CORRECTED        |
-|      |                                              | (outq_upset, switch_upset, mgmt_repair,          |
-|      |                                              | top_upset_voted_other). The decoded receive      |
-|      |                                              | results of hmk_link are plain flops, its repairs |
-|      |                                              | are not counted, and the flit data in the output |
-|      |                                              | staging FIFO stays uncoded between the output    |
-|      |                                              | check and the link CRC (review H2). The large    |
-|      |                                              | build does not count its switch repairs.         |
+| K12  | Uncoded staging data and uncounted           | The link, output-queue and small-build switch    |
+|      | large-build repairs                          | state is voted and its repairs are counted in    |
+|      |                                              | VOTE_CORRECTED (link_upset_voted, outq_upset,    |
+|      |                                              | switch_upset, mgmt_repair,                       |
+|      |                                              | top_upset_voted_other). The flit data in the     |
+|      |                                              | output staging FIFO stays uncoded between the    |
+|      |                                              | output check and the link CRC (review H2). The   |
+|      |                                              | large build does not count its switch repairs.   |
+|      |                                              | The link's receive and transmit valid registers  |
+|      |                                              | are not voted, and an upset in them loses or     |
+|      |                                              | repeats one word, which the peer's check finds.  |
 +------+----------------------------------------------+--------------------------------------------------+
 | K13  | In-band engine serves one request at a time  | The bring-up time this gives is stated in        |
 |      |                                              | doc/interface.rst as a sum over the routers of   |
@@ -178,11 +175,6 @@ without failing.
 | K20  | hmk_table over the split size                | hmk_mgmt is split into four units. hmk_table     |
 |      |                                              | holds 635 lines of logic and is not split.       |
 +------+----------------------------------------------+--------------------------------------------------+
-| K21  | Escape-VC death case                         | top_death_escape now sets up a VC1 packet held   |
-|      |                                              | open at the router input when its link dies, and |
-|      |                                              | the packet is truncated by its timer. It fails   |
-|      |                                              | only on the counts of K8.                        |
-+------+----------------------------------------------+--------------------------------------------------+
 | K22  | VC0 wait and loss at a dead group port       | In the group death tests a VC0 tail took up to   |
 |      |                                              | 1,906 cycles after the mask, and up to seven     |
 |      |                                              | packets routed toward the dead group port were   |
@@ -192,12 +184,12 @@ without failing.
 |      |                                              | which is not built.                              |
 +------+----------------------------------------------+--------------------------------------------------+
 | K23  | Open findings of the containment review      | G1 to G4, H1, H2, H4, V2 to V4, W1 and W3 of     |
-|      |                                              | doc/design_review.rst are open, and the counting |
-|      |                                              | rule that F1 to F7 review is not in this release |
-|      |                                              | (K8). H1 (an upset in a reset synchronizer       |
-|      |                                              | resets the router) and G1 to G4 (VC0 order       |
-|      |                                              | across a link group when a port leaves up        |
-|      |                                              | without its own death) are the largest.          |
+|      |                                              | doc/design_review.rst are open, and the write of |
+|      |                                              | review F3 is not built (K8). H1 (an upset in a   |
+|      |                                              | reset synchronizer resets the router) and G1 to  |
+|      |                                              | G4 (VC0 order across a link group when a port    |
+|      |                                              | leaves up without its own death) are the         |
+|      |                                              | largest.                                         |
 +------+----------------------------------------------+--------------------------------------------------+
 | K24  | Large-build pool credits and escape hold     | large_pool_credits fills a stalled port to 509   |
 |      |                                              | of 512 flits, because 3 pool credits stay with   |
