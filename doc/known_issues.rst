@@ -95,19 +95,16 @@ without failing.
 |      |                                              | epoch preset of fab_update_wrap does), but no    |
 |      |                                              | such test is written.                            |
 +------+----------------------------------------------+--------------------------------------------------+
-| K8   | Truncation over-count after a link death     | The dead side counts every packet in its replay  |
-|      |                                              | buffer as truncated, including packets the peer  |
-|      |                                              | had already received, and LINK_REPLAY_UNKNOWN    |
-|      |                                              | reads 0. A rule that holds them as unknown and   |
-|      |                                              | resolves them by the peer's expected number at   |
-|      |                                              | the retrain was written and reviewed             |
-|      |                                              | (doc/design_review.rst, F1 to F7), but it is not |
-|      |                                              | in this release, because the link changes that   |
-|      |                                              | carried it made a 200-cycle cut of both          |
-|      |                                              | directions end in a retrain with packets lost    |
-|      |                                              | (top_drop_exactly_once). top_death_escape,       |
-|      |                                              | top_group_death, top_group_vc0_order and         |
-|      |                                              | top_peer_restart fail on it.                     |
+| K8   | Replay window of a link that never returns   | The replay-window rule of doc/interface.rst is   |
+|      |                                              | built. The packets of a window whose link stays  |
+|      |                                              | dead for good stay in LINK_REPLAY_UNKNOWN and    |
+|      |                                              | are never counted as truncated, because the      |
+|      |                                              | write that applies the peer's expected number to |
+|      |                                              | them is not built (review F3). The expected      |
+|      |                                              | number is readable (LINK_REPLAY_UNKNOWN bits     |
+|      |                                              | 15:8). A packet that the sender cut itself, with |
+|      |                                              | its end mark at or after the peer's expected     |
+|      |                                              | number, is counted on both sides (review F1b).   |
 +------+----------------------------------------------+--------------------------------------------------+
 | K9   | Use cases 2 and 5 at full length             | The fabric bench runs as one compiled router     |
 |      |                                              | model. In its cut runs (make fabric              |
@@ -127,17 +124,17 @@ without failing.
 |      |                                              | and hmk_link_replay, hmk_tmr_reg and hmk_ecc_reg |
 |      |                                              | have no proof.                                   |
 +------+----------------------------------------------+--------------------------------------------------+
-| K12  | Unprotected link state and uncounted link    | hmk_outq's fix registers, FIFO pointers and      |
-|      | repairs                                      | tags, pulses and pool shares are voted, and      |
-|      |                                              | repairs in the output queues and the small-build |
-|      |                                              | switch core are counted in VOTE_CORRECTED        |
-|      |                                              | (outq_upset, switch_upset, mgmt_repair,          |
-|      |                                              | top_upset_voted_other). The decoded receive      |
-|      |                                              | results of hmk_link are plain flops, its repairs |
-|      |                                              | are not counted, and the flit data in the output |
-|      |                                              | staging FIFO stays uncoded between the output    |
-|      |                                              | check and the link CRC (review H2). The large    |
-|      |                                              | build does not count its switch repairs.         |
+| K12  | Uncoded staging data and uncounted           | The link, output-queue and small-build switch    |
+|      | large-build repairs                          | state is voted and its repairs are counted in    |
+|      |                                              | VOTE_CORRECTED (link_upset_voted, outq_upset,    |
+|      |                                              | switch_upset, mgmt_repair,                       |
+|      |                                              | top_upset_voted_other). The flit data in the     |
+|      |                                              | output staging FIFO stays uncoded between the    |
+|      |                                              | output check and the link CRC (review H2). The   |
+|      |                                              | large build does not count its switch repairs.   |
+|      |                                              | The link's receive and transmit valid registers  |
+|      |                                              | are not voted, and an upset in them loses or     |
+|      |                                              | repeats one word, which the peer's check finds.  |
 +------+----------------------------------------------+--------------------------------------------------+
 | K13  | In-band engine serves one request at a time  | The bring-up time this gives is stated in        |
 |      |                                              | doc/interface.rst as a sum over the routers of   |
@@ -195,11 +192,6 @@ without failing.
 |      |                                              | not drive the paid bit yet. No top-level test    |
 |      |                                              | forces either race.                              |
 +------+----------------------------------------------+--------------------------------------------------+
-| K21  | Escape-VC death case                         | top_death_escape now sets up a VC1 packet held   |
-|      |                                              | open at the router input when its link dies, and |
-|      |                                              | the packet is truncated by its timer. It fails   |
-|      |                                              | only on the counts of K8.                        |
-+------+----------------------------------------------+--------------------------------------------------+
 | K22  | Timer truncation expected at a dead output   | A packet committed to a dropping output now      |
 |      |                                              | drains at once and its rest is dropped there     |
 |      |                                              | (review F4), so the held VC1 packet of           |
@@ -216,8 +208,9 @@ without failing.
 |      |                                              | top_group_vc0_order, against 1,906 and 2,030     |
 |      |                                              | before).                                         |
 +------+----------------------------------------------+--------------------------------------------------+
-| K23  | Open findings of the containment review      | H2, H4 and the counting rule that F1 to F3 and   |
-|      |                                              | F5 to F7 review (K8) are open in                 |
+| K23  | Open findings of the containment review      | H2 (flit data uncoded in the output staging      |
+|      |                                              | FIFO), H4 (large-build groups not forced) and    |
+|      |                                              | the write of review F3 are open in               |
 |      |                                              | doc/design_review.rst.                           |
 +------+----------------------------------------------+--------------------------------------------------+
 | K24  | Large-build pool credits and escape hold     | large_pool_credits fills a stalled port to 509   |
