@@ -17,5 +17,6 @@ module hmk_link_cover (
   link_ecc_corrected:     cover property (@(posedge clk) disable iff (!rst_n) events.ecc_corrected);
   link_ecc_uncorrectable: cover property (@(posedge clk) disable iff (!rst_n) events.ecc_uncorrectable);
   link_protocol_error:    cover property (@(posedge clk) disable iff (!rst_n) events.protocol_error);
+  link_replay_unresolved: cover property (@(posedge clk) disable iff (!rst_n) events.replay_unresolved);
 
 endmodule
