@@ -85,11 +85,11 @@ are listed below. A test named as passing passed on the small build.
 +------+----------------------------------------------+----------+------------------------------------+----------------------------------+
 | R8   | Packet A on input 3, VC2, waits in a         | High     | A packet given VC1 from input VC2  | xbar_hier_escape passes at unit  |
 |      | subswitch buffer for a downstream credit.    |          | or VC3 does not enter a subswitch  | level. The rule was replaced by  |
-|      | Packet B behind it on the same input VC is   |          | buffer that still holds flits of   | buffer claims (C1). At the top   |
-|      | given the escape VC and enters the same      |          | the previous packet of its input   | level large_escape_hold fails    |
-|      | buffer. The escape VC now waits on an        |          | VC.                                | (make large): the escape packet  |
-|      | adaptive channel, and a two-router cycle     |          |                                    | leaves only after the stopped    |
-|      | deadlocks until the timeout fires.           |          |                                    | packet ahead of it moves.        |
+|      | Packet B behind it on the same input VC is   |          | buffer that still holds flits of   | buffer claims (C1), and VC1      |
+|      | given the escape VC and enters the same      |          | the previous packet of its input   | packets from input VC2 or VC3    |
+|      | buffer. The escape VC now waits on an        |          | VC.                                | now use buffer 1. make large     |
+|      | adaptive channel, and a two-router cycle     |          |                                    | last ran before that change,     |
+|      | deadlocks until the timeout fires.           |          |                                    | when large_escape_hold failed.   |
 +------+----------------------------------------------+----------+------------------------------------+----------------------------------+
 | R9   | The flight computer sends VC0 requests       | High     | Path packets are exempt from the   | route_hold passes at unit level. |
 |      | through an edge port. After the flip its own |          | VC0 ingress hold, and the flight   | In the cut fabric run fab_update |
@@ -212,16 +212,15 @@ and given out again, and the large-build VC allocation depth.
 | No.  | Failing case                             | Severity | Fix                              | Status         | Test or run                |
 +======+==========================================+==========+==================================+================+============================+
 | C1   | A large-build escape or control packet   | High     | A head asking for VC0 or VC1,    | Built          | xbar_hier_escape (unit).   |
-|      | shares subswitch buffer 1 with other VC1 |          | falling bulk heads included,     |                | large_escape_hold          |
-|      | traffic of its input. A falling bulk     |          | uses buffer 0 or 1 (changed from |                | (make large).              |
+|      | shares subswitch buffer 1 with other VC1 |          | falling bulk heads included,     |                | large_escape_hold (make    |
+|      | traffic of its input. A falling bulk     |          | uses buffer 0 or 1 (changed from |                | large).                    |
 |      | head waits behind a VC1 arrival in the   |          | its own VC's buffer for R8) and  |                |                            |
 |      | same buffer, so three routers in a ring  |          | is requested only when that      |                |                            |
 |      | each wait on the next and the escape     |          | buffer is empty, holds all 4     |                |                            |
-|      |                                          |          | credits and is not claimed.      |                |                            |
-|      | network deadlocks. Two heads of one      |          | One claim per buffer and port is |                |                            |
-|      | input can also both see buffer 1 empty   |          | granted per cycle, and           |                |                            |
-|      | in one cycle, be granted by two          |          | same-cycle grants are counted.   |                |                            |
-|      | allocators and interleave in one FIFO.   |          |                                  |                |                            |
+|      | network deadlocks. Two heads of one      |          | credits and is not claimed. One  |                |                            |
+|      | input can also both see buffer 1 empty   |          | claim per buffer and port is     |                |                            |
+|      | in one cycle, be granted by two          |          | granted per cycle, and           |                |                            |
+|      | allocators and interleave in one FIFO.   |          | same-cycle grants are counted.   |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
 | C2   | A port dies while its VC2 mirror is full | High     | Once a port is dead, every flit  | Built          | Not yet tested. No         |
 |      | and a subswitch holds flits of a packet  |          | for it passes the subswitch      |                | large-build death test has |
@@ -241,18 +240,17 @@ and given out again, and the large-build VC allocation depth.
 |      |                                          |          | spent.                           |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
 | C4   | Uniform random bulk traffic on the large | High     | None yet. Order within a bulk VC | Open           | large_uniform fails (make  |
-|      | build saturates at about 69% of link     |          | is a FIFO, so the proposed       |                | large): mean 0.722 and     |
-|      | rate in a packet-level model, because    |          | look-past allocation does not    |                | lowest output 0.595 of     |
-|      | heads wait for output VCs and block the  |          | fit the input buffer.            |                | link rate, target 0.80 on  |
-|      | packets behind them.                     |          |                                  |                | every output.              |
+|      | build saturates at about 69% of link     |          | is a FIFO, so the proposed       |                | large, before the handoff  |
+|      | rate in a packet-level model, because    |          | look-past allocation does not    |                | change): mean 0.708 and    |
+|      | heads wait for output VCs and block the  |          | fit the input buffer.            |                | lowest output 0.587 of     |
+|      | packets behind them.                     |          |                                  |                | link rate, target 0.80 on  |
+|      |                                          |          |                                  |                | every output.              |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| C5   | In the large build an output VC passed   | Medium   | Planned: the next-owner slot of  | Open           | After the C8 split a       |
-|      | from one packet to the next leaves its   |          | the small build, with credits    |                | handoff leaves the output  |
-|      | output idle for four cycles. The 31-to-1 |          | assigned to the next owner's     |                | idle five cycles.          |
-|      | VC0 hot spot then runs at 67% with       |          | holder before the tail leaves.   |                | large_hotspot passes with  |
-|      | 8-flit packets.                          |          | The first proposal failed review |                | output utilization 0.626   |
-|      |                                          |          | (V2 to V4 below).                |                | (make large, before the C8 |
-|      |                                          |          |                                  |                | split).                    |
+| C5   | In the large build an output VC passed   | Medium   | The next-owner slot of the small | Built          | xbar_hier_handoff: worst   |
+|      | from one packet to the next leaves its   |          | build, with holder credits       |                | one idle cycle over 94     |
+|      | output idle for four cycles. The 31-to-1 |          | tagged with the owner's input    |                | handoffs (unit level).     |
+|      | VC0 hot spot then runs at 67% with       |          | (V2 to V4 below).                |                | make large has not run on  |
+|      | 8-flit packets.                          |          |                                  |                | it.                        |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
 | C6   | In the small build the re-pick rule      | Medium   | A VC in the pick register is     | Built          | switch_stream, switch_rate |
 |      | needs the second staging register one    |          | picked again whenever its flit   |                | and switch_handoff pass.   |
@@ -293,10 +291,8 @@ A counting rule for packets in the replay buffer at a link death, the VC0
 rule across a link group, the table of control state groups, the retimed VC
 allocation of the small build and the output-stage split and next-owner
 proposal of the large build were reviewed from the requirements and the
-documents only, before their RTL was landed. The counting rule (rows F) is
-not in this release, because the link changes that carried it made a
-200-cycle cut of both directions end in a retrain (K8). The cases below were
-shown to fail against the documents. The cases
+documents only, before their RTL was landed. The cases below were shown to
+fail against the documents. The cases
 worked that did not fail were link drops shorter than the death time,
 one-way deaths whichever side learns first, the wrap of the expected number
 with a 128-word window, late ACKs during training, cuts in both directions, a
@@ -309,114 +305,123 @@ in the retimed VC allocation.
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
 | No.  | Failing case                             | Severity | Fix                              | Status         | Test or run                |
 +======+==========================================+==========+==================================+================+============================+
-| F1   | Packet P is sent as words 100 to 103 and | High     | The sender counts only packets   | Fix written,   | link_death_split (not in   |
-|      | both directions are cut after word 101   |          | whose head or single word lies   | not in this    | this release)              |
-|      | reaches the peer, so the peer's expected |          | at or after e. A packet whose    | release        |                            |
+| F1   | Packet P is sent as words 100 to 103 and | High     | The sender counts only packets   | Built          | link_death_split;          |
+|      | both directions are cut after word 101   |          | whose head or single word lies   |                | top_death_escape (see      |
+|      | reaches the peer, so the peer's expected |          | at or after e. A packet whose    |                | dv/known_issues.txt)       |
 |      | number e is 102. The peer closes P in    |          | head is before e is open at the  |                |                            |
 |      | IN_LINK_CLOSE and the sender counts P    |          | peer and is counted by its       |                |                            |
 |      | again, because P has words at or after   |          | close. LINK_REPLAY_UNKNOWN       |                |                            |
 |      | e.                                       |          | counts heads and single words    |                |                            |
 |      |                                          |          | only.                            |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| F1b  | A packet that the sender truncated       | Low      | Stated as the only double count  | Open           | None                       |
+| F1b  | A packet that the sender truncated       | Low      | Stated as the only double count  | Stated         | Text                       |
 |      | itself, with its end mark at or after e, |          | the rule allows.                 |                |                            |
 |      | is also closed by the peer.              |          |                                  |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| F2   | A port restart at the peer sends INIT    | High     | A port restart keeps the         | Open           | top_peer_restart fails on  |
-|      | with kept 0, so the sender counts        |          | receiver's expected number and   |                | it                         |
+| F2   | A port restart at the peer sends INIT    | High     | A port restart keeps the         | Built          | link_peer_core_reset,      |
+|      | with kept 0, so the sender counts        |          | receiver's expected number and   |                | top_peer_restart           |
 |      | packets that the peer had already        |          | sends kept 1. After a core reset |                |                            |
 |      | delivered or flushed.                    |          | of the peer, the unresolved      |                |                            |
 |      |                                          |          | packets go to a separate         |                |                            |
 |      |                                          |          | counter, never to                |                |                            |
-|      |                                          |          | LINK_REPLAY_TRUNCATED.           |                |                            |
+|      |                                          |          | LINK_REPLAY_TRUNCATED. The       |                |                            |
+|      |                                          |          | separate counter is              |                |                            |
+|      |                                          |          | LINK_REPLAY_UNRESOLVED (0x7C).   |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| F3   | Both directions of a link are cut for    | High     | The dead side keeps its expected | Open           | None                       |
+| F3   | Both directions of a link are cut for    | High     | The dead side keeps its expected | Partly built   | mgmt_port                  |
 |      | good with unacknowledged packets in the  |          | number readable, and writing it  |                |                            |
 |      | replay buffer. The packets stay in       |          | into the sender's port applies   |                |                            |
-|      | LINK_REPLAY_UNKNOWN as a level and are   |          | the retrain rule.                |                |                            |
-|      | never counted, although use case 3       |          |                                  |                |                            |
-|      | requires every committed packet to be    |          |                                  |                |                            |
-|      | truncated and counted.                   |          |                                  |                |                            |
+|      | LINK_REPLAY_UNKNOWN as a level and are   |          | the retrain rule. The expected   |                |                            |
+|      | never counted, although use case 3       |          | number reads in bits 15:8 of     |                |                            |
+|      | requires every committed packet to be    |          | LINK_REPLAY_UNKNOWN. The write   |                |                            |
+|      | truncated and counted.                   |          | that applies it is not built.    |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| F4   | A packet routed to a port in the 16      | High     | One rule: after the death        | Open           | top_group_death shows four |
-|      | cycles between its death decision and    |          | decision the dead output drops   |                | packets lost uncounted     |
-|      | its mask is dropped at the output        |          | every flit at once without a     |                | (K23)                      |
+| F4   | A packet routed to a port in the 16      | High     | One rule: after the death        | Built          | outq_dead_drop,            |
+|      | cycles between its death decision and    |          | decision the dead output drops   |                | fault_no_port,             |
+|      | its mask is dropped at the output        |          | every flit at once without a     |                | top_group_death            |
 |      | uncounted, while the link-group section  |          | credit and counts each packet    |                |                            |
-|      | says it is truncated by its packet       |          | whose head it drops.             |                |                            |
-|      | timer, which stalls the input's VC0      |          |                                  |                |                            |
-|      | queue for up to 2,110 cycles and counts  |          |                                  |                |                            |
+|      | says it is truncated by its packet       |          | whose head it drops. The count   |                |                            |
+|      | timer, which stalls the input's VC0      |          | is DROP_NO_PORT of the dropping  |                |                            |
+|      | queue for up to 2,110 cycles and counts  |          | port.                            |                |                            |
 |      | it twice.                                |          |                                  |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| F5   | Logical addressing, Link groups and      | Low      | Point the three sections at the  | Open           | Text                       |
+| F5   | Logical addressing, Link groups and      | Low      | Point the three sections at the  | Fixed          | Text                       |
 |      | Epochs and the VC0 hold still say the    |          | one rule.                        |                |                            |
 |      | replay buffer is discarded and counted   |          |                                  |                |                            |
 |      | at once at a death.                      |          |                                  |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| F6   | A peer INIT arrives while the death walk | Medium   | A peer INIT that arrives during  | Fix written,   | link_death_quick_init (not |
-|      | is still counting the replay buffer, and |          | the death walk is applied when   | not in this    | in this release)           |
-|      | new words from e would overwrite slots   |          | the walk ends, and the side goes | release        |                            |
+| F6   | A peer INIT arrives while the death walk | Medium   | A peer INIT that arrives during  | Built          | link_death_quick_init      |
+|      | is still counting the replay buffer, and |          | the death walk is applied when   |                |                            |
+|      | new words from e would overwrite slots   |          | the walk ends, and the side goes |                |                            |
 |      | that the walk has not yet read.          |          | up only after the resolution     |                |                            |
 |      |                                          |          | walk.                            |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| F6b  | The same order is not stated for a       | Medium   | Go up only after the walk in     | Open           | None                       |
-|      | retrain that loses state without a       |          | every bring-up that loses state. |                |                            |
+| F6b  | The same order is not stated for a       | Medium   | Go up only after the walk in     | Built          | link_peer_core_reset and   |
+|      | retrain that loses state without a       |          | every bring-up that loses state. |                | the link_restart tests     |
 |      | death.                                   |          |                                  |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| F7   | With the timer compare one cycle early,  | Low      | State the legal range of         | Open           | None                       |
-|      | HEARTBEAT_PERIOD of 0 or 1 leaves no     |          | HEARTBEAT_PERIOD.                |                |                            |
-|      | cycle for data.                          |          |                                  |                |                            |
+| F7   | With the timer compare one cycle early,  | Low      | State the legal range of         | Stated         | Text                       |
+|      | HEARTBEAT_PERIOD of 0 or 1 leaves no     |          | HEARTBEAT_PERIOD. The legal      |                |                            |
+|      | cycle for data.                          |          | range is 16 to 255.              |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| G1   | A port leaves UP without its own death   | High     | Close the group whenever its VC0 | Open           | None                       |
-|      | (peer restart, one-way failure seen only |          | choice changes for a reason      |                |                            |
+| G1   | A port leaves UP without its own death   | High     | Close the group whenever its VC0 | Built          | fault_group_close,         |
+|      | (peer restart, one-way failure seen only |          | choice changes for a reason      |                | top_group_enable           |
 |      | by the peer, PORT_ENABLE change) and is  |          | other than a death.              |                |                            |
 |      | never masked, so VC0 returns to it       |          |                                  |                |                            |
 |      | without the close and overtakes older    |          |                                  |                |                            |
 |      | packets still queued at the neighbour.   |          |                                  |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| G2   | The two opening rules of the documents   | High     | One rule that also waits until   | Open           | None                       |
+| G2   | The two opening rules of the documents   | High     | One rule that also waits until   | Built          | fault_group_claim          |
 |      | differ. With credits alone, a group      |          | no route record, owner or next   |                |                            |
 |      | opens while a next owner waits behind a  |          | owner holds a VC0 output of the  |                |                            |
 |      | trickling owner on the substitute, and   |          | group.                           |                |                            |
 |      | the flow's second packet overtakes its   |          |                                  |                |                            |
 |      | first.                                   |          |                                  |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| G3   | Path-addressed VC0 requests through a    | High     | Snapshot at the close and wait   | Open           | None                       |
+| G3   | Path-addressed VC0 requests through a    | High     | Snapshot at the close and wait   | Built          | fault_group_path           |
 |      | group port keep it from ever showing 8   |          | only for the VC0 credits         |                |                            |
 |      | quiet cycles, so the group stays closed  |          | outstanding then.                |                |                            |
 |      | and its held heads are never timed out   |          |                                  |                |                            |
 |      | or counted.                              |          |                                  |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| G4   | After a one-way death toward the router, | High     | The receiving router holds the   | Open           | None                       |
-|      | the first packet on the substitute       |          | group's VC0 on its other ports   |                |                            |
+| G4   | After a one-way death toward the router, | High     | The receiving router holds the   | Built          | fault_inflow,              |
+|      | the first packet on the substitute       |          | group's VC0 on its other ports   |                | top_group_oneway           |
 |      | trails the last one on the dead link by  |          | until the packets received on    |                |                            |
 |      | about 25 cycles, so ordinary contention  |          | the failed port have left.       |                |                            |
 |      | at the neighbour reorders VC0 (K6 is     |          |                                  |                |                            |
 |      | common, not rare).                       |          |                                  |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| H1   | One upset in a reset synchronizer flop   | High     | Triplicated synchronizers with a | Open           | None                       |
-|      | resets the whole router, drops every     |          | voted output and a two-cycle     |                |                            |
-|      | buffer and clears the counters, so the   |          | filter.                          |                |                            |
-|      | losses are counted nowhere.              |          |                                  |                |                            |
+| H1   | One upset in a reset synchronizer flop   | High     | Triplicated synchronizers with a | Built          | prim_rst_sync,             |
+|      | resets the whole router, drops every     |          | voted output and a two-cycle     |                | top_upset_reset_sync       |
+|      | buffer and clears the counters, so the   |          | filter. Reset now takes effect   |                |                            |
+|      | losses are counted nowhere.              |          | three cycles after the pin       |                |                            |
+|      |                                          |          | falls.                           |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| H2   | A flit bit flipped in the hmk_outq       | High     | Vote the output-queue control    | Partly built   | outq_upset. The link       |
-|      | staging FIFO leaves with a good CRC, and |          | and the link's receive results.  |                | receive results and the    |
-|      | a flipped decoded ACK stalls a link      |          | The flit data in the staging     |                | staging FIFO data are      |
-|      | without a death.                         |          | FIFO stays uncoded between the   |                | open.                      |
-|      |                                          |          | output check and the CRC.        |                |                            |
+| H2   | A flit bit flipped in the hmk_outq       | High     | Vote the output-queue control    | Partly built   | link_upset_voted,          |
+|      | staging FIFO leaves with a good CRC, and |          | and the link's receive results.  |                | outq_upset                 |
+|      | a flipped decoded ACK stalls a link      |          | The flit data in the staging     |                |                            |
+|      | without a death.                         |          | FIFO stays uncoded between the   |                |                            |
+|      |                                          |          | output check and the CRC. The    |                |                            |
+|      |                                          |          | link receive results are voted.  |                |                            |
+|      |                                          |          | The flit data in the staging     |                |                            |
+|      |                                          |          | FIFO is still uncoded.           |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| H3   | The sections and the register map        | Medium   | One protection per group, and    | Partly built   | mgmt_repair and            |
+| H3   | The sections and the register map        | Medium   | One protection per group, and    | Built          | link_upset_voted,          |
 |      | disagreed on which state is voted and    |          | every repair counted in          |                | top_upset_voted_other      |
-|      | which repairs VOTE_CORRECTED counts.     |          | VOTE_CORRECTED.                  |                | pass. Link repairs are not |
-|      |                                          |          |                                  |                | counted (K12).             |
+|      | which repairs VOTE_CORRECTED counts.     |          | VOTE_CORRECTED. Link repairs are |                |                            |
+|      |                                          |          | counted.                         |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| H4   | The large-build groups (allocation       | Medium   | Rows and force paths added. The  | Built, not     | None. No forced upset in   |
-|      | records, subswitch credits and pointers, |          | subswitch report registers were  | tested         | the large build.           |
+| H4   | The large-build groups (allocation       | Medium   | Rows and force paths added. The  | Partly built   | None                       |
+|      | records, subswitch credits and pointers, |          | subswitch report registers were  |                |                            |
 |      | holders, column control, age fields) are |          | plain flops and are now voted.   |                |                            |
-|      | missing from the state-group table.      |          |                                  |                |                            |
+|      | missing from the state-group table.      |          | The rows are added and the       |                |                            |
+|      |                                          |          | subswitch report registers are   |                |                            |
+|      |                                          |          | voted. No upset is forced in the |                |                            |
+|      |                                          |          | large build.                     |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| H5   | One flip in the cost order matrix can    | Low      | Reduce the best vector by a      | Pick built, no | None                       |
-|      | make two ports best, and an encoder that |          | fixed-priority pick before       | assertion      |                            |
-|      | assumes one-hot gives a port outside the |          | encoding, and assert one-hot in  |                |                            |
+| H5   | One flip in the cost order matrix can    | Low      | Reduce the best vector by a      | Built          | Route checker              |
+|      | make two ports best, and an encoder that |          | fixed-priority pick before       |                | (best_onehot,              |
+|      | assumes one-hot gives a port outside the |          | encoding, and assert one-hot in  |                | best_in_set), route tests  |
 |      | candidate set.                           |          | the checker.                     |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
 | V1   | After the large-build output-stage       | Medium   | Drive coming from the column     | Partly built   | large_vc0_load (make       |
@@ -424,40 +429,43 @@ in the retimed VC allocation.
 |      | 8-flit VC0 tails leaves at 59 cycles     |          | adds no cycle, and land the      |                |                            |
 |      | (limit 60).                              |          | next-owner handoff.              |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| V2   | In the proposed large-build next-owner   | High     | Holder credits carry the input   | Built          | xbar_hier_next_row and     |
-|      | handoff, a next owner in the owner's row |          | of the packet served, and only   |                | xbar_hier_handoff; both    |
-|      | spends the owner's credits, interleaving |          | that input spends them.          |                | fail with the tag check    |
-|      | the two packets.                         |          |                                  |                | removed (one-off run).     |
+| V2   | In the proposed large-build next-owner   | High     | Holder credits carry the input   | Built          | xbar_hier_next_row,        |
+|      | handoff, a next owner in the owner's row |          | of the packet served, and only   |                | xbar_hier_handoff          |
+|      | spends the owner's credits, interleaving |          | that input spends them.          |                |                            |
+|      | the two packets.                         |          |                                  |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| V3   | A next owner aborted after it launched   | High     | An abort reaches the allocator   | Built          | xbar_hier_next_abort (a    |
-|      | flits leaves them stranded in its        |          | only while its input VC's record |                | next owner dropped before  |
-|      | subswitch buffer.                        |          | is allocated, which is before    |                | launch, credits return).   |
-|      |                                          |          | the head leaves, so an abort of  |                | The masking in             |
-|      |                                          |          | the packet behind leaves the     |                | hmk_switch_large has no    |
-|      |                                          |          | owner and next owner alone.      |                | test.                      |
+| V3   | A next owner aborted after it launched   | High     | An abort reaches the allocator   | Built          | xbar_hier_next_abort       |
+|      | flits leaves them stranded in its        |          | only while its input VC's record |                |                            |
+|      | subswitch buffer.                        |          | is allocated, which is before    |                |                            |
+|      |                                          |          | the head leaves, so an abort of  |                |                            |
+|      |                                          |          | the packet behind leaves the     |                |                            |
+|      |                                          |          | owner and next owner alone. The  |                |                            |
+|      |                                          |          | abort masking in                 |                |                            |
+|      |                                          |          | hmk_switch_large has no test of  |                |                            |
+|      |                                          |          | its own.                         |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| V4   | On a dead port, a next owner's single    | High     | The free pass applies to the     | Built          | xbar_hier_next_dead; it    |
-|      | flit passes without a credit and         |          | owner only, and the column stage |                | fails with the owner check |
-|      | releases the owner's VC.                 |          | takes a flit only from the       |                | of the free pass removed   |
-|      |                                          |          | owner's row.                     |                | (one-off run).             |
+| V4   | On a dead port, a next owner's single    | High     | The free pass applies to the     | Built          | xbar_hier_next_dead        |
+|      | flit passes without a credit and         |          | owner only, and the column stage |                |                            |
+|      | releases the owner's VC.                 |          | takes a flit only from the       |                |                            |
+|      |                                          |          | owner's row.                     |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| W1   | In the retimed VC allocation, a route    | High     | Write the record from the        | Open           | None                       |
-|      | change in the grant cycle leaves the     |          | granted request.                 |                |                            |
-|      | allocation record with a VC of the wrong |          |                                  |                |                            |
-|      | port, and a later abort frees another    |          |                                  |                |                            |
-|      | packet's VC.                             |          |                                  |                |                            |
+| W1   | In the retimed VC allocation, a route    | High     | Write the record from the        | Text fixed     | switch_reroute             |
+|      | change in the grant cycle leaves the     |          | granted request. The RTL already |                |                            |
+|      | allocation record with a VC of the wrong |          | wrote the record from the        |                |                            |
+|      | port, and a later abort frees another    |          | granted request, so the fault    |                |                            |
+|      | packet's VC.                             |          | was in the text.                 |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| W2   | The registered free and open VC masks of | Low      | Add the row.                     | Open           | None                       |
+| W2   | The registered free and open VC masks of | Low      | Add the row.                     | Row added      | Text                       |
 |      | the small build are missing from the     |          |                                  |                |                            |
 |      | state-group table.                       |          |                                  |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| W3   | An extra pick made while staging is      | Medium   | Take the end mark from the       | Open           | switch_stream              |
-|      | empty does not know whether the arriving |          | staging register at the output   |                |                            |
-|      | flit ends the packet, so a body flit     |          | stage, and assert that a release |                |                            |
+| W3   | An extra pick made while staging is      | Medium   | Take the end mark from the       | Built          | switch_stream,             |
+|      | empty does not know whether the arriving |          | staging register at the output   |                | switch_reroute, switch     |
+|      | flit ends the packet, so a body flit     |          | stage, and assert that a release |                | checker                    |
 |      | taken as the end would release the VC    |          | comes only with an end flit.     |                |                            |
 |      | mid-packet.                              |          |                                  |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| W4   | The text says no further pick is made    | Low      | Say no further extra pick.       | Open           | Text                       |
+| W4   | The text says no further pick is made    | Low      | Say no further extra pick.       | Text fixed     | Text                       |
 |      | until the VC moves, which would leave    |          |                                  |                |                            |
 |      | the VC with no pick that can move it.    |          |                                  |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
