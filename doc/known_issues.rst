@@ -119,10 +119,10 @@ without failing.
 | K10  | Coverage target not in CI, formal gaps       | make coverage is not written yet. make formal    |
 |      |                                              | runs in CI, but the SEC-DED proof at the flit    |
 |      |                                              | width was undecided within 400 s and is proved   |
-|      |                                              | at 9 and 11 bits only, the VC allocator and      |
-|      |                                              | credit assigner proofs are bounded at 12 cycles, |
-|      |                                              | and hmk_link_replay, hmk_tmr_reg and hmk_ecc_reg |
-|      |                                              | have no proof.                                   |
+|      |                                              | at 9 and 11 bits only, the VC allocator proof is |
+|      |                                              | bounded at 12 cycles and the credit assigner     |
+|      |                                              | proof at 15, and hmk_link_replay, hmk_tmr_reg    |
+|      |                                              | and hmk_ecc_reg have no proof.                   |
 +------+----------------------------------------------+--------------------------------------------------+
 | K12  | Uncoded staging data and uncounted           | The link, output-queue and small-build switch    |
 |      | large-build repairs                          | state is voted and its repairs are counted in    |

@@ -770,69 +770,88 @@ listed below. "Unbounded" means that abc pdr found an inductive invariant, so
 the property holds in every reachable state. A bounded proof holds for every
 input sequence of the stated number of cycles after reset.
 
-+---------------------+----------------------------------+-------------------+---------------------------------------------------+
-| Task                | RTL read                         | Size and bound    | Properties                                        |
-+=====================+==================================+===================+===================================================+
-| hmk_fifo_depth4,    | rtl/prim/hmk_fifo.sv             | 3-bit words,      | The head equals the oldest word pushed and not    |
-| hmk_fifo_depth3     |                                  | depth 4 and 3,    | popped, so nothing is lost, duplicated or         |
-|                     |                                  | unbounded         | reordered. count equals the words held, empty and |
-|                     |                                  |                   | full are exact. A push into a full FIFO with a    |
-|                     |                                  |                   | pop is taken.                                     |
-+---------------------+----------------------------------+-------------------+---------------------------------------------------+
-| hmk_rr_arb_n4,      | rtl/prim/hmk_rr_arb.sv           | 4 and 5           | At most one grant, only to a requester, and one   |
-| hmk_rr_arb_n5       |                                  | requesters,       | whenever any request is up. A held request is     |
-|                     |                                  | unbounded         | passed over by at most N-1 advancing grants.      |
-+---------------------+----------------------------------+-------------------+---------------------------------------------------+
-| hmk_age_arb_n4,     | rtl/prim/hmk_age_arb.sv          | 4 and 6           | Grant rules as above. No requester is granted     |
-| hmk_age_arb_n6      |                                  | requesters,       | while a requester that arrived in an earlier      |
-|                     |                                  | unbounded         | cycle is requesting.                              |
-+---------------------+----------------------------------+-------------------+---------------------------------------------------+
-| hmk_secded_pointer  | rtl/hmk_pkg.sv,                  | 9 data bits (free | No flip gives a zero syndrome and no flag. Any    |
-|                     | rtl/prim/hmk_secded_enc.sv,      | list), 11 bits    | single flip of data or check bits is flagged as   |
-|                     | rtl/prim/hmk_secded_dec.sv       | (next pointer)    | single and corrected. Any double flip is flagged  |
-|                     |                                  | for the prefix,   | as double only. The code is linear, and the       |
-|                     |                                  | combinational     | 11-bit code of a zero-extended 9-bit word equals  |
-|                     |                                  |                   | its 9-bit code.                                   |
-+---------------------+----------------------------------+-------------------+---------------------------------------------------+
-| hmk_inbuf_alloc     | rtl/hmk_pkg.sv,                  | 4 slots,          | A slot offered is never one the buffer holds.     |
-|                     | rtl/prim/hmk_secded_enc.sv,      | unbounded         | ready is low while every slot is held, and high   |
-|                     | rtl/prim/hmk_secded_dec.sv,      |                   | when a slot is free and four cycles have passed   |
-|                     | rtl/prim/hmk_tmr_reg.sv,         |                   | since the last take, release, flush or reset.     |
-|                     | rtl/prim/hmk_ram_1r1w.sv,        |                   | No correction, error or vote mismatch is          |
-|                     | rtl/inbuf/hmk_inbuf_alloc.sv     |                   | reported without an upset.                        |
-+---------------------+----------------------------------+-------------------+---------------------------------------------------+
-| hmk_vcalloc         | rtl/hmk_pkg.sv,                  | 2 inputs (8       | A grant goes to a requester, within its VC mask,  |
-|                     | rtl/prim/hmk_tmr_reg.sv,         | requesters),      | one per output VC per cycle. An adaptive head is  |
-|                     | rtl/switch/hmk_vcalloc.sv        | bounded, 12       | granted only a VC that is not busy, a busy VC     |
-|                     |                                  | cycles            | only into an empty next-owner slot, and a free VC |
-|                     |                                  |                   | only while available is set. Each VC has at most  |
-|                     |                                  |                   | an owner and a different next owner, and no       |
-|                     |                                  |                   | requester holds two VCs. The owner stays until    |
-|                     |                                  |                   | a release of its VC or its own abort, the next    |
-|                     |                                  |                   | owner takes over in the cycle after the release,  |
-|                     |                                  |                   | and no owner or next owner appears without a      |
-|                     |                                  |                   | grant of that VC in the cycle before.             |
-+---------------------+----------------------------------+-------------------+---------------------------------------------------+
-| hmk_credit_assign   | rtl/hmk_pkg.sv (HMK_LARGE),      | 2 rows, 4 credits | A credit is drawn only while available is set for |
-|                     | rtl/prim/hmk_tmr_reg.sv,         | per holder,       | its VC. Credits go to one row per VC per cycle,   |
-|                     | rtl/prim/hmk_rr_arb.sv,          | bounded, 12       | only to the owner row of a VC busy in the cycle   |
-|                     | rtl/switch/hmk_credit_assign.sv  | cycles            | before. A holder never holds more than 4. Credits |
-|                     |                                  |                   | drawn plus credits returned less credits assigned |
-|                     |                                  |                   | stay between 0 and 8 per VC, so no credit is      |
-|                     |                                  |                   | assigned twice or without being drawn.            |
-+---------------------+----------------------------------+-------------------+---------------------------------------------------+
++-------------------------+----------------------------------+-------------------+---------------------------------------------------+
+| Task                    | RTL read                         | Size and bound    | Properties                                        |
++=========================+==================================+===================+===================================================+
+| hmk_fifo_depth4,        | rtl/prim/hmk_fifo.sv             | 3-bit words,      | The head equals the oldest word pushed and not    |
+| hmk_fifo_depth3         |                                  | depth 4 and 3,    | popped, so nothing is lost, duplicated or         |
+|                         |                                  | unbounded         | reordered. count equals the words held, empty and |
+|                         |                                  |                   | full are exact. A push into a full FIFO with a    |
+|                         |                                  |                   | pop is taken.                                     |
++-------------------------+----------------------------------+-------------------+---------------------------------------------------+
+| hmk_rr_arb_n4,          | rtl/prim/hmk_rr_arb.sv           | 4 and 5           | At most one grant, only to a requester, and one   |
+| hmk_rr_arb_n5           |                                  | requesters,       | whenever any request is up. A held request is     |
+|                         |                                  | unbounded         | passed over by at most N-1 advancing grants.      |
++-------------------------+----------------------------------+-------------------+---------------------------------------------------+
+| hmk_age_arb_n4,         | rtl/prim/hmk_age_arb.sv          | 4 and 6           | Grant rules as above. No requester is granted     |
+| hmk_age_arb_n6          |                                  | requesters,       | while a requester that arrived in an earlier      |
+|                         |                                  | unbounded         | cycle is requesting.                              |
++-------------------------+----------------------------------+-------------------+---------------------------------------------------+
+| hmk_secded_pointer      | rtl/hmk_pkg.sv,                  | 9 data bits (free | No flip gives a zero syndrome and no flag. Any    |
+|                         | rtl/prim/hmk_secded_enc.sv,      | list), 11 bits    | single flip of data or check bits is flagged as   |
+|                         | rtl/prim/hmk_secded_dec.sv       | (next pointer)    | single and corrected. Any double flip is flagged  |
+|                         |                                  | for the prefix,   | as double only. The code is linear, and the       |
+|                         |                                  | combinational     | 11-bit code of a zero-extended 9-bit word equals  |
+|                         |                                  |                   | its 9-bit code.                                   |
++-------------------------+----------------------------------+-------------------+---------------------------------------------------+
+| hmk_inbuf_alloc         | rtl/hmk_pkg.sv,                  | 4 slots,          | A slot offered is never one the buffer holds.     |
+|                         | rtl/prim/hmk_secded_enc.sv,      | unbounded         | ready is low while every slot is held, and high   |
+|                         | rtl/prim/hmk_secded_dec.sv,      |                   | when a slot is free and four cycles have passed   |
+|                         | rtl/prim/hmk_tmr_reg.sv,         |                   | since the last take, release, flush or reset.     |
+|                         | rtl/prim/hmk_ram_1r1w.sv,        |                   | No correction, error or vote mismatch is          |
+|                         | rtl/inbuf/hmk_inbuf_alloc.sv     |                   | reported without an upset.                        |
++-------------------------+----------------------------------+-------------------+---------------------------------------------------+
+| hmk_vcalloc             | rtl/hmk_pkg.sv,                  | 2 inputs (8       | A grant goes to a requester, within its VC mask,  |
+|                         | rtl/prim/hmk_tmr_reg.sv,         | requesters),      | one per output VC per cycle. An adaptive head is  |
+|                         | rtl/switch/hmk_vcalloc.sv        | bounded, 12       | granted only a VC that is not busy, a busy VC     |
+|                         |                                  | cycles            | only into an empty next-owner slot, and a free VC |
+|                         |                                  |                   | only while available is set. Each VC has at most  |
+|                         |                                  |                   | an owner and a different next owner, and no       |
+|                         |                                  |                   | requester holds two VCs. The owner stays until    |
+|                         |                                  |                   | a release of its VC or its own abort, the next    |
+|                         |                                  |                   | owner takes over in the cycle after the release,  |
+|                         |                                  |                   | and no owner or next owner appears without a      |
+|                         |                                  |                   | grant of that VC in the cycle before.             |
++-------------------------+----------------------------------+-------------------+---------------------------------------------------+
+| hmk_credit_assign_bmc,  | rtl/hmk_pkg.sv (HMK_LARGE),      | 2 rows (input     | A credit is drawn only while available is set for |
+| hmk_credit_assign_cover | rtl/prim/hmk_tmr_reg.sv,         | ports 0 to 15), 4 | its VC, and only while the assigner holds no      |
+|                         | rtl/prim/hmk_rr_arb.sv,          | VCs, 4 credits    | returned credit of that VC. Credits go to one     |
+|                         | rtl/switch/hmk_credit_assign.sv  | per holder,       | holder per VC per cycle, with the row and tag of  |
+|                         |                                  | bounded, 15       | the packet served in the cycle before (the owner  |
+|                         |                                  | cycles            | until its tail has passed the subswitch, then the |
+|                         |                                  |                   | next owner). Credits drawn and returned less      |
+|                         |                                  |                   | credits assigned stay between 0 and 8 per VC, and |
+|                         |                                  |                   | banked is set exactly when that count is not 0,   |
+|                         |                                  |                   | so every credit is in one holder, on a wire or at |
+|                         |                                  |                   | the assigner. A holder never holds more than 4,   |
+|                         |                                  |                   | and a holder with credits of a packet no longer   |
+|                         |                                  |                   | served gets its recall in the next cycle.         |
++-------------------------+----------------------------------+-------------------+---------------------------------------------------+
 
 The legal use assumed is the following. The FIFO is not popped when empty and
 not pushed when full without a pop. The allocator is taken only while ready,
 released only for slots the buffer holds, and neither is done during a flush.
 A VC allocator requester asks with a non-zero VC mask and only while it holds
-no VC, and only a busy VC is released. For the credit assigner, an output VC
-keeps its owner row while busy and is idle for a cycle between owners. The
-wrapper models the subswitch holders as the architecture document describes
-them: a credit can be used in the cycle it arrives, spends and tails are
-reported a cycle after the grant, a recall returns everything held in the
-next cycle, and the head of a new owner reaches the subswitch two cycles
-after the assigner sees the owner. The hmk_inbuf_alloc, hmk_vcalloc and
+no VC, and only a busy VC is released.
+
+For the credit assigner, the wrapper keeps the owner and next owner of each
+output VC as hmk_vcalloc does. Only VC0 and VC1 take a next owner, and a
+second packet of the owner's input port takes the slot only after the
+owner's tail has passed the subswitch, because of the buffer claim. The
+column releases the owner two cycles or more after its tail has passed the
+subswitch, and the next owner is the owner in the following cycle. An abort
+names a packet that has launched no flit. The wrapper models the holders as
+the architecture document describes them: a credit can be used in the cycle
+it arrives, a credit under recall cannot, spends and tails are reported a
+cycle after the grant, and a recall returns everything held before it. A flit
+passes only for the owner or next owner, on a credit tagged with its input,
+or without a credit as the owner on a dead port, and each subswitch output
+passes one flit per cycle. Within the same 15 cycles the cover task must
+reach a release while a next owner waits and the assigner holds returned
+credits, a recall and a credit of the next packet at one holder, an abort of
+a next owner whose holder has credits, and the tail of a next owner passing
+the subswitch.
+The hmk_inbuf_alloc, hmk_vcalloc and
 hmk_credit_assign proofs must be rerun after any change of the files they
 read.
 
@@ -882,33 +901,41 @@ Each proof was run against a copy of its unit with one line changed, and
 against a wrong property, outside the repository. Every run below failed, as
 it must.
 
-+---------------------+------------------------------------------------------------+----------------------+
-| Task                | Change                                                     | Failing property     |
-+=====================+============================================================+======================+
-| hmk_fifo_depth4     | A push into a full FIFO with a pop is dropped              | Head equals oldest   |
-+---------------------+------------------------------------------------------------+----------------------+
-| hmk_fifo_depth4     | Property compares the head with the second word            | Head equals oldest   |
-+---------------------+------------------------------------------------------------+----------------------+
-| hmk_fifo_depth3     | Pointers wrap one entry early                              | Head equals oldest   |
-+---------------------+------------------------------------------------------------+----------------------+
-| hmk_rr_arb_n5       | Pointer stays on the winner                                | Wait bound           |
-+---------------------+------------------------------------------------------------+----------------------+
-| hmk_rr_arb_n4       | Requester at the pointer excluded from the upper search    | Wait bound           |
-+---------------------+------------------------------------------------------------+----------------------+
-| hmk_age_arb_n4      | An arrival makes the requester older, not younger          | Age order            |
-+---------------------+------------------------------------------------------------+----------------------+
-| hmk_inbuf_alloc     | Free list written whenever no recycle happens (the line of | Slot not held        |
-|                     | mutant M007)                                               |                      |
-+---------------------+------------------------------------------------------------+----------------------+
-| hmk_inbuf_alloc     | Last fresh slot never handed out                           | Free slot offered    |
-+---------------------+------------------------------------------------------------+----------------------+
-| hmk_vcalloc         | Open mask ignores a full next-owner slot                   | Busy VC granted only |
-|                     |                                                            | into an empty slot   |
-+---------------------+------------------------------------------------------------+----------------------+
-| hmk_credit_assign   | A fifth credit assigned to a holder that has four          | Holder size          |
-+---------------------+------------------------------------------------------------+----------------------+
-| hmk_credit_assign   | Returned credits never leave the assigner's bank           | Credits kept         |
-+---------------------+------------------------------------------------------------+----------------------+
++-------------------------+------------------------------------------------------------+----------------------+
+| Task                    | Change                                                     | Failing property     |
++=========================+============================================================+======================+
+| hmk_fifo_depth4         | A push into a full FIFO with a pop is dropped              | Head equals oldest   |
++-------------------------+------------------------------------------------------------+----------------------+
+| hmk_fifo_depth4         | Property compares the head with the second word            | Head equals oldest   |
++-------------------------+------------------------------------------------------------+----------------------+
+| hmk_fifo_depth3         | Pointers wrap one entry early                              | Head equals oldest   |
++-------------------------+------------------------------------------------------------+----------------------+
+| hmk_rr_arb_n5           | Pointer stays on the winner                                | Wait bound           |
++-------------------------+------------------------------------------------------------+----------------------+
+| hmk_rr_arb_n4           | Requester at the pointer excluded from the upper search    | Wait bound           |
++-------------------------+------------------------------------------------------------+----------------------+
+| hmk_age_arb_n4          | An arrival makes the requester older, not younger          | Age order            |
++-------------------------+------------------------------------------------------------+----------------------+
+| hmk_inbuf_alloc         | Free list written whenever no recycle happens (the line of | Slot not held        |
+|                         | mutant M007)                                               |                      |
++-------------------------+------------------------------------------------------------+----------------------+
+| hmk_inbuf_alloc         | Last fresh slot never handed out                           | Free slot offered    |
++-------------------------+------------------------------------------------------------+----------------------+
+| hmk_vcalloc             | Open mask ignores a full next-owner slot                   | Busy VC granted only |
+|                         |                                                            | into an empty slot   |
++-------------------------+------------------------------------------------------------+----------------------+
+| hmk_credit_assign_bmc   | The next owner is served under the owner's port            | Tagged for the       |
+|                         |                                                            | packet served        |
++-------------------------+------------------------------------------------------------+----------------------+
+| hmk_credit_assign_bmc   | The bank is not lowered when a returned credit is          | Credits kept match   |
+|                         | assigned                                                   | banked               |
++-------------------------+------------------------------------------------------------+----------------------+
+| hmk_credit_assign_bmc   | The recall goes to the row of the new packet               | Unused credits       |
+|                         |                                                            | recalled             |
++-------------------------+------------------------------------------------------------+----------------------+
+| hmk_credit_assign_bmc   | Property allows no cycle before the recall                 | Unused credits       |
+|                         |                                                            | recalled             |
++-------------------------+------------------------------------------------------------+----------------------+
 
 The concurrent assertions were checked the same way in simulation, with the
 unit changed in a scratch copy. Each run below stopped on the assertion

@@ -3,9 +3,14 @@
 # Downstream credit assignment and conservation proof
 # =============================================================================
 
+[tasks]
+bmc
+cover
+
 [options]
-mode bmc
-depth 12
+bmc: mode bmc
+cover: mode cover
+depth 15
 
 [engines]
 smtbmc yices
