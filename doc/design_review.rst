@@ -469,3 +469,103 @@ in the retimed VC allocation.
 |      | until the VC moves, which would leave    |          |                                  |                |                            |
 |      | the VC with no pick that can move it.    |          |                                  |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+
+Review of the group, replay-window, reset, selection and handoff changes
+=========================================================================
+
+The link-group close and open rule with its dropping output and receiver hold,
+the replay-window counting rule, the voted reset synchronizers, the
+waiting-head term of adaptive selection and the next-owner handoff of the
+large build were reviewed after their RTL, from the requirements and the
+documents only. The faults below were shown against the documents and are
+not fixed in this release (doc/known_issues.rst K28). The cases worked that
+did not fail were a re-enable and a death in one cycle, copies taken again
+at a second close, a port live again while the peer still holds old packets,
+drop counts from many ports, a receiver hold across a port restart, a peer
+INIT during the death walk, both sides recovering together, an expected
+number far outside the window, reset pulses of one and three edges and
+single upsets in the synchronizers, each domain reset alone, a head that
+flips between ports, a route change in the grant cycle, a next owner in the
+owner's row, a handoff while the output dies, and two escape packets of one
+port wanting buffer 1.
+
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| No.  | Failing case                             | Severity | Fix                              | Status         | Test or run                |
++======+==========================================+==========+==================================+================+============================+
+| X1   | Both directions of a group port are cut  | High     | Copy only the VC0 flits held in  | Open           | None                       |
+|      | for good while its input buffer holds    |          | the buffer and lower the copy    |                |                            |
+|      | VC0 flits. The receiver-hold copy counts |          | for each one forwarded or        |                |                            |
+|      | flits held plus credits owed and falls   |          | dropped.                         |                |                            |
+|      | only when credits are sent back on the   |          |                                  |                |                            |
+|      | port, which never happens on a dead      |          |                                  |                |                            |
+|      | link, so table-addressed VC0 heads       |          |                                  |                |                            |
+|      | arriving on the other group ports wait   |          |                                  |                |                            |
+|      | for ever.                                |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| X2   | A port restart at the sender leaves its  | High     | After a restart keep the group   | Open           | None                       |
+|      | copy at zero, so the group opens about   |          | closed until the first INIT has  |                |                            |
+|      | three cycles later, while the peer       |          | left the pins plus the longest   |                |                            |
+|      | starts its receiver hold only when the   |          | serializer latency.              |                |                            |
+|      | first INIT arrives, about 17 cycles plus |          |                                  |                |                            |
+|      | the serializer latency after the         |          |                                  |                |                            |
+|      | restart. An older VC0 packet at the peer |          |                                  |                |                            |
+|      | can be overtaken.                        |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| X3   | A retrain that keeps state makes the     | High     | A training port drops only once  | Open           | None                       |
+|      | port a dropping output, so flits of a    |          | state is known to be lost, and   |                |                            |
+|      | packet in progress are dropped uncounted |          | an output VC that dropped a flit |                |                            |
+|      | and the peer delivers the packet with a  |          | keeps dropping that packet to    |                |                            |
+|      | gap and a good tail.                     |          | its end.                         |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| X4   | After a cut of both directions the two   | Medium   | Start the receiver hold after    | Open           | None                       |
+|      | sides decide up to one heartbeat period  |          | three silent heartbeat periods,  |                |                            |
+|      | apart, so the peer can route a moved VC0 |          | or keep the sender group closed  |                |                            |
+|      | packet before its own hold starts.       |          | for HEARTBEAT_PERIOD plus 16     |                |                            |
+|      |                                          |          | cycles after a death.            |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| X5   | The fault-sum check of the table update  | Medium   | Take the unknown count only at   | Open           | None                       |
+|      | takes LINK_REPLAY_UNKNOWN at the start   |          | the end and compare against the  |                |                            |
+|      | and sums never-cleared counters, so a    |          | shortfall left when that epoch   |                |                            |
+|      | link that returns during the wait gives  |          | was last retired.                |                |                            |
+|      | a negative difference, and an old        |          |                                  |                |                            |
+|      | counted loss makes every later update    |          |                                  |                |                            |
+|      | time out.                                |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| X6   | The owner tail releases an output VC in  | Medium   | The abort wins, and every        | Open           | None                       |
+|      | the cycle its next owner is aborted. If  |          | promoted owner must hold an      |                |                            |
+|      | the promotion wins, the next owner owns  |          | allocated record (assertion).    |                |                            |
+|      | the VC with a cleared record and no tail |          |                                  |                |                            |
+|      | ever comes.                              |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| X7   | An escape head that fell from VC2 or VC3 | Medium   | Rotate the claim priority among  | Open           | None                       |
+|      | asks for subswitch buffer 1 behind a     |          | the input VCs.                   |                |                            |
+|      | stream of VC1 arrivals of its own input, |          |                                  |                |                            |
+|      | which win the lowest-VC-first claim      |          |                                  |                |                            |
+|      | every time, so it waits until its packet |          |                                  |                |                            |
+|      | timeout.                                 |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| X8   | A packet that the sender cut itself,     | Low      | Uncount a packet whose error end | Open           | None                       |
+|      | with its end mark at or after e, is      |          | mark the walk finds, and state   |                |                            |
+|      | counted by the sender and again by the   |          | the case that remains.           |                |                            |
+|      | resolution walk, so the stated single    |          |                                  |                |                            |
+|      | double count is not the only one.        |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| X9   | A LINK_GROUP write while a group is      | Low      | After a LINK_GROUP write, open   | Open           | None                       |
+|      | closed opens the new group on the copies |          | only when the copies of every    |                |                            |
+|      | of its new members only, so VC0 can move |          | old and new member are zero.     |                |                            |
+|      | before the old link drains.              |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| X10  | The crossbar port table names the        | Low      | Name the fields by buffer.       | Open           | Text                       |
+|      | subswitch buffer by input VC, while an   |          |                                  |                |                            |
+|      | escapee from VC2 or VC3 uses buffer 1.   |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| X11  | A reset pin pulse seen at exactly two    | Low      | Stretch the internal reset with  | Open           | None                       |
+|      | clock edges gives a one-cycle core       |          | a voted counter.                 |                |                            |
+|      | reset, shorter than the link round trip  |          |                                  |                |                            |
+|      | that the INIT token rule needs.          |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| X12  | Path-addressed VC0 packets queued behind | Low      | State it as the VC0_HOLD text    | Open           | Text                       |
+|      | a held head on the same input VC0 are    |          | does, and advise VC1 for         |                |                            |
+|      | delayed by a group close, against the    |          | requests.                        |                |                            |
+|      | text.                                    |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+

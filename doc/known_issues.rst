@@ -241,3 +241,12 @@ without failing.
 |      |                                              | up to 15 more per port, beyond which counts are  |
 |      |                                              | lost. None of these is tested.                   |
 +------+----------------------------------------------+--------------------------------------------------+
+| K28  | Open findings of the last review             | Review X1 to X12 of doc/design_review.rst are    |
+|      |                                              | open. The largest are X1 (the receiver hold of a |
+|      |                                              | group never ends when the failed link stays      |
+|      |                                              | dead, so VC0 through the rest of the group       |
+|      |                                              | stops), X2 (a port restart at the sender can     |
+|      |                                              | reorder VC0 at the peer) and X3 (a retrain that  |
+|      |                                              | keeps state drops flits of a packet in progress  |
+|      |                                              | uncounted).                                      |
++------+----------------------------------------------+--------------------------------------------------+
