@@ -15,9 +15,7 @@ export TERM      ?= dumb
 
 .PHONY: ci lint elab test coverage mutants formal model fabric large clean
 
-# make coverage runs the test suite once, built with coverage, so CI gets the
-# test verdicts and the coverage figures from one run.
-ci: lint elab coverage mutants formal
+ci: lint elab test coverage mutants formal
 
 # -----------------------------------------------------------------------------
 # Static checks
@@ -34,11 +32,16 @@ elab:
 # -----------------------------------------------------------------------------
 
 test:
-	$(PYTHON) scripts/run_tests.py -j $(JOBS) $(if $(COVERAGE),--coverage) $(if $(TESTS),-k '$(TESTS)')
+	$(PYTHON) scripts/run_tests.py -j $(JOBS) $(if $(TESTS),-k '$(TESTS)')
+
+# Coverage is measured on the unit testbenches, because the coverage builds of
+# the top-level benches do not fit the CI budget. Verdicts come from make test,
+# so a failing test here only shows as missing coverage.
+UNIT_MANIFESTS = $(foreach manifest,$(wildcard dv/unit/*/tests.txt),--manifest $(manifest))
 
 coverage:
 	rm -rf $(BUILD)/coverage/data
-	$(MAKE) --no-print-directory test COVERAGE=1
+	-$(PYTHON) scripts/run_tests.py -j $(JOBS) --coverage $(UNIT_MANIFESTS)
 	$(PYTHON) scripts/coverage.py
 
 mutants:
