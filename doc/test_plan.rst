@@ -969,6 +969,28 @@ target. hmk_tmr_reg and hmk_ecc_reg are not proved, because an upset cannot be
 applied through their ports. abc pdr did not decide hmk_vcalloc within 400 s,
 so it is bounded. The replay window of hmk_link_replay has no proof yet.
 
+Coverage
+========
+
+``make coverage`` builds the unit testbenches with Verilator line, branch and
+user coverage, runs every unit test, merges the data with verilator_coverage
+and checks the RTL against the targets of 90% of lines and 90% of branches
+(scripts/coverage.py). A point counts as hit when any instance of its module
+hit it. Files and functions left out are listed, each with its reason, in
+dv/coverage/exclusions.txt: the checkers, the SRAM macro models, interfaces
+and packages, functions evaluated only at elaboration, and the two tops
+(hmk_router and hmk_link) that only the top-level benches reach. A design file
+with no data and no exclusion fails the target. Test verdicts come from
+``make test``. A test that fails in the coverage build only lowers the
+figure.
+
+The coverage builds of the top-level benches take longer to compile than the
+CI budget allows, so the top-level tests are not measured. The cover points
+bound by rtl/assert/hmk_cover_bind.sv (one per event output of the link,
+input buffer, route and output queue, and four on the fault unit) are in the
+top-level benches only, and are therefore not counted yet. The cover points
+counted are the cover properties of the primitive checkers.
+
 Planned tests
 =============
 
@@ -978,27 +1000,6 @@ it must show.
 +------+-----------------------------------------------------------------------+
 | Case | Stimulus and expected outcome                                         |
 +======+=======================================================================+
-| P2   | Use case 2 fabric: four small-build routers, two links on pairs (1,2) |
-|      | and (3,4), one on the others, three endpoints each, adversarial       |
-|      | permutation across the single-link pairs. Adaptive tables deliver at  |
-|      | least 1.5 times the throughput of minimal-only tables.                |
-+------+-----------------------------------------------------------------------+
-| P3   | Use case 4 at the top level: forced single and double flips in buffer |
-|      | data, pointers, free list, table rows, crossbar and output stages and |
-|      | voted registers under traffic. Single flips alter no packet, double   |
-|      | flips truncate one packet with an error end mark and a counter.       |
-+------+-----------------------------------------------------------------------+
-| P4   | Use case 5: the five-step table update driven in band from an edge    |
-|      | port, with VC0 traffic whose route changes. Each packet routes on one |
-|      | epoch, nothing is lost, VC0 stays in order, and the epoch counters    |
-|      | balance modulo 2^32 across a wrap.                                    |
-+------+-----------------------------------------------------------------------+
-| P7   | Two parallel links carry VC0 for one destination. The link carrying   |
-|      | it dies with VC0 words in its replay buffer, VC0 moves to the other   |
-|      | link, and the first link later recovers and is re-enabled. No VC0     |
-|      | packet of the flow arrives out of order, and every lost one is        |
-|      | counted.                                                              |
-+------+-----------------------------------------------------------------------+
 | P9   | Retrain cases R1 to R3 and the Murphi counterexamples replayed at the |
 |      | top level, through the router ports.                                  |
 +------+-----------------------------------------------------------------------+

@@ -98,13 +98,15 @@ paths are listed in doc/known_issues.rst.
 
 ## Use
 
-The test command is `make -j4 -O ci`, which runs the four targets below side by side:
+The test command is `make -j4 -O ci`, which runs the six targets below side by side:
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator -Wall and slang on both builds |
 | `make elab` | Yosys with read_slang on both builds, failing on latches, loops, undriven or multiply driven nets |
 | `make test` | Unit and top-level tests, then a plain `N passed, N failed` line |
+| `make coverage` | The unit tests built with line, branch and cover-point coverage, checked against 90% of lines and branches |
+| `make formal` | SymbiYosys proofs of the FIFO, arbiters, SEC-DED code, slot allocator, VC allocator and credit assigner |
 | `make mutants` | The deliberate one-line RTL faults of dv/mutants, each against its test |
 
 Outside CI, `make model` runs the Murphi models of the link protocol (Debian
