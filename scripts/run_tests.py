@@ -136,7 +136,7 @@ def seed_of(test):
 
 def run(root, output, test, timeout, coverage=False):
     directory = build_dir(output, test.top, test.filelist, coverage)
-    log_dir = os.path.join(output, "tests", "logs")
+    log_dir = os.path.join(output, "coverage" if coverage else "tests", "logs")
     os.makedirs(log_dir, exist_ok=True)
     log = os.path.join(log_dir, test.name + ".log")
     seed = seed_of(test)
