@@ -374,7 +374,7 @@ waited since its route was first offered, up to 255. A head held at a busy
 minimal port therefore moves to a non-minimal port before it falls to VC1.
 Choosing it sets the bit, so a packet takes at most one non-minimal hop. Ports
 that are not live, and the port the packet arrived on, are removed from both
-adaptive sets.
+adaptive sets, and a port listed in both sets counts as minimal only.
 
 The route unit may change its choice while the head waits for an output VC. A
 bulk head that has waited ESCAPE_WAIT cycles without an adaptive VC asks for

@@ -306,8 +306,10 @@ module hmk_route #(
       logic                 to_escape;
 
       assign minimal_set = choice_entry[v].minimal & cfg.port_live & ~SELF;
+      // A port listed in both sets is taken as minimal, so the wait term
+      // never turns a minimal port into a misroute
       assign nonminimal_set = misroute_q[v] ? '0
-          : (choice_entry[v].nonminimal & cfg.port_live & ~SELF);
+          : (choice_entry[v].nonminimal & ~choice_entry[v].minimal & cfg.port_live & ~SELF);
       assign minimal_best = cheapest(minimal_set, order);
       assign nonminimal_best = cheapest(nonminimal_set, order);
 
@@ -463,7 +465,9 @@ module hmk_route #(
               vc_d[v].reason = DROP_NO_PORT;
               vc_d[v].valid  = 1'b0;
             end else begin
-              vc_d[v].valid = !closed[v];
+              // A head offered before its group closed stays offered, because
+              // the allocator may already hold its request
+              vc_d[v].valid = valid_q[v] || !closed[v];
               vc_d[v].port = choice_port[v];
               vc_d[v].mask = choice_mask[v];
               vc_d[v].rewrite.set_misroute = choice_misroute[v];

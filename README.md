@@ -87,10 +87,12 @@ is named.
 | Table lookups per bank, full load with clone walk and scrubber | 0.45 per cycle | | table_clone |
 | One input VC through one subswitch, 32-port crossbar unit | 1.000 flit per cycle within packets | 1.000 | xbar_hier_stream |
 | VC0 flit past blocked bulk, launch to column register, 32-port crossbar unit | 4 cycles | | xbar_hier_vc0_first |
-| Idle VC0 head latency, 32-port build, worst of 248 port pairs | 13 cycles | 14 | large_latency (make large, before the output stage split) |
-| VC0 8-flit tail, 32-port build, 100% bulk load and 10% VC0 per port | mean 23.3, p99 47, max 58 cycles | 60 | large_vc0_load (make large, before the output stage split) |
-| Uniform random bulk, 32-port build | mean 0.722, lowest output 0.595 of link rate (fails) | 0.80 | large_uniform (make large) |
+| Output VC handed between packets, 32-port crossbar unit | at most 1 idle cycle in 94 handoffs | | xbar_hier_handoff |
+| Idle VC0 head latency, 32-port build, worst of 248 port pairs | 14 cycles | 14 | large_latency (make large, before the handoff change) |
+| VC0 8-flit tail, 32-port build, 100% bulk load and 10% VC0 per port | max 65 cycles (fails) | 60 | large_vc0_load (make large, before the handoff change) |
+| Uniform random bulk, 32-port build | mean 0.708, lowest output 0.587 of link rate (fails) | 0.80 | large_uniform (make large, before the handoff change) |
 | Non-minimal against minimal routing, mixed four-router fabric, cut run | 1.67 times | 1.5 | fab_uc2_mixed (make fabric FABRIC_MANIFEST=dv/fabric/ci_tests.txt) |
+| RTL coverage, unit testbenches, exclusions in dv/coverage/exclusions.txt | 99.3% of lines, 97.7% of branches | 90% | make coverage |
 
 Synthesis without placement (`make synth UNIT=<unit>`, slow corner, outside
 CI) does not yet meet 600 MHz on every unit. The figures and the failing
