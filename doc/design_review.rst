@@ -305,9 +305,9 @@ in the retimed VC allocation.
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
 | No.  | Failing case                             | Severity | Fix                              | Status         | Test or run                |
 +======+==========================================+==========+==================================+================+============================+
-| F1   | Packet P is sent as words 100 to 103 and | High     | The sender counts only packets   | Built          | link_death_split;          |
-|      | both directions are cut after word 101   |          | whose head or single word lies   |                | top_death_escape (see      |
-|      | reaches the peer, so the peer's expected |          | at or after e. A packet whose    |                | dv/known_issues.txt)       |
+| F1   | Packet P is sent as words 100 to 103 and | High     | The sender counts only packets   | Built          | link_death_split.          |
+|      | both directions are cut after word 101   |          | whose head or single word lies   |                | top_death_escape fails on  |
+|      | reaches the peer, so the peer's expected |          | at or after e. A packet whose    |                | its set-up (K22)           |
 |      | number e is 102. The peer closes P in    |          | head is before e is open at the  |                |                            |
 |      | IN_LINK_CLOSE and the sender counts P    |          | peer and is counted by its       |                |                            |
 |      | again, because P has words at or after   |          | close. LINK_REPLAY_UNKNOWN       |                |                            |
@@ -318,9 +318,9 @@ in the retimed VC allocation.
 |      | itself, with its end mark at or after e, |          | the rule allows.                 |                |                            |
 |      | is also closed by the peer.              |          |                                  |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| F2   | A port restart at the peer sends INIT    | High     | A port restart keeps the         | Built          | link_peer_core_reset,      |
-|      | with kept 0, so the sender counts        |          | receiver's expected number and   |                | top_peer_restart           |
-|      | packets that the peer had already        |          | sends kept 1. After a core reset |                |                            |
+| F2   | A port restart at the peer sends INIT    | High     | A port restart keeps the         | Built          | link_peer_core_reset.      |
+|      | with kept 0, so the sender counts        |          | receiver's expected number and   |                | top_peer_restart fails     |
+|      | packets that the peer had already        |          | sends kept 1. After a core reset |                | (K8)                       |
 |      | delivered or flushed.                    |          | of the peer, the unresolved      |                |                            |
 |      |                                          |          | packets go to a separate         |                |                            |
 |      |                                          |          | counter, never to                |                |                            |
@@ -364,9 +364,9 @@ in the retimed VC allocation.
 |      | HEARTBEAT_PERIOD of 0 or 1 leaves no     |          | HEARTBEAT_PERIOD. The legal      |                |                            |
 |      | cycle for data.                          |          | range is 16 to 255.              |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| G1   | A port leaves UP without its own death   | High     | Close the group whenever its VC0 | Built          | fault_group_close,         |
-|      | (peer restart, one-way failure seen only |          | choice changes for a reason      |                | top_group_enable           |
-|      | by the peer, PORT_ENABLE change) and is  |          | other than a death.              |                |                            |
+| G1   | A port leaves UP without its own death   | High     | Close the group whenever its VC0 | Built          | fault_group_close.         |
+|      | (peer restart, one-way failure seen only |          | choice changes for a reason      |                | top_group_enable fails     |
+|      | by the peer, PORT_ENABLE change) and is  |          | other than a death.              |                | (K29)                      |
 |      | never masked, so VC0 returns to it       |          |                                  |                |                            |
 |      | without the close and overtakes older    |          |                                  |                |                            |
 |      | packets still queued at the neighbour.   |          |                                  |                |                            |

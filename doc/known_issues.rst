@@ -21,15 +21,17 @@ without failing.
 | No.  | Item                                         | Reason or state                                  |
 +======+==============================================+==================================================+
 | K1   | Large build not offered                      | The hierarchical crossbar is built and passes    |
-|      |                                              | its unit tests (xbar_hier_*). Of the 32-port     |
-|      |                                              | top-level tests, run by make large before the    |
-|      |                                              | subswitch output stage was split, large_latency  |
-|      |                                              | (13 cycles, limit 14), large_vc0_load (worst VC0 |
-|      |                                              | tail 58 cycles, limit 60) and large_hotspot      |
-|      |                                              | pass. large_uniform, large_stream,               |
-|      |                                              | large_pool_credits and large_escape_hold fail    |
-|      |                                              | (K16, K24) and large_vc0_past_bulk has no        |
-|      |                                              | verdict. None was rerun after the split.         |
+|      |                                              | its unit tests (xbar_hier_*), the next-owner     |
+|      |                                              | handoff included. make large last ran before the |
+|      |                                              | handoff change: large_latency (14 cycles, limit  |
+|      |                                              | 14) and large_hotspot (output utilization 0.582) |
+|      |                                              | passed, large_vc0_load (worst VC0 tail 65        |
+|      |                                              | cycles, limit 60), large_uniform, large_stream,  |
+|      |                                              | large_pool_credits and large_escape_hold failed  |
+|      |                                              | (K16, K24), and large_vc0_past_bulk gave no      |
+|      |                                              | verdict. The 32-port top-level tests have not    |
+|      |                                              | run on the handoff, so the README does not offer |
+|      |                                              | the large build.                                 |
 +------+----------------------------------------------+--------------------------------------------------+
 | K2   | Large-build subswitch output stage misses    | The grant is now registered and the flit         |
 |      | 600 MHz                                      | selected one cycle later (review C8). make synth |
@@ -116,13 +118,19 @@ without failing.
 |      |                                              | links carry the whole load). No full-length run  |
 |      |                                              | (dv/fabric/tests.txt) has a verdict yet.         |
 +------+----------------------------------------------+--------------------------------------------------+
-| K10  | Coverage target not in CI, formal gaps       | make coverage is not written yet. make formal    |
-|      |                                              | runs in CI, but the SEC-DED proof at the flit    |
-|      |                                              | width was undecided within 400 s and is proved   |
-|      |                                              | at 9 and 11 bits only, the VC allocator proof is |
-|      |                                              | bounded at 12 cycles and the credit assigner     |
-|      |                                              | proof at 15, and hmk_link_replay, hmk_tmr_reg    |
-|      |                                              | and hmk_ecc_reg have no proof.                   |
+| K10  | Coverage of the top level, formal gaps       | make coverage measures the unit testbenches only |
+|      |                                              | (99.3% of lines and 97.7% of branches), because  |
+|      |                                              | the coverage builds of the top-level benches do  |
+|      |                                              | not fit the CI budget. hmk_router and hmk_link   |
+|      |                                              | are therefore excluded, and the event cover      |
+|      |                                              | points bound in the top-level benches are not    |
+|      |                                              | counted. make formal runs in CI, but the SEC-DED |
+|      |                                              | proof at the flit width was undecided within 400 |
+|      |                                              | s and is proved at 9 and 11 bits only, the VC    |
+|      |                                              | allocator proof is bounded at 12 cycles and the  |
+|      |                                              | credit assigner proof at 15, and                 |
+|      |                                              | hmk_link_replay, hmk_tmr_reg and hmk_ecc_reg     |
+|      |                                              | have no proof.                                   |
 +------+----------------------------------------------+--------------------------------------------------+
 | K12  | Uncoded staging data and uncounted           | The link, output-queue and small-build switch    |
 |      | large-build repairs                          | state is voted and its repairs are counted in    |
@@ -143,7 +151,11 @@ without failing.
 |      |                                              | 4,618 cycles (fab_uc2_mixed). The engine         |
 |      |                                              | interval alone is not measured.                  |
 +------+----------------------------------------------+--------------------------------------------------+
-| K14  | Place and route not run                      | make pnr is not written yet.                     |
+| K14  | Place and route not run                      | No layout has been run. A routing run of         |
+|      |                                              | hmk_link in the OpenROAD flow was started and    |
+|      |                                              | stopped unfinished, because the shared host ran  |
+|      |                                              | out of memory, and no make target for layout is  |
+|      |                                              | committed.                                       |
 +------+----------------------------------------------+--------------------------------------------------+
 | K15  | Output VC handoff at the top level           | Seven inputs sending VC0 to one output keep it   |
 |      |                                              | busy 90.3% of the time (top_hotspot), and the    |
@@ -154,14 +166,17 @@ without failing.
 |      |                                              | input-buffer change that removes it is not       |
 |      |                                              | built.                                           |
 +------+----------------------------------------------+--------------------------------------------------+
-| K16  | Large-build handoff and uniform throughput   | A handoff of an output VC leaves the output idle |
-|      |                                              | five cycles after the output stage split (review |
-|      |                                              | C5, the first next-owner proposal failed review  |
-|      |                                              | V2 to V4). large_uniform reaches a mean of 0.722 |
-|      |                                              | and a lowest output of 0.595 of link rate        |
+| K16  | Large-build uniform throughput and streaming | The next-owner handoff is built (review C5, V2   |
+|      |                                              | to V4) and leaves at most one idle cycle per     |
+|      |                                              | handoff at unit level (xbar_hier_handoff).       |
+|      |                                              | Before it, large_uniform reached a mean of 0.708 |
+|      |                                              | and a lowest output of 0.587 of link rate        |
 |      |                                              | against 0.80 (review C4), and large_stream 0.969 |
-|      |                                              | flit per cycle within 32-flit packets (make      |
-|      |                                              | large).                                          |
+|      |                                              | flit per cycle within 32-flit packets against    |
+|      |                                              | one flit per cycle, while the crossbar alone     |
+|      |                                              | streams at 1.000. No fix of the uniform          |
+|      |                                              | throughput was tried, and make large has not run |
+|      |                                              | on the handoff.                                  |
 +------+----------------------------------------------+--------------------------------------------------+
 | K17  | Fabric and 32-port tests outside CI          | The 32-port top bench builds in 26 minutes with  |
 |      |                                              | loops kept rolled at -O1, measured on a loaded   |
@@ -214,21 +229,15 @@ without failing.
 |      |                                              | doc/design_review.rst.                           |
 +------+----------------------------------------------+--------------------------------------------------+
 | K24  | Large-build pool credits and escape hold     | large_pool_credits fills a stalled port to 509   |
-|      |                                              | of 512 flits, because 3 pool credits stay with   |
-|      |                                              | the VC0 assigner. large_escape_hold does not     |
-|      |                                              | send the escape packet while the packet ahead in |
-|      |                                              | its input VC is stopped (make large, both before |
-|      |                                              | the output stage split).                         |
-+------+----------------------------------------------+--------------------------------------------------+
-| K26  | Voted reset synchronizer not yet run at the  | The synchronizer passes prim_rst_sync, and the   |
-|      | top level                                    | router with it passes top_upset_next_double,     |
-|      |                                              | top_upset_voted and top_upset_flush_close. The   |
-|      |                                              | bench builds for top_core_reset, top_apb_reset,  |
-|      |                                              | top_port_restart and the other tests of the      |
-|      |                                              | plain top-level bench did not finish on the      |
-|      |                                              | loaded host, so those tests were not rerun after |
-|      |                                              | reset entry moved to three cycles, and the new   |
-|      |                                              | top_upset_reset_sync has no verdict.             |
+|      |                                              | of 512 flits, because the VC0 assigner keeps up  |
+|      |                                              | to 3 pool credits that VC1 to VC3 cannot use,    |
+|      |                                              | and returning them needs a give-back path        |
+|      |                                              | through hmk_outcredit_if. VC1 packets from input |
+|      |                                              | VC2 or VC3 now use subswitch buffer 1, which is  |
+|      |                                              | the fix for large_escape_hold, and make large    |
+|      |                                              | has not run on it. A bulk head that falls to VC1 |
+|      |                                              | can wait for buffer 1 while its own input keeps  |
+|      |                                              | claiming it with VC1 packets (review X7).        |
 +------+----------------------------------------------+--------------------------------------------------+
 | K27  | Dropping-output edge cases                   | A flit granted without a credit in the last      |
 |      |                                              | cycle a port drops, and arriving once it is live |
@@ -249,4 +258,19 @@ without failing.
 |      |                                              | reorder VC0 at the peer) and X3 (a retrain that  |
 |      |                                              | keeps state drops flits of a packet in progress  |
 |      |                                              | uncounted).                                      |
++------+----------------------------------------------+--------------------------------------------------+
+| K29  | Short two-way cut and group enable fail at   | top_drop_exactly_once cuts both directions of a  |
+|      | the top level                                | link for 200 cycles, less than the death time,   |
+|      |                                              | and the link must recover by replay. It now ends |
+|      |                                              | in a retrain that loses state, and 229 packets   |
+|      |                                              | are cut at the endpoint. The test passed before  |
+|      |                                              | the replay-window counting rule, the voted link  |
+|      |                                              | receive state and the dropping output were       |
+|      |                                              | merged, and the change that causes it is not     |
+|      |                                              | traced. Review X3 (a retrain makes the port a    |
+|      |                                              | dropping output) is one candidate.               |
+|      |                                              | top_group_enable fails because VC0 of its row    |
+|      |                                              | does not move to the second link after a         |
+|      |                                              | PORT_ENABLE change. Both are listed in           |
+|      |                                              | dv/known_issues.txt.                             |
 +------+----------------------------------------------+--------------------------------------------------+

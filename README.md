@@ -74,7 +74,7 @@ is named.
 |---|---|---|---|
 | Idle VC0 head latency, receive pin to transmit pin | 9 cycles | 9 | top_latency |
 | VC0 8-flit tail, 100% bulk load and 10% VC0 per port | mean 16.5, p99 25, max 30 cycles | 60 | top_vc0_load |
-| Same, bit error rate 1e-6 on every link | p99 26, max 38 cycles | 60 plus one replay round trip | top_bit_errors |
+| Same, bit error rate 1e-6 on every link | p99 25, max 38 cycles | 60 plus one replay round trip | top_bit_errors |
 | Seven inputs sending VC0 to one output at 85% load | p99 60, max 72 cycles; output busy 90.3% when saturated | | top_hotspot |
 | Word error rate 1e-3 on every link | nothing lost or duplicated, every CRC failure counted | | top_ber_stress |
 | Bit error rate 1e-4 on every link (word error rate 0.008) | 1,050 packets, none lost or duplicated, 147 of 147 check failures counted, 100 of them on words carrying credits | | top_ber_stress_1e4 |
