@@ -7,11 +7,14 @@ build with a flat crossbar and a 32-port build. Port 0 is the internal
 management port, and every other port exchanges one 80-bit link word per cycle
 with an external serializer.
 
-The 8-port build is integrated and tested end to end. The 32-port build has
-its hierarchical crossbar of sixteen 8x8 subswitches, which passes its own
-unit tests, but four of its top-level tests fail, among them uniform
-throughput, and the timing of its subswitch is not measured, so it is not
-offered as a product yet (see doc/known_issues.rst).
+The 8-port build is integrated and tested end to end. Five of its top-level
+tests fail for reasons listed in dv/known_issues.txt and doc/known_issues.rst.
+The most serious is a cut of both directions of a link for 200 cycles, shorter
+than the death time, which now ends in a retrain that loses state instead of
+a replay (K29). The 32-port build has its hierarchical crossbar of sixteen 8x8
+subswitches, which passes its own unit tests, but its top-level tests have
+not run on the current crossbar and several failed before, among them uniform
+throughput, so it is not offered as a product yet.
 
 ## Block diagram
 
@@ -57,8 +60,8 @@ offered as a product yet (see doc/known_issues.rst).
   control state, SEC-DED statistics counters, link-death masking, dead
   outputs that drop and count at once, VC0 order across a link group by a
   close that waits for the old path's credits and a hold at the receiving
-  side, per-VC packet
-  timeout with truncation by error end marks, port restart.
+  side, per-VC packet timeout with truncation by error end marks, port
+  restart, voted reset synchronizers.
 - Management: APB slave and in-band requests on port 0, per-port error and
   traffic counters, wrapping epoch counters, indirect table access, interrupt.
 
