@@ -269,8 +269,10 @@ without failing.
 |      |                                              | merged, and the change that causes it is not     |
 |      |                                              | traced. Review X3 (a retrain makes the port a    |
 |      |                                              | dropping output) is one candidate.               |
-|      |                                              | top_group_enable fails because VC0 of its row    |
-|      |                                              | does not move to the second link after a         |
-|      |                                              | PORT_ENABLE change. Both are listed in           |
-|      |                                              | dv/known_issues.txt.                             |
+|      |                                              | top_group_enable fails: after a PORT_ENABLE      |
+|      |                                              | change VC0 of its row never moves to the second  |
+|      |                                              | link, and 13 VC0 packets leave before older      |
+|      |                                              | packets of their flow have left the neighbour,   |
+|      |                                              | so the rule of review G1 is not met. Both are    |
+|      |                                              | listed in dv/known_issues.txt.                   |
 +------+----------------------------------------------+--------------------------------------------------+
