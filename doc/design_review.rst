@@ -364,8 +364,8 @@ in the retimed VC allocation.
 |      | HEARTBEAT_PERIOD of 0 or 1 leaves no     |          | HEARTBEAT_PERIOD. The legal      |                |                            |
 |      | cycle for data.                          |          | range is 16 to 255.              |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| G1   | A port leaves UP without its own death   | High     | Close the group whenever its VC0 | Built          | fault_group_close.         |
-|      | (peer restart, one-way failure seen only |          | choice changes for a reason      |                | top_group_enable fails     |
+| G1   | A port leaves UP without its own death   | High     | Close the group whenever its VC0 | Built, test    | fault_group_close.         |
+|      | (peer restart, one-way failure seen only |          | choice changes for a reason      | fails          | top_group_enable fails     |
 |      | by the peer, PORT_ENABLE change) and is  |          | other than a death.              |                | (K29)                      |
 |      | never masked, so VC0 returns to it       |          |                                  |                |                            |
 |      | without the close and overtakes older    |          |                                  |                |                            |
