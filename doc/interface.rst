@@ -743,7 +743,7 @@ Packets in a replay buffer discarded after a lost state         LINK_REPLAY_TRUN
 Packets in a replay buffer whose peer lost its receive state    LINK_REPLAY_UNRESOLVED
 Packets of a dead link whose delivery is not yet known          LINK_REPLAY_UNKNOWN
 Packets cut by their timer at an input                          IN_TRUNCATION
-Packets whose head was dropped at a dropping output             DROP_NO_PORT
+Packets whose head was dropped at a dead output                 DROP_NO_PORT
 =============================================================== =======================
 
 When the wait runs out, the flight computer reads the fault sum S1 in the same
@@ -803,8 +803,8 @@ front of its queue, and it restarts when a flit of the VC is forwarded or
 while the head waits under VC0_HOLD. When it expires the packet is truncated.
 If its head has not left, the packet is discarded at the input. Otherwise the
 rest is dropped at the input and an error end mark follows the last forwarded
-flit on its output VC. An error end mark to a dead port needs no credit, so
-truncation always releases the output VC.
+flit on its output VC. Section `Dead and retraining outputs`_ gives the
+case of a dead output port.
 
 Order and delivery
 ------------------
@@ -825,6 +825,67 @@ The reference model can rely on the rules below.
   times between two bring-ups that lose state, while both sides obey the
   credit rule.
 
+Dead and retraining outputs
+---------------------------
+
+A packet is committed to an output port once its head has been granted an
+output VC of that port. A port that is not live and has not been declared
+dead keeps every packet committed to it. This covers a link that is down,
+retrains or restarts, a port masked after a death whose link is up again, and
+a port cleared in PORT_ENABLE. Its flits are sent on credits once the link is
+up, and none is dropped at the output while the port waits. A packet that
+had started to leave then continues unchanged after a bring-up that kept
+state, and after one that lost state its rest is dropped at the output as
+given in section `Bring-up and retrain`_.
+
+A port is dead from its death decision until its link is next up. While it is
+dead, its output queue drops every flit that it holds or receives, and the
+switch grants it no flit on a credit. Each packet whose head is dropped there
+is counted once, in DROP_NO_PORT of the port. A committed packet with flits
+still at its input therefore waits there, and its packet timer runs. When the
+timer expires the packet is truncated at its input and counted once in
+IN_TRUNCATION of the input port. If its head has not left the input, the
+packet is discarded there. Otherwise the rest is dropped at the input and an
+error end mark is granted to the output VC, which releases the VC.
+
+An error end mark to a dead port is granted without a credit and does not
+change count[v]. The output queue drops it, because the port is still dead
+when it arrives or because its packet had started to leave and its rest is
+dropped after the bring-up, so it is never sent and no credit comes back for
+it.
+
+A committed packet goes on when the link is up again before its packet timer
+expires. A death always retrains with lost state, so the outcome depends on
+how far the packet had left at the death decision, as listed below.
+
+=================================== ===============================================================
+Committed packet at the death       Outcome after the link is up again
+=================================== ===============================================================
+Head still at its input             Sent whole on credits and delivered once. Nothing is counted.
+Head in the output queue            The head is dropped at the death and counted in DROP_NO_PORT
+                                    of the port. The rest is forwarded from the input and dropped
+                                    at the output.
+Head sent and accepted by the peer  The peer closes its received part with an error end mark and
+(before its expected number e)      counts it in IN_LINK_CLOSE. Downstream of the peer the packet
+                                    ends after the word before e with that end mark, and nothing
+                                    more of it arrives. The rest is forwarded from the input and
+                                    dropped at the output.
+Head sent, at or after e            Nothing of the packet reaches the peer. It is counted with the
+                                    replay window (section `Replay window after a lost state`_),
+                                    and the rest is forwarded from the input and dropped at the
+                                    output.
+=================================== ===============================================================
+
+A packet that goes on adds nothing to IN_TRUNCATION. A packet truncated by
+its timer whose head had left the input is counted twice, once in
+IN_TRUNCATION and once by the row above that fits it. The link rows are
+counted when the link is up again, or as LINK_REPLAY_UNKNOWN and at the
+peer's own death while it stays dead. A packet of the peer that was being
+received on the dead port is closed as given in section `Heartbeat and link
+death`_. A head that arrives for a dead port and has no other legal port is
+dropped at routing and counted in DROP_NO_PORT, as given in section `Logical
+addressing`_.
+
 VC0 across a link group
 -----------------------
 
@@ -832,19 +893,6 @@ A table-addressed VC0 packet leaves on the VC0 port of its table entry or, when
 that port is not live, on the lowest-numbered live port of the same link group
 (LINK_GROUP). The choice changes only when the set of live ports of the group
 changes, and the rules below then apply.
-
-A port that is enabled in PORT_ENABLE and not live is a dropping output. Its
-link died, is down or is restarting, or it is masked after a death. Every flit
-that the switch sends to a dropping output is dropped there, and flits are
-sent to it without a credit, so a packet already committed to the port drains
-at once. Each packet whose head is dropped there is counted once, in
-DROP_NO_PORT of that port. The rest of a packet whose head had already left is
-ended at the peer with an error end mark (IN_LINK_CLOSE there) or counted with
-the replay buffer (LINK_REPLAY_TRUNCATED or LINK_REPLAY_UNKNOWN). A port that
-is only cleared in PORT_ENABLE is not a dropping output, and every packet
-already committed to it is sent with credits. On a death the dead port's replay
-buffer is never sent again, and its packets are counted as given in section
-`Replay window after a lost state`_.
 
 When a port of the group dies, VC0 moves to the substitute port together with
 the port mask, within 16 cycles of the death decision and with no hold. Every
