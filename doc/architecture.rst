@@ -406,17 +406,27 @@ the substitute link in the same 16 cycles as the port mask, with no hold.
 Dead output
 ~~~~~~~~~~~
 
-A port that is enabled in PORT_ENABLE and not live (its link died, is down or
-restarting, or it is masked) is a dropping output. hmk_outq drops every flit
-that reaches a dropping output, and in the small build it offers every VC as
-available, so that the switch grants these flits without a credit and a packet
-committed to the port drains at once. The large build passes them at the
-subswitch output stage in the same way. Each packet whose head is dropped
-there is counted in DROP_NO_PORT of the dropping port. The rest of a packet
-whose head had already left is closed by the peer (IN_LINK_CLOSE) or counted
-with the replay buffer, so every packet routed to the port is counted once. A
-port that is only cleared in PORT_ENABLE is not a dropping output, and packets
-already committed to it finish with credits.
+Only a death decision makes an output drop. hmk_fault holds the dead bit of
+each port (port_dead) from the decision, by the link watchdog or by the
+settle time, until the link is next up, and hmk_router wires it to hmk_outq.
+A port that is down, retraining, restarting, masked with its link up or
+cleared in PORT_ENABLE is not dead. Its output queue keeps what it holds, the
+link transmitter takes nothing until the link is up, and the switch grants on
+the credit mirror as usual.
+
+While a port is dead, hmk_outq drops every flit it holds or receives and
+counts each dropped head for DROP_NO_PORT of the port. It offers no credit on
+any VC, so the rest of a committed packet stays at its input until the link
+is up again or the packet timer cuts it. The error end mark of that cut is
+granted on the dead flag without a credit and spends nothing, so truncation
+always releases the output VC. Every other flit that hmk_outq drops was
+granted on a credit. It refunds that credit to its mirror and reports the VC0
+refunds to hmk_fault, whose count of VC0 flits sent and not credited falls
+with them, so a drop never leaks a credit into either count.
+
+After a bring-up that lost state, an output VC whose packet had sent a word
+on the link stays in its drop state until the end of that packet. The rest of
+the packet is granted on credits, dropped and refunded in the same way.
 
 Closing a group
 ~~~~~~~~~~~~~~~
@@ -926,13 +936,13 @@ when available was set for that VC in the same cycle.
 Faults
 ~~~~~~
 
-Every flit of the owner of an output VC on a dead port passes the subswitch
-output stage without a credit, and hmk_outq drops it. The flit carries a paid
-bit, clear in that case, to the column register. A packet cut by a link death therefore drains
-from the subswitch even when the mirror of the dead port is full, and its
-error end mark releases the output VC. hmk_outq refunds the flits it drops,
-which can take its counts below the true value while the port is dead, and
-the bring-up that follows a death reloads them from the peer's INIT.
+The large build follows the same rule with one difference, because a flit
+that has left its input may sit in a subswitch buffer. Nothing is launched
+from an input toward a dead port. A flit already in a subswitch buffer when
+the port dies passes the subswitch output stage without a credit, and
+hmk_outq drops it. Error end marks pass without a credit. The flit carries a
+paid bit, clear in those cases, to the column register, so hmk_outq refunds
+only flits that spent a credit.
 
 On a reload of the mirror (a bring-up that lost state), credits still held
 by the assigner or the holders stay valid. hmk_outq counts every credit drawn

@@ -828,31 +828,51 @@ The reference model can rely on the rules below.
 Dead and retraining outputs
 ---------------------------
 
-A packet is committed to an output port once its head has been granted an
-output VC of that port. A port that is not live and has not been declared
-dead keeps every packet committed to it. This covers a link that is down,
-retrains or restarts, a port masked after a death whose link is up again, and
-a port cleared in PORT_ENABLE. Its flits are sent on credits once the link is
-up, and none is dropped at the output while the port waits. A packet that
-had started to leave then continues unchanged after a bring-up that kept
-state, and after one that lost state its rest is dropped at the output as
-given in section `Bring-up and retrain`_.
+A packet is committed to an output port from the cycle in which its head is
+granted an output VC of that port until its last flit or error end mark has
+passed the switch. A table-addressed head that waits for its output VC is
+routed again in every cycle, so it never waits for a port that is not live.
+A path-addressed head keeps its port, and it waits at its input while that
+port is not live.
 
-A port is dead from its death decision until its link is next up. While it is
-dead, its output queue drops every flit that it holds or receives, and the
-switch grants it no flit on a credit. Each packet whose head is dropped there
-is counted once, in DROP_NO_PORT of the port. A committed packet with flits
-still at its input therefore waits there, and its packet timer runs. When the
-timer expires the packet is truncated at its input and counted once in
-IN_TRUNCATION of the input port. If its head has not left the input, the
-packet is discarded there. Otherwise the rest is dropped at the input and an
-error end mark is granted to the output VC, which releases the VC.
+A port that is not live and not dead keeps every packet committed to it. This
+covers a link that is down, retrains or restarts, a port masked after a death
+whose link is up again, and a port cleared in PORT_ENABLE. Its flits are sent
+on credits once the link is up, and none is dropped at the output while the
+port waits. A packet has started to leave once one of its words has been
+sent on the link, and only such a packet is open on its output VC. After a
+bring-up that kept state it continues unchanged. After one that lost state
+the rest of it is dropped at the output as given in section `Bring-up and
+retrain`_, and a committed packet that had not started to leave is sent
+whole.
 
-An error end mark to a dead port is granted without a credit and does not
-change count[v]. The output queue drops it, because the port is still dead
-when it arrives or because its packet had started to leave and its rest is
-dropped after the bring-up, so it is never sent and no credit comes back for
-it.
+A port is dead from a death decision until its link is next up, and PORT_STATUS
+bit 3 shows it. A death decision is taken by the link watchdog (section
+`Heartbeat and link death`_) or when the settle time of the port runs out
+(section `VC0 across a link group`_). While a port is dead, its output queue
+drops every flit that it holds or receives, and the switch grants it no flit
+on a credit. Each packet whose head is dropped there is counted once, in
+DROP_NO_PORT of the port. A committed packet with flits still at its input
+therefore waits there, and its packet timer runs. When the timer expires the
+packet is truncated at its input and counted once in IN_TRUNCATION of the
+input port. If its head has not left the input, the packet is discarded there
+and its output VC is released with no flit and no end mark. Otherwise the
+rest is dropped at the input and an error end mark is granted to the output
+VC, which releases the VC.
+
+The wait has a cost. The input VC of a committed packet is blocked for up to
+PACKET_TIMEOUT plus 62 cycles after the last flit the packet forwarded, and so
+are the packets queued behind it on that VC, whatever their output. A router
+upstream that feeds that VC runs out of credits for it, and a packet at the
+front of its own input VC can then reach its packet timer there and be
+truncated, although it was never committed to the dead port. On VC1 this can
+cut escape packets upstream.
+
+No flit that the output queue drops changes count[v] or the count of VC0 flits
+sent and not yet credited that the link group rule uses. An error end mark to
+a dead port is granted without a credit. Every other flit that is dropped at
+the output was granted on a credit, and the credit is returned to count[v] in
+the cycle after the drop.
 
 A committed packet goes on when the link is up again before its packet timer
 expires. A death always retrains with lost state, so the outcome depends on
