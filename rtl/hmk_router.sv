@@ -76,6 +76,8 @@ module hmk_router
   route_events_t [ NUM_PORTS-1:0]                 route_events;
   outq_events_t  [ NUM_PORTS-1:0]                 outq_events;
   logic          [ NUM_PORTS-1:0][           1:0] dead_heads;
+  logic          [ NUM_PORTS-1:0]                 port_dead;
+  logic          [ NUM_PORTS-1:0][           1:0] vc0_refund;
   table_events_t [NUM_GROUPS-1:0]                 table_events;
 
   logic          [ NUM_PORTS-1:0][     SEQ_W-1:0] link_replay_unknown;
@@ -252,8 +254,10 @@ module hmk_router
         .cfg           (cfg_bus),
         .estimate      (estimate[port]),
         .hint          (hint_port[port]),
+        .port_dead     (port_dead[port]),
         .events        (outq_events[port]),
         .dead_heads    (dead_heads[port]),
+        .control_refund(vc0_refund[port]),
         .vote_corrected(outq_vote_corrected[port])
     );
   end
@@ -286,7 +290,6 @@ module hmk_router
   logic [NUM_PORTS-1:0]            port_restart;
   logic [NUM_PORTS-1:0]            port_reenable;
   logic [NUM_PORTS-1:0]            port_masked;
-  logic [NUM_PORTS-1:0]            port_dead;
   logic [NUM_PORTS-1:0]            port_up;
   logic [NUM_PORTS-1:0]            port_restarting;
   logic [NUM_PORTS-1:0]            flush_request;
@@ -348,6 +351,7 @@ module hmk_router
       .vc0_load       (vc0_load),
       .vc0_held       (vc0_held),
       .vc0_release    (vc0_release),
+      .vc0_refund     (vc0_refund),
       .route_no_port  (route_no_port),
       .dead_heads     (dead_heads),
       .no_port_event  (no_port_event),

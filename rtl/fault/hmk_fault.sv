@@ -20,6 +20,7 @@ module hmk_fault (
     input logic [hmk_pkg::NUM_PORTS-1:0] vc0_load,
     input logic [hmk_pkg::NUM_PORTS-1:0][hmk_pkg::HELD_W-1:0] vc0_held,
     input logic [hmk_pkg::NUM_PORTS-1:0] vc0_release,
+    input logic [hmk_pkg::NUM_PORTS-1:0][1:0] vc0_refund,
     input logic [hmk_pkg::NUM_PORTS-1:0] route_no_port,
     input logic [hmk_pkg::NUM_PORTS-1:0][1:0] dead_heads,
     output logic [hmk_pkg::NUM_PORTS-1:0] no_port_event,
@@ -239,18 +240,18 @@ module hmk_fault (
     assign inflow_held[p] = port[p].held[VC_CONTROL];
   end
 
-  // Flits sent and not yet credited
+  // Flits sent and not yet credited. A flit that the output queue drops is
+  // refunded there and leaves the count as a returned credit would.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      outstanding_next[p] = vc0_q.outstanding[p];
+      logic [HELD_W+1:0] count;
+      count = {2'b00, vc0_q.outstanding[p]} + ($bits(count))'(vc0_spend[p])
+          - ($bits(count))'(vc0_return[p]) - ($bits(count))'(vc0_refund[p]);
+      outstanding_next[p] = count[HELD_W+1] ? '0 : count[HELD_W-1:0];
       if (p == 0) begin
         outstanding_next[p] = '0;
       end else if (vc0_load[p]) begin
         outstanding_next[p] = vc0_held[p];
-      end else if (vc0_spend[p] && !vc0_return[p]) begin
-        outstanding_next[p] = vc0_q.outstanding[p] + 1'b1;
-      end else if (!vc0_spend[p] && vc0_return[p] && vc0_q.outstanding[p] != '0) begin
-        outstanding_next[p] = vc0_q.outstanding[p] - 1'b1;
       end
     end
   end

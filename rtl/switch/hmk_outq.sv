@@ -23,8 +23,10 @@ module hmk_outq #(
            hmk_cfg_if.unit                                  cfg,
     output logic                  [hmk_pkg::ESTIMATE_W-1:0] estimate,
     output logic                  [    hmk_pkg::HINT_W-1:0] hint,
+    input  logic                                            port_dead,
     output hmk_pkg::outq_events_t                           events,
     output logic                  [                    1:0] dead_heads,
+    output logic                  [                    1:0] control_refund,
     output logic                                            vote_corrected
 );
 
@@ -184,10 +186,9 @@ module hmk_outq #(
   logic                                                      lane_room;
   logic                                                      fifo_room;
 
-  // From the death decision on, and while the link is down or restarting,
-  // every flit is dropped. A port that is only disabled finishes what was
-  // committed to it.
-  assign dead = (PORT != MGMT_PORT) && !cfg.port_live[PORT] && cfg.cfg.port_enable[PORT];
+  // Only a death drops here. A port that is down, retraining, masked or
+  // disabled keeps its packets and sends them on credits once the link is up.
+  assign dead = (PORT != MGMT_PORT) && port_dead;
 
   // ---------------------------------------------------------------------------
   // Head rewrite
@@ -589,9 +590,10 @@ module hmk_outq #(
       .mismatch(pulse_mismatch)
   );
 
-  assign spend_q   = pulse_q.spend;
-  assign retired_q = pulse_q.retired;
-  assign refund_q  = pulse_q.refund;
+  assign spend_q        = pulse_q.spend;
+  assign retired_q      = pulse_q.retired;
+  assign refund_q       = pulse_q.refund;
+  assign control_refund = pulse_q.refund[VC_CONTROL];
 
   // Retired flits leave the pending count, discarded ones also return a credit
   always_comb begin
@@ -747,35 +749,10 @@ module hmk_outq #(
       .mismatch(flag_mismatch)
   );
 
-  // The small-build switch grants a flit only on this flag, so a dropping
-  // output offers every VC with staging room and drains at once. The large
-  // build passes such flits at the subswitch and keeps the mirror flag.
-  localparam bit FREE_PASS = NUM_PORTS <= GROUP_SIZE;
-
-  logic [NUM_VCS-1:0] free_d;
-  logic [NUM_VCS-1:0] free_q;
-  logic               free_mismatch;
-
-  always_comb begin
-    for (int v = 0; v < NUM_VCS; v++) begin
-      free_d[v] = FREE_PASS && ((v == VC_CONTROL) ? lane_room : fifo_room);
-    end
-  end
-
-  hmk_tmr_reg #(
-      .WIDTH      (NUM_VCS),
-      .RESET_VALUE('0)
-  ) u_free (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .we      (1'b1),
-      .d       (free_d),
-      .q       (free_q),
-      .mismatch(free_mismatch)
-  );
-
-  assign credit.available = (FREE_PASS && dead) ? free_q
-      : (available_q & {NUM_VCS{!mirror.load}});
+  // A dead port takes no flit on a credit, so the rest of a committed packet
+  // waits at its input for the packet timer. Its error end mark passes the
+  // switch without a credit on the dead flag.
+  assign credit.available = available_q & {NUM_VCS{!mirror.load && !dead}};
   assign credit.room      = {fifo_room, lane_room};
   assign tx.coming        = in.coming;
 
@@ -820,7 +797,7 @@ module hmk_outq #(
     events_d.leave_vc0 = events_d.leave && (sent_vc == VC_W'(VC_CONTROL));
   end
 
-  // Heads dropped at a dropping output, counted in DROP_NO_PORT
+  // Heads dropped at a dead output, counted in DROP_NO_PORT
   logic [1:0] dead_heads_d;
   logic       heads_mismatch;
 
@@ -865,7 +842,7 @@ module hmk_outq #(
   // ===========================================================================
 
   assign vote_corrected = check_mismatch || send_mismatch || mirror_mismatch || pulse_mismatch
-      || over_mismatch || flag_mismatch || free_mismatch || events_mismatch || heads_mismatch
+      || over_mismatch || flag_mismatch || events_mismatch || heads_mismatch
       || (|fix_mismatch)
       || (|queue_corrected);
 

@@ -81,6 +81,7 @@ module hmk_fault_tb;
 
   logic [P-1:0]             vc0_spend;
   logic [P-1:0]             vc0_return;
+  logic [P-1:0][1:0]        vc0_refund;
   logic [P-1:0]             vc0_load;
   logic [P-1:0][HELD_W-1:0] vc0_held;
   logic                     unit_upset;
@@ -102,6 +103,7 @@ module hmk_fault_tb;
       .vc0_load       (vc0_load),
       .vc0_held       (vc0_held),
       .vc0_release    (vc0_release),
+      .vc0_refund     (vc0_refund),
       .route_no_port  (route_no_port),
       .dead_heads     (dead_heads),
       .no_port_event  (no_port_event),
@@ -188,6 +190,7 @@ module hmk_fault_tb;
     unit_upset    = 1'b0;
     vc0_spend     = '0;
     vc0_return    = '0;
+    vc0_refund    = '0;
     vc0_load      = '0;
     vc0_held      = '0;
     claim         = '0;
@@ -715,6 +718,40 @@ module hmk_fault_tb;
     expect_open("after the last credit", 1, SETTLE_RUN, SETTLE_RUN + OPEN_SLACK);
   endtask
 
+  // VC0 flits that the output queue drops are refunded and leave the
+  // outstanding count, also when a credit returns in the same cycle
+  task automatic test_vc0_refund();
+    set_groups(1, 2, 1);
+    link_up = '1;
+    step(3);
+    pulse_spend(1, 6);
+    if (u_fault.vc0_q.outstanding[1] != HELD_W'(6))
+      fail($sformatf("outstanding %0d after six spends", u_fault.vc0_q.outstanding[1]));
+    vc0_refund[1] = 2'd2;
+    vc0_return[1] = 1'b1;
+    step();
+    vc0_refund[1] = 2'd1;
+    vc0_spend[1]  = 1'b1;
+    step();
+    vc0_spend[1]  = 1'b0;
+    vc0_return[1] = 1'b0;
+    vc0_refund[1] = 2'd1;
+    step();
+    vc0_refund[1] = '0;
+    step();
+    if (u_fault.vc0_q.outstanding[1] != HELD_W'(1))
+      fail($sformatf("outstanding %0d, expected 1", u_fault.vc0_q.outstanding[1]));
+    vc0_refund[1] = 2'd2;
+    step();
+    vc0_refund[1] = 2'd1;
+    step();
+    vc0_refund[1] = '0;
+    step();
+    if (u_fault.vc0_q.outstanding[1] != '0)
+      fail($sformatf("outstanding %0d after extra refunds, expected 0",
+                     u_fault.vc0_q.outstanding[1]));
+  endtask
+
   // Every change of the live set other than a death closes the group
   task automatic test_group_close();
     int waited;
@@ -1087,6 +1124,7 @@ module hmk_fault_tb;
       "fault_reset":   test_reset();
       "fault_upset":   test_upset();
       "fault_vc0_return": test_vc0_return();
+      "fault_vc0_refund": test_vc0_refund();
       "fault_group_close": test_group_close();
       "fault_group_claim": test_group_claim();
       "fault_group_path": test_group_path();

@@ -61,12 +61,14 @@ module hmk_outq_tb;
       .cfg           (cfg),
       .estimate      (estimate),
       .hint          (hint),
+      .port_dead     (dead),
       .events        (events),
       .dead_heads    (dead_heads),
       .vote_corrected(vote_corrected)
   );
 
   logic       live;
+  logic       dead = 1'b0;
   logic       enabled = 1'b1;
   logic [1:0] dead_heads;
 
@@ -90,6 +92,7 @@ module hmk_outq_tb;
   rewrite_t           packet_rewrite    [MAX_PACKETS];
   logic        [63:0] packet_head       [MAX_PACKETS];
   int                 packet_received   [MAX_PACKETS];
+  int                 packet_granted    [MAX_PACKETS];
   int                 packet_expect     [MAX_PACKETS];
   bit                 packet_done       [MAX_PACKETS];
   bit                 packet_cut        [MAX_PACKETS];
@@ -137,6 +140,7 @@ module hmk_outq_tb;
     packet_rewrite[id]  = rewrite_t'($urandom_range(0, 15));
     packet_head[id]     = {1'b0, $urandom_range(0, 1) == 1, 30'($urandom()), 16'(id), 16'h0000};
     packet_received[id] = 0;
+    packet_granted[id]  = 0;
     packet_expect[id]   = length;
     packet_done[id]     = 0;
     packet_cut[id]      = 0;
@@ -197,6 +201,7 @@ module hmk_outq_tb;
           item = stream[v][0];
           if (credit.available[v] || (!item.spend && credit.dead)) begin
             void'(stream[v].pop_front());
+            if (item.kind != KIND_ERROR) packet_granted[item.packet]++;
             credit.spend    = item.spend;
             credit.spend_vc = VC_W'(v);
             granted         = 1;
@@ -307,7 +312,8 @@ module hmk_outq_tb;
     vote_pulses += vote_corrected;
     dead_head_count += dead_heads;
     if (credit.spend && !credit.available[credit.spend_vc]) fail("spend without a credit");
-    if (tx.valid && !live && enabled) fail("flit sent on a dead port");
+    if (tx.valid && dead) fail("flit sent on a dead port");
+    if (dead && (credit.available != '0)) fail("dead port offers a credit");
     if (!rst_n && in_reset > 0 && (tx.valid || credit.dead)) fail("output active during reset");
     last_tx         = tx.valid && tx.ready;
     last_tx_packet  = last_tx ? int'(tx.flit.data[31:16]) : -1;
@@ -529,91 +535,111 @@ module hmk_outq_tb;
     settle(cycle + 20000);
   endtask
 
-  // A dead port discards, refunds spent credits and never sends
+  // A dead port drops what it holds and counts each head it drops, takes no
+  // flit on a credit and passes only a free error end mark. Packets still
+  // waiting when the link is up again are sent whole on credits.
   task automatic test_dead();
-    int id;
-    id = add_packet(VC_ESCAPE, 8);
-    repeat (3) step();
-    live = 1'b0;
-    repeat (2) step();
-    if (!credit.dead) fail("dead not reported");
-    packet_expect[id] = packet_received[id];
-    packet_loose[id]  = 0;
-    packet_done[id]   = 1;
-    stream[VC_ESCAPE].delete();
-    stream[VC_ESCAPE].push_back('{packet: id, index: 7, kind: KIND_ERROR, damage: CLEAN,
-                                spend: 0});
-    for (int n = 0; n < 30; n++) begin
-      int lost;
-      lost = add_packet($urandom_range(0, 3), $urandom_range(1, 8));
-      packet_expect[lost] = 0;
-      packet_done[lost] = 1;
-    end
-    ready_rate  = 100;
-    credit_rate = 100;
-    repeat (400) step();
-    if (!streams_empty()) fail("dead port did not take every flit");
-    live = 1'b1;
-    down_open[VC_ESCAPE] = -1;
-    repeat (5) step();
-    for (int n = 0; n < 30; n++) void'(add_packet($urandom_range(0, 3), $urandom_range(1, 8)));
-    settle(cycle + 10000);
-  endtask
-
-  // A dropping port takes every flit at once without a credit and counts each
-  // head it drops. A port that is only disabled finishes with credits.
-  task automatic test_dead_drop();
+    int          long_id;
     int          ids      [$];
     int unsigned expected;
-    int unsigned waited;
-    int unsigned left;
+    int unsigned granted;
 
-    credit_rate = 0;
+    credit_rate = 100;
     ready_rate  = 100;
-    for (int n = 0; n < 64; n++) ids.push_back(add_packet($urandom_range(0, 3), $urandom_range(8, 16)));
-    repeat (800) step();
-    if (streams_empty()) fail("set-up: the mirror never filled");
+    long_id = add_packet(VC_ESCAPE, 32);
+    repeat (6) step();
+    if (packet_received[long_id] == 0) fail("set-up: the long packet did not start");
 
-    // Heads not on the pins when the port starts dropping are counted
+    // Link stalled before the death decision, so the queue fills
+    ready_rate = 0;
+    for (int n = 0; n < 16; n++) ids.push_back(add_packet($urandom_range(0, 3), $urandom_range(2, 12)));
+    repeat (60) step();
+    if (&dut.queue_empty) fail("set-up: nothing queued at the death");
+
+    dead = 1'b1;
     live = 1'b0;
     dead_head_count = 0;
+    repeat (2) step();
+    if (!credit.dead) fail("dead not reported");
     expected = 0;
-    left = 0;
     foreach (ids[k]) begin
-      if (packet_received[ids[k]] == 0) expected++;
-      packet_expect[ids[k]] = packet_received[ids[k]];
-      packet_done[ids[k]]   = 1;
-      packet_loose[ids[k]]  = 0;
+      if (packet_granted[ids[k]] > 0) begin
+        expected++;
+        packet_expect[ids[k]] = 0;
+        packet_done[ids[k]]   = 1;
+      end
     end
-    for (int v = 0; v < NUM_VCS; v++) left += stream[v].size();
-    waited = 0;
-    while (!(streams_empty() && (&dut.queue_empty)) && waited < left + 40) begin
-      step();
-      waited++;
-    end
-    repeat (6) step();
-    $display("FIGURE outq_dead_drop_cycles %0d for %0d flits", waited, left);
-    if (!streams_empty()) fail($sformatf("%0d flits still waiting %0d cycles after the death",
-                                        left, waited));
-    if (dead_head_count != expected)
-      fail($sformatf("%0d heads counted, %0d packets had no flit sent", dead_head_count, expected));
+    granted = packet_granted[long_id];
+    foreach (ids[k]) granted += packet_granted[ids[k]];
 
-    // Disabled with the link up: no free pass, nothing dropped or counted
+    // The timer cuts the long packet at its input
+    packet_expect[long_id] = packet_received[long_id];
+    packet_done[long_id]   = 1;
+    while (stream[VC_ESCAPE].size() > 0 && stream[VC_ESCAPE][0].packet == long_id)
+      void'(stream[VC_ESCAPE].pop_front());
+    stream[VC_ESCAPE].push_front('{packet: long_id, index: packet_granted[long_id],
+                                 kind: KIND_ERROR, damage: CLEAN, spend: 0});
+    ready_rate = 100;
+    repeat (300) step();
+    for (int v = 0; v < NUM_VCS; v++) begin
+      for (int k = 0; k < stream[v].size(); k++) begin
+        if (stream[v][k].kind == KIND_ERROR) fail("error end mark not taken by the dead port");
+      end
+    end
+    begin
+      int unsigned now;
+      now = packet_granted[long_id];
+      foreach (ids[k]) now += packet_granted[ids[k]];
+      if (now != granted) fail($sformatf("dead port took %0d flits", now - granted));
+    end
+    if (!(&dut.queue_empty)) fail("dead port kept flits queued");
+    if (dead_head_count != expected)
+      fail($sformatf("%0d heads counted, %0d heads were queued at the death", dead_head_count,
+                     expected));
+    $display("FIGURE outq_dead_heads_dropped %0d", dead_head_count);
+
+    // Link up again: the peer closed the long packet
+    dead = 1'b0;
+    live = 1'b1;
+    down_open[VC_ESCAPE] = -1;
+    foreach (ids[k]) begin
+      if (packet_granted[ids[k]] > 0) continue;
+      packet_expect[ids[k]] = packet_length[ids[k]];
+    end
+    settle(cycle + 20000);
+    if (dead_head_count != expected) fail("heads counted after the link was up");
+  endtask
+
+  // A port that is down or retraining without a death drops nothing and
+  // counts nothing, and sends every packet whole once the link is up. A port
+  // that is only disabled does the same.
+  task automatic test_retrain_hold();
+    credit_rate = 100;
+    ready_rate  = 100;
+    for (int n = 0; n < 64; n++) void'(add_packet($urandom_range(0, 3), $urandom_range(4, 16)));
+    repeat (150) step();
+
+    live = 1'b0;
+    ready_rate = 0;
+    dead_head_count = 0;
+    repeat (300) step();
+    if (credit.dead) fail("retraining port reported dead");
+    if (&dut.queue_empty) fail("set-up: nothing queued while the link was down");
+    live = 1'b1;
+    ready_rate = 100;
+    repeat (100) step();
+
     enabled = 1'b0;
     live = 1'b0;
-    for (int v = 0; v < NUM_VCS; v++) down_open[v] = -1;
-    dead_head_count = 0;
-    repeat (3) step();
-    if (credit.dead) fail("disabled port reported dead");
     for (int n = 0; n < 20; n++) void'(add_packet($urandom_range(0, 3), $urandom_range(1, 8)));
     repeat (100) step();
-    if (streams_empty()) fail("disabled port took flits without credits");
+    if (credit.dead) fail("disabled port reported dead");
     settle(cycle + 20000);
-    if (dead_head_count != 0) fail($sformatf("disabled port counted %0d heads", dead_head_count));
     enabled = 1'b1;
     live = 1'b1;
     for (int n = 0; n < 20; n++) void'(add_packet($urandom_range(0, 3), $urandom_range(1, 8)));
     settle(cycle + 20000);
+    if (dead_head_count != 0) fail($sformatf("%0d heads counted without a death", dead_head_count));
   endtask
 
   // Reset in mid-traffic, then traffic from the first cycle after it
@@ -790,7 +816,7 @@ module hmk_outq_tb;
       "outq_check": test_check();
       "outq_lane": test_lane();
       "outq_dead": test_dead();
-      "outq_dead_drop": test_dead_drop();
+      "outq_retrain_hold": test_retrain_hold();
       "outq_pool": test_pool();
       "outq_reset": test_reset();
       "outq_upset": test_upset();

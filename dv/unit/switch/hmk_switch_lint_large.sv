@@ -196,6 +196,7 @@ module hmk_switch_lint_large
         .cfg      (settings),
         .estimate (estimate[p]),
         .hint     (hint[p]),
+        .port_dead(1'b0),
         .events   (events[p])
     );
   end

@@ -74,6 +74,7 @@ module hmk_switch_tb;
         .cfg           (cfg),
         .estimate      (estimate[p]),
         .hint          (hint[p]),
+        .port_dead     (!live[p]),
         .events        (events[p]),
         .vote_corrected(outq_corrected[p])
     );
