@@ -1105,8 +1105,8 @@ of their port. "Counted" in the table below refers to these two counters.
 |                                           |               | index and port    |                                          |
 |                                           |               | check             |                                          |
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
-| Core and APB reset synchronizers          | hmk_router    | Three copies,     | None, not counted                        |
-|                                           |               | voted, two-cycle  |                                          |
+| Core and APB reset synchronizers, core    | hmk_router    | Three copies,     | None, not counted                        |
+| reset length counter                      |               | voted, two-cycle  |                                          |
 |                                           |               | filter            |                                          |
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
 
@@ -1213,6 +1213,14 @@ cycle to reset entry only, so reset takes effect three cycles after the pin
 falls and ends two cycles after it rises. The synchronizer flops are not
 reset, and their repairs are not counted. A transient on the voted reset net
 after the majority gate is not filtered.
+
+The core synchronizer also counts the cycles of each reset in a voted counter
+(parameter MIN_CYCLES, set to CORE_RESET_CYCLES of hmk_pkg) and holds the
+reset until the count reaches 160. A pin pulse seen at two edges therefore
+gives a 160-cycle core reset, longer than the INIT round trip of any
+supported link. The counter is cleared in every cycle out of reset and has no
+reset of its own, like the synchronizer flops. The APB synchronizer has no
+counter.
 
 The core reset clears the whole router. The APB reset clears only the APB
 slave, and forwarding and in-band management continue. A port restart, started

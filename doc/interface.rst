@@ -85,9 +85,9 @@ error response (pslverr). Accesses are 32 bits wide.
 
 The two reset inputs are asynchronous to clk and pass through a voted
 synchronizer. A reset takes effect three cycles after its pin is first
-sampled low and ends two cycles after the pin is first sampled high. After
-that the resets are synchronous. Section `Resets and port restart`_ gives what
-each one does.
+sampled low and ends two cycles after the pin is first sampled high, and the
+core reset also has a minimum length. After that the resets are synchronous.
+Section `Resets and port restart`_ gives what each one does.
 
 Link layer
 ==========
@@ -937,11 +937,19 @@ Each reset takes effect three cycles after its pin falls, because of the
 synchronizer and its filter, and ends two cycles after the pin rises. A pin
 must be sampled low at two rising edges in a row to be taken as a reset, and
 a low pulse sampled at one edge only is ignored. A single upset in a
-synchronizer flop neither starts nor ends a reset. The core reset must be
-held for longer than the round trip of the slowest link. A core reset sets the
+synchronizer flop or in the length counter neither starts nor ends a reset.
+
+The core reset lasts at least 160 cycles, however short the pin pulse. A pin
+sampled low at k rising edges in a row gives a core reset of the larger of
+k - 1 and 160 cycles. The minimum exceeds the round trip of the longest
+supported link, which the NAK timer also covers. A core reset sets the
 training token back to 0, and an INIT_ACK that answers an INIT sent before the
 reset could otherwise arrive after it and be taken for an answer to a new INIT
-with the same token. No port accepts a transfer while the logic behind it is
+with the same token. The length counter has no reset of its own, so at
+power-up rst_core_n must be held low for at least 160 cycles. The APB reset
+has no minimum length. Note that the peer hears no control word during a core
+reset, and it declares the link dead when the reset outlasts its death time
+less the time since the last control word it received. No port accepts a transfer while the logic behind it is
 in reset or restart. Link words received during a core reset are ignored. A
 link port in restart ignores all received words until the restart ends and it
 starts sending INIT. A port that is not up is not live, so no packet is routed

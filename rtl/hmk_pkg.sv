@@ -125,6 +125,11 @@ package hmk_pkg;
   localparam int unsigned REPLAY_DEPTH = 128;
   localparam int unsigned HINT_W = 4;
 
+  // Shortest core reset. It outlasts the round trip of the longest supported
+  // link, which the 160-cycle NAK timer also covers, so that no answer to an
+  // INIT sent before the reset arrives after it.
+  localparam int unsigned CORE_RESET_CYCLES = 160;
+
   typedef struct packed {
     logic [CRC_W-1:0]  crc;
     kind_e             kind;

@@ -34,7 +34,9 @@ module hmk_router
   logic rst_n;
   logic apb_rst_n;
 
-  hmk_rst_sync_voted u_core_rst_sync (
+  hmk_rst_sync_voted #(
+      .MIN_CYCLES(CORE_RESET_CYCLES)
+  ) u_core_rst_sync (
       .clk     (clk),
       .rst_in_n(rst_core_n),
       .rst_n   (rst_n)

@@ -17,6 +17,7 @@ module hmk_top_tb;
   localparam int unsigned VC0_TAIL_LIMIT = 60;
   localparam int unsigned RESTART_CYCLES = 16;
   localparam int unsigned RESET_CYCLES = 20;
+  localparam int unsigned CORE_RESET_MIN = 160;
   localparam int unsigned NAK_TIMER_CYCLES = 128;
 
   // ---------------------------------------------------------------------------
@@ -1125,6 +1126,7 @@ module hmk_top_tb;
 
   task automatic test_core_reset();
     longint unsigned        rise;
+    int unsigned            stretch;
     logic            [31:0] value;
     bit                     slverr;
 
@@ -1134,20 +1136,32 @@ module hmk_top_tb;
     start_background();
     wait_cycles(1500);
 
-    // Core reset in mid-traffic
+    // Core reset in mid-traffic. The pin pulse is shorter than the minimum
+    // core reset, so the reset ends that much later than two cycles after the
+    // pin rises.
     risk_port = -1;
     scoreboard.mark_at_risk(-1);
+    stretch = (CORE_RESET_MIN > RESET_CYCLES - 1) ? CORE_RESET_MIN - (RESET_CYCLES - 1) : 0;
     @(posedge clk);
     rst_core_n <= 1'b0;
-    for (int k = 1; k <= RESET_CYCLES + 3; k++) inject(1, cycle + k, stray_word(8'(k)));
+    for (int k = 1; k <= RESET_CYCLES + stretch + 3; k++) inject(1, cycle + k, stray_word(8'(k)));
     wait_cycles(RESET_CYCLES);
     rst_core_n <= 1'b1;
-    rise = cycle + 1;
+    rise = cycle + 1 + stretch;
     model.reset_config();
 
     // First cycle after the reset ends: an APB read and a data word on port 1
     inject(1, rise + 2, stray_word(8'h00));
     inject(2, rise + 2, stray_word(8'h00));
+
+    // The router stays silent and PREADY low for the whole minimum length
+    wait_cycles(4);
+    while (cycle + 1 < rise) begin
+      @(posedge clk);
+      if (apb.pready !== 1'b0 || link_tx_valid !== '0)
+        fail($sformatf("core reset: PREADY %b, link_tx_valid %b %0d cycles before the reset ends",
+                       apb.pready, link_tx_valid, rise + 2 - cycle));
+    end
     while (cycle < rise) @(posedge clk);
     apb.access(1'b0, NONMINIMAL_BIAS, '0, value, slverr);
     if (apb.last_setup_cycle != rise + 2)
@@ -1462,7 +1476,7 @@ module hmk_top_tb;
     rst_core_n = 1'b0;
     rst_apb_n = 1'b0;
     endpoint_rst_n = 1'b0;
-    wait_cycles(10);
+    wait_cycles(CORE_RESET_MIN + 10);
     rst_core_n <= 1'b1;
     rst_apb_n <= 1'b1;
     endpoint_rst_n <= 1'b1;

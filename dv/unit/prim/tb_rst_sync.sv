@@ -10,12 +10,15 @@ module tb_rst_sync;
   localparam int unsigned ENTRY_EDGES = 3;
   localparam int unsigned EXIT_EDGES = 2;
   localparam int unsigned WATCHDOG_CYCLES = 20000;
+  localparam int unsigned CORE_MIN = hmk_pkg::CORE_RESET_CYCLES;
 
   logic        clk;
   logic        rst_in_n;
   logic        rst_n;
+  logic        core_rst_n;
   logic [15:0] count_q;
   logic [15:0] count_model;
+  logic [15:0] core_count_q;
 
   string       test_name = "prim_rst_sync";
   string       first_error = "";
@@ -39,6 +42,23 @@ module tb_rst_sync;
       count_q <= '0;
     end else begin
       count_q <= count_q + 1'b1;
+    end
+  end
+
+  // The core reset instance, with its minimum length
+  hmk_rst_sync_voted #(
+      .MIN_CYCLES(CORE_MIN)
+  ) u_core (
+      .clk     (clk),
+      .rst_in_n(rst_in_n),
+      .rst_n   (core_rst_n)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!core_rst_n) begin
+      core_count_q <= '0;
+    end else begin
+      core_count_q <= core_count_q + 1'b1;
     end
   end
 
@@ -144,6 +164,111 @@ module tb_rst_sync;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Minimum length of the core reset
+  // ---------------------------------------------------------------------------
+
+  // One bit of one copy of the length counter
+  task automatic flip_counter(input int copy, input int bit_index);
+    u_core.g_stretch.u_count.copy_q[copy][bit_index] =
+        ~u_core.g_stretch.u_count.copy_q[copy][bit_index];
+  endtask
+
+  // A pin low at exactly low_edges rising edges. The reset is asserted from
+  // edge 3 for the longer of low_edges - 1 and CORE_MIN cycles. A flip of a
+  // counter or synchronizer copy may be made at flip_edge.
+  task automatic core_pulse(input int low_edges, input int flip_edge, input string what);
+    int length;
+    int last_edge;
+    int low_seen;
+    length    = (low_edges - 1 > int'(CORE_MIN)) ? low_edges - 1 : int'(CORE_MIN);
+    last_edge = (low_edges == 1) ? low_edges + 4 : 2 + length + 3;
+    low_seen  = 0;
+    set_pin(1'b0);
+    for (int edge_number = 1; edge_number <= last_edge; edge_number++) begin
+      @(posedge clk);
+      #1;
+      if (edge_number == low_edges) begin
+        fork
+          set_pin(1'b1);
+        join_none
+      end
+      if (edge_number == flip_edge) begin
+        @(negedge clk);
+        if (edge_number % 2 == 0) flip_counter(edge_number % 3, $urandom % $bits(
+            u_core.g_stretch.u_count.copy_q[0]));
+        else flip_core_sync(edge_number % 3, edge_number % 3);
+      end
+      if (core_rst_n !== 1'b1) low_seen++;
+      if (low_edges == 1 || edge_number < 3 || edge_number > 2 + length) begin
+        check(core_rst_n === 1'b1, $sformatf("%s: core reset at edge %0d", what, edge_number));
+      end else begin
+        check(core_rst_n === 1'b0, $sformatf("%s: no core reset at edge %0d", what,
+                                             edge_number));
+      end
+    end
+    if (low_edges > 1) begin
+      check(low_seen == length, $sformatf("%s: core reset for %0d cycles, expected %0d", what,
+                                          low_seen, length));
+      check(core_count_q == 16'(last_edge - 3 - length), $sformatf(
+            "%s: core load not cleared", what));
+      resets_seen++;
+    end
+  endtask
+
+  task automatic flip_core_sync(input int copy, input int stage);
+    case (copy)
+      0: begin
+        if (stage < 2) u_core.g_copy[0].u_sync.stage_q[stage] = ~u_core.g_copy[0].u_sync.stage_q[stage];
+        else u_core.g_copy[0].filter_q = ~u_core.g_copy[0].filter_q;
+      end
+      1: begin
+        if (stage < 2) u_core.g_copy[1].u_sync.stage_q[stage] = ~u_core.g_copy[1].u_sync.stage_q[stage];
+        else u_core.g_copy[1].filter_q = ~u_core.g_copy[1].filter_q;
+      end
+      default: begin
+        if (stage < 2) u_core.g_copy[2].u_sync.stage_q[stage] = ~u_core.g_copy[2].u_sync.stage_q[stage];
+        else u_core.g_copy[2].filter_q = ~u_core.g_copy[2].filter_q;
+      end
+    endcase
+  endtask
+
+  task automatic core_idle(input int cycles, input string what);
+    repeat (cycles) begin
+      @(posedge clk);
+      #1;
+      check(core_rst_n === 1'b1, $sformatf("%s: core reset asserted", what));
+    end
+  endtask
+
+  // Pulses from one sample to longer than the minimum, each at a random
+  // phase, then single upsets of the counter and synchronizers in and out of
+  // a reset
+  task automatic test_core();
+    int lengths[$];
+    lengths = '{1, 2, 3, 4, 7, 20, CORE_MIN - 1, CORE_MIN, CORE_MIN + 1, CORE_MIN + 2,
+                CORE_MIN + 37};
+    foreach (lengths[i]) begin
+      core_pulse(lengths[i], 0, $sformatf("pin low for %0d edges", lengths[i]));
+      core_idle(5 + $urandom_range(0, 10), $sformatf("after %0d edges", lengths[i]));
+    end
+    for (int n = 0; n < 12; n++) begin
+      int at;
+      at = 3 + $urandom_range(0, CORE_MIN);
+      core_pulse(2 + (n % 3), at, $sformatf("short pulse, upset at edge %0d", at));
+      core_idle(5, "after upset in reset");
+    end
+    for (int copy = 0; copy < COPIES; copy++) begin
+      for (int bit_index = 0; bit_index < $bits(u_core.g_stretch.u_count.copy_q[0]); bit_index++)
+      begin
+        @(negedge clk);
+        flip_counter(copy, bit_index);
+        core_idle(3, $sformatf("counter copy %0d bit %0d flipped", copy, bit_index));
+      end
+    end
+    check(resets_seen == 10 + 12, $sformatf("%0d core resets taken, 22 applied", resets_seen));
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Stimulus
   // ---------------------------------------------------------------------------
 
@@ -154,10 +279,11 @@ module tb_rst_sync;
     rst_in_n = 1'b0;
     count_model = '0;
 
-    // Power-up with the pin low
-    repeat (6) @(posedge clk);
+    // Power-up with the pin low for the whole core minimum
+    repeat (CORE_MIN + 6) @(posedge clk);
     #1;
     check(rst_n === 1'b0, "power-up: rst_n not low");
+    check(core_rst_n === 1'b0, "power-up: core rst_n not low");
     set_pin(1'b1);
     @(posedge clk);
     #1;
@@ -165,8 +291,21 @@ module tb_rst_sync;
     @(posedge clk);
     #1;
     check(rst_n === 1'b1, "power-up: not released after two edges");
+    check(core_rst_n === 1'b1, "power-up: core reset not released after two edges");
     count_model = count_q;
     run_clean(20, "after power-up");
+
+    if (test_name == "prim_rst_sync_core") begin
+      test_core();
+      if (errors == 0) begin
+        $display("FIGURE prim_rst_sync_core_min_cycles %0d", CORE_MIN);
+        $display("TEST PASSED %s", test_name);
+        $finish;
+      end else begin
+        $display("TEST FAILED %s: %0d errors, first: %s", test_name, errors, first_error);
+        $fatal(1);
+      end
+    end
 
     // Every flop of every copy flipped once while running, at random points
     // of the cycle
