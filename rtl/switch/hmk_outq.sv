@@ -50,6 +50,7 @@ module hmk_outq #(
     logic            convert;
     logic            drop;
     logic            spent;
+    logic            last;
     logic [VC_W-1:0] vc;
   } tag_t;
 
@@ -58,12 +59,19 @@ module hmk_outq #(
     tag_t       tag;
   } entry_t;
 
-  // The fix register holds the corrected fields and the tag of one source
+  // The fix register holds the corrected fields and the tag of one source.
+  // cut drops the rest of a packet whose queued word had a double error.
   typedef struct packed {
     logic       valid;
+    logic       cut;
     tag_t       tag;
     xbar_flit_t fields;
   } fix_t;
+
+  typedef struct packed {
+    logic [1:0] corrected;
+    logic [1:0] failed;
+  } backlog_t;
 
   typedef struct packed {
     logic [NUM_VCS-1:0]      spend;
@@ -150,6 +158,10 @@ module hmk_outq #(
   tag_t         [             SOURCES-1:0]                   source_tag;
   xbar_flit_t   [             SOURCES-1:0]                   source_fields;
   xbar_flit_t   [             SOURCES-1:0]                   source_corrected;
+  logic         [             SOURCES-1:0]                   source_single;
+  logic         [             SOURCES-1:0]                   source_double;
+  logic         [             SOURCES-1:0]                   stage_corrected;
+  logic         [             SOURCES-1:0]                   stage_failed;
   logic         [             SOURCES-1:0][XBAR_CHECK_W-1:0] source_syndrome;
   flit_t        [             SOURCES-1:0]                   source_flit;
   logic         [             SOURCES-1:0]                   source_discard;
@@ -356,11 +368,13 @@ module hmk_outq #(
   assign in_entry.tag.convert             = in_convert;
   assign in_entry.tag.drop                = !in_keep;
   assign in_entry.tag.spent               = in_spent;
+  assign in_entry.tag.last                = in_end;
   assign in_entry.tag.vc                  = in_vc;
 
   assign bypass_tag.convert               = in_convert_raw;
   assign bypass_tag.drop                  = 1'b0;
   assign bypass_tag.spent                 = in_spent_raw;
+  assign bypass_tag.last                  = is_end_kind(raw_kind);
   assign bypass_tag.vc                    = raw_vc;
 
   // ===========================================================================
@@ -423,9 +437,6 @@ module hmk_outq #(
   // arriving now. A word with a non-zero syndrome is not sent as read. Its
   // corrected copy goes to the fix register and is sent one cycle later.
   for (genvar s = 0; s < SOURCES; s++) begin : g_source
-    logic unused_single;
-    logic unused_double;
-
     assign source_raw[s]   = queue_empty[s] ? in_entry : queue_head[s];
     assign source_valid[s] = fix_q[s].valid || !queue_empty[s] || bypass_offer[s];
 
@@ -436,8 +447,8 @@ module hmk_outq #(
         .data          (source_raw[s].word.flit),
         .check         (source_raw[s].word.check),
         .syndrome      (source_syndrome[s]),
-        .single_error  (unused_single),
-        .double_error  (unused_double),
+        .single_error  (source_single[s]),
+        .double_error  (source_double[s]),
         .data_corrected(source_corrected[s])
     );
 
@@ -470,7 +481,13 @@ module hmk_outq #(
     assign source_discard[s] = dead || send_q[source_tag[s].vc].drop || source_tag[s].drop;
     assign fix_load[s] = source_valid[s] && !source_clean[s];
 
-    // Fix register
+    // Errors found in a queued word. The arriving word was already checked.
+    assign stage_corrected[s] = fix_load[s] && !queue_empty[s] && source_single[s];
+    assign stage_failed[s] = fix_load[s] && !queue_empty[s] && source_double[s];
+
+    // Fix register. A queued word with a double error becomes an error end
+    // mark when its packet is open on the link, and is dropped otherwise.
+    // Its framing comes from the voted tag, because its kind is not known.
     always_comb begin
       fix_we[s] = fix_load[s] || source_consumed[s];
       fix_d[s]  = '0;
@@ -478,6 +495,11 @@ module hmk_outq #(
         fix_d[s].valid  = 1'b1;
         fix_d[s].tag    = source_raw[s].tag;
         fix_d[s].fields = source_corrected[s];
+        if (stage_failed[s]) begin
+          fix_d[s].cut         = !source_raw[s].tag.last;
+          fix_d[s].tag.convert = send_q[source_raw[s].tag.vc].open;
+          fix_d[s].tag.drop    = !send_q[source_raw[s].tag.vc].open;
+        end
       end
     end
 
@@ -538,6 +560,10 @@ module hmk_outq #(
         end else if (is_end_kind(source_flit[s].kind)) begin
           send_next[source_tag[s].vc].open = 1'b0;
         end
+      end
+      if (source_consumed[s] && fix_q[s].valid && fix_q[s].cut) begin
+        send_next[source_tag[s].vc].open = 1'b0;
+        send_next[source_tag[s].vc].drop = 1'b1;
       end
     end
     if (dead || mirror.load) begin
@@ -806,11 +832,46 @@ module hmk_outq #(
     end
   end
 
+  // Errors found at the input check and in the two queues can meet in one
+  // cycle. Each counter takes one per cycle, so the rest wait in a backlog
+  // of up to three.
+  backlog_t backlog_q;
+  backlog_t backlog_d;
+  logic     backlog_mismatch;
+  logic     corrected_now;
+  logic     failed_now;
+
+  always_comb begin
+    logic [2:0] corrected_total;
+    logic [2:0] failed_total;
+    corrected_total = 3'(backlog_q.corrected) + 3'(in.valid && in_single)
+        + 3'(stage_corrected[SOURCE_CONTROL]) + 3'(stage_corrected[SOURCE_BULK]);
+    failed_total = 3'(backlog_q.failed) + 3'(in.valid && in_fail && !check_q[in_vc].drop)
+        + 3'(stage_failed[SOURCE_CONTROL]) + 3'(stage_failed[SOURCE_BULK]);
+    corrected_now = (corrected_total != '0);
+    failed_now = (failed_total != '0);
+    backlog_d.corrected = (corrected_total > 3'd4) ? 2'd3
+        : corrected_now ? 2'(corrected_total - 3'd1) : 2'd0;
+    backlog_d.failed = (failed_total > 3'd4) ? 2'd3 : failed_now ? 2'(failed_total - 3'd1) : 2'd0;
+  end
+
+  hmk_tmr_reg #(
+      .WIDTH      ($bits(backlog_t)),
+      .RESET_VALUE('0)
+  ) u_backlog (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .d       (backlog_d),
+      .q       (backlog_q),
+      .mismatch(backlog_mismatch)
+  );
+
   // A packet leaves the fabric on an edge port or at management
   always_comb begin
     events_d = '0;
-    events_d.ecc_corrected = in.valid && in_single;
-    events_d.xbar_error = in.valid && in_fail && !check_q[in_vc].drop;
+    events_d.ecc_corrected = corrected_now;
+    events_d.xbar_error = failed_now;
     events_d.flit_out = sent_any;
     events_d.packet_out = sent_any && is_end_kind(sent_flit.kind);
     events_d.error_end_out = sent_any && (sent_flit.kind == KIND_ERROR);
@@ -866,6 +927,7 @@ module hmk_outq #(
 
   assign vote_corrected = check_mismatch || send_mismatch || mirror_mismatch || pulse_mismatch
       || over_mismatch || flag_mismatch || free_mismatch || events_mismatch || heads_mismatch
+      || backlog_mismatch
       || (|fix_mismatch)
       || (|queue_corrected);
 

@@ -107,6 +107,7 @@ module hmk_outq_tb;
   bit                 allow_stalls;
   bit                 granting;
   bit                 quiet;
+  bit                 hold_tx;
   bit                 last_tx;
   int                 last_tx_packet;
   bit                 last_in_control;
@@ -213,7 +214,7 @@ module hmk_outq_tb;
     if (allow_stalls && stall_left == 0 && $urandom_range(0, 999) < 8) begin
       stall_left = $urandom_range(1, 40);
     end
-    tx.ready = (stall_left == 0) && ($urandom_range(0, 99) < ready_rate) && !quiet;
+    tx.ready = (stall_left == 0) && ($urandom_range(0, 99) < ready_rate) && !quiet && !hold_tx;
     if (stall_left > 0) stall_left--;
 
     rx_credit.valid = 1'b0;
@@ -652,7 +653,7 @@ module hmk_outq_tb;
   // Upsets in voted state
   // ---------------------------------------------------------------------------
 
-  localparam int unsigned UPSET_GROUPS = 13;
+  localparam int unsigned UPSET_GROUPS = 14;
 
   // One bit of one copy, chosen at random
   `define HMK_FLIP_COPY(path) \
@@ -697,6 +698,7 @@ module hmk_outq_tb;
       10: `HMK_FLIP_COPY(dut.u_check_state)
       11: `HMK_FLIP_COPY(dut.u_send_state)
       12: `HMK_FLIP_COPY(dut.u_mirror)
+      13: `HMK_FLIP_COPY(dut.u_backlog)
       default: ;
     endcase
   endtask
@@ -733,6 +735,86 @@ module hmk_outq_tb;
                missed[k]);
       if (flips[k] == 0 || missed[k] != 0) fail($sformatf("group %0d repairs not seen", k));
     end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Upsets in queued words
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned XBAR_WORD_W = $bits(xbar_word_t);
+
+  int unsigned stage_singles;
+  int unsigned stage_doubles;
+  bit          stage_hit     [int];
+
+  // One word of the VC0 lane (source 0) or the staging FIFO (source 1) gets
+  // one or two flipped bits. The packet of a double flip ends with an error
+  // end mark in place of the hit flit, or is lost whole when its head is hit.
+  task automatic flip_queued(input int source, input bit two);
+    int unsigned         depth;
+    int unsigned         read;
+    int unsigned         count;
+    int unsigned         slot;
+    logic [XBAR_WORD_W-1:0] word;
+    logic [XBAR_WORD_W-1:0] mask;
+    logic [7:0]          tag;
+    int unsigned         tag_w;
+    xbar_word_t          view;
+    int                  id;
+    int                  first;
+    int                  second;
+    depth = (source == 0) ? 4 : 8;
+    read  = (source == 0) ? int'(dut.u_lane.pointer_q.read) : int'(dut.u_fifo.pointer_q.read);
+    count = (source == 0) ? int'(dut.u_lane.pointer_q.count) : int'(dut.u_fifo.pointer_q.count);
+    if (count == 0) return;
+    slot = (read + $urandom_range(0, count - 1)) % depth;
+    word = (source == 0) ? dut.u_lane.word_q[slot] : dut.u_fifo.word_q[slot];
+    tag  = (source == 0) ? 8'(dut.u_lane.tag_q[slot]) : 8'(dut.u_fifo.tag_q[slot]);
+    tag_w = $bits(dut.u_fifo.tag_q[0]);
+    view = xbar_word_t'(word);
+    id   = int'(view.flit.flit.data[31:16]);
+    // The convert and drop marks lead the tag
+    if (tag[tag_w-1] || tag[tag_w-2] || stage_hit.exists(id)) return;
+    stage_hit[id] = 1;
+    first  = $urandom_range(0, XBAR_WORD_W - 1);
+    second = (first + $urandom_range(1, XBAR_WORD_W - 1)) % XBAR_WORD_W;
+    mask   = '0;
+    mask[first] = 1'b1;
+    if (two) begin
+      mask[second] = 1'b1;
+      stage_doubles++;
+      packet_expect[id] = int'(view.flit.index);
+      if (view.flit.index == '0) packet_done[id] = 1;
+    end else begin
+      stage_singles++;
+    end
+    if (source == 0) dut.u_lane.word_q[slot] = word ^ mask;
+    else dut.u_fifo.word_q[slot] = word ^ mask;
+  endtask
+
+  // Queues filled behind a held transmitter, then words flipped in both
+  task automatic test_stage_upset();
+    stage_singles = 0;
+    stage_doubles = 0;
+    for (int round = 0; round < 80; round++) begin
+      for (int n = 0; n < 10; n++) void'(add_packet($urandom_range(0, 3), $urandom_range(1, 8)));
+      hold_tx = 1;
+      repeat ($urandom_range(4, 14)) step();
+      flip_queued(0, $urandom_range(0, 1) == 1);
+      flip_queued(1, $urandom_range(0, 1) == 1);
+      repeat ($urandom_range(0, 2)) step();
+      hold_tx = 0;
+      repeat ($urandom_range(5, 40)) step();
+    end
+    settle(cycle + 60000);
+    $display("outq_stage_upset: %0d single and %0d double flips in queued words", stage_singles,
+             stage_doubles);
+    if (stage_singles < 20 || stage_doubles < 20) fail("too few queued words flipped");
+    if (corrected_events != stage_singles)
+      fail($sformatf("%0d corrections counted, %0d single flips", corrected_events,
+                     stage_singles));
+    if (xbar_error_events != stage_doubles)
+      fail($sformatf("%0d errors counted, %0d double flips", xbar_error_events, stage_doubles));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -780,6 +862,7 @@ module hmk_outq_tb;
     rx_credit.valid = 1'b0;
     rx_credit.vc    = '0;
     quiet           = 0;
+    hold_tx         = 0;
     rst_n           = 1'b0;
     repeat (5) @(posedge clk);
     #1 rst_n = 1'b1;
@@ -794,6 +877,7 @@ module hmk_outq_tb;
       "outq_pool": test_pool();
       "outq_reset": test_reset();
       "outq_upset": test_upset();
+      "outq_stage_upset": test_stage_upset();
       default: fail({"unknown test ", test_name});
     endcase
     for (int id = 0; id < packet_count; id++) begin
