@@ -79,7 +79,7 @@ def write_statuses(rows):
         for line in handle:
             fields = line.rstrip("\n").split("\t")
             if not line.startswith("#") and len(fields) == len(COLUMNS) and fields[0] in by_id:
-                fields[-1] = by_id[fields[0]]["status"]
+                fields = [by_id[fields[0]][column] for column in COLUMNS]
                 line = "\t".join(fields) + "\n"
             lines.append(line)
     with open(TABLE, "w") as handle:
@@ -276,11 +276,37 @@ def run(jobs, timeout, update):
     return 1 if problems else 0
 
 
+def follow():
+    # A row whose old text moved keeps its place when that text stands once in the file
+    rows = read_table()
+    moved = 0
+    for row in rows:
+        path = os.path.join(ROOT, row["file"])
+        if not os.path.exists(path):
+            continue
+        with open(path) as handle:
+            lines = handle.read().split("\n")
+        number = int(row["line"])
+        if number <= len(lines) and lines[number - 1] == row["old"]:
+            continue
+        places = [index + 1 for index, text in enumerate(lines) if text == row["old"]]
+        if len(places) == 1:
+            print(f"{row['id']}: line {number} -> {places[0]}")
+            row["line"] = str(places[0])
+            moved += 1
+        else:
+            print(f"{row['id']}: old text found {len(places)} times, row left as it is")
+    if moved:
+        write_statuses(rows)
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description="Draw and run RTL mutants.")
     commands = parser.add_subparsers(dest="command", required=True)
     draw_parser = commands.add_parser("draw", help="append N drawn rows to the table")
     draw_parser.add_argument("count", type=int)
+    commands.add_parser("follow", help="move rows whose old text moved to its new line")
     run_parser = commands.add_parser("run", help="run the rows of the enabled units")
     run_parser.add_argument("-j", dest="jobs", type=int, default=1)
     run_parser.add_argument("--timeout", type=int, default=run_tests.DEFAULT_TIMEOUT)
@@ -289,6 +315,8 @@ def main():
     args = parser.parse_args()
     if args.command == "draw":
         return draw(args.count)
+    if args.command == "follow":
+        return follow()
     return run(max(1, args.jobs), args.timeout, args.update)
 
 
