@@ -416,9 +416,19 @@ packets of its replay window as unknown until the peer's INIT resolves them
 (section `Replay window after a lost state`_). The input buffer is not
 flushed. The side never replays old words after the link recovers, because
 VC0 may have moved to another link of the group meanwhile. The port stays
-masked after the link is up again, until management re-enables it. A drop of
-the serializer link shorter than the death time is recovered by retry alone,
-and nothing is lost or repeated.
+masked after the link is up again, until management re-enables it.
+
+The watchdog runs from the last good control word before a drop of the
+serializer link to the first good one after it. The heartbeats sent during
+the drop are lost, and the first word after it fails its check when data
+words were lost, so the silence can reach the length of the drop plus two
+heartbeat periods and one replay round trip R. A drop of both directions
+shorter than 2 x HEARTBEAT_PERIOD - R cycles (105 cycles at the reset period
+with L = 6) is therefore recovered by retry alone, and nothing is lost or
+repeated. A longer drop can end in a death. When only heartbeats cross the
+link, as when both replay windows are full, a drop of both directions longer
+than 3 x HEARTBEAT_PERIOD cycles loses three heartbeats in a row, and the
+silence reaches the death time.
 
 HEARTBEAT_PERIOD must lie between 16 and 255 cycles. The transmitter loads a
 control word one cycle before the period runs out, so a period of 0 or 1

@@ -46,7 +46,8 @@ exercise them today.
 | VC0 across a link group          | route_vc0_return, fault_vc0_return,           |
 |                                  | fault_group_close, fault_group_claim,         |
 |                                  | fault_group_path, fault_inflow,               |
-|                                  | fault_no_port, outq_dead_drop,                |
+|                                  | fault_no_port, fault_vc0_refund, outq_dead,   |
+|                                  | outq_retrain_hold,                            |
 |                                  | route_link_group, top_group_move,             |
 |                                  | top_group_enable, top_group_oneway            |
 +----------------------------------+-----------------------------------------------+
@@ -107,11 +108,16 @@ The tests are listed below.
 |                        | once no VC1 flit has left for 64 cycles and a VC1 packet from  |
 |                        | the endpoint is open at the router input. Mask within 256 + 16 |
 |                        | cycles of the cut. The held packet is still open on the port   |
-|                        | at its death, IN_TRUNCATION of its input becomes 1 between     |
+|                        | at its death, and nothing is dropped at the output before the  |
+|                        | death decision. IN_TRUNCATION of its input rises by 1 between  |
 |                        | 2,032 and 2,110 cycles after its last flit left (plus the APB  |
 |                        | poll), and the endpoint receives it cut. LINK_REPLAY_UNKNOWN   |
 |                        | while dead equals the packets in the replay window, and every  |
 |                        | other packet is delivered once under the death ledger below.   |
++------------------------+----------------------------------------------------------------+
+| top_death_escape_return| As top_death_escape, but the link is back before the packet    |
+|                        | timer expires. The packet goes on, no IN_TRUNCATION rises      |
+|                        | anywhere, and the endpoint closes the part it received.        |
 +------------------------+----------------------------------------------------------------+
 | top_group_death        | Ports 5 and 6 form one link group that carries VC0 and VC1 for |
 |                        | one row. Port 5 dies and recovers under VC0, VC1 and bulk      |
@@ -239,7 +245,7 @@ The tests are listed below.
 |                        | credit violation is counted. The credit rule is checked at     |
 |                        | every flit by the endpoints.                                   |
 +------------------------+----------------------------------------------------------------+
-| top_drop_exactly_once  | R2. A 200-cycle cut of both directions, a lost data word in    |
+| top_drop_exactly_once  | R2. A 100-cycle cut of both directions, a lost data word in    |
 |                        | each direction and four lost ACKs, under traffic. Nothing      |
 |                        | lost, repeated or counted, and no death.                       |
 +------------------------+----------------------------------------------------------------+

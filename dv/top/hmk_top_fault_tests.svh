@@ -1879,16 +1879,19 @@
   // R2: drops shorter than the death time lose and repeat nothing
   task automatic test_drop_exactly_once();
     localparam int unsigned PORT = 4;
+    localparam int unsigned SHORT_CUT_CYCLES = 100;
     int unsigned acks_dropped;
 
     program_tables();
     start_background();
     wait_cycles(1000);
 
-    // Both directions cut for 200 cycles with words unacknowledged
+    // Both directions cut with words unacknowledged. The heartbeats sent in
+    // the cut are lost, so the cut stays below two heartbeat periods less a
+    // replay round trip, the longest that never reaches the death time.
     serdes_cut[0][PORT] = 1;
     serdes_cut[1][PORT] = 1;
-    wait_cycles(200);
+    wait_cycles(SHORT_CUT_CYCLES);
     serdes_cut[0][PORT] = 0;
     serdes_cut[1][PORT] = 0;
     wait_cycles(1000);
