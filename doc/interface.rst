@@ -404,10 +404,15 @@ sequence number once, so each credit is counted once.
 Heartbeat and link death
 ------------------------
 
-A side whose link is up and that receives no good control word for four
-heartbeat periods (256 cycles after reset) declares the link dead. A good
-control word is one accepted in UP or read in UP_DISCARD, or a good INIT or
-INIT_ACK. Within 16 cycles of the decision the port is masked and is no longer
+A side whose link is up declares the link dead when it has missed four
+heartbeats, that is when it has received no good control word for
+4 x HEARTBEAT_PERIOD + 16 cycles (272 cycles after reset). For this count a
+control word is good when its CRC-16 passes and its ctype is ACK, NAK, REPLAY,
+INIT or INIT_ACK, whatever its CRC-8 context, because such a word shows that
+the peer is sending. A word that fails its context check in UP still sends the
+receiver to UP_DISCARD. The 16 cycles of slack cover a heartbeat that arrives
+exactly four periods after the one before it and jitter of the serializer
+latency. Within 16 cycles of the decision the port is masked and is no longer
 a choice for any route.
 
 After death the side retrains with lost_state set. It closes its open
@@ -418,17 +423,15 @@ flushed. The side never replays old words after the link recovers, because
 VC0 may have moved to another link of the group meanwhile. The port stays
 masked after the link is up again, until management re-enables it.
 
-The watchdog runs from the last good control word before a drop of the
-serializer link to the first good one after it. The heartbeats sent during
-the drop are lost, and the first word after it fails its check when data
-words were lost, so the silence can reach the length of the drop plus two
-heartbeat periods and one replay round trip R. A drop of both directions
-shorter than 2 x HEARTBEAT_PERIOD - R cycles (105 cycles at the reset period
-with L = 6) is therefore recovered by retry alone, and nothing is lost or
-repeated. A longer drop can end in a death. When only heartbeats cross the
-link, as when both replay windows are full, a drop of both directions longer
-than 3 x HEARTBEAT_PERIOD cycles loses three heartbeats in a row, and the
-silence reaches the death time.
+A control word is sent exactly one heartbeat period after the one before it
+when nothing else is due, so a drop of the serializer link of at most
+3 x HEARTBEAT_PERIOD cycles (192 cycles at the reset period) loses at most
+three heartbeats in a row. The first control word after it arrives no later
+than four periods after the last one before it and keeps the link alive. Such
+a drop, in one direction or both, is recovered by retry alone, and nothing is
+lost or repeated. A drop of both directions longer than that can lose four
+heartbeats in a row and then ends in a death. Whether it does depends on where
+the heartbeats fall and on control words sent in between.
 
 HEARTBEAT_PERIOD must lie between 16 and 255 cycles. The transmitter loads a
 control word one cycle before the period runs out, so a period of 0 or 1
@@ -1122,8 +1125,8 @@ Timeout                 After reset        Condition
 ======================= ================== ===============================================
 Heartbeat               64 cycles          HEARTBEAT_PERIOD, longest gap between control
                                            words sent while the link is up
-Link death              256 cycles         Four heartbeat periods without a good control
-                                           word
+Link death              272 cycles         Four heartbeat periods and 16 cycles without a
+                                           good control word
 Port mask               16 cycles          From the death decision to the port being masked
 Packet truncation       2,048 to 2,110     PACKET_TIMEOUT plus up to 62 cycles of timer
                         cycles             resolution

@@ -7,7 +7,7 @@
   localparam int unsigned SIDE_ROUTER = 0;
   localparam int unsigned SIDE_ENDPOINT = 1;
   localparam int unsigned SEQ_SPACE = 256;
-  localparam int unsigned DEATH_CYCLES = 256;
+  localparam int unsigned DEATH_CYCLES = 272;
   localparam int unsigned MASK_CYCLES = 16;
   localparam int unsigned TIMEOUT_CYCLES = 2048;
   localparam int unsigned TIMEOUT_RESOLUTION = 62;
@@ -199,6 +199,10 @@
         track_peer_expected[side][port] = init.expected;
       return;
     end
+
+    // An endpoint in restart ignores every word it receives, so a tail that
+    // arrives then leaves its packet open there
+    if (side == SIDE_ENDPOINT && endpoint_restart[port]) return;
     id = word_packet(word, track_receive_open[side][port][word.vc]);
     case (word.kind)
       KIND_HEAD: track_receive_open[side][port][word.vc] = id;
@@ -1877,21 +1881,18 @@
   endtask
 
   // R2: drops shorter than the death time lose and repeat nothing
-  task automatic test_drop_exactly_once();
+  task automatic drop_exactly_once(input string label, input int unsigned cut_cycles);
     localparam int unsigned PORT = 4;
-    localparam int unsigned SHORT_CUT_CYCLES = 100;
     int unsigned acks_dropped;
 
     program_tables();
     start_background();
     wait_cycles(1000);
 
-    // Both directions cut with words unacknowledged. The heartbeats sent in
-    // the cut are lost, so the cut stays below two heartbeat periods less a
-    // replay round trip, the longest that never reaches the death time.
+    // Both directions cut with words unacknowledged
     serdes_cut[0][PORT] = 1;
     serdes_cut[1][PORT] = 1;
-    wait_cycles(SHORT_CUT_CYCLES);
+    wait_cycles(cut_cycles);
     serdes_cut[0][PORT] = 0;
     serdes_cut[1][PORT] = 0;
     wait_cycles(1000);
@@ -1922,12 +1923,12 @@
     end
     wait_cycles(500);
     stop_traffic();
-    drain("drop_exactly_once");
-    check_delivery("drop_exactly_once", lost_total);
-    if (lost_total != 0) fail($sformatf("drop_exactly_once: %0d packets lost", lost_total));
+    drain(label);
+    check_delivery(label, lost_total);
+    if (lost_total != 0) fail($sformatf("%s: %0d packets lost", label, lost_total));
     apb.read_expect(port_reg(PORT, LINK_DEATH), 0, "LINK_DEATH");
-    check_counters("drop_exactly_once", 1);
-    credit_probe(1, PORT, "drop_exactly_once");
+    check_counters(label, 1);
+    credit_probe(1, PORT, label);
   endtask
 
   // R3: the endpoint restarts while the router expects sequence 0 from it,
@@ -2025,7 +2026,8 @@
       "top_ber_vc0_bound":     test_ber_vc0_bound();
       "top_crc_credit":        test_crc_credit();
       "top_retrain_held":      test_retrain_held();
-      "top_drop_exactly_once": test_drop_exactly_once();
+      "top_drop_exactly_once": drop_exactly_once("drop_exactly_once", 200);
+      "top_drop_short":        drop_exactly_once("drop_short", 100);
 `endif
       default:                 found = 0;
     endcase

@@ -1336,7 +1336,7 @@ module hmk_top_tb;
   task automatic test_link_death();
     localparam int unsigned PORT = 5;
     localparam int unsigned PARTNER = 6;
-    localparam int unsigned DEATH_CYCLES = 256;
+    localparam int unsigned DEATH_CYCLES = 272;
     localparam int unsigned MASK_CYCLES = 16;
     localparam int unsigned RESOLVE_CYCLES = 260;
     logic            [31:0] status;
@@ -1360,7 +1360,7 @@ module hmk_top_tb;
     serdes_cut[0][PORT] = 1;
     serdes_cut[1][PORT] = 1;
 
-    // Dead after four silent heartbeat periods, masked within 16 more cycles
+    // Dead after four missed heartbeats, masked within 16 more cycles
     masked = NO_CYCLE;
     do begin
       apb.read(port_reg(PORT, PORT_STATUS), status);

@@ -44,7 +44,12 @@ module hmk_link_rx
 );
 
   localparam int unsigned NAK_TIMER_W = $clog2(NAK_TIMEOUT);
-  localparam int unsigned WATCHDOG_W = 10;
+  localparam int unsigned WATCHDOG_W = 11;
+
+  // Heartbeats leave exactly one period apart, so after three lost in a row
+  // the fourth arrives right at four periods. The slack keeps that link
+  // alive and covers latency jitter.
+  localparam int unsigned DEATH_SLACK = 16;
   localparam logic [NAK_TIMER_W-1:0] NAK_LAST = NAK_TIMER_W'(NAK_TIMEOUT - 1);
 
   typedef struct packed {
@@ -163,6 +168,7 @@ module hmk_link_rx
   logic discard_ctrl;
   logic replay_resume;
   logic good_control;
+  logic alive;
   logic replay_seq_ok;
 
   assign active = word_valid_q && !restart;
@@ -186,6 +192,10 @@ module hmk_link_rx
 
   assign good_control = ctrl_accept || discard_ctrl || good_init;
 
+  // Any control word whose CRC-16 passes proves the peer is sending, even when
+  // its context fails after lost data words. It still fails the check in UP.
+  assign alive = active && link_up && is_control && crc16_ok && (link_ctype || init_ctype);
+
   // ---------------------------------------------------------------------------
   // Next state
   // ---------------------------------------------------------------------------
@@ -196,9 +206,9 @@ module hmk_link_rx
   logic                  death_now;
 
   assign nak_expired = state_q.discard && (state_q.nak_timer == NAK_LAST);
-  assign watchdog_limit = {heartbeat_period, 2'b00};
+  assign watchdog_limit = {1'b0, heartbeat_period, 2'b00} + WATCHDOG_W'(DEATH_SLACK);
   assign watchdog_expired = (state_q.watchdog >= watchdog_limit);
-  assign death_now        = !restart && link_up && !good_control && !watchdog_expired
+  assign death_now        = !restart && link_up && !good_control && !alive && !watchdog_expired
       && (state_q.watchdog + WATCHDOG_W'(1) >= watchdog_limit);
 
   always_comb begin
@@ -236,7 +246,7 @@ module hmk_link_rx
       state_d.dead = 1'b1;
     end
 
-    if (restart || !link_up || good_control) begin
+    if (restart || !link_up || good_control || alive) begin
       state_d.watchdog = '0;
     end else if (!watchdog_expired) begin
       state_d.watchdog = state_q.watchdog + WATCHDOG_W'(1);

@@ -233,12 +233,10 @@ endtask
 // Link drop shorter than the death time
 // ---------------------------------------------------------------------------
 
-// Cut of 100 cycles. The watchdog also counts the heartbeat gap before the
-// cut and the wait for the first word and the NAK round trip after it, which
-// together reach about 90 cycles, so cuts from 170 cycles already end in a
-// death on some seeds.
+// Cut of 100 cycles, well inside the three heartbeats a cut may lose
 localparam int SHORT_CUT = 100;
 localparam int LONG_CUT = 400;
+localparam int THREE_BEAT_CUT = 3 * 64;
 
 task automatic cut_and_restore(int first, int second, int gap, int length);
   `SET(first, u_serializer.cut, 1)
@@ -296,6 +294,22 @@ task automatic test_drop_one_way();
   wait_cycles(1000);
   drain_and_check();
   expect_resumed(0);
+endtask
+
+// Both windows fill in the cut, so only heartbeats cross the link, and the
+// cut loses three of them in a row. The fourth arrives four periods after
+// the last one seen and fails its context check, yet no side dies.
+task automatic test_drop_three_beats();
+  wait_up();
+  forbid_load = 1;
+  traffic(1, 100);
+  wait_cycles(700);
+  for (int phase = 0; phase < 4; phase++) begin
+    cut_and_restore(0, 1, 0, THREE_BEAT_CUT);
+    wait_cycles(600 + 16 * phase);
+  end
+  drain_and_check();
+  expect_resumed(-1);
 endtask
 
 // Drop under traffic while the peer buffer holds at least 150 flits
@@ -749,6 +763,7 @@ task automatic run_test(string name);
     "alias":              test_alias();
     "lost_last_word":     test_lost_last_word();
     "drop_word_lost":     test_drop_word_lost();
+    "drop_three_beats":   test_drop_three_beats();
     "drop_ack_lost":      test_drop_ack_lost();
     "drop_one_way":       test_drop_one_way();
     "retrain_held":       test_retrain_held();
