@@ -33,11 +33,11 @@ are listed below. A test named as passing passed on the small build.
 +------+----------------------------------------------+----------+------------------------------------+----------------------------------+
 | R2   | A sends a single-flit packet as word 37 and  | High     | An INIT carries the expected       | top_drop_exactly_once (200-cycle |
 |      | the link drops. A cannot tell whether B took |          | sequence number, and a side that   | cut, a word lost each way and    |
-|      | it, so restarting both sides at sequence 0   |          | kept its state resumes from the    | ACKs lost, exactly once) is in   |
-|      | either loses the packet uncounted or         |          | number its peer expects. Replays   | the suite. Drops longer than the |
-|      | delivers it twice.                           |          | are discarded and counted only     | death time are covered by the    |
-|      |                                              |          | when state was lost, which         | death tests, which fail on the   |
-|      |                                              |          | includes a link death.             | over-count of known issue K8.    |
+|      | it, so restarting both sides at sequence 0   |          | kept its state resumes from the    | ACKs lost, exactly once) and     |
+|      | either loses the packet uncounted or         |          | number its peer expects. Replays   | top_drop_short (100-cycle cut)   |
+|      | delivers it twice.                           |          | are discarded and counted only     | pass. Drops longer than the      |
+|      |                                              |          | when state was lost, which         | death time are covered by the    |
+|      |                                              |          | includes a link death.             | death tests and K8.              |
 +------+----------------------------------------------+----------+------------------------------------+----------------------------------+
 | R3   | B restarts while A expects sequence 0. The   | High     | A good INIT while up retrains the  | link_restart_seq0,               |
 |      | INIT of B passes the check of A and is taken |          | link once the peer has been seen   | link_init_ack_lost and           |
@@ -511,11 +511,13 @@ port wanting buffer 1.
 |      | restart. An older VC0 packet at the peer |          |                                  |                |                            |
 |      | can be overtaken.                        |          |                                  |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| X3   | A retrain that keeps state makes the     | High     | A training port drops only once  | Open           | None                       |
-|      | port a dropping output, so flits of a    |          | state is known to be lost, and   |                |                            |
-|      | packet in progress are dropped uncounted |          | an output VC that dropped a flit |                |                            |
-|      | and the peer delivers the packet with a  |          | keeps dropping that packet to    |                |                            |
-|      | gap and a good tail.                     |          | its end.                         |                |                            |
+| X3   | A retrain that keeps state makes the     | High     | Only a death decision makes an   | Fixed          | outq_retrain_hold (fails   |
+|      | port a dropping output, so flits of a    |          | output drop. A port that is down |                | on the old drop            |
+|      | packet in progress are dropped uncounted |          | or retraining keeps its packets  |                | condition), outq_dead,     |
+|      | and the peer delivers the packet with a  |          | on credits, and after a bring-up |                | top_retrain_held           |
+|      | gap and a good tail.                     |          | that lost state an output VC     |                |                            |
+|      |                                          |          | that started a packet drops it   |                |                            |
+|      |                                          |          | to its end.                      |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
 | X4   | After a cut of both directions the two   | Medium   | Start the receiver hold after    | Open           | None                       |
 |      | sides decide up to one heartbeat period  |          | three silent heartbeat periods,  |                |                            |

@@ -106,7 +106,9 @@ without failing.
 |      |                                              | number is readable (LINK_REPLAY_UNKNOWN bits     |
 |      |                                              | 15:8). A packet that the sender cut itself, with |
 |      |                                              | its end mark at or after the peer's expected     |
-|      |                                              | number, is counted on both sides (review F1b).   |
+|      |                                              | number, is counted on both sides (reviews F1b    |
+|      |                                              | and X8, not fixed). top_peer_restart no longer   |
+|      |                                              | fails on this item.                              |
 +------+----------------------------------------------+--------------------------------------------------+
 | K9   | Use cases 2 and 5 at full length             | The fabric bench runs as one compiled router     |
 |      |                                              | model. In its cut runs (make fabric              |
@@ -207,21 +209,20 @@ without failing.
 |      |                                              | not drive the paid bit yet. No top-level test    |
 |      |                                              | forces either race.                              |
 +------+----------------------------------------------+--------------------------------------------------+
-| K22  | Timer truncation expected at a dead output   | A packet committed to a dropping output now      |
-|      |                                              | drains at once and its rest is dropped there     |
-|      |                                              | (review F4), so the held VC1 packet of           |
-|      |                                              | top_death_escape is closed by the peer within    |
-|      |                                              | cycles of the death, and IN_TRUNCATION of its    |
-|      |                                              | input stays 0. The test and its test plan row    |
-|      |                                              | still expect the input timer to cut it after     |
-|      |                                              | 2,048 cycles, and use case 3 words the bound the |
-|      |                                              | same way. The losses that this item listed       |
-|      |                                              | before are counted now: in top_group_death 7     |
-|      |                                              | packets toward the dead port are lost and 7      |
-|      |                                              | counted in DROP_NO_PORT, and the worst VC0 tail  |
-|      |                                              | after the mask is 71 cycles (291 in              |
-|      |                                              | top_group_vc0_order, against 1,906 and 2,030     |
-|      |                                              | before).                                         |
+| K22  | Dead-port tests against the new rule         | A dead port now keeps its committed packets for  |
+|      |                                              | the packet timer. top_death_escape and           |
+|      |                                              | top_death_escape_return were rewritten from that |
+|      |                                              | rule and fail on three bench checks that         |
+|      |                                              | disagree with it: PORT_STATUS is expected down   |
+|      |                                              | 150 cycles after a cut, while the link stays up  |
+|      |                                              | and live until the death decision; a head of a   |
+|      |                                              | packet committed before the death is flagged     |
+|      |                                              | when it is sent whole on the masked port after   |
+|      |                                              | the link returns; and in top_death_escape the    |
+|      |                                              | set-up stall is not on VC1 credits (the endpoint |
+|      |                                              | holds 0 VC1 flits), so the packet thought held   |
+|      |                                              | moves on before the death. The cases are handed  |
+|      |                                              | back to the test writer.                         |
 +------+----------------------------------------------+--------------------------------------------------+
 | K23  | Open findings of the containment review      | H2 (flit data uncoded in the output staging      |
 |      |                                              | FIFO), H4 (large-build groups not forced) and    |
@@ -239,40 +240,63 @@ without failing.
 |      |                                              | can wait for buffer 1 while its own input keeps  |
 |      |                                              | claiming it with VC1 packets (review X7).        |
 +------+----------------------------------------------+--------------------------------------------------+
-| K27  | Dropping-output edge cases                   | A flit granted without a credit in the last      |
-|      |                                              | cycle a port drops, and arriving once it is live |
-|      |                                              | again, is sent without a mirror check if it      |
-|      |                                              | starts a packet, which the paid bit of K19 would |
-|      |                                              | close. A port cleared in PORT_ENABLE while its   |
-|      |                                              | link is down is not a dropping output, so        |
-|      |                                              | packets committed to it wait for the link.       |
-|      |                                              | DROP_NO_PORT takes one event per cycle and keeps |
-|      |                                              | up to 15 more per port, beyond which counts are  |
-|      |                                              | lost. None of these is tested.                   |
+| K27  | Dead-output edge cases                       | An error end mark granted without a credit in    |
+|      |                                              | the last dead cycle of a port and arriving once  |
+|      |                                              | the link is up is refunded by the small build,   |
+|      |                                              | which decides from the dead bit at arrival       |
+|      |                                              | (K19), so count[v] and the VC0 count of the      |
+|      |                                              | group rule can fall one below the true value     |
+|      |                                              | until the next reload. DROP_NO_PORT takes one    |
+|      |                                              | event per cycle and keeps up to 15 more per      |
+|      |                                              | port, beyond which counts are lost. Neither is   |
+|      |                                              | tested.                                          |
 +------+----------------------------------------------+--------------------------------------------------+
-| K28  | Open findings of the last review             | Review X1 to X12 of doc/design_review.rst are    |
-|      |                                              | open. The largest are X1 (the receiver hold of a |
-|      |                                              | group never ends when the failed link stays      |
-|      |                                              | dead, so VC0 through the rest of the group       |
-|      |                                              | stops), X2 (a port restart at the sender can     |
-|      |                                              | reorder VC0 at the peer) and X3 (a retrain that  |
-|      |                                              | keeps state drops flits of a packet in progress  |
-|      |                                              | uncounted).                                      |
+| K28  | Open findings of the last review             | Review X1, X2 and X4 to X12 of                   |
+|      |                                              | doc/design_review.rst are open, and X3 is fixed. |
+|      |                                              | The largest are X1 (the receiver hold of a group |
+|      |                                              | never ends when the failed link stays dead, so   |
+|      |                                              | VC0 through the rest of the group stops) and X2  |
+|      |                                              | (a port restart at the sender can reorder VC0 at |
+|      |                                              | the peer).                                       |
 +------+----------------------------------------------+--------------------------------------------------+
-| K29  | Short two-way cut and group enable fail at   | top_drop_exactly_once cuts both directions of a  |
-|      | the top level                                | link for 200 cycles, less than the death time,   |
-|      |                                              | and the link must recover by replay. It now ends |
-|      |                                              | in a retrain that loses state, and 229 packets   |
-|      |                                              | are cut at the endpoint. The test passed before  |
-|      |                                              | the replay-window counting rule, the voted link  |
-|      |                                              | receive state and the dropping output were       |
-|      |                                              | merged, and the change that causes it is not     |
-|      |                                              | traced. Review X3 (a retrain makes the port a    |
-|      |                                              | dropping output) is one candidate.               |
-|      |                                              | top_group_enable fails: after a PORT_ENABLE      |
+| K29  | Group enable fails at the top level          | top_group_enable fails: after a PORT_ENABLE      |
 |      |                                              | change VC0 of its row never moves to the second  |
 |      |                                              | link, and 13 VC0 packets leave before older      |
 |      |                                              | packets of their flow have left the neighbour,   |
-|      |                                              | so the rule of review G1 is not met. Both are    |
+|      |                                              | so the rule of review G1 is not met. It is       |
 |      |                                              | listed in dv/known_issues.txt.                   |
+|      |                                              | top_drop_exactly_once, listed here before,       |
+|      |                                              | failed because the watchdog expired at four      |
+|      |                                              | heartbeat periods, when the fourth heartbeat     |
+|      |                                              | after a 200-cycle cut was due. It failed the     |
+|      |                                              | same way before the merges it was blamed on, and |
+|      |                                              | it passes since death needs four missed          |
+|      |                                              | heartbeats (272 cycles).                         |
++------+----------------------------------------------+--------------------------------------------------+
+| K30  | Cost of waiting for the packet timer at a    | A packet committed to a dead port blocks its     |
+|      | dead port                                    | input VC for up to PACKET_TIMEOUT plus 62 cycles |
+|      |                                              | after its last forwarded flit, with every packet |
+|      |                                              | queued behind it. An upstream router that feeds  |
+|      |                                              | that VC runs out of credits, and a packet at the |
+|      |                                              | front of its own input VC, never committed to    |
+|      |                                              | the dead port, can reach its timer there and be  |
+|      |                                              | truncated (review Y1, for example R0 feeding R1  |
+|      |                                              | input I, whose VC0 holds P committed to the dead |
+|      |                                              | port A and then Q for a live port). On VC1 this  |
+|      |                                              | can cut escape packets upstream. A truncated     |
+|      |                                              | packet whose head had left its input is counted  |
+|      |                                              | twice, in IN_TRUNCATION and by the link or       |
+|      |                                              | DROP_NO_PORT. Both are stated in                 |
+|      |                                              | doc/interface.rst and no test measures them.     |
++------+----------------------------------------------+--------------------------------------------------+
+| K31  | Large-build dead output                      | The large build does not follow the dead-output  |
+|      |                                              | rule. Its subswitch passes every flit of the     |
+|      |                                              | owner of an output VC on a dead port without a   |
+|      |                                              | credit, so a committed packet drains at the      |
+|      |                                              | death and is counted only in DROP_NO_PORT, with  |
+|      |                                              | no wait for the packet timer. The rule for it    |
+|      |                                              | (no launch from an input to a dead port, flits   |
+|      |                                              | already in a subswitch buffer pass free and are  |
+|      |                                              | dropped, end marks pass free) is in              |
+|      |                                              | doc/architecture.rst and is not built.           |
 +------+----------------------------------------------+--------------------------------------------------+

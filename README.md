@@ -7,11 +7,11 @@ build with a flat crossbar and a 32-port build. Port 0 is the internal
 management port, and every other port exchanges one 80-bit link word per cycle
 with an external serializer.
 
-The 8-port build is integrated and tested end to end. Five of its top-level
+The 8-port build is integrated and tested end to end. Some of its top-level
 tests fail for reasons listed in dv/known_issues.txt and doc/known_issues.rst.
-The most serious is a cut of both directions of a link for 200 cycles, shorter
-than the death time, which now ends in a retrain that loses state instead of
-a replay (K29). The 32-port build has its hierarchical crossbar of sixteen 8x8
+The dead-port tests disagree with the rule they were written from in three
+checks (K22), and a PORT_ENABLE change does not move VC0 as the group rule
+requires (K29). The 32-port build has its hierarchical crossbar of sixteen 8x8
 subswitches, which passes its own unit tests, but its top-level tests have
 not run on the current crossbar and several failed before, among them uniform
 throughput, so it is not offered as a product yet.
