@@ -957,17 +957,30 @@ to it. The APB slave holds pready low during either reset, and section
 `Resets`_ of the register map gives what happens to an APB access that meets a
 reset.
 
-A port restart discards the packets in the input buffer whose head has not
-left and closes with an error end mark those whose head has left. Each
-discarded packet adds one to IN_FLUSH of the port and each closed packet adds
-one to IN_LINK_CLOSE, as after a flush caused by a pointer or free-list error.
-A packet that is already being removed (by a route drop, a timeout or a
-double-bit error) or closed (by a link drop) when the restart starts is counted
-only by that earlier cause. The rest of a packet cut by a restart or flush is
-dropped as it arrives and counted nothing more, and a new head is then taken
-without a framing error. Packets leaving on the port are handled as in a
-bring-up that lost state (section `Bring-up and retrain`_). A restart request
-to a port already in restart has no further effect.
+A port restart removes every packet whose head word the port accepted and
+whose last flit has not left the input buffer. The staging registers and the
+cut-through bypass belong to the buffer, so a head waiting there is removed
+too. A removed packet whose head has not left is discarded and adds one to
+IN_FLUSH of the port. A removed packet whose head has left is closed with an
+error end mark on its output VC and adds one to IN_LINK_CLOSE. A packet counts
+once however many of its flits were received. A packet that is already being
+removed (by a route drop, a timeout or a double-bit error) or closed (by a link
+drop) when the restart starts is counted only by that earlier cause. The rest
+of a packet cut by a restart or flush is dropped as it arrives and counted
+nothing more, and a new head is then taken without a framing error. Packets
+leaving on the port are handled as in a bring-up that lost state (section
+`Bring-up and retrain`_). A restart request to a port already in restart has
+no further effect.
+
+A pointer or free-list double error flushes the buffer in the cycle after the
+error is found, and the restart follows in the next cycle. The flush counts
+the packets in the buffer as above, and words accepted in the flush cycle
+stay and are counted when the restart starts. From its first cycle the
+restart accepts no word, so the expected number that the port sends in its
+first INIT divides the peer's packets exactly. A packet whose head word lies
+before that number is counted by this port as above, or was delivered whole.
+A packet whose head word lies at or after it is counted by the peer in
+LINK_REPLAY_TRUNCATED (section `Replay window after a lost state`_).
 
 The first cycle after a reset ends is an ordinary cycle. A link word received
 in it is handled as in TRAINING. An APB access presented in it is served with

@@ -39,7 +39,6 @@ module hmk_inbuf #(
   typedef struct packed {
     logic                            flush;
     logic                            restarting;
-    logic                            restart_request;
     logic                            link_up;
     logic                            read_valid;
     logic [VC_W-1:0]                 read_vc;
@@ -473,7 +472,6 @@ module hmk_inbuf #(
 
     // Flush on a broken list or free list
     port_d.flush = !ctrl.restart && ((next_checked && next_double) || alloc_uncorrectable);
-    port_d.restart_request = (port_q.restart_request || port_d.flush) && !ctrl.restart;
     port_d.link_up = ctrl.link_up;
     port_d.restarting = ctrl.restart;
 
@@ -488,7 +486,9 @@ module hmk_inbuf #(
 
   assign credit.valid     = port_q.credit_valid;
   assign credit.vc        = port_q.credit_vc;
-  assign ctrl.restart_req = port_q.restart_request;
+  // The flush cycle is the restart request. The fault unit starts the
+  // restart in the next cycle, so a request held longer would lengthen it.
+  assign ctrl.restart_req = port_q.flush;
 
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_held
     assign ctrl.held[v] = HELD_W'(port_q.charged[v]);

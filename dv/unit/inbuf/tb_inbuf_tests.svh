@@ -614,6 +614,126 @@ task automatic test_free_double();
 endtask
 
 // -----------------------------------------------------------------------------
+// Arrivals around a flush
+// -----------------------------------------------------------------------------
+
+// A free-list double error flushes the port while VC 2 takes one flit per
+// cycle, with a head waiting in the bypass on VC 0 and a packet whose head
+// left on VC 3. Every packet whose head arrived up to and including the flush
+// cycle is counted once, by the flush or by the restart after it.
+int flush_edge_heads;
+int flush_edge_kind;
+int flush_edge_requests;
+bit flush_edge_done;
+
+// The restart request must be the flush cycle alone, because the fault unit
+// holds the restart for 16 cycles from the last cycle it sees a request.
+task automatic watch_flush_edge();
+  flush_edge_heads    = 0;
+  flush_edge_kind     = -1;
+  flush_edge_requests = 0;
+  flush_edge_done     = 1'b0;
+  while (!flush_edge_done) begin
+    @(posedge clk);
+    if (in_if.valid && !ctrl_if.restart && in_if.vc == VC_W'(2) && flush_edge_kind < 0) begin
+      if (in_if.flit.kind == KIND_HEAD || in_if.flit.kind == KIND_SINGLE) flush_edge_heads++;
+      if (dut.port_q.flush) flush_edge_kind = int'(in_if.flit.kind);
+    end
+    if (ctrl_if.restart_req) begin
+      flush_edge_requests++;
+      if (!dut.port_q.flush) fail("restart requested outside the flush cycle");
+    end
+    if (ctrl_if.restart) begin
+      repeat (4) begin
+        @(posedge clk);
+        if (ctrl_if.restart_req) flush_edge_requests++;
+      end
+      flush_edge_done = 1'b1;
+    end
+  end
+endtask
+
+task automatic test_flush_edge();
+  localparam int unsigned ROUNDS = 16;
+  int listed;
+  int word;
+  int length;
+  int pid;
+  int flushed_before;
+  int closed_before;
+  int starts_at_flush;
+  int others_at_flush;
+  logic [FREE_WORD_W-1:0] mask;
+  auto_restart    = 1'b1;
+  pid             = 2000;
+  starts_at_flush = 0;
+  others_at_flush = 0;
+  for (int round = 0; round < ROUNDS; round++) begin
+    pop_enable = 1'b0;
+
+    // Free list filled through VC 1
+    for (int n = 0; n < 6; n++) begin
+      send_packet(1, pid, 4, 4);
+      pid++;
+    end
+    wait_cycles(4);
+    for (int i = 0; i < 24; i++) begin
+      pop_front(1);
+    end
+
+    // Head waiting in the bypass, and a packet whose head left
+    send_packet(0, pid, 1, 1);
+    pid++;
+    send_packet(3, pid, 3, 3);
+    pid++;
+    pop_front(3);
+    wait_cycles(8);
+    listed = int'(dut.u_alloc.state_q.write_pointer - dut.u_alloc.state_q.read_pointer);
+    require(listed > 8, $sformatf("free list holds %0d words", listed));
+    flushed_before = observed[EV_FLUSH];
+    closed_before  = observed[EV_LINK_CLOSE];
+
+    word = int'(dut.u_alloc.state_q.read_pointer[ADDR_W-1:0] + ADDR_W'($urandom_range(7, 2)));
+    mask = FREE_WORD_W'(flip_mask(FREE_WORD_W, 1'b1));
+    dut.u_alloc.u_free_ram.g_array.mem[word] = dut.u_alloc.u_free_ram.g_array.mem[word] ^ mask;
+
+    // One flit per cycle on VC 2 until the restart
+    fork
+      watch_flush_edge();
+    join_none
+    while (!restart) begin
+      length = $urandom_range(3, 1);
+      for (int position = 0; position < length && !restart; position++) begin
+        send_direct(2, make_flit(2, pid, position, length));
+      end
+      pid++;
+    end
+    wait (flush_edge_done);
+    wait_cycles(20);
+    require(flush_edge_kind >= 0, "no VC 2 flit arrived in the flush cycle");
+    require(flush_edge_requests == 1, $sformatf("round %0d: restart requested in %0d cycles",
+                                                round, flush_edge_requests));
+    if (flush_edge_kind == int'(KIND_HEAD) || flush_edge_kind == int'(KIND_SINGLE))
+      starts_at_flush++;
+    else others_at_flush++;
+    require(observed[EV_FLUSH] - flushed_before == flush_edge_heads + 1, $sformatf(
+            "round %0d: %0d packets counted as flushed, %0d VC 2 heads up to the flush and one bypass head",
+            round, observed[EV_FLUSH] - flushed_before, flush_edge_heads));
+    require(observed[EV_LINK_CLOSE] - closed_before == 1, $sformatf(
+            "round %0d: %0d packets counted as closed, expected 1", round,
+            observed[EV_LINK_CLOSE] - closed_before));
+    drain(2000);
+  end
+  require(starts_at_flush > 0 && others_at_flush > 0, $sformatf(
+          "flush cycle met %0d heads and %0d other flits, both needed", starts_at_flush,
+          others_at_flush));
+  $display("FIGURE inbuf flush edge: %0d rounds, %0d heads and %0d other flits in the flush cycle",
+           ROUNDS, starts_at_flush, others_at_flush);
+  check_events(1'b1);
+  check_aborts();
+endtask
+
+// -----------------------------------------------------------------------------
 // Selection
 // -----------------------------------------------------------------------------
 
@@ -632,6 +752,7 @@ task automatic run_test();
     "inbuf_restart":       test_restart();
     "inbuf_restart_count": test_restart_count();
     "inbuf_free_double":   test_free_double();
+    "inbuf_flush_edge":    test_flush_edge();
     default:               fail($sformatf("unknown test %s", test_name));
   endcase
 endtask
