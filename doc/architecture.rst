@@ -510,8 +510,10 @@ wait behind a held VC0 packet.
    table-addressed VC0 packets, which would be stamped with the new epoch.
 #. Flip ACTIVE_EPOCH in all routers.
 #. Read the epoch counters until, summed over the fabric, the old epoch's VC0
-   packets that left equal those stamped, and then clear VC0_HOLD.
-#. Before the next update, wait until the same holds for all classes.
+   packets stamped less those that left are back at the shortfall the epoch
+   had when it was last retired, and then clear VC0_HOLD.
+#. Before the next update, wait until the same holds for all classes, and
+   retire the epoch.
 
 Stamping of the old epoch has stopped once all routers have flipped, and the
 counters only grow, so the sums can be read router by router. The packet timer
@@ -522,8 +524,12 @@ A packet lost before its head was read cannot be given an epoch. This happens
 to a head with a double-bit error, to packets removed from a flushed buffer
 before their lookup and to packets in a replay buffer discarded after a lost
 state. They appear only in fault counters, and the sums then do not meet. The
-flight computer therefore bounds its wait in step 5 and consults those
-counters when it runs out. This is a known limitation of the procedure.
+flight computer therefore bounds its waits, checks the growth of those
+counters against the shortfall when it retires the epoch, and keeps the
+shortfall as the reference of the next update on that epoch, because the
+epoch counters are never cleared. The procedure and its check are given in
+section Table update of the interface specification. This is a known
+limitation of the procedure.
 
 Allocation and switching
 ========================

@@ -702,18 +702,27 @@ Table update
 
 The flight computer changes the route tables of a running fabric in the steps
 below. It sends its requests path-addressed, or on VC1, so that they never
-wait behind a held VC0 packet.
+wait behind a held VC0 packet. The shortfall of an epoch is its STAMPED
+counter less its LEFT counter, summed over the fabric modulo 2^32, for VC0
+(STAMPED_VC0, LEFT_VC0) or for all classes (STAMPED_ALL, LEFT_ALL). For each
+epoch the flight computer keeps the two shortfalls that the epoch had when it
+was last retired (step 9). Both are zero after the core reset of the fabric,
+because the counters then start equal.
 
 #. Start a clone in every router and wait until it has finished in each.
 #. Write the changed entries into the inactive half.
 #. Read the fault sum S0 over every port of every router (below).
 #. Set VC0_HOLD in every router.
 #. Flip ACTIVE_EPOCH in every router.
-#. Read the old epoch's counters until, summed over the fabric, LEFT_VC0
-   equals STAMPED_VC0, or until W cycles have passed since the last flip.
+#. Read the old epoch's counters until its VC0 shortfall equals the VC0
+   shortfall kept for it, or until W cycles have passed since the last flip.
 #. Clear VC0_HOLD in every router.
-#. Before the next update, wait in the same way until LEFT_ALL equals
-   STAMPED_ALL for the old epoch.
+#. Read the old epoch's counters in the same way until its shortfall for all
+   classes equals the one kept for it, or until W cycles have passed since the
+   last flip.
+#. Retire the old epoch. Read the fault sum S1, check it as below, and keep
+   the two shortfalls read now for the next update on this epoch. The next
+   update can start after this step.
 
 The wait bound W follows from the packet timer. A flit at the front of an
 input VC is forwarded within PACKET_TIMEOUT + 62 cycles, or its packet is cut
@@ -732,33 +741,39 @@ link group to open has no running packet timer. No re-enable (PORT_CTRL bit 1)
 may therefore be written between steps 4 and 7.
 
 The fault sum is taken over the counters below, which count the losses that
-cannot be given an epoch.
+cannot be given an epoch. LINK_REPLAY_UNKNOWN is a level that falls when a
+dead link returns, so it is left out of S0 and added to S1 only. The counters
+must not be cleared between steps 3 and 9.
 
-=============================================================== =======================
-Loss                                                            Counter
-=============================================================== =======================
-Double-bit error in a head flit in an input buffer              IN_HEAD_DISCARD
-Packets removed by a flush or restart before their lookup       IN_FLUSH
-Packets in a replay buffer discarded after a lost state         LINK_REPLAY_TRUNCATED
-Packets in a replay buffer whose peer lost its receive state    LINK_REPLAY_UNRESOLVED
-Packets of a dead link whose delivery is not yet known          LINK_REPLAY_UNKNOWN
-Packets cut by their timer at an input                          IN_TRUNCATION
-Packets whose head was dropped at a dropping output             DROP_NO_PORT
-=============================================================== =======================
+=============================================================== ======================= ========
+Loss                                                            Counter                 In
+=============================================================== ======================= ========
+Double-bit error in a head flit in an input buffer              IN_HEAD_DISCARD         S0, S1
+Packets removed by a flush or restart before their lookup       IN_FLUSH                S0, S1
+Packets in a replay buffer discarded after a lost state         LINK_REPLAY_TRUNCATED   S0, S1
+Packets in a replay buffer whose peer lost its receive state    LINK_REPLAY_UNRESOLVED  S0, S1
+Packets cut by their timer at an input                          IN_TRUNCATION           S0, S1
+Packets whose head was dropped at a dropping output             DROP_NO_PORT            S0, S1
+Packets of a dead link whose delivery is not yet known          LINK_REPLAY_UNKNOWN     S1
+=============================================================== ======================= ========
 
-When the wait runs out, the flight computer reads the fault sum S1 in the same
-way. The shortfall (STAMPED_VC0 less LEFT_VC0, modulo 2^32) must not exceed
-S1 - S0. The fault counters carry no epoch or class, so S1 - S0 can be larger
-than the shortfall. A shortfall larger than S1 - S0 means that a packet was
-lost without being counted, and it is reported as a fabric fault. VC0_HOLD is
-cleared in both cases. For example, a double-bit error in the head of one
-old-epoch VC0 packet during the wait leaves a shortfall of 1, raises
-IN_HEAD_DISCARD of that port by 1, and VC0_HOLD is cleared W cycles after the
-last flip.
+At step 9 the shortfall for all classes less the one kept for the epoch must
+not exceed S1 - S0. The fault counters carry no epoch or class, so S1 - S0
+can be larger. A larger excess means that a packet was lost without being
+counted, and it is reported as a fabric fault. The epoch is retired in both
+cases, and a loss stays in its kept shortfall, so the next update on that
+epoch does not wait for it. For example, a double-bit error in the head of
+one old-epoch VC0 packet during the wait raises both shortfalls by 1 and
+IN_HEAD_DISCARD of that port by 1. VC0_HOLD is cleared W cycles after the
+last flip, the epoch is retired with both kept shortfalls one higher, and two
+updates later the waits of steps 6 and 8 end as soon as the new packets of
+that epoch have left.
 
 A core reset of a router during an update clears its counters and its
 ACTIVE_EPOCH. The update is then repeated from step 1 once the router has
-been configured again.
+been configured again. The kept shortfalls no longer apply after a core reset
+of any router, so the flight computer waits W cycles and then keeps the
+shortfalls read at that time for both epochs.
 
 Header changes
 --------------

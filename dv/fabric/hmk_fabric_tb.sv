@@ -588,35 +588,63 @@ module hmk_fabric_tb;
   endfunction
 
   task automatic fabric_sum(input int unsigned epoch, output longint unsigned stamped,
-                            output longint unsigned left, input int unsigned vc);
+                            output longint unsigned left, input int unsigned vc,
+                            input bit all_classes = 0);
     logic [31:0] value;
     logic [31:0] stamped_sum;
     logic [31:0] left_sum;
     stamped_sum = 0;
     left_sum = 0;
     for (int r = 0; r < ROUTERS; r++) begin
-      host.read(r, epoch_counter(epoch, EC_STAMPED_VC0), value, (r % 2 == 0) ? VC_ESCAPE : vc);
+      host.read(r, epoch_counter(epoch, all_classes ? EC_STAMPED_ALL : EC_STAMPED_VC0), value,
+                (r % 2 == 0) ? VC_ESCAPE : vc);
       stamped_sum += value;
-      host.read(r, epoch_counter(epoch, EC_LEFT_VC0), value, (r % 2 == 0) ? VC_ESCAPE : vc);
+      host.read(r, epoch_counter(epoch, all_classes ? EC_LEFT_ALL : EC_LEFT_VC0), value,
+                (r % 2 == 0) ? VC_ESCAPE : vc);
       left_sum += value;
     end
     stamped = stamped_sum;
     left = left_sum;
   endtask
 
-  task automatic read_fault_counters(output int unsigned total);
+  // The fault sums take 224 reads, so they go through the APB slave of each
+  // router, which answers in five cycles, rather than in band, where each
+  // read is a round trip through the fabric.
+  task automatic local_read(input int unsigned router, input logic [15:0] offset,
+                            output logic [31:0] value);
+    case (router)
+      0: gen_router[0].apb.read(offset, value);
+      1: gen_router[1].apb.read(offset, value);
+      2: gen_router[2].apb.read(offset, value);
+      default: gen_router[3].apb.read(offset, value);
+    endcase
+  endtask
+
+  // Fault sum of the table update, over every port of every router. The
+  // unknown count is a level, so it is taken at the end of an update only.
+  task automatic read_fault_counters(output int unsigned total, input bit with_unknown);
+    logic [15:0] offsets[$];
     logic [31:0] value;
+    offsets = '{IN_HEAD_DISCARD, IN_FLUSH, LINK_REPLAY_TRUNCATED, LINK_REPLAY_UNRESOLVED,
+                IN_TRUNCATION, DROP_NO_PORT};
     total = 0;
     for (int r = 0; r < ROUTERS; r++)
-      for (int p = 1; p < NUM_PORTS; p++) begin
-        host.read(r, port_reg(p, IN_HEAD_DISCARD), value);
-        total += value;
-        host.read(r, port_reg(p, IN_FLUSH), value);
-        total += value;
-        host.read(r, port_reg(p, LINK_REPLAY_TRUNCATED), value);
-        total += value;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        foreach (offsets[k]) begin
+          local_read(r, port_reg(p, offsets[k]), value);
+          total += value;
+        end
+        if (with_unknown) begin
+          local_read(r, port_reg(p, LINK_REPLAY_UNKNOWN), value);
+          total += 32'(value[7:0]);
+        end
       end
   endtask
+
+  // Shortfall of each epoch, stamped less left over the fabric, when it was
+  // last retired. The counters start equal, so both are zero at first.
+  logic [31:0] retired_vc0[2] = '{0, 0};
+  logic [31:0] retired_all[2] = '{0, 0};
 
   int unsigned clones;
 
@@ -631,7 +659,11 @@ module hmk_fabric_tb;
     longint unsigned balanced;
     int unsigned     requests_before;
     int unsigned     reads;
-    int unsigned     faults;
+    int unsigned     faults_before;
+    int unsigned     faults_after;
+    logic     [31:0] shortfall;
+    logic     [31:0] excess;
+    longint unsigned retired;
     hmk_top_model    model;
 
     start = cycle;
@@ -651,6 +683,7 @@ module hmk_fabric_tb;
     end
     for (int dest = 1; dest <= 3; dest++)
       host.write_row(FC_ROUTER, slot_of(2, dest), new_epoch, detour_entry(slot_of(2, dest)));
+    read_fault_counters(faults_before, 0);
 
     // Hold, flip, wait for the old epoch's VC0 packets, release. Even routers
     // get their requests on VC1 and odd ones on VC0, both path-addressed.
@@ -678,16 +711,15 @@ module hmk_fabric_tb;
     do begin
       fabric_sum(old_epoch, stamped, left, VC_CONTROL);
       reads++;
-      if (stamped == left) balanced = cycle;
+      if (32'(stamped - left) == retired_vc0[old_epoch]) balanced = cycle;
     end while (balanced == 0 && cycle - hold_set < wait_limit);
     if (balanced == 0) begin
-      read_fault_counters(faults);
       fail($sformatf(
-           "update: old epoch VC0 stamped %0d, left %0d after %0d cycles, fault counters %0d",
-           stamped,
-           left,
+           "update: old epoch VC0 stamped %0d, left %0d after %0d cycles, shortfall %0d at the last retirement",
+           32'(stamped),
+           32'(left),
            wait_limit,
-           faults
+           retired_vc0[old_epoch]
            ));
     end
 
@@ -697,6 +729,7 @@ module hmk_fabric_tb;
       fabric_sum(old_epoch, stamped, left, VC_CONTROL);
     for (int r = 0; r < ROUTERS; r++)
       host.write(r, VC0_HOLD, 0, (r % 2 == 0) ? VC_ESCAPE : VC_CONTROL);
+
     $display("FIGURE %s_update_cycles %0d", test_name, cycle - start);
     $display("FIGURE %s_hold_cycles %0d", test_name, cycle - hold_set);
     $display("FIGURE %s_vc0_balance_cycles %0d", test_name, balanced - hold_set);
@@ -705,6 +738,31 @@ module hmk_fabric_tb;
              32'(stamped), 32'(left));
     $display("SUMMARY %s: %0d balance rounds, %0d requests answered during the hold", test_name,
              reads, host.next_tag - requests_before);
+
+    // Retire the old epoch once every class has left or the bound has run
+    // out. Losses beyond the fault sum are a fabric fault. The shortfalls
+    // then become the reference of the next update on this epoch.
+    retired = 0;
+    do begin
+      fabric_sum(old_epoch, stamped, left, VC_CONTROL, 1);
+      if (32'(stamped - left) == retired_all[old_epoch]) retired = cycle;
+    end while (retired == 0 && cycle - hold_set < wait_limit);
+    read_fault_counters(faults_after, 1);
+    shortfall = 32'(stamped - left);
+    excess = shortfall - retired_all[old_epoch];
+    if (excess > faults_after - faults_before)
+      fail($sformatf(
+           "update: old epoch shortfall %0d, %0d at the last retirement, fault sum grew by %0d",
+           shortfall,
+           retired_all[old_epoch],
+           faults_after - faults_before
+           ));
+    retired_all[old_epoch] = shortfall;
+    fabric_sum(old_epoch, stamped, left, VC_CONTROL);
+    retired_vc0[old_epoch] = 32'(stamped - left);
+    $display("SUMMARY %s: epoch %0d retired with shortfalls %0d (VC0) and %0d, fault sum %0d to %0d",
+             test_name, old_epoch, retired_vc0[old_epoch], retired_all[old_epoch], faults_before,
+             faults_after);
   endtask
 
   // A bulk row of router 1 rewritten in one half while packets target it.
