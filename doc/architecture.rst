@@ -311,6 +311,18 @@ lane past it, so a bulk flit does not delay a VC0 flit there. When the output
 path is idle the crossbar word bypasses the FIFO into the transmitter in the
 same cycle.
 
+The FIFO and the lane keep the crossbar codeword, and the word at the head is
+sent as read while its syndrome is computed beside the send. A non-zero
+syndrome cancels the send, and the corrected word goes to a voted fix
+register and is sent in the next cycle, so only a word in error costs a
+cycle. A double error found there turns the flit into an error end mark when
+its packet is open on the link, or drops it when it is the head, and the rest
+of the packet is dropped. Whether the flit ended its packet is kept in the
+voted tag of its entry, because its kind is not known. Corrections count in
+OUT_ECC_CORRECTED and double errors in OUT_XBAR_ERROR, as at the output
+check. These counters take one event per cycle, and up to three more wait in
+a voted backlog.
+
 Routing
 =======
 
@@ -1095,9 +1107,12 @@ of their port. "Counted" in the table below refers to these two counters.
 | mirror, dropping-output flags, dropped    |               |                   |                                          |
 | head count                                |               |                   |                                          |
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
-| Output fix register, staging FIFO and VC0 | hmk_outq      | Not protected     | Flit lost, repeated or altered before    |
-| lane pointers, spend and refund pulses,   |               |                   | its CRC, or a credit miscounted          |
-| pool shares                               |               |                   |                                          |
+| Output fix register, staging FIFO and VC0 | hmk_outq      | Voted             | None, counted                            |
+| lane pointers and tags, spend and refund  |               |                   |                                          |
+| pulses, pool shares, error backlog        |               |                   |                                          |
++-------------------------------------------+---------------+-------------------+------------------------------------------+
+| Staging FIFO and VC0 lane words           | hmk_outq      | SEC-DED codeword, | Corrected at the transmit side, counted  |
+|                                           |               | checked when sent | in OUT_ECC_CORRECTED                     |
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
 | VC allocator owners, switch allocator     | hmk_switch    | Voted             | None, counted                            |
 | records, crossbar steering and valid      |               |                   |                                          |

@@ -53,11 +53,10 @@ are listed below. A test named as passing passed on the small build.
 |      | codeword. The packet leaves with a foreign   |          | coded and written back. The        | at unit level. At the top level  |
 |      | flit and a slot is later owned twice, and    |          | crossbar codeword carries the flit | top_upset_inbuf,                 |
 |      | nothing is detected. The fresh-slot counter, |          | index, which the output checks.    | top_upset_next_double,           |
-|      | free-list pointers, subswitch pointers,      |          |                                    | top_upset_table, top_upset_xbar  |
-|      | crossbar valid bits and credit mirrors fail  |          |                                    | and top_upset_voted are in the   |
-|      | alike.                                       |          |                                    | suite, and top_upset_free_double |
-|      |                                              |          |                                    | and top_upset_voted_other fail   |
-|      |                                              |          |                                    | (known issues K12 and K18).      |
+|      | free-list pointers, subswitch pointers,      |          |                                    | top_upset_free_double,           |
+|      | crossbar valid bits and credit mirrors fail  |          |                                    | top_upset_table, top_upset_xbar, |
+|      | alike.                                       |          |                                    | top_upset_voted and              |
+|      |                                              |          |                                    | top_upset_voted_other pass.      |
 +------+----------------------------------------------+----------+------------------------------------+----------------------------------+
 | R5   | Link 3 dies while it is the VC0 port for     | High     | Link groups. A VC0 or escape port  | route_link_group passes at unit  |
 |      | destination D, and link 4 to the same        |          | that is not live is replaced by    | level. top_group_death moves VC0 |
@@ -397,14 +396,17 @@ in the retimed VC allocation.
 |      | losses are counted nowhere.              |          | three cycles after the pin       |                |                            |
 |      |                                          |          | falls.                           |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| H2   | A flit bit flipped in the hmk_outq       | High     | Vote the output-queue control    | Partly built   | link_upset_voted,          |
-|      | staging FIFO leaves with a good CRC, and |          | and the link's receive results.  |                | outq_upset                 |
-|      | a flipped decoded ACK stalls a link      |          | The flit data in the staging     |                |                            |
-|      | without a death.                         |          | FIFO stays uncoded between the   |                |                            |
-|      |                                          |          | output check and the CRC. The    |                |                            |
-|      |                                          |          | link receive results are voted.  |                |                            |
-|      |                                          |          | The flit data in the staging     |                |                            |
-|      |                                          |          | FIFO is still uncoded.           |                |                            |
+| H2   | A flit bit flipped in the hmk_outq       | High     | Vote the output-queue control    | Built          | link_upset_voted,          |
+|      | staging FIFO leaves with a good CRC, and |          | and the link's receive results.  |                | outq_upset,                |
+|      | a flipped decoded ACK stalls a link      |          | The staging FIFO and the VC0     |                | outq_stage_upset,          |
+|      | without a death.                         |          | lane keep the crossbar codeword, |                | top_upset_outq,            |
+|      |                                          |          | checked beside the send. A       |                | top_latency (9 cycles)     |
+|      |                                          |          | single error is corrected        |                |                            |
+|      |                                          |          | through the fix register. A      |                |                            |
+|      |                                          |          | double error becomes an error    |                |                            |
+|      |                                          |          | end mark, or drops the packet    |                |                            |
+|      |                                          |          | when its head is hit. Both are   |                |                            |
+|      |                                          |          | counted, and no cycle is added.  |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
 | H3   | The sections and the register map        | Medium   | One protection per group, and    | Built          | link_upset_voted,          |
 |      | disagreed on which state is voted and    |          | every repair counted in          |                | top_upset_voted_other      |
@@ -477,8 +479,9 @@ The link-group close and open rule with its dropping output and receiver hold,
 the replay-window counting rule, the voted reset synchronizers, the
 waiting-head term of adaptive selection and the next-owner handoff of the
 large build were reviewed after their RTL, from the requirements and the
-documents only. The faults below were shown against the documents and are
-not fixed in this release (doc/known_issues.rst K28). The cases worked that
+documents only. The faults below were shown against the documents. X5 and
+X11 are fixed, and the others are not fixed in this release
+(doc/known_issues.rst K28). The cases worked that
 did not fail were a re-enable and a death in one cycle, copies taken again
 at a second close, a port live again while the peer still holds old packets,
 drop counts from many ports, a receiver hold across a port restart, a peer
@@ -523,8 +526,8 @@ port wanting buffer 1.
 |      | packet before its own hold starts.       |          | for HEARTBEAT_PERIOD plus 16     |                |                            |
 |      |                                          |          | cycles after a death.            |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| X5   | The fault-sum check of the table update  | Medium   | Take the unknown count only at   | Open           | None                       |
-|      | takes LINK_REPLAY_UNKNOWN at the start   |          | the end and compare against the  |                |                            |
+| X5   | The fault-sum check of the table update  | Medium   | Take the unknown count only at   | Text fixed     | fab_update,                |
+|      | takes LINK_REPLAY_UNKNOWN at the start   |          | the end and compare against the  |                | fab_update_wrap            |
 |      | and sums never-cleared counters, so a    |          | shortfall left when that epoch   |                |                            |
 |      | link that returns during the wait gives  |          | was last retired.                |                |                            |
 |      | a negative difference, and an old        |          |                                  |                |                            |
@@ -559,9 +562,9 @@ port wanting buffer 1.
 |      | subswitch buffer by input VC, while an   |          |                                  |                |                            |
 |      | escapee from VC2 or VC3 uses buffer 1.   |          |                                  |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| X11  | A reset pin pulse seen at exactly two    | Low      | Stretch the internal reset with  | Open           | None                       |
-|      | clock edges gives a one-cycle core       |          | a voted counter.                 |                |                            |
-|      | reset, shorter than the link round trip  |          |                                  |                |                            |
+| X11  | A reset pin pulse seen at exactly two    | Low      | Stretch the internal reset with  | Built          | prim_rst_sync_core,        |
+|      | clock edges gives a one-cycle core       |          | a voted counter. The core reset  |                | top_core_reset,            |
+|      | reset, shorter than the link round trip  |          | lasts at least 160 cycles.       |                | top_upset_reset_sync       |
 |      | that the INIT token rule needs.          |          |                                  |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
 | X12  | Path-addressed VC0 packets queued behind | Low      | State it as the VC0_HOLD text    | Open           | Text                       |

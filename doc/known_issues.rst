@@ -132,14 +132,14 @@ without failing.
 |      |                                              | hmk_link_replay, hmk_tmr_reg and hmk_ecc_reg     |
 |      |                                              | have no proof.                                   |
 +------+----------------------------------------------+--------------------------------------------------+
-| K12  | Uncoded staging data and uncounted           | The link, output-queue and small-build switch    |
-|      | large-build repairs                          | state is voted and its repairs are counted in    |
+| K12  | Uncounted large-build repairs                | The link, output-queue and small-build switch    |
+|      |                                              | state is voted and its repairs are counted in    |
 |      |                                              | VOTE_CORRECTED (link_upset_voted, outq_upset,    |
 |      |                                              | switch_upset, mgmt_repair,                       |
-|      |                                              | top_upset_voted_other). The flit data in the     |
-|      |                                              | output staging FIFO stays uncoded between the    |
-|      |                                              | output check and the link CRC (review H2). The   |
-|      |                                              | large build does not count its switch repairs.   |
+|      |                                              | top_upset_voted_other). Words in the output      |
+|      |                                              | staging FIFO and VC0 lane are checked at the     |
+|      |                                              | transmit side (outq_stage_upset). The large      |
+|      |                                              | build does not count its switch repairs.         |
 |      |                                              | The link's receive and transmit valid registers  |
 |      |                                              | are not voted, and an upset in them loses or     |
 |      |                                              | repeats one word, which the peer's check finds.  |
@@ -186,18 +186,6 @@ without failing.
 |      |                                              | measured. Both stay outside CI (make large, make |
 |      |                                              | fabric).                                         |
 +------+----------------------------------------------+--------------------------------------------------+
-| K18  | Free-list double error at the top level      | The design flushes and restarts a port on a      |
-|      |                                              | double error in a live free-list word            |
-|      |                                              | (inbuf_free_double). top_upset_free_double holds |
-|      |                                              | 30 packets in port 1 behind a stopped target to  |
-|      |                                              | fill the free list, which then holds 178 words   |
-|      |                                              | (121 needed). The flip flushes the port and      |
-|      |                                              | FLUSH is raised, but IN_FLUSH plus IN_LINK_CLOSE |
-|      |                                              | reads 21 while the bench counts 22 to 25 heads   |
-|      |                                              | held at the flush. Whether the missing packet is |
-|      |                                              | a count the design owes or a head the bench      |
-|      |                                              | places too early is not yet known.               |
-+------+----------------------------------------------+--------------------------------------------------+
 | K19  | Spurious credit refund in the small build    | The large build carries a paid bit on            |
 |      |                                              | hmk_xbar_if, and hmk_outq refunds only flits     |
 |      |                                              | that spent a credit. The small build still       |
@@ -223,10 +211,8 @@ without failing.
 |      |                                              | top_group_vc0_order, against 1,906 and 2,030     |
 |      |                                              | before).                                         |
 +------+----------------------------------------------+--------------------------------------------------+
-| K23  | Open findings of the containment review      | H2 (flit data uncoded in the output staging      |
-|      |                                              | FIFO), H4 (large-build groups not forced) and    |
-|      |                                              | the write of review F3 are open in               |
-|      |                                              | doc/design_review.rst.                           |
+| K23  | Open findings of the containment review      | H4 (large-build groups not forced) and the write |
+|      |                                              | of review F3 are open in doc/design_review.rst.  |
 +------+----------------------------------------------+--------------------------------------------------+
 | K24  | Large-build pool credits and escape hold     | large_pool_credits fills a stalled port to 509   |
 |      |                                              | of 512 flits, because the VC0 assigner keeps up  |
@@ -250,9 +236,10 @@ without failing.
 |      |                                              | up to 15 more per port, beyond which counts are  |
 |      |                                              | lost. None of these is tested.                   |
 +------+----------------------------------------------+--------------------------------------------------+
-| K28  | Open findings of the last review             | Review X1 to X12 of doc/design_review.rst are    |
-|      |                                              | open. The largest are X1 (the receiver hold of a |
-|      |                                              | group never ends when the failed link stays      |
+| K28  | Open findings of the last review             | Review X1 to X4, X6 to X10 and X12 of            |
+|      |                                              | doc/design_review.rst are open, and X5 and X11   |
+|      |                                              | are fixed. The largest are X1 (the receiver hold |
+|      |                                              | of a group never ends when the failed link stays |
 |      |                                              | dead, so VC0 through the rest of the group       |
 |      |                                              | stops), X2 (a port restart at the sender can     |
 |      |                                              | reorder VC0 at the peer) and X3 (a retrain that  |

@@ -65,7 +65,8 @@ exercise them today.
 | Resets                           | top_core_reset, top_apb_reset,                |
 |                                  | top_port_restart, link_core_reset,            |
 |                                  | mgmt_apb_reset, mgmt_core_reset,              |
-|                                  | prim_rst_sync, top_upset_reset_sync           |
+|                                  | prim_rst_sync, prim_rst_sync_core,            |
+|                                  | top_upset_reset_sync, inbuf_flush_edge        |
 +----------------------------------+-----------------------------------------------+
 | Large-build crossbar, unit level | xbar_hier_random, xbar_hier_random_s2,        |
 |                                  | xbar_hier_hotspot, xbar_hier_stream,          |
@@ -206,7 +207,12 @@ The tests are listed below.
 |                        | value and every traffic counter reads the model's count.       |
 |                        | prim_rst_sync checks the same flips on the synchronizer alone, |
 |                        | a pin low at one edge only, and the entry and exit delays of   |
-|                        | real resets applied at random phases.                          |
+|                        | real resets applied at random phases. prim_rst_sync_core       |
+|                        | checks the 160-cycle minimum of the core reset for pin pulses  |
+|                        | of 1 to 197 edges, and single upsets of its length counter and |
+|                        | synchronizers in and out of a reset. top_core_reset holds the  |
+|                        | pin low for 20 cycles and checks that PREADY and every         |
+|                        | link_tx_valid stay low until the stretched reset ends.         |
 +------------------------+----------------------------------------------------------------+
 | top_upset_flush_close  | Port 1 sends one 32-flit packet to port 2 while port 3 streams |
 |                        | to port 2 on VC3, so the packet's later flits are stored in    |
@@ -408,7 +414,8 @@ update, are listed in dv/fabric/ci_tests.txt and run by
 +--------------------+--------------------------------------------------------+
 | fab_update         | Mixed topology, uniform traffic on all four VCs with   |
 |                    | PACKET_TIMEOUT 512. The flight computer runs the       |
-|                    | update procedure of the architecture, moving VC0 and   |
+|                    | update procedure of the interface specification, with  |
+|                    | the wait bound cut to 20,000 cycles, moving VC0 and    |
 |                    | the minimal ports of router 0 toward router 2 onto the |
 |                    | links to router 1. Requests to routers 0 and 2 travel  |
 |                    | on VC1 and those to routers 1 and 3 on VC0, all        |
@@ -419,9 +426,13 @@ update, are listed in dv/fabric/ci_tests.txt and run by
 |                    | 1,224 cycles past the balance, longer than the         |
 |                    | timeout, before it clears the hold, and no held VC0    |
 |                    | packet may be cut. The same row is then rewritten in   |
-|                    | its active half under traffic. Bring-up time, update   |
-|                    | time, time to balance and the slowest response to a    |
-|                    | request sent during the hold are printed.              |
+|                    | its active half under traffic. After the release the   |
+|                    | old epoch is retired, its shortfall growth is checked  |
+|                    | against the fault sums, read through the APB slave of  |
+|                    | each router, and its shortfalls are kept for the next  |
+|                    | update on that epoch. Bring-up time, update time, time |
+|                    | to balance and the slowest response to a request sent  |
+|                    | during the hold are printed.                           |
 +--------------------+--------------------------------------------------------+
 | fab_update_wrap    | fab_update with every epoch counter of every router    |
 |                    | preset to 0xFFFF_FFC0 right after reset, so that the   |
