@@ -311,6 +311,18 @@ lane past it, so a bulk flit does not delay a VC0 flit there. When the output
 path is idle the crossbar word bypasses the FIFO into the transmitter in the
 same cycle.
 
+The FIFO and the lane keep the crossbar codeword, and the word at the head is
+sent as read while its syndrome is computed beside the send. A non-zero
+syndrome cancels the send, and the corrected word goes to a voted fix
+register and is sent in the next cycle, so only a word in error costs a
+cycle. A double error found there turns the flit into an error end mark when
+its packet is open on the link, or drops it when it is the head, and the rest
+of the packet is dropped. Whether the flit ended its packet is kept in the
+voted tag of its entry, because its kind is not known. Corrections count in
+OUT_ECC_CORRECTED and double errors in OUT_XBAR_ERROR, as at the output
+check. These counters take one event per cycle, and up to three more wait in
+a voted backlog.
+
 Routing
 =======
 
@@ -520,8 +532,10 @@ wait behind a held VC0 packet.
    table-addressed VC0 packets, which would be stamped with the new epoch.
 #. Flip ACTIVE_EPOCH in all routers.
 #. Read the epoch counters until, summed over the fabric, the old epoch's VC0
-   packets that left equal those stamped, and then clear VC0_HOLD.
-#. Before the next update, wait until the same holds for all classes.
+   packets stamped less those that left are back at the shortfall the epoch
+   had when it was last retired, and then clear VC0_HOLD.
+#. Before the next update, wait until the same holds for all classes, and
+   retire the epoch.
 
 Stamping of the old epoch has stopped once all routers have flipped, and the
 counters only grow, so the sums can be read router by router. The packet timer
@@ -532,8 +546,12 @@ A packet lost before its head was read cannot be given an epoch. This happens
 to a head with a double-bit error, to packets removed from a flushed buffer
 before their lookup and to packets in a replay buffer discarded after a lost
 state. They appear only in fault counters, and the sums then do not meet. The
-flight computer therefore bounds its wait in step 5 and consults those
-counters when it runs out. This is a known limitation of the procedure.
+flight computer therefore bounds its waits, checks the growth of those
+counters against the shortfall when it retires the epoch, and keeps the
+shortfall as the reference of the next update on that epoch, because the
+epoch counters are never cleared. The procedure and its check are given in
+section Table update of the interface specification. This is a known
+limitation of the procedure.
 
 Allocation and switching
 ========================
@@ -1099,9 +1117,12 @@ of their port. "Counted" in the table below refers to these two counters.
 | mirror, dropping-output flags, dropped    |               |                   |                                          |
 | head count                                |               |                   |                                          |
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
-| Output fix register, staging FIFO and VC0 | hmk_outq      | Not protected     | Flit lost, repeated or altered before    |
-| lane pointers, spend and refund pulses,   |               |                   | its CRC, or a credit miscounted          |
-| pool shares                               |               |                   |                                          |
+| Output fix register, staging FIFO and VC0 | hmk_outq      | Voted             | None, counted                            |
+| lane pointers and tags, spend and refund  |               |                   |                                          |
+| pulses, pool shares, error backlog        |               |                   |                                          |
++-------------------------------------------+---------------+-------------------+------------------------------------------+
+| Staging FIFO and VC0 lane words           | hmk_outq      | SEC-DED codeword, | Corrected at the transmit side, counted  |
+|                                           |               | checked when sent | in OUT_ECC_CORRECTED                     |
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
 | VC allocator owners, switch allocator     | hmk_switch    | Voted             | None, counted                            |
 | records, crossbar steering and valid      |               |                   |                                          |
