@@ -391,17 +391,16 @@ lowest-numbered live port of its group is used. The choice is deterministic,
 so VC0 order holds while the group is stable. A group with no live port drops
 the packet at routing.
 
-The VC0 choice of a group changes when the live set of the group changes. A
-change caused by a death moves VC0 at once, with no hold. Every other change
-closes the group first, and the group opens again only when the old path has
-drained, as described below. The receiving side of a link that left up holds
-VC0 from the rest of the group in the same way, so that order is kept on both
-sides of the link.
+The VC0 choice of a group changes when the live set of the group changes,
+whatever the cause. Every such change closes the group, and the group opens
+again only when the old path has drained or S cycles have passed without the
+link, as described below. The receiving side of a link that left up holds
+VC0 from the rest of the group until the VC0 flits it received on that link
+have left, so that order is kept on both sides of the link.
 
 A link that dies never replays its window after recovery, and the peer
 discards its own on the INIT that follows. Their packets are counted by the
-replay-window rule of the interface specification. VC0 therefore moves to
-the substitute link in the same 16 cycles as the port mask, with no hold.
+replay-window rule of the interface specification.
 
 Dead output
 ~~~~~~~~~~~
@@ -423,60 +422,64 @@ Closing a group
 
 hmk_fault keeps, for every port, the number of VC0 flits sent and not yet
 credited. It follows the same grants, credit returns and mirror restarts as
-the credit mirror of hmk_outq. A group is closed in the cycle in which one of
-the following takes effect:
+the credit mirror of hmk_outq. It also keeps a settle timer per port, which is
+zero while the link is up and counts the cycles since the link left up, up to
+the settle time S. A group is closed in the cycle in which its live set
+changes, and a LINK_GROUP write sets one close flag for the whole router.
 
-* a port of the group becomes live (re-enable, link up without a mask,
-  PORT_ENABLE set),
-* a port of the group stops being live without its own death decision (peer
-  restart or retrain, PORT_ENABLE cleared, port restart),
-* LINK_GROUP is written, which closes every group.
+While a group is closed, hmk_route keeps every VC0 head bound for it at its
+input with its packet timer suspended. A table-addressed head is held after
+its lookup, and a path-addressed head before it is routed. A head that was
+already offered to the switch keeps its port, because the allocator may hold
+its request, and it is re-selected only when the group opens.
 
-While a group is closed, hmk_route keeps every table-addressed VC0 head whose
-table VC0 port lies in the group at its input, with its packet timer
-suspended. Path-addressed packets and other VCs are not held.
+A port is settled when its link is up and its count is zero with no VC0
+route record on it (routed with a request, or acknowledged), when its settle
+timer has reached S, or when its link has not been up since reset. The group
+opens after two cycles in which every port of the group is settled, which
+covers a head acknowledged in the cycle the close took effect. Because every
+VC0 head bound for the group waits, path-addressed ones included, the counts
+fall to zero without any copy taken at the close.
 
-At the close, each port of the group takes a copy of its VC0 count. A VC0
-credit returned on the port lowers the copy by one, a mirror restart lowers
-it to the held count of the peer INIT, and a port whose link is not up has a
-copy of zero. While a table-addressed VC0 head routed into the group before
-the close still waits for its output VC or owns it with its head at the input
-(route record routed with a request, or acknowledged), the copies are set
-again to the current counts, so they also cover the flits of that head. The
-group opens after two cycles in which no such record exists and every copy of
-the group is zero. VC0 flits that path-addressed packets send after the last
-such record has gone are not waited for, so a stream of path requests cannot
-keep the group closed.
+When the count of a port is zero, every VC0 flit sent on it has left the
+neighbor's input buffer. An older packet of a flow then either owns the
+neighbor's output VC0 or has left the neighbor, and a newer packet sent on
+another link of the group waits behind it there. When the settle timer has
+run out instead, the neighbor's own link left up before any moved packet can
+reach it, and its receiver hold orders the old flits it received. The
+neighbor leaves up on the first INIT from this side, which is sent within one
+heartbeat period, or at its own death decision, four heartbeat periods after
+the last control word that reached it. A moved packet crosses the same
+serializer, so S needs only 5 heartbeat periods and the few cycles of the
+two decisions. S is 8 x HEARTBEAT_PERIOD + 256 cycles, which leaves room for
+a retrain at the largest supported serializer latency, so that a restarted
+port normally comes back before it runs out.
 
-When the copies are zero, every VC0 flit sent into the group before the close
-has left the neighbor's input buffer. An older packet of a flow then either
-owns the neighbor's output VC0 or has left the neighbor, and a newer packet
-sent on another link of the group waits behind it there.
+A port whose settle timer runs out while it is not masked is masked and
+marked dead, as after a death. Packets committed to it then follow the rule
+for a dead output, and VC0 returns to it only when management re-enables it.
+Flits committed to a link that stays down can therefore never reach the
+neighbor after a newer packet moved to another link.
 
 Receiver hold
 ~~~~~~~~~~~~~
 
 When the link of a port leaves up for any reason, hmk_fault copies the VC0
-count held in that port's input buffer (flits held and credits owed). Each
-VC0 credit sent back by the buffer lowers the copy by one, and a port restart,
-which flushes the buffer, clears it. Until the copy is zero, every
-table-addressed VC0 head that arrives on another port of the same group waits
-at its input, with its timer suspended. The neighbor's VC0 packets received on
-the failed link therefore leave before newer packets of the same flows that
-the neighbor moved to another link of the group.
-
-The hold starts when the link leaves up, which on the side that did not
-decide the death is the arrival of the peer INIT. The peer starts sending INIT
-at its decision, and its first moved packet needs its own routing, allocation
-and crossbar stages, so the hold is in place before that packet is routed
-here. A link that never trains again leaves no wait on the
-sending side, because its copy is zero, and the receiver hold of the neighbor
-keeps the order of the packets it still holds.
+count of that port's input buffer, which holds the flits in the buffer and the
+few credits the buffer has not yet passed to its transmitter. The buffer
+passes a credit for each flit that leaves it, forwarded or discarded, whether
+or not the link is up, and each lowers the copy by one. A port restart, which
+flushes the buffer, clears the copy. Until it is zero, every table-addressed
+VC0 head that arrives on another port of the same group waits at its input,
+with its timer suspended. The neighbor's VC0 packets received on the failed
+link therefore leave before newer packets of the same flows that the
+neighbor moved to another link of the group, and the hold ends while the
+link stays dead.
 
 A held head cannot be truncated, so a group stays closed only while old VC0
-packets drain. Each of them is forwarded or truncated at its own input within
-the packet timeout, and a packet committed to a dropping output drains at
-once.
+packets drain or the settle timer runs. Each old packet is forwarded or
+truncated at its own input within the packet timeout, and a packet committed
+to a dropping output drains at once.
 
 Epochs and hitless update
 =========================
@@ -1053,7 +1056,7 @@ of their port. "Counted" in the table below refers to these two counters.
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
 | Packet timers and prescaler               | hmk_fault     | Voted             | None, counted                            |
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
-| VC0 outstanding counts and their copies,  | hmk_fault     | Voted             | None, counted                            |
+| VC0 outstanding counts, settle timers,    | hmk_fault     | Voted             | None, counted                            |
 | group closing, receiver hold counts,      |               |                   |                                          |
 | DROP_NO_PORT backlog                      |               |                   |                                          |
 +-------------------------------------------+---------------+-------------------+------------------------------------------+

@@ -831,7 +831,8 @@ VC0 across a link group
 A table-addressed VC0 packet leaves on the VC0 port of its table entry or, when
 that port is not live, on the lowest-numbered live port of the same link group
 (LINK_GROUP). The choice changes only when the set of live ports of the group
-changes, and the rules below then apply.
+changes. The rules below keep VC0 in order across such a change, and they
+apply in the same way to every cause of the change.
 
 A port that is enabled in PORT_ENABLE and not live is a dropping output. Its
 link died, is down or is restarting, or it is masked after a death. Every flit
@@ -846,60 +847,85 @@ already committed to it is sent with credits. On a death the dead port's replay
 buffer is never sent again, and its packets are counted as given in section
 `Replay window after a lost state`_.
 
-When a port of the group dies, VC0 moves to the substitute port together with
-the port mask, within 16 cycles of the death decision and with no hold. Every
-other change closes the group: a port of the group becomes live (re-enable
-with the link up, link up again after a retrain without a death, PORT_ENABLE
-set), a port stops being live without its own death decision (a retrain
-started by the peer, PORT_ENABLE cleared, a port restart), or any LINK_GROUP
-register is written, which closes every group. The close takes effect no later
-than the cycle in which the live set changes. While a group is closed, every
-table-addressed VC0 head whose table VC0 port lies in the group waits at its
-input. It is neither dropped nor truncated, because its packet timer does not
-run, and it is counted nowhere. Path-addressed packets, VC1 to VC3 and VC0
-heads routed to other groups are not affected.
+A group is closed in every cycle in which the set of its live ports changes,
+and a write of any LINK_GROUP register closes every group. The close takes
+effect no later than the cycle in which the live set changes. While a group is
+closed, every VC0 head that would leave on a port of the group waits at its
+input. These are the table-addressed heads whose table VC0 port lies in the
+group and the path-addressed heads whose hop0 is a live port of the group. A
+waiting head is neither dropped nor truncated, because its packet timer does
+not run, and it is counted nowhere. The packets behind it on the same input VC
+wait with it, path-addressed ones included. A VC0 head that was offered to the
+switch before the close keeps the port it was offered on until it is granted
+or the group opens. VC1 to VC3 are not affected.
 
-The group opens when both of the following hold, and not before:
+A port is settled when one of the following holds:
 
-* every VC0 flit sent on a port of the group before the close has been
-  credited, or the link of that port has left up since, and
-* no table-addressed VC0 head that was routed into the group before the close
-  still waits for its output VC0 or owns it with its head at the input, and
-  every VC0 flit such a head's packet sent up to the cycle its head left has
-  been credited.
+* its link is up, no VC0 head waits for its output VC0 or owns it with the
+  head still at its input, and every VC0 flit sent on the port has been
+  credited,
+* its link has not been up since the core reset,
+* its link left up at least S cycles ago and has not been up since.
 
-It opens no later than 4 cycles after the later of the two. VC0 flits that
-other packets, path-addressed ones included, send after the close are not
-waited for. A VC0 packet sent before the close therefore leaves the
-neighbor's input buffer before any newer table-addressed VC0 packet is sent
-into the group.
+The settle time S is 8 x HEARTBEAT_PERIOD + 256 cycles, which is 768 cycles at
+the reset value. A closed group opens once every one of its ports has been
+settled for two cycles, and no later than 4 cycles after that. A group closed
+by a LINK_GROUP write opens only once every link port of the router is
+settled in the same way.
 
-When the link of a port leaves up for any reason, the router also holds VC0
-arriving from the neighbor. It counts the VC0 flits held in that port's input
-buffer and the VC0 credits still owed for it, and until that many VC0 credits
-have been sent back on the port, every table-addressed VC0 head that arrives
-on another port of the same group waits at its input with its timer stopped.
-A port restart clears the count. Heads arriving on the port that left up are
-not held. The hold is in place from the second cycle after the link leaves
-up.
+A port whose link left up while the port was not masked, and that is not up
+again S cycles later, is masked and shows as dead in PORT_STATUS, as after a
+death decision. LINK_DEATH does not count it. Like a port masked after a death,
+it stays masked until a re-enable is written while its link is up, so VC0
+returns to it only on that management action.
+
+When the link of a port leaves up for any reason, the router counts the VC0
+flits then held in that port's input buffer. The count falls by one as each of
+these flits leaves the buffer, forwarded or discarded, whether or not the link
+is up again, and a port restart clears it. Until the count is zero, every
+table-addressed VC0 head that arrives on another port of the same group waits
+at its input with its timer stopped. Heads arriving on the port that left up
+and path-addressed heads are not held. The hold is in place from the second
+cycle after the link leaves up.
 
 Together these rules give the following for one VC0 flow from a source to a
 destination through a group of links. No later packet of the flow is
 delivered before an earlier one that is delivered, whether the flow moves
-because a link died in both directions or in one, because a peer restarted,
-or because of PORT_ENABLE or LINK_GROUP. Every packet of the flow is
-delivered exactly once or counted by the counters above, and a change other
-than a death loses nothing. The guarantee on the receiving side needs a peer
-that applies the same rules.
+because a link died in both directions or in one, because either side
+restarted the port, or because of PORT_ENABLE, a re-enable or LINK_GROUP.
+Every packet of the flow is delivered exactly once or counted by the counters
+above, and a change made by management while the links of the group are up
+loses nothing. The guarantee on the receiving side needs a peer that applies
+the same rules.
+
+The rules make VC0 wait as listed below. Path-addressed VC0 requests to a
+neighbor wait in the same way, so the flight computer should send on VC1
+while it changes links.
+
+================================================ ==========================================================
+Event                                            VC0 toward the group waits
+================================================ ==========================================================
+The link of a group port leaves up and is up     Until the link is up and the VC0 flits sent on the group
+again within S cycles                            have been credited
+The link of a group port leaves up and is not    S cycles after it left up. The port is masked and carries
+up again within S cycles, or dies                traffic again only after a re-enable
+PORT_ENABLE or a re-enable changes a group port  Until the VC0 flits sent on the group have been credited
+LINK_GROUP is written                            Until every link port of the router is settled
+The link of a port leaves up, at the receiver    Table-addressed VC0 arriving on the other ports of its
+                                                 group waits until the counted VC0 flits have left
+================================================ ==========================================================
 
 A top-level test of these rules can expect the following for one VC0 flow
 from a source to a destination through a group of two links A and B, with A
 its table VC0 port. After both directions of A are cut, the flow continues on
-B no later than 256 + 16 cycles after the last good control word from A, and
-no packet of the flow waits for a packet timeout. After A retrains and is
-re-enabled, the flow returns to A after the VC0 credits of B outstanding at
-the re-enable have returned. When A is cleared in PORT_ENABLE and set again,
-the flow moves to B and back with no packet lost and no counter raised.
+B no later than 256 + S + 64 cycles after the last good control word from A,
+and every packet of the flow that enters the router after the mask is
+delivered. After A retrains and is re-enabled, the flow returns to A once the
+VC0 flits sent on B have been credited. When A is cleared in PORT_ENABLE and
+set again, the flow moves to B and back with no packet lost and no counter
+raised, and no packet of the flow leaves on the new port before every older
+packet of the flow has left the input buffer of the peer. When the router
+restarts port A and A is up again within S cycles, the flow stays on A.
 
 Management
 ==========
