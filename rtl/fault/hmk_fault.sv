@@ -38,11 +38,15 @@ module hmk_fault (
   localparam int unsigned SETTLE_CYCLES = 2;
   localparam int unsigned SETTLE_W = $clog2(SETTLE_CYCLES + 1);
   localparam int unsigned BACKLOG_W = 4;
+  localparam int unsigned DOWN_W = 12;
+  localparam logic [DOWN_W-1:0] DOWN_BASE = DOWN_W'(256);
 
   typedef struct packed {
     logic                 masked;
     logic                 dead;
     logic [RESTART_W-1:0] restart_count;
+    logic                 was_up;
+    logic [DOWN_W-1:0]    down_count;
   } link_state_t;
 
   localparam int unsigned STATE_W = $bits(link_state_t);
@@ -84,6 +88,9 @@ module hmk_fault (
   logic                 live_mismatch;
   logic                 timeout_mismatch;
   logic                 drop_mismatch;
+  logic [DOWN_W-1:0]    settle_time;
+  logic [NUM_PORTS-1:0] gone;
+  logic [NUM_PORTS-1:0] ever_up;
 
   // ---------------------------------------------------------------------------
   // Configuration register file
@@ -109,6 +116,9 @@ module hmk_fault (
   // Link state per port
   // ---------------------------------------------------------------------------
 
+  // Settle time: eight heartbeat periods and 256 cycles
+  assign settle_time = {1'b0, config_q.heartbeat_period, 3'b000} + DOWN_BASE;
+
   // Port 0 is the management port and has no link
   assign link_up[0]         = 1'b1;
   assign link_dead[0]       = 1'b0;
@@ -119,30 +129,37 @@ module hmk_fault (
   assign port[0].restart    = 1'b0;
   assign unused_port_zero   = port_restart[0] ^ port_reenable[0] ^ link_dead[0];
   assign unused_retrain[0]  = 1'b0;
+  assign gone[0]            = 1'b0;
+  assign ever_up[0]         = 1'b1;
 
   for (genvar p = 1; p < NUM_PORTS; p++) begin : g_port
     link_state_t state_q;
     link_state_t state_d;
 
     logic restart_req;
+    logic expired;
 
     assign link_up[p]        = port[p].link_up;
     assign unused_retrain[p] = port[p].link_retrain;
     assign link_dead[p]      = port[p].link_dead;
     assign restart_req       = port[p].restart_req;
 
+    // The settle time runs out in this cycle for a link still down
+    assign expired = state_q.was_up && !link_up[p] && (state_q.down_count < settle_time)
+        && (state_q.down_count + 1'b1 >= settle_time);
+
     always_comb begin
       state_d = state_q;
 
       // Dead until the link is up again
-      if (link_dead[p]) begin
+      if (link_dead[p] || (expired && !state_q.masked)) begin
         state_d.dead = 1'b1;
       end else if (link_up[p]) begin
         state_d.dead = 1'b0;
       end
 
       // Masked until management re-enables a port whose link is up
-      if (link_dead[p]) begin
+      if (link_dead[p] || expired) begin
         state_d.masked = 1'b1;
       end else if (port_reenable[p] && link_up[p]) begin
         state_d.masked = 1'b0;
@@ -153,6 +170,14 @@ module hmk_fault (
         state_d.restart_count = RESTART_W'(RESTART_CYCLES);
       end else if (state_q.restart_count != '0) begin
         state_d.restart_count = state_q.restart_count - 1'b1;
+      end
+
+      // Cycles without the link since it was last up
+      if (link_up[p]) begin
+        state_d.was_up     = 1'b1;
+        state_d.down_count = '0;
+      end else if (state_q.was_up && state_q.down_count < settle_time) begin
+        state_d.down_count = state_q.down_count + 1'b1;
       end
     end
 
@@ -172,6 +197,8 @@ module hmk_fault (
     assign port_masked[p]     = state_q.masked;
     assign port_dead[p]       = state_q.dead;
     assign port_restarting[p] = (state_q.restart_count != '0);
+    assign gone[p]            = !link_up[p] && state_q.down_count >= settle_time;
+    assign ever_up[p]         = state_q.was_up;
   end
 
   assign port_up = link_up;
@@ -203,35 +230,35 @@ module hmk_fault (
   // ---------------------------------------------------------------------------
 
   // outstanding: VC0 flits sent and not yet credited, following the same
-  // spends, returns and restarts as the output credit mirror. copy: the part
-  // of it sent before the group closed. inflow: VC0 flits received before
-  // the link left up and not yet credited back.
+  // spends, returns and restarts as the output credit mirror. inflow: VC0
+  // flits held in the input buffer when the link left up, less those the
+  // buffer has released since.
   typedef struct packed {
     logic [NUM_PORTS-1:0][HELD_W-1:0]   outstanding;
-    logic [NUM_PORTS-1:0][HELD_W-1:0]   copy;
     logic [NUM_PORTS-1:0][HELD_W-1:0]   inflow;
     logic [NUM_PORTS-1:0]               was_up;
     logic [NUM_PORTS-1:0]               closing;
     logic [NUM_PORTS-1:0]               claimed;
     logic [NUM_PORTS-1:0][SETTLE_W-1:0] settle;
+    logic                               regroup;
   } vc0_state_t;
 
-  vc0_state_t                             vc0_q;
-  vc0_state_t                             vc0_d;
-  logic       [NUM_PORTS-1:0]             live_change;
-  logic       [NUM_PORTS-1:0]             close_now;
-  logic       [NUM_PORTS-1:0]             refresh;
-  logic       [NUM_PORTS-1:0]             copy_busy;
-  logic       [NUM_PORTS-1:0]             claim_now;
-  logic       [NUM_PORTS-1:0]             claim;
-  logic       [NUM_PORTS-1:0][PORT_W-1:0] claim_port;
-  logic       [NUM_PORTS-1:0][HELD_W-1:0] inflow_held;
-  logic       [NUM_PORTS-1:0][HELD_W-1:0] outstanding_next;
-  logic       [NUM_PORTS-1:0][HELD_W-1:0] copy_next;
-  logic       [NUM_PORTS-1:0][HELD_W-1:0] inflow_next;
-  logic       [NUM_PORTS-1:0]             closing_next;
+  vc0_state_t                               vc0_q;
+  vc0_state_t                               vc0_d;
+  logic       [NUM_PORTS-1:0]               live_change;
+  logic       [NUM_PORTS-1:0]               close_now;
+  logic       [NUM_PORTS-1:0]               claim_now;
+  logic       [NUM_PORTS-1:0]               claim;
+  logic       [NUM_PORTS-1:0][  PORT_W-1:0] claim_port;
+  logic       [NUM_PORTS-1:0][  HELD_W-1:0] inflow_held;
+  logic       [NUM_PORTS-1:0][  HELD_W-1:0] outstanding_next;
+  logic       [NUM_PORTS-1:0][  HELD_W-1:0] inflow_next;
+  logic       [NUM_PORTS-1:0]               settled;
+  logic       [NUM_PORTS-1:0]               group_settled;
+  logic                                     all_settled;
+  logic       [NUM_PORTS-1:0]               closing_next;
   logic       [NUM_PORTS-1:0][SETTLE_W-1:0] settle_next;
-  logic                                   group_write;
+  logic                                     group_write;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_claim
     assign claim[p]       = timeout[p].vc0_claim;
@@ -255,58 +282,50 @@ module hmk_fault (
     end
   end
 
-  // Close events. A live bit that falls with the port's own death decision
-  // moves VC0 at once, because the dead output drops and counts what was
-  // committed to it.
+  // Route records that hold or request a VC0 output, by port
+  always_comb begin
+    claim_now = '0;
+    for (int q = 0; q < NUM_PORTS; q++) begin
+      if (claim[q]) begin
+        claim_now[claim_port[q]] = 1'b1;
+      end
+    end
+  end
+
+  // A port is settled once its VC0 flits are back and no record holds it, or
+  // once its link has stayed down for the settle time
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      settled[p] = (p == 0) || !ever_up[p] || gone[p]
+          || (link_up[p] && vc0_q.outstanding[p] == '0 && !vc0_q.claimed[p]);
+    end
+    all_settled = &settled;
+  end
+
+  // Every change of the live set closes the group, and a group write closes
+  // all of them
   assign group_write = cfg_we && (cfg_wmask.link_group != '0);
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      live_change[p] = (p != 0) && (live_d[p] != live_q[p])
-          && !(live_q[p] && (link_dead[p] || port_masked[p]));
+      live_change[p] = (p != 0) && (live_d[p] != live_q[p]);
     end
     for (int g = 0; g < NUM_PORTS; g++) begin
-      close_now[g] = group_write;
-      claim_now[g] = 1'b0;
-      copy_busy[g] = 1'b0;
+      close_now[g]     = group_write;
+      group_settled[g] = 1'b1;
       for (int p = 1; p < NUM_PORTS; p++) begin
         if (config_q.link_group[p] == PORT_W'(g)) begin
-          close_now[g] = close_now[g] || live_change[p];
-          copy_busy[g] = copy_busy[g] || (vc0_q.copy[p] != '0);
+          close_now[g]     = close_now[g] || live_change[p];
+          group_settled[g] = group_settled[g] && settled[p];
         end
-      end
-      for (int q = 0; q < NUM_PORTS; q++) begin
-        if (claim[q] && config_q.link_group[claim_port[q]] == PORT_W'(g)) begin
-          claim_now[g] = 1'b1;
-        end
-      end
-      refresh[g] = close_now[g] || (vc0_q.closing[g] && vc0_q.claimed[g]);
-    end
-  end
-
-  // Copies taken at the close, and taken again while a head routed before the
-  // close still holds a claim, so that they cover its flits
-  always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      copy_next[p] = vc0_q.copy[p];
-      if (refresh[config_q.link_group[p]]) begin
-        copy_next[p] = outstanding_next[p];
-      end else if (vc0_load[p]) begin
-        if (vc0_held[p] < vc0_q.copy[p]) begin
-          copy_next[p] = vc0_held[p];
-        end
-      end else if (vc0_return[p] && vc0_q.copy[p] != '0) begin
-        copy_next[p] = vc0_q.copy[p] - 1'b1;
-      end
-      if (p == 0 || !link_up[p]) begin
-        copy_next[p] = '0;
       end
     end
   end
 
-  // The group opens after SETTLE_CYCLES with no claim and no copy left. The
-  // claims are registered, and the settle time covers a head acknowledged in
-  // the cycle the close took effect.
+  // The group opens after SETTLE_CYCLES settled. The claims are registered,
+  // and the settle time covers a head acknowledged in the cycle the close
+  // took effect. After a group write every port must be settled, because the
+  // old members of a group may still carry its VC0.
   always_comb begin
     closing_next = vc0_q.closing;
     settle_next  = vc0_q.settle;
@@ -315,7 +334,7 @@ module hmk_fault (
         closing_next[g] = 1'b1;
         settle_next[g]  = SETTLE_W'(SETTLE_CYCLES);
       end else if (vc0_q.closing[g]) begin
-        if (vc0_q.claimed[g] || copy_busy[g]) begin
+        if (!(vc0_q.regroup ? all_settled : group_settled[g])) begin
           settle_next[g] = SETTLE_W'(SETTLE_CYCLES);
         end else if (vc0_q.settle[g] != '0) begin
           settle_next[g] = vc0_q.settle[g] - 1'b1;
@@ -343,12 +362,12 @@ module hmk_fault (
 
   always_comb begin
     vc0_d.outstanding = outstanding_next;
-    vc0_d.copy        = copy_next;
     vc0_d.inflow      = inflow_next;
     vc0_d.was_up      = link_up;
     vc0_d.closing     = closing_next;
     vc0_d.claimed     = claim_now;
     vc0_d.settle      = settle_next;
+    vc0_d.regroup     = group_write || (vc0_q.regroup && (closing_next != '0));
   end
 
   hmk_tmr_reg #(

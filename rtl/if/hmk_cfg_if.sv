@@ -11,8 +11,8 @@ interface hmk_cfg_if;
   // Enabled, link up and not masked
   logic [NUM_PORTS-1:0] port_live;
 
-  // Indexed by link group: table-addressed VC0 heads routed into the group
-  // wait while the group is closed
+  // Indexed by link group: VC0 heads bound for the group wait while the
+  // group is closed
   logic [NUM_PORTS-1:0] vc0_closing;
 
   // Indexed by input port: table-addressed VC0 heads arriving on the port

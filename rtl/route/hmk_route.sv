@@ -99,6 +99,7 @@ module hmk_route #(
   logic          [NUM_VCS-1:0][PORT_W-1:0] path_port;
   logic                                    stamping;
   logic          [NUM_VCS-1:0]             held;
+  logic          [NUM_VCS-1:0]             path_wait;
 
   assign stamping = cfg.cfg.edge_port[PORT] || (PORT == MGMT_PORT);
 
@@ -118,6 +119,8 @@ module hmk_route #(
             || !cfg.port_live[path_port[v]];
       end
       held[v] = v == VC_CONTROL && cfg.cfg.vc0_hold && stamping && is_head[v] && !is_path[v];
+      path_wait[v] = v == VC_CONTROL && is_path[v] && !path_bad[v]
+          && path_port[v] != PORT_W'(MGMT_PORT) && cfg.vc0_closing[cfg.cfg.link_group[path_port[v]]];
     end
   end
 
@@ -237,7 +240,7 @@ module hmk_route #(
 
   assign timeout.hold = {
     {(NUM_VCS - 1) {1'b0}},
-    (state_q[VC_CONTROL] == STATE_IDLE && held[VC_CONTROL])
+    (state_q[VC_CONTROL] == STATE_IDLE && (held[VC_CONTROL] || path_wait[VC_CONTROL]))
         || (state_q[VC_CONTROL] == STATE_ROUTED && !valid_q[VC_CONTROL])
   };
 
@@ -280,10 +283,10 @@ module hmk_route #(
       end
     end
 
-    // A table-addressed VC0 head waits while its group is closed, and while
-    // another link of its arrival group drains what it received
-    assign closed[v] = (v == VC_CONTROL)
-        && (cfg.vc0_closing[cfg.cfg.link_group[fixed_target]] || cfg.vc0_inflow_hold[PORT]);
+    // A VC0 head waits while its group is closed, and while another link of
+    // its arrival group drains what it received
+    assign closed[v] = (v == VC_CONTROL) && ((fixed_target != PORT_W'(MGMT_PORT)
+        && cfg.vc0_closing[cfg.cfg.link_group[fixed_target]]) || cfg.vc0_inflow_hold[PORT]);
 
     assign fixed_ok   = cfg.port_live[fixed_target] || (|group_live);
     assign fixed_port = cfg.port_live[fixed_target] ? fixed_target : encode(lowest(group_live));
@@ -388,6 +391,8 @@ module hmk_route #(
         STATE_IDLE: begin
           if (front.abort[v]) begin
             vc_d[v].state = STATE_IDLE;
+          end else if (path_wait[v]) begin
+            vc_d[v].state = STATE_IDLE;
           end else if (is_path[v]) begin
             vc_d[v].path = 1'b1;
             vc_d[v].by_table = 1'b0;
@@ -429,12 +434,23 @@ module hmk_route #(
             end else if (lookup.rsp_status == LOOKUP_UNCORRECT) begin
               vc_d[v].state  = STATE_DROP;
               vc_d[v].reason = DROP_UNCORRECT;
+            end else if (closed[v]) begin
+              vc_d[v].state = STATE_ROUTED;
+              vc_d[v].valid = 1'b0;
+              vc_d[v].port = choice_port[v];
+              vc_d[v].mask = choice_mask[v];
+              vc_d[v].rewrite = '{
+                  strip: 1'b0,
+                  set_misroute: 1'b0,
+                  stamp: stamped_q[v],
+                  epoch: epoch_q[v]
+              };
             end else if (!choice_ok[v]) begin
               vc_d[v].state  = STATE_DROP;
               vc_d[v].reason = DROP_NO_PORT;
             end else begin
               vc_d[v].state = STATE_ROUTED;
-              vc_d[v].valid = !closed[v];
+              vc_d[v].valid = 1'b1;
               vc_d[v].port = choice_port[v];
               vc_d[v].mask = choice_mask[v];
               vc_d[v].rewrite = '{
@@ -460,14 +476,17 @@ module hmk_route #(
             if (wait_q[v] != WAIT_MAX) begin
               vc_d[v].wait_count = wait_q[v] + 1'b1;
             end
-            if (!choice_ok[v]) begin
+            // A VC0 head offered before its group closed stays offered on
+            // its port, because the allocator may already hold its request.
+            // It is chosen again when the group opens.
+            if (closed[v]) begin
+              vc_d[v].valid = valid_q[v];
+            end else if (!choice_ok[v]) begin
               vc_d[v].state  = STATE_DROP;
               vc_d[v].reason = DROP_NO_PORT;
               vc_d[v].valid  = 1'b0;
             end else begin
-              // A head offered before its group closed stays offered, because
-              // the allocator may already hold its request
-              vc_d[v].valid = valid_q[v] || !closed[v];
+              vc_d[v].valid = 1'b1;
               vc_d[v].port = choice_port[v];
               vc_d[v].mask = choice_mask[v];
               vc_d[v].rewrite.set_misroute = choice_misroute[v];
@@ -502,8 +521,9 @@ module hmk_route #(
   end
 
   // Group claim of the VC0 record, requested or acknowledged
-  assign timeout.vc0_claim = table_q[VC_CONTROL] && ((state_q[VC_CONTROL] == STATE_ROUTED
-      && valid_q[VC_CONTROL]) || state_q[VC_CONTROL] == STATE_ACKED);
+  assign timeout.vc0_claim = (table_q[VC_CONTROL] || path_q[VC_CONTROL])
+      && ((state_q[VC_CONTROL] == STATE_ROUTED && valid_q[VC_CONTROL])
+      || state_q[VC_CONTROL] == STATE_ACKED);
   assign timeout.vc0_claim_port = port_q[VC_CONTROL];
 
   // An abort withdraws the route in its own cycle, because the head it

@@ -412,10 +412,10 @@ module hmk_fault_tb;
 
     // Flip the mask bit of port 1 in each copy
     for (int copy = 0; copy < 3; copy++) begin
-      // State layout: masked, dead, five-bit restart count
-      logic [6:0] value;
-      value    = u_fault.g_port[1].state_q;
-      value[6] = ~value[6];
+      // The mask bit leads the state record
+      logic [$bits(u_fault.g_port[1].state_q)-1:0] value;
+      value        = u_fault.g_port[1].state_q;
+      value[$left(value)] = ~value[$left(value)];
       unique case (copy)
         0: force u_fault.g_port[1].u_state.copy_q[0] = value;
         1: force u_fault.g_port[1].u_state.copy_q[1] = value;
@@ -581,10 +581,13 @@ module hmk_fault_tb;
   // VC0 across a link group
   // ---------------------------------------------------------------------------
 
-  // The group opens two cycles after its last claim and copy have gone, and
+  // The group opens two cycles after its last port is settled, and
   // the registered state adds up to two more
   localparam int SETTLE_RUN = 2;
   localparam int OPEN_SLACK = 3;
+
+  // Settle time at the reset HEARTBEAT_PERIOD
+  localparam int SETTLE_SPEC = 8 * SPEC_HEARTBEAT_PERIOD + 256;
 
   task automatic set_groups(input int unsigned first, input int unsigned last,
                             input int unsigned group);
@@ -661,25 +664,32 @@ module hmk_fault_tb;
                      waited, low, high));
   endtask
 
-  // Group 1 holds ports 1 and 2. Port 1 carries VC0 while port 2 is dead.
+  // Group 1 holds ports 1 and 2. Port 2 dies with VC0 flits outstanding on
+  // both ports. The death closes the group for the settle time, and VC0
+  // goes back to port 2 only after a re-enable and the credits of port 1.
   task automatic test_vc0_return();
+    int waited;
     set_groups(1, 2, 1);
     link_up = '1;
     step(3);
+    pulse_spend(1, 2);
+    pulse_spend(2, 3);
 
-    // Five VC0 flits outstanding on port 1
-    pulse_spend(1, 5);
-
-    // A death moves VC0 at once, so the group never closes. The link holds
-    // its dead flag until it is up again.
     link_dead[2] = 1'b1;
     link_up[2]   = 1'b0;
-    for (int c = 0; c < 40; c++) begin
-      if (cfg_bus.vc0_closing != '0) fail("group closed on a death");
-      step();
-    end
+    expect_close("death", 2, 1, 1'b0);
+    if ((cfg_bus.vc0_closing & ~P'(2)) != '0) fail("death closed another group");
+    pulse_return(1, 2);
 
-    // Port 2 retrains with three VC0 flits still held by its neighbor
+    // Open once the dead link has been down for the settle time
+    wait_open(1, SETTLE_SPEC + 20, waited);
+    if (waited < 0) fail("death: group never opened");
+    else if (waited + 6 < SETTLE_SPEC || waited > SETTLE_SPEC + SETTLE_RUN + OPEN_SLACK)
+      fail($sformatf("death: opened %0d cycles after the close, settle time %0d", waited,
+                     SETTLE_SPEC));
+
+    // Port 2 retrains with three VC0 flits still held by its neighbor, and
+    // stays masked
     link_dead[2] = 1'b0;
     link_up[2]   = 1'b1;
     vc0_load[2]  = 1'b1;
@@ -687,35 +697,33 @@ module hmk_fault_tb;
     step();
     vc0_load[2] = 1'b0;
     vc0_held[2] = '0;
-    step(2);
+    step(4);
     if (cfg_bus.vc0_closing != '0) fail("group closed before the re-enable");
 
     // The group is closed no later than the cycle port 2 becomes live
+    pulse_spend(1, 4);
     port_reenable[2] = 1'b1;
     step();
     port_reenable[2] = 1'b0;
     expect_close("re-enable", 2, 1, 1'b1);
-    if ((cfg_bus.vc0_closing & ~P'(2)) != '0) fail("another group closed");
+    if ((cfg_bus.vc0_closing & ~P'(2)) != '0) fail("re-enable closed another group");
 
-    // A flit sent after the close by a packet that held no claim is not
-    // waited for
-    pulse_spend(1, 1);
-
-    // Closed while a flit counted at the close is outstanding
-    for (int i = 0; i < 5; i++) begin
+    // Every flit outstanding on either port is waited for
+    for (int i = 0; i < 4; i++) begin
       step(20);
+      if (!cfg_bus.vc0_closing[1]) fail($sformatf("opened with %0d flits left on port 1", 4 - i));
       pulse_return(1, 1);
-      if (!cfg_bus.vc0_closing[1]) fail($sformatf("opened with %0d flits left", 5 - i + 3));
     end
     for (int i = 0; i < 3; i++) begin
       step(20);
-      if (!cfg_bus.vc0_closing[1]) fail("opened with flits left on port 2");
+      if (!cfg_bus.vc0_closing[1]) fail($sformatf("opened with %0d flits left on port 2", 3 - i));
       pulse_return(2, 1);
     end
     expect_open("after the last credit", 1, SETTLE_RUN, SETTLE_RUN + OPEN_SLACK);
   endtask
 
-  // Every change of the live set other than a death closes the group
+  // Every change of the live set closes the group, a death included. A link
+  // that leaves up keeps it closed until it is up again.
   task automatic test_group_close();
     int waited;
     set_groups(1, 2, 1);
@@ -737,34 +745,43 @@ module hmk_fault_tb;
     // without a death here
     link_up[1] = 1'b0;
     expect_close("retrain", 1, 1, 1'b0);
-    expect_open("retrain", 1, 0, SETTLE_RUN + OPEN_SLACK);
+    step(200);
+    if (!cfg_bus.vc0_closing[1]) fail("retrain: group opened while the link was down");
     link_up[1] = 1'b1;
-    expect_close("link up unmasked", 1, 1, 1'b1);
-    expect_open("link up unmasked", 1, 0, SETTLE_RUN + OPEN_SLACK);
+    expect_open("retrain", 1, 0, SETTLE_RUN + OPEN_SLACK);
+    if (port_masked[1]) fail("retrain: port masked");
 
+    // The link of a restarted port is down until it trains again
     port_restart[2] = 1'b1;
+    link_up[2]      = 1'b0;
     step();
     port_restart[2] = 1'b0;
     expect_close("port restart", 2, 1, 1'b0);
-    step(RESTART_CYCLES + 4);
-    if (!cfg_bus.port_live[2]) fail("port 2 not live after its restart");
+    step(RESTART_CYCLES + 100);
+    if (!cfg_bus.vc0_closing[1]) fail("port restart: group opened before the link was up");
+    link_up[2] = 1'b1;
     expect_open("port restart", 1, 0, SETTLE_RUN + OPEN_SLACK);
+    if (!cfg_bus.port_live[2]) fail("port 2 not live after its restart");
 
-    // A death does not close its group
+    // A death closes its group
     link_dead[3] = 1'b1;
     link_up[3]   = 1'b0;
-    for (int c = 0; c < 20; c++) begin
-      if (cfg_bus.vc0_closing[3]) fail("death closed group 3");
-      step();
-    end
-    if (cfg_bus.port_live[3]) fail("port 3 live after its death");
+    expect_close("death", 3, 3, 1'b0);
+    step(100);
+    if (!cfg_bus.vc0_closing[3]) fail("death: group 3 opened within the settle time");
+    if (cfg_bus.vc0_closing[1]) fail("death: group 1 closed");
 
-    // A group write closes every group
+    // A group write closes every group until every port is settled, so
+    // group 1 with its new member waits for port 3 of group 3
     set_groups(4, 4, 1);
     if (!cfg_bus.vc0_closing[1] || !cfg_bus.vc0_closing[3])
       fail($sformatf("group write: closing %b", cfg_bus.vc0_closing));
-    wait_open(1, 20, waited);
+    step(100);
+    if (!cfg_bus.vc0_closing[1]) fail("group write: group 1 opened while port 3 was unsettled");
+    wait_open(1, SETTLE_SPEC, waited);
     if (waited < 0) fail("group write: group 1 never opened");
+    if (cfg_bus.vc0_closing != '0)
+      fail($sformatf("group write: closing %b after group 1 opened", cfg_bus.vc0_closing));
   endtask
 
   // A head that claims a VC0 output of the group at the close keeps it closed,
@@ -797,39 +814,84 @@ module hmk_fault_tb;
     claim[6] = 1'b0;
   endtask
 
-  // Path-addressed traffic after the close keeps flits outstanding all the
-  // time, and the group still opens once the flits of the close are back
+  // Flits sent after the close by a head granted in the close cycle, or by a
+  // packet already under way, are waited for like the rest. The route unit
+  // keeps new VC0 heads, path-addressed ones included, out of the group.
   task automatic test_group_path();
-    int waited;
     set_groups(1, 2, 1);
     link_up = '1;
     step(3);
     pulse_spend(1, 3);
     set_enable(2, 1'b0);
     expect_close("path", 2, 1, 1'b0);
-    waited = 0;
-    fork
-      begin
-        for (int c = 0; c < 200; c++) begin
-          vc0_spend[1]  = 1'b1;
-          vc0_return[1] = (c % 10) == 9;
-          step();
-        end
-        vc0_spend[1]  = 1'b0;
-        vc0_return[1] = 1'b0;
-      end
-      begin
-        while (cfg_bus.vc0_closing[1] && waited < 200) begin
-          step();
-          waited++;
-        end
-      end
-    join
-    if (cfg_bus.vc0_closing[1] || waited >= 200)
-      fail("group held closed by path traffic sent after the close");
-    else if (waited < 29 + SETTLE_RUN || waited > 30 + SETTLE_RUN + OPEN_SLACK)
-      fail($sformatf("path: opened after %0d cycles, expected %0d to %0d", waited,
-                     29 + SETTLE_RUN, 30 + SETTLE_RUN + OPEN_SLACK));
+    pulse_spend(1, 2);
+    pulse_return(1, 4);
+    step(20);
+    if (!cfg_bus.vc0_closing[1]) fail("path: opened with a flit sent after the close left");
+    pulse_return(1, 1);
+    expect_open("path", 1, SETTLE_RUN, SETTLE_RUN + OPEN_SLACK);
+  endtask
+
+  // A port out of up for the settle time is masked and dead, as after a
+  // death, unless it was masked when its link left up. A link back within
+  // the settle time leaves the port alone.
+  task automatic test_settle();
+    int down;
+    link_up = '1;
+    step(3);
+
+    link_up[1] = 1'b0;
+    step(SETTLE_SPEC - 10);
+    link_up[1] = 1'b1;
+    step(3);
+    if (port_masked[1] || port_dead[1]) fail("port 1 masked by a short loss of link");
+
+    link_up[2] = 1'b0;
+    down = 0;
+    while (!port_masked[2] && down < 2 * SETTLE_SPEC) begin
+      step();
+      down++;
+    end
+    if (!port_masked[2] || !port_dead[2])
+      fail($sformatf("port 2 masked %b dead %b after %0d cycles down", port_masked[2],
+                     port_dead[2], down));
+    else if (down + 2 < SETTLE_SPEC || down > SETTLE_SPEC + 2)
+      fail($sformatf("port 2 masked %0d cycles after it left up, settle time %0d", down,
+                     SETTLE_SPEC));
+    link_up[2] = 1'b1;
+    step(3);
+    if (!port_masked[2] || port_dead[2] || cfg_bus.port_live[2])
+      fail("port 2 back up: expected masked, not dead, not live");
+    link_up[2] = 1'b0;
+    step(SETTLE_SPEC + 10);
+    if (port_dead[2]) fail("port 2 marked dead again while masked");
+    link_up[2] = 1'b1;
+    step(2);
+    port_reenable[2] = 1'b1;
+    step();
+    port_reenable[2] = 1'b0;
+    step(3);
+    if (port_masked[2] || !cfg_bus.port_live[2]) fail("port 2 not live after its re-enable");
+
+    // The settle time follows HEARTBEAT_PERIOD
+    begin
+      cfg_t mask;
+      cfg_t data;
+      mask = '0;
+      data = '0;
+      mask.heartbeat_period = '1;
+      data.heartbeat_period = 8'd16;
+      write_config(mask, data);
+    end
+    link_up[3] = 1'b0;
+    down = 0;
+    while (!port_masked[3] && down < 2 * SETTLE_SPEC) begin
+      step();
+      down++;
+    end
+    if (down + 2 < 8 * 16 + 256 || down > 8 * 16 + 256 + 2)
+      fail($sformatf("port 3 masked %0d cycles after it left up, expected %0d", down,
+                     8 * 16 + 256));
   endtask
 
   // A port whose link leaves up holds VC0 arriving on the other ports of its
@@ -1092,6 +1154,7 @@ module hmk_fault_tb;
       "fault_group_path": test_group_path();
       "fault_inflow": test_inflow();
       "fault_no_port": test_no_port();
+      "fault_settle": test_settle();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -392,6 +392,16 @@ module route_tb;
     return int'(cfg_value.link_group[looked_entry[p][v].vc0_port]);
   endfunction
 
+  // Link group of the live hop0 of a path VC0 head at the front, or -1
+  function automatic int path_closing_group(input int p, input int v);
+    head_path_t head;
+    if (v != VC_CONTROL || packets[p][v].size() == 0 || flit_index[p][v] != 0) return -1;
+    head = head_path_t'(packets[p][v][0].header);
+    if (!head.path_mode || head.count == 0 || head.count > PATH_HOPS) return -1;
+    if (int'(head.hop0) >= NUM_PORTS || !live[head.hop0]) return -1;
+    return int'(cfg_value.link_group[head.hop0]);
+  endfunction
+
   // A bulk head that has waited adds one to its minimal cost per four cycles
   function automatic expect_t model_route(input int p, input int v, input logic [63:0] header,
                                           input bit escaped, input int waited);
@@ -498,6 +508,7 @@ module route_tb;
   int      abort_percent;
   int      abort_count;
   bit      hold_adaptive_ack;
+  bit      hold_control_ack;
   bit      lookup_error_expected;
 
   // Counters checked at the end of each test
@@ -717,6 +728,8 @@ module route_tb;
   bit            granted        [TP] [NUM_VCS];
   int            removing       [TP] [NUM_VCS];
   bit            head_noted     [TP] [NUM_VCS];
+  bit            offered_before [TP] [NUM_VCS];
+  int            offered_port   [TP] [NUM_VCS];
   int            glitch_percent;
 
   always @(posedge clk) begin
@@ -821,6 +834,13 @@ module route_tb;
             closing_may  = closing[closing_group(p, v)] || closing_before[closing_group(p, v)];
             closing_must = closing_before[closing_group(p, v)] && valid_since[p][v] == NO_CYCLE;
           end
+          if (path_closing_group(p, v) >= 0 && valid_since[p][v] == NO_CYCLE && f_valid[p][v]) begin
+            closing_may = closing_may || closing[path_closing_group(p, v)]
+                || closing_before[path_closing_group(p, v)];
+            if (closing_before[path_closing_group(p, v)] && closing[path_closing_group(p, v)]
+                && r_valid[p][v])
+              fail($sformatf("port %0d path VC0 head routed into a closing group", p));
+          end
           if (t_hold[p][v] && closing_may) closed_seen[p][v] = 1;
           if (closing_must && !t_hold[p][v])
             fail($sformatf("port %0d VC0 head not held while its group closes", p));
@@ -863,6 +883,12 @@ module route_tb;
             escaped  = (cycle - valid_since[p][v]) >= int'(cfg_value.escape_wait);
             expected = model_route(p, v, packets[p][v][0].header, escaped,
                                    cycle - valid_since[p][v]);
+            // A VC0 head offered before its group closed keeps its port
+            if (v == VC_CONTROL && closing_group(p, v) >= 0 && offered_before[p][v]
+                && (closing[closing_group(p, v)] || closing_before[closing_group(p, v)])) begin
+              expected.drop = 0;
+              expected.port = offered_port[p][v];
+            end
             if (expected.drop) begin
               fail($sformatf(
                    "port %0d vc %0d routed, expected drop reason %0d", p, v, expected.reason));
@@ -890,14 +916,17 @@ module route_tb;
                    expected.epoch
                    ));
             end
+            offered_before[p][v] = 1;
+            offered_port[p][v]   = int'(r_port[p][v]);
             if (r_ack[p][v]) begin
               head_acked[p][v] = 1;
               routed_count++;
               if (r_mask[p][v] == 4'b0010 && v >= VC_ADAPTIVE_A) escape_count++;
               if (r_rewrite[p][v].set_misroute) nonminimal_count++;
             end
-          end else if (r_ack[p][v]) begin
-            fail($sformatf("port %0d vc %0d testbench acked without valid", p, v));
+          end else begin
+            offered_before[p][v] = 0;
+            if (r_ack[p][v]) fail($sformatf("port %0d vc %0d testbench acked without valid", p, v));
           end
         end
 
@@ -1009,7 +1038,8 @@ module route_tb;
                 && !head_acked[p][v]
                 && packets[p][v].size() != 0) begin
               bit adaptive_wait;
-              adaptive_wait = hold_adaptive_ack && v >= VC_ADAPTIVE_A && r_mask[p][v] == 4'b1100;
+              adaptive_wait = (hold_adaptive_ack && v >= VC_ADAPTIVE_A && r_mask[p][v] == 4'b1100)
+                  || (hold_control_ack && v == VC_CONTROL);
               if (!adaptive_wait && $urandom_range(ack_delay_max) == 0) ack_next[v] = 1'b1;
             end
           end
@@ -1763,6 +1793,111 @@ module route_tb;
       fail($sformatf("only %0d VC0 heads released after closing", closed_release_count));
   endtask
 
+  // Ports A and B form one group, and the row sends VC0 to A
+  task automatic pick_group(output int row, output int first, output int second);
+    do row = $urandom_range(TABLE_ROWS - 1); while (model_entry[row][0].vc0_port == '0);
+    first  = int'(model_entry[row][0].vc0_port);
+    second = (first + 1 + $urandom_range(NUM_PORTS - 3)) % NUM_PORTS;
+    if (second == 0) second = (first == 1) ? 2 : 1;
+    for (int p = 0; p < NUM_PORTS; p++) cfg_value.link_group[p] = PORT_W'(p);
+    cfg_value.link_group[second] = PORT_W'(first);
+  endtask
+
+  // A VC0 head offered before its group closed keeps its port while the group
+  // stays closed, a head that meets a closed group with no live port waits
+  // instead of being dropped, and path-addressed VC0 heads bound for the
+  // group wait like table-addressed ones
+  task automatic test_group_hold();
+    int row;
+    int first;
+    int second;
+    int other;
+    int start;
+    load_table(100);
+    for (int round = 0; round < 8; round++) begin
+      pick_group(row, first, second);
+      live    = '1;
+      closing = '0;
+      idle(3);
+
+      // Offered on the first port, then the group closes as that port dies
+      hold_control_ack = 1;
+      send(round % TP, VC_CONTROL, logical_header(row, 1'b0, 1'b0), 2);
+      start = cycle;
+      while (!r_valid[round % TP][VC_CONTROL] && cycle < start + 50) idle(1);
+      idle(2);
+      if (int'(r_port[round % TP][VC_CONTROL]) != first)
+        fail($sformatf("round %0d: offered on port %0d, expected %0d", round,
+                       r_port[round % TP][VC_CONTROL], first));
+      closing[first] = 1'b1;
+      live[first]    = 1'b0;
+      idle(40);
+      if (!r_valid[round % TP][VC_CONTROL] || int'(r_port[round % TP][VC_CONTROL]) != first)
+        fail($sformatf("round %0d: offered head moved to port %0d while the group was closed",
+                       round, r_port[round % TP][VC_CONTROL]));
+      closing = '0;
+      idle(3);
+      if (int'(r_port[round % TP][VC_CONTROL]) != second)
+        fail($sformatf("round %0d: head on port %0d after the group opened, expected %0d", round,
+                       r_port[round % TP][VC_CONTROL], second));
+      hold_control_ack = 0;
+      drain(2000);
+
+      // No live port while closed: the head waits, and is dropped once open
+      live[second]   = 1'b0;
+      closing[first] = 1'b1;
+      idle(2);
+      send(round % TP, VC_CONTROL, logical_header(row, 1'b0, 1'b0), 2);
+      idle(60);
+      if (packets[round % TP][VC_CONTROL].size() != 1)
+        fail($sformatf("round %0d: head without a live port not held while closed", round));
+      else if (!t_hold[round % TP][VC_CONTROL])
+        fail($sformatf("round %0d: timer of the held head runs", round));
+      closing = '0;
+      drain(2000);
+
+      // Path-addressed VC0 into the closed group waits, other traffic goes
+      live           = '1;
+      closing[first] = 1'b1;
+      other          = (second % (NUM_PORTS - 1)) + 1;
+      if (other == first) other = (other % (NUM_PORTS - 1)) + 1;
+      idle(2);
+      for (int p = 0; p < TP; p++) begin
+        send(p, VC_CONTROL, path_header(2, (p % 2 == 0) ? first : second), 2);
+        send(p, VC_ESCAPE, path_header(2, first), 2);
+      end
+      send(1, VC_ADAPTIVE_A, path_header(0, 0), 1);
+      idle(60);
+      for (int p = 0; p < TP; p++) begin
+        if (packets[p][VC_CONTROL].size() != 1 || flit_index[p][VC_CONTROL] != 0)
+          fail($sformatf("round %0d: port %0d path VC0 head left into the closed group", round, p));
+        else if (!t_hold[p][VC_CONTROL])
+          fail($sformatf("round %0d: port %0d path VC0 timer runs while held", round, p));
+        if (packets[p][VC_ESCAPE].size() != 0)
+          fail($sformatf("round %0d: port %0d path VC1 waited", round, p));
+      end
+      closing = '0;
+      drain(2000);
+
+      // Path VC0 to another group and to management passes a closed group,
+      // except behind a held head on the same VC
+      closing[first] = 1'b1;
+      idle(2);
+      send(0, VC_CONTROL, path_header(2, (other == first || other == second) ? 0 : other), 2);
+      send(1, VC_CONTROL, path_header(0, 0), 2);
+      send(2, VC_CONTROL, logical_header(row, 1'b0, 1'b0), 2);
+      send(2, VC_CONTROL, path_header(0, 0), 1);
+      idle(60);
+      if (packets[0][VC_CONTROL].size() != 0) fail($sformatf("round %0d: path VC0 to another port held", round));
+      if (packets[1][VC_CONTROL].size() != 0) fail($sformatf("round %0d: path VC0 to management held", round));
+      if (packets[2][VC_CONTROL].size() != 2)
+        fail($sformatf("round %0d: %0d packets left on port 2 VC0, expected the held head and the path packet behind it",
+                       round, packets[2][VC_CONTROL].size()));
+      closing = '0;
+      drain(2000);
+    end
+  endtask
+
   // Voted route and table state flipped under traffic, table commands and
   // scrubbing. Every result must still match the model.
   task automatic test_upset();
@@ -1922,6 +2057,7 @@ module route_tb;
     latency_min           = 1000000;
     latency_max           = 0;
     hold_adaptive_ack     = 0;
+    hold_control_ack      = 0;
     lookup_error_expected = 0;
     clone_target_loose    = 0;
     write_pending         = 0;
@@ -1958,6 +2094,7 @@ module route_tb;
       "table_clone":      test_clone(1'b1);
       "route_upset":      test_upset();
       "route_vc0_return": test_vc0_return();
+      "route_group_hold": test_group_hold();
       default:            fail($sformatf("unknown test %s", test_name));
     endcase
     final_checks();
