@@ -206,6 +206,7 @@ module hmk_router
 
   // Repaired copies in the switch core and output queues
   logic                 switch_vote_corrected;
+  logic [NUM_PORTS-1:0] vc0_owned;
   logic [NUM_PORTS-1:0] outq_vote_corrected;
 
   // The large build does not count its switch copies yet
@@ -213,13 +214,14 @@ module hmk_router
     assign switch_vote_corrected = 1'b0;
 
     hmk_switch_large u_switch (
-        .clk   (clk),
-        .rst_n (rst_n),
-        .front (front),
-        .route (route),
-        .credit(out_credit),
-        .out   (xbar_out),
-        .cfg   (cfg_bus)
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .front    (front),
+        .route    (route),
+        .credit   (out_credit),
+        .out      (xbar_out),
+        .cfg      (cfg_bus),
+        .vc0_owned(vc0_owned)
     );
   end else begin : g_switch
     hmk_switch u_switch (
@@ -230,6 +232,7 @@ module hmk_router
         .credit        (out_credit),
         .out           (xbar_out),
         .cfg           (cfg_bus),
+        .vc0_owned     (vc0_owned),
         .vote_corrected(switch_vote_corrected)
     );
   end
@@ -348,6 +351,7 @@ module hmk_router
       .vc0_load       (vc0_load),
       .vc0_held       (vc0_held),
       .vc0_release    (vc0_release),
+      .vc0_owned      (vc0_owned),
       .route_no_port  (route_no_port),
       .dead_heads     (dead_heads),
       .no_port_event  (no_port_event),

@@ -68,6 +68,7 @@ module hmk_top_endpoint
   end
 
   assign ctrl.restart = endpoint_restart[SLOT];
+  assign ctrl.settle_death = 1'b0;
   assign ctrl.restart_req = 1'b0;
 
   function automatic bit buffer_over_rule(input int unsigned count[NUM_VCS]);

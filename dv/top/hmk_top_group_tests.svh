@@ -257,10 +257,12 @@
   endtask
 
   // The endpoint of the first link withholds most VC0 credits, so VC0 packets
-  // wait on that link when it is disabled. Nothing is lost or counted, and
-  // VC0 keeps its order in both moves.
+  // wait on that link when it is disabled. The group opens once the endpoint
+  // has returned every VC0 credit, and only then does VC0 move. Nothing is
+  // lost or counted, and VC0 keeps its order in both moves.
   task automatic test_group_enable();
     longint unsigned off;
+    longint unsigned opened;
     longint unsigned on;
     int unsigned     away;
     int unsigned     back;
@@ -274,7 +276,20 @@
     wait_cycles(2000);
 
     off = cycle;
+    $display("FIGURE small_group_enable_endpoint_vc0_held_flits %0d",
+             endpoint_buffered[GROUP_FIRST][VC_CONTROL]);
     set_port_enable(GROUP_FIRST, 0);
+    wait_cycles(4);
+    opened = NO_CYCLE;
+    while (opened == NO_CYCLE && cycle < off + 40000) begin
+      @(posedge clk);
+      if (!dut.cfg_bus.vc0_closing[GROUP_FIRST]) opened = cycle;
+    end
+    if (opened == NO_CYCLE) begin
+      fail("group_enable: the group did not open after PORT_ENABLE was cleared");
+      return;
+    end
+    $display("FIGURE small_group_enable_disable_to_open_cycles %0d", opened - off);
     wait_cycles(1500);
     on = cycle;
     set_port_enable(GROUP_FIRST, 1);
@@ -285,7 +300,7 @@
     check_delivery("group_enable", lost_total);
     if (lost_total != 0) fail($sformatf("group_enable: %0d packets lost", lost_total));
 
-    away = left_on(GROUP_SECOND, off + 100, on);
+    away = left_on(GROUP_SECOND, opened, on);
     back = left_on(GROUP_FIRST, on + 100, NO_CYCLE);
     $display("FIGURE small_group_enable_vc0_on_second_link %0d", away);
     $display("FIGURE small_group_enable_vc0_back_on_first_link %0d", back);
@@ -297,6 +312,87 @@
     $display("FIGURE small_group_enable_overtaken_at_neighbor %0d",
              peer_order_violations("group_enable"));
     expect_quiet("group_enable", none);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // One-way death away from the router
+  // ---------------------------------------------------------------------------
+
+  // Only the direction toward the endpoint is cut. The endpoint decides the
+  // death, and the router retrains on its INIT and never comes up. The router
+  // takes the settle time as a death of its own, which LINK_DEATH does not
+  // count, and VC0 of the row moves to the second link.
+  localparam int unsigned SETTLE_CYCLES = 8 * 64 + 256;
+
+  task automatic test_group_far_death();
+    longint unsigned cut;
+    longint unsigned left_up;
+    longint unsigned masked;
+    logic     [31:0] status;
+    logic     [31:0] deaths;
+    int unsigned     worst;
+    int unsigned     moved;
+    int unsigned     back;
+
+    group_setup(GROUP_FIRST, GROUP_SECOND);
+    model.flap_port = GROUP_FIRST;
+    background_except(0);
+    group_streams(150);
+    wait_cycles(2000);
+
+    arm_tracker(GROUP_FIRST);
+    risk_port = GROUP_FIRST;
+    scoreboard.mark_at_risk(GROUP_FIRST);
+    cut = cycle;
+    serdes_cut[1][GROUP_FIRST] = 1;
+    left_up = NO_CYCLE;
+    while (left_up == NO_CYCLE && cycle < cut + 2 * DEATH_CYCLES) begin
+      @(posedge clk);
+      if (!dut.u_fault.link_up[GROUP_FIRST]) left_up = cycle;
+    end
+    if (left_up == NO_CYCLE) begin
+      fail("group_far_death: router port never left up");
+      return;
+    end
+    $display("FIGURE small_group_far_death_cut_to_leave_cycles %0d", left_up - cut);
+
+    masked = NO_CYCLE;
+    do begin
+      apb.read(port_reg(GROUP_FIRST, PORT_STATUS), status);
+      if (status[PORT_STATUS_MASKED]) masked = apb.last_setup_cycle;
+    end while (masked == NO_CYCLE && cycle < left_up + SETTLE_CYCLES + 200);
+    if (masked == NO_CYCLE) begin
+      fail($sformatf("group_far_death: port %0d not masked %0d cycles after it left up",
+                     GROUP_FIRST, SETTLE_CYCLES + 200));
+      return;
+    end
+    $display("FIGURE small_group_far_death_leave_to_mask_cycles %0d", masked - left_up);
+    if (masked + 4 < left_up + SETTLE_CYCLES ||
+        masked > left_up + SETTLE_CYCLES + MASK_CYCLES + APB_POLL_CYCLES)
+      fail($sformatf("group_far_death: masked %0d cycles after the link left up, expected %0d",
+                     masked - left_up, SETTLE_CYCLES));
+    if (!status[PORT_STATUS_DEAD] || status[PORT_STATUS_LIVE])
+      fail($sformatf("group_far_death: status %08h after the mask", status));
+    apb.read(port_reg(GROUP_FIRST, LINK_DEATH), deaths);
+    if (deaths != 0) fail($sformatf("group_far_death: LINK_DEATH %0d, expected 0", deaths));
+    model.link_up[GROUP_FIRST] = 0;
+    masked_port = GROUP_FIRST;
+    wait_cycles(2600);
+
+    restore_link(GROUP_FIRST, "group_far_death restore");
+    wait_cycles(3000);
+    stop_traffic();
+    model.flap_port = -1;
+    drain("group_far_death");
+    check_delivery("group_far_death", lost_total);
+
+    group_waits("group_far_death", masked, worst, moved);
+    back = left_on(GROUP_FIRST, recovered_cycle, NO_CYCLE);
+    $display("FIGURE small_group_far_death_vc0_back_on_first_link %0d", back);
+    if (moved == 0) fail("group_far_death: no VC0 packet for the row moved to the second link");
+    if (back == 0) fail("group_far_death: VC0 for the row never returned to the first link");
+    check_vc0_order("group_far_death");
+    group_loss_ledger("group_far_death", GROUP_FIRST);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -401,6 +497,7 @@
       "top_group_move":   test_group_move();
       "top_group_enable": test_group_enable();
       "top_group_oneway": test_group_oneway();
+      "top_group_far_death": test_group_far_death();
 `endif
       default:            found = 0;
     endcase

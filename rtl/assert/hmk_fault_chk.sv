@@ -60,11 +60,9 @@ module hmk_fault_chk
     a_live :
     assert property (live_q[p] |-> $past(config_q.port_enable[p] && link_up[p] && !port_masked[p]));
 
-    // A live change other than a death has closed its group by the time it
-    // takes effect
+    // A live change has closed its group by the time it takes effect
     a_group_closed :
     assert property ($past(checking) && live_q[p] != $past(live_q[p])
-        && !($past(live_q[p]) && $past(link_dead[p] || port_masked[p]))
         |-> vc0_closing[$past(config_q.link_group[p])]);
 
     // Restart window length

@@ -42,6 +42,7 @@ bind hmk_route hmk_route_chk #(
       state_q[1] == STATE_DROP,
       state_q[0] == STATE_DROP
     }),
+    .withdraw(withdraw),
     .adaptive_set({
       g_select[3].g_adaptive.nonminimal_set,
       g_select[3].g_adaptive.minimal_set,

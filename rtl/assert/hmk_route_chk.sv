@@ -27,6 +27,7 @@ module hmk_route_chk #(
     input logic                [hmk_pkg::NUM_VCS-1:0]                       idle,
     input logic                [hmk_pkg::NUM_VCS-1:0]                       awaiting,
     input logic                [hmk_pkg::NUM_VCS-1:0]                       dropping,
+    input logic                [hmk_pkg::NUM_VCS-1:0]                       withdraw,
     input logic                [                  3:0][hmk_pkg::NUM_PORTS-1:0] adaptive_set,
     input logic                [                  3:0][hmk_pkg::NUM_PORTS-1:0] adaptive_best
 );
@@ -105,9 +106,11 @@ module hmk_route_chk #(
     assert property (@(posedge clk) disable iff (!checking) ack[v] |=> !valid[v])
     else $error("route %0d vc %0d: route still valid after ack", PORT, v);
 
+    // Only a VC0 offer to a port that stopped being live in a closed group
+    // is withdrawn
     kept_until_taken :
     assert property (@(posedge clk) disable iff (!checking)
-        valid[v] && !ack[v] && !abort[v] && !(pop && pop_vc == VC_W'(v))
+        valid[v] && !ack[v] && !abort[v] && !(pop && pop_vc == VC_W'(v)) && !withdraw[v]
         |=> valid[v] || dropping[v] || abort[v])
     else $error("route %0d vc %0d: route withdrawn", PORT, v);
 

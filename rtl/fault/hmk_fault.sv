@@ -20,6 +20,7 @@ module hmk_fault (
     input logic [hmk_pkg::NUM_PORTS-1:0] vc0_load,
     input logic [hmk_pkg::NUM_PORTS-1:0][hmk_pkg::HELD_W-1:0] vc0_held,
     input logic [hmk_pkg::NUM_PORTS-1:0] vc0_release,
+    input logic [hmk_pkg::NUM_PORTS-1:0] vc0_owned,
     input logic [hmk_pkg::NUM_PORTS-1:0] route_no_port,
     input logic [hmk_pkg::NUM_PORTS-1:0][1:0] dead_heads,
     output logic [hmk_pkg::NUM_PORTS-1:0] no_port_event,
@@ -127,6 +128,7 @@ module hmk_fault (
   assign port_restarting[0] = 1'b0;
   assign state_mismatch[0]  = 1'b0;
   assign port[0].restart    = 1'b0;
+  assign port[0].settle_death = 1'b0;
   assign unused_port_zero   = port_restart[0] ^ port_reenable[0] ^ link_dead[0];
   assign unused_retrain[0]  = 1'b0;
   assign gone[0]            = 1'b0;
@@ -193,7 +195,9 @@ module hmk_fault (
         .mismatch(state_mismatch[p])
     );
 
-    assign port[p].restart    = (state_q.restart_count != '0);
+    // The link takes the settle time as its own death decision
+    assign port[p].restart      = (state_q.restart_count != '0);
+    assign port[p].settle_death = expired && !state_q.masked;
     assign port_masked[p]     = state_q.masked;
     assign port_dead[p]       = state_q.dead;
     assign port_restarting[p] = (state_q.restart_count != '0);
@@ -202,6 +206,10 @@ module hmk_fault (
   end
 
   assign port_up = link_up;
+
+  // Dead from the decision cycle, so that no output VC of the port is granted
+  // while the registered state catches up
+  assign cfg.port_dead = link_dead | port_dead;
 
   // ---------------------------------------------------------------------------
   // Live ports
@@ -239,8 +247,10 @@ module hmk_fault (
     logic [NUM_PORTS-1:0]               was_up;
     logic [NUM_PORTS-1:0]               closing;
     logic [NUM_PORTS-1:0]               claimed;
+    logic [NUM_PORTS-1:0]               owned;
     logic [NUM_PORTS-1:0][SETTLE_W-1:0] settle;
-    logic                               regroup;
+    logic [NUM_PORTS-1:0]               moved;
+    logic [NUM_PORTS-1:0][PORT_W-1:0]   old_group;
   } vc0_state_t;
 
   vc0_state_t                               vc0_q;
@@ -255,7 +265,8 @@ module hmk_fault (
   logic       [NUM_PORTS-1:0][  HELD_W-1:0] inflow_next;
   logic       [NUM_PORTS-1:0]               settled;
   logic       [NUM_PORTS-1:0]               group_settled;
-  logic                                     all_settled;
+  logic       [NUM_PORTS-1:0]               moved_next;
+  logic       [NUM_PORTS-1:0][  PORT_W-1:0] old_group_next;
   logic       [NUM_PORTS-1:0]               closing_next;
   logic       [NUM_PORTS-1:0][SETTLE_W-1:0] settle_next;
   logic                                     group_write;
@@ -292,19 +303,36 @@ module hmk_fault (
     end
   end
 
-  // A port is settled once its VC0 flits are back and no record holds it, or
-  // once its link has stayed down for the settle time
+  // A port is settled once no VC0 packet is committed to it and its VC0 flits
+  // are back, or its link has stayed down for the settle time. A packet still
+  // committed to a dead port keeps it unsettled until the packet is cut.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      settled[p] = (p == 0) || !ever_up[p] || gone[p]
-          || (link_up[p] && vc0_q.outstanding[p] == '0 && !vc0_q.claimed[p]);
+      settled[p] = (p == 0) || (!vc0_q.claimed[p] && !vc0_q.owned[p]
+          && (!ever_up[p] || gone[p] || (link_up[p] && vc0_q.outstanding[p] == '0)));
     end
-    all_settled = &settled;
   end
 
   // Every change of the live set closes the group, and a group write closes
   // all of them
   assign group_write = cfg_we && (cfg_wmask.link_group != '0);
+
+  // A port moved to another group by a write still counts in its old group
+  // until both groups have opened, because it may carry VC0 of either
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      moved_next[p]     = vc0_q.moved[p];
+      old_group_next[p] = vc0_q.old_group[p];
+      if (vc0_q.moved[p] && !vc0_q.closing[vc0_q.old_group[p]]
+          && !vc0_q.closing[config_q.link_group[p]]) begin
+        moved_next[p] = 1'b0;
+      end
+      if (group_write && !vc0_q.moved[p] && config_d.link_group[p] != config_q.link_group[p]) begin
+        moved_next[p]     = 1'b1;
+        old_group_next[p] = config_q.link_group[p];
+      end
+    end
+  end
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -315,7 +343,10 @@ module hmk_fault (
       group_settled[g] = 1'b1;
       for (int p = 1; p < NUM_PORTS; p++) begin
         if (config_q.link_group[p] == PORT_W'(g)) begin
-          close_now[g]     = close_now[g] || live_change[p];
+          close_now[g] = close_now[g] || live_change[p];
+        end
+        if (config_q.link_group[p] == PORT_W'(g)
+            || (vc0_q.moved[p] && vc0_q.old_group[p] == PORT_W'(g))) begin
           group_settled[g] = group_settled[g] && settled[p];
         end
       end
@@ -324,8 +355,7 @@ module hmk_fault (
 
   // The group opens after SETTLE_CYCLES settled. The claims are registered,
   // and the settle time covers a head acknowledged in the cycle the close
-  // took effect. After a group write every port must be settled, because the
-  // old members of a group may still carry its VC0.
+  // took effect.
   always_comb begin
     closing_next = vc0_q.closing;
     settle_next  = vc0_q.settle;
@@ -334,7 +364,7 @@ module hmk_fault (
         closing_next[g] = 1'b1;
         settle_next[g]  = SETTLE_W'(SETTLE_CYCLES);
       end else if (vc0_q.closing[g]) begin
-        if (!(vc0_q.regroup ? all_settled : group_settled[g])) begin
+        if (!group_settled[g]) begin
           settle_next[g] = SETTLE_W'(SETTLE_CYCLES);
         end else if (vc0_q.settle[g] != '0) begin
           settle_next[g] = vc0_q.settle[g] - 1'b1;
@@ -366,8 +396,10 @@ module hmk_fault (
     vc0_d.was_up      = link_up;
     vc0_d.closing     = closing_next;
     vc0_d.claimed     = claim_now;
+    vc0_d.owned       = vc0_owned;
     vc0_d.settle      = settle_next;
-    vc0_d.regroup     = group_write || (vc0_q.regroup && (closing_next != '0));
+    vc0_d.moved       = moved_next;
+    vc0_d.old_group   = old_group_next;
   end
 
   hmk_tmr_reg #(

@@ -11,6 +11,10 @@ interface hmk_cfg_if;
   // Enabled, link up and not masked
   logic [NUM_PORTS-1:0] port_live;
 
+  // Declared dead, by the watchdog or the settle time, until the link is up
+  // again. Raised in the cycle of the decision.
+  logic [NUM_PORTS-1:0] port_dead;
+
   // Indexed by link group: VC0 heads bound for the group wait while the
   // group is closed
   logic [NUM_PORTS-1:0] vc0_closing;
@@ -19,6 +23,12 @@ interface hmk_cfg_if;
   // wait while another link of its group drains what it received
   logic [NUM_PORTS-1:0] vc0_inflow_hold;
 
-  modport fault(output cfg, output port_live, output vc0_closing, output vc0_inflow_hold);
-  modport unit(input cfg, input port_live, input vc0_closing, input vc0_inflow_hold);
+  modport fault(
+      output cfg,
+      output port_live,
+      output port_dead,
+      output vc0_closing,
+      output vc0_inflow_hold
+  );
+  modport unit(input cfg, input port_live, input port_dead, input vc0_closing, input vc0_inflow_hold);
 endinterface

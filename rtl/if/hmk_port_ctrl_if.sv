@@ -14,19 +14,30 @@ interface hmk_port_ctrl_if;
   // Fault to link and buffer: port restart in progress
   logic                           restart;
 
+  // Fault to link: the link stayed down for the settle time, taken as a death
+  logic                           settle_death;
+
   // Buffer to fault: pointer or free-list double error
   logic                           restart_req;
 
   // Buffer to link: flits held per VC, for INIT
   logic [NUM_VCS-1:0][HELD_W-1:0] held;
 
-  modport link(output link_up, output link_dead, output link_retrain, input restart, input held);
+  modport link(
+      output link_up,
+      output link_dead,
+      output link_retrain,
+      input restart,
+      input settle_death,
+      input held
+  );
   modport buffer(input link_up, input restart, output restart_req, output held);
   modport fault(
       input link_up,
       input link_dead,
       input link_retrain,
       output restart,
+      output settle_death,
       input restart_req,
       input held
   );

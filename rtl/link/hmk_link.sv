@@ -152,7 +152,7 @@ module hmk_link (
       .peer_init       (peer_init),
       .seq_accepted    (seq_accepted),
       .peer_seen       (peer_seen),
-      .link_death      (link_death),
+      .link_death      (link_death || ctrl.settle_death),
       .replay_lost     (replay_lost),
       .resume_error    (resume_error),
       .walk_idle       (walk_idle),

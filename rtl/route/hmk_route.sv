@@ -255,6 +255,7 @@ module hmk_route #(
   logic         [NUM_VCS-1:0][NUM_VCS-1:0] choice_mask;
   logic         [NUM_VCS-1:0]              choice_misroute;
   logic         [NUM_VCS-1:0]              closed;
+  logic         [NUM_VCS-1:0]              withdraw;
 
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_select
     logic [   PORT_W-1:0] fixed_target;
@@ -287,6 +288,8 @@ module hmk_route #(
     // its arrival group drains what it received
     assign closed[v] = (v == VC_CONTROL) && ((fixed_target != PORT_W'(MGMT_PORT)
         && cfg.vc0_closing[cfg.cfg.link_group[fixed_target]]) || cfg.vc0_inflow_hold[PORT]);
+
+    assign withdraw[v] = closed[v] && valid_q[v] && !cfg.port_live[port_q[v]];
 
     assign fixed_ok   = cfg.port_live[fixed_target] || (|group_live);
     assign fixed_port = cfg.port_live[fixed_target] ? fixed_target : encode(lowest(group_live));
@@ -476,11 +479,12 @@ module hmk_route #(
             if (wait_q[v] != WAIT_MAX) begin
               vc_d[v].wait_count = wait_q[v] + 1'b1;
             end
-            // A VC0 head offered before its group closed stays offered on
-            // its port, because the allocator may already hold its request.
-            // It is chosen again when the group opens.
+            // A VC0 head offered before its group closed keeps its port until
+            // the group opens, because the allocator may already hold its
+            // request. The offer is withdrawn if that port stops being live,
+            // and the head then waits with its timer held.
             if (closed[v]) begin
-              vc_d[v].valid = valid_q[v];
+              vc_d[v].valid = valid_q[v] && !withdraw[v];
             end else if (!choice_ok[v]) begin
               vc_d[v].state  = STATE_DROP;
               vc_d[v].reason = DROP_NO_PORT;

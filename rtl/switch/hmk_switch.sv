@@ -11,6 +11,7 @@ module hmk_switch (
            hmk_outcredit_if.alloc   credit        [hmk_pkg::NUM_PORTS],
            hmk_xbar_if.xbar         out           [hmk_pkg::NUM_PORTS],
            hmk_cfg_if.unit          cfg,
+    output logic [hmk_pkg::NUM_PORTS-1:0] vc0_owned,
     output logic                    vote_corrected
 );
 
@@ -118,7 +119,7 @@ module hmk_switch (
       for (int p = 0; p < NUM_PORTS; p++) begin
         for (int v = 0; v < NUM_VCS; v++) begin
           va_request[o][p*NUM_VCS+v] = route_valid[p][v] && !allocated[p*NUM_VCS+v]
-              && (route_port[p][v] == PORT_W'(o));
+              && (route_port[p][v] == PORT_W'(o)) && !cfg.port_dead[o];
         end
       end
     end
@@ -148,6 +149,11 @@ module hmk_switch (
         .active       (va_active_port[o]),
         .corrected    (va_corrected[o])
     );
+  end
+
+  // Output VC0 owned, for the link group rule
+  for (genvar o = 0; o < NUM_PORTS; o++) begin : g_owned
+    assign vc0_owned[o] = va_busy[o][VC_CONTROL];
   end
 
   // Each requester asks one output port and owns at most one output VC, so

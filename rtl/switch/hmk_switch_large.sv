@@ -14,7 +14,8 @@ module hmk_switch_large
           hmk_route_if.alloc       route [NUM_PORTS],
           hmk_outcredit_if.alloc   credit[NUM_PORTS],
           hmk_xbar_if.xbar         out   [NUM_PORTS],
-          hmk_cfg_if.unit          cfg
+          hmk_cfg_if.unit          cfg,
+    output logic [NUM_PORTS-1:0]   vc0_owned
 );
 
   // Vote mismatches are repaired in place and not counted by this unit
@@ -277,7 +278,7 @@ module hmk_switch_large
         for (int v = 0; v < NUM_VCS; v++) begin
           va_request[o][p*NUM_VCS+v] = request_q[p*NUM_VCS+v].valid
               && (request_q[p*NUM_VCS+v].port == PORT_W'(o)) && !record_q[p][v].allocated
-              && !request_abort[p*NUM_VCS+v];
+              && !request_abort[p*NUM_VCS+v] && !cfg.port_dead[o];
         end
       end
     end
@@ -315,6 +316,8 @@ module hmk_switch_large
         .active       (),
         .corrected    ()
     );
+
+    assign vc0_owned[o] = va_busy[o][VC_CONTROL];
 
     for (genvar v = 0; v < NUM_VCS; v++) begin : g_owner
       assign va_owner_port[o][v] = PORT_W'(va_owner[o][v] >> VC_W);

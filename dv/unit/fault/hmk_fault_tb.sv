@@ -47,6 +47,7 @@ module hmk_fault_tb;
   logic [P-1:0][PORT_W-1:0]               claim_port;
   logic [P-1:0][NUM_VCS-1:0][HELD_W-1:0]  held_in;
   logic [P-1:0]                           vc0_release;
+  logic [P-1:0]                           vc0_owned;
   logic [P-1:0]                           route_no_port;
   logic [P-1:0][1:0]                      dead_heads;
   logic [P-1:0]                           no_port_event;
@@ -102,6 +103,7 @@ module hmk_fault_tb;
       .vc0_load       (vc0_load),
       .vc0_held       (vc0_held),
       .vc0_release    (vc0_release),
+      .vc0_owned      (vc0_owned),
       .route_no_port  (route_no_port),
       .dead_heads     (dead_heads),
       .no_port_event  (no_port_event),
@@ -194,6 +196,7 @@ module hmk_fault_tb;
     claim_port    = '0;
     held_in       = '0;
     vc0_release   = '0;
+    vc0_owned     = '0;
     route_no_port = '0;
     dead_heads    = '0;
     step(4);
@@ -675,17 +678,41 @@ module hmk_fault_tb;
     pulse_spend(1, 2);
     pulse_spend(2, 3);
 
+    // A packet owns output VC0 of port 2 when it dies
+    vc0_owned[2] = 1'b1;
     link_dead[2] = 1'b1;
     link_up[2]   = 1'b0;
     expect_close("death", 2, 1, 1'b0);
     if ((cfg_bus.vc0_closing & ~P'(2)) != '0) fail("death closed another group");
+    if (!cfg_bus.port_dead[2]) fail("death: port_dead not raised");
     pulse_return(1, 2);
 
-    // Open once the dead link has been down for the settle time
+    // Closed past the settle time while the packet is committed to port 2
+    step(SETTLE_SPEC + 40);
+    if (!cfg_bus.vc0_closing[1]) fail("death: opened while a packet owned VC0 of the dead port");
+    vc0_owned[2] = 1'b0;
+    expect_open("death, packet cut", 1, SETTLE_RUN, SETTLE_RUN + OPEN_SLACK);
+
+    // Without a committed packet the group opens at the settle time. The
+    // link comes back with an empty peer buffer.
+    link_up[2]   = 1'b1;
+    link_dead[2] = 1'b0;
+    vc0_load[2]  = 1'b1;
+    step();
+    vc0_load[2] = 1'b0;
+    step(4);
+    port_reenable[2] = 1'b1;
+    step();
+    port_reenable[2] = 1'b0;
+    step(8);
+    if (cfg_bus.vc0_closing[1]) fail("re-enable with nothing outstanding: still closed");
+    link_dead[2] = 1'b1;
+    link_up[2]   = 1'b0;
+    expect_close("second death", 2, 1, 1'b0);
     wait_open(1, SETTLE_SPEC + 20, waited);
-    if (waited < 0) fail("death: group never opened");
+    if (waited < 0) fail("second death: group never opened");
     else if (waited + 6 < SETTLE_SPEC || waited > SETTLE_SPEC + SETTLE_RUN + OPEN_SLACK)
-      fail($sformatf("death: opened %0d cycles after the close, settle time %0d", waited,
+      fail($sformatf("second death: opened %0d cycles after the close, settle time %0d", waited,
                      SETTLE_SPEC));
 
     // Port 2 retrains with three VC0 flits still held by its neighbor, and
@@ -763,6 +790,25 @@ module hmk_fault_tb;
     expect_open("port restart", 1, 0, SETTLE_RUN + OPEN_SLACK);
     if (!cfg_bus.port_live[2]) fail("port 2 not live after its restart");
 
+    // A group write closes every group. A group waits for the ports it had
+    // and the ports it gained, and no other.
+    pulse_spend(4, 2);
+    pulse_spend(7, 1);
+    set_groups(4, 4, 1);
+    if (!cfg_bus.vc0_closing[1] || !cfg_bus.vc0_closing[3] || !cfg_bus.vc0_closing[5])
+      fail($sformatf("group write: closing %b", cfg_bus.vc0_closing));
+    step(SETTLE_RUN + OPEN_SLACK + 2);
+    if (cfg_bus.vc0_closing[5] || cfg_bus.vc0_closing[6])
+      fail($sformatf("group write: groups 5 and 6 wait for port 7, closing %b",
+                     cfg_bus.vc0_closing));
+    step(30);
+    if (!cfg_bus.vc0_closing[1]) fail("group write: group 1 opened before its new port drained");
+    if (!cfg_bus.vc0_closing[3]) fail("group write: group 3 opened before its old port drained");
+    pulse_return(4, 2);
+    expect_open("group write, new member", 1, SETTLE_RUN, SETTLE_RUN + OPEN_SLACK);
+    if (cfg_bus.vc0_closing[3]) fail("group write: group 3 still closed after port 4 drained");
+    pulse_return(7, 1);
+
     // A death closes its group
     link_dead[3] = 1'b1;
     link_up[3]   = 1'b0;
@@ -771,17 +817,8 @@ module hmk_fault_tb;
     if (!cfg_bus.vc0_closing[3]) fail("death: group 3 opened within the settle time");
     if (cfg_bus.vc0_closing[1]) fail("death: group 1 closed");
 
-    // A group write closes every group until every port is settled, so
-    // group 1 with its new member waits for port 3 of group 3
-    set_groups(4, 4, 1);
-    if (!cfg_bus.vc0_closing[1] || !cfg_bus.vc0_closing[3])
-      fail($sformatf("group write: closing %b", cfg_bus.vc0_closing));
-    step(100);
-    if (!cfg_bus.vc0_closing[1]) fail("group write: group 1 opened while port 3 was unsettled");
-    wait_open(1, SETTLE_SPEC, waited);
-    if (waited < 0) fail("group write: group 1 never opened");
-    if (cfg_bus.vc0_closing != '0)
-      fail($sformatf("group write: closing %b after group 1 opened", cfg_bus.vc0_closing));
+    wait_open(3, SETTLE_SPEC + 20, waited);
+    if (waited < 0) fail("death: group 3 never opened");
   endtask
 
   // A head that claims a VC0 output of the group at the close keeps it closed,

@@ -26,6 +26,7 @@ module hmk_link_lint
     input  flit_t                                  txq_flit,
     output logic                                   txq_ready,
     input  logic                                   restart,
+    input  logic                                   settle_death,
     input  logic         [NUM_VCS-1:0][HELD_W-1:0] held,
     input  logic                                   restart_req_in,
     output logic                                   restart_req,
@@ -62,6 +63,7 @@ module hmk_link_lint
   assign tx_flit.flit        = txq_flit;
   assign txq_ready           = tx_flit.ready;
   assign ctrl.restart        = restart;
+  assign ctrl.settle_death   = settle_death;
   assign ctrl.held           = held;
   assign ctrl.restart_req    = restart_req_in;
   assign restart_req         = ctrl.restart_req;

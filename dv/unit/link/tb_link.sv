@@ -68,6 +68,7 @@ module tb_link;
 
   for (genvar s = 0; s < SIDES; s++) begin : g_side
     assign ctrl[s].restart = restart[s];
+    assign ctrl[s].settle_death = 1'b0;
     assign link_up[s]      = ctrl[s].link_up;
     assign mirror_load[s]  = mirror[s].load;
     assign mirror_count[s] = mirror[s].count;

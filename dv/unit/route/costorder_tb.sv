@@ -31,6 +31,7 @@ module costorder_tb;
 
   assign cfg_bus.cfg         = cfg_value;
   assign cfg_bus.port_live   = '1;
+  assign cfg_bus.port_dead   = '0;
   assign cfg_bus.vc0_closing = '0;
 
   hmk_costorder u_costorder (

@@ -10,6 +10,7 @@ module hmk_route_lint
     input  logic                                                        rst_n,
     input  cfg_t                                                        cfg_value,
     input  logic          [ NUM_PORTS-1:0]                              port_live,
+    input  logic          [ NUM_PORTS-1:0]                              port_dead,
     input  logic          [ NUM_PORTS-1:0]                              vc0_closing,
     input  logic          [ NUM_PORTS-1:0][ESTIMATE_W-1:0]              estimate,
     input  logic          [ NUM_PORTS-1:0][    HINT_W-1:0]              hint,
@@ -59,6 +60,7 @@ module hmk_route_lint
 
   assign cfg_bus.cfg         = cfg_value;
   assign cfg_bus.port_live   = port_live;
+  assign cfg_bus.port_dead   = port_dead;
   assign cfg_bus.vc0_closing = vc0_closing;
   assign cfg_bus.vc0_inflow_hold = '0;
   assign cfg_echo            = cfg_bus.cfg;

@@ -80,6 +80,7 @@ module route_tb;
   assign cfg_bus.port_live   = live;
   assign cfg_bus.vc0_closing = closing;
   assign cfg_bus.vc0_inflow_hold = '0;
+  assign cfg_bus.port_dead = '0;
 
   hmk_costorder u_costorder (
       .clk     (clk),
@@ -1820,7 +1821,8 @@ module route_tb;
       closing = '0;
       idle(3);
 
-      // Offered on the first port, then the group closes as that port dies
+      // Offered on the first port, then the group closes as the second port
+      // changes. The head stays offered on the first port.
       hold_control_ack = 1;
       send(round % TP, VC_CONTROL, logical_header(row, 1'b0, 1'b0), 2);
       start = cycle;
@@ -1830,14 +1832,25 @@ module route_tb;
         fail($sformatf("round %0d: offered on port %0d, expected %0d", round,
                        r_port[round % TP][VC_CONTROL], first));
       closing[first] = 1'b1;
-      live[first]    = 1'b0;
-      idle(40);
+      live[second]   = 1'b0;
+      idle(20);
       if (!r_valid[round % TP][VC_CONTROL] || int'(r_port[round % TP][VC_CONTROL]) != first)
-        fail($sformatf("round %0d: offered head moved to port %0d while the group was closed",
-                       round, r_port[round % TP][VC_CONTROL]));
+        fail($sformatf("round %0d: offered head left port %0d while the group was closed",
+                       round, first));
+
+      // The first port dies: the offer is withdrawn and the head waits with
+      // its timer held, and it is chosen again when the group opens
+      live[first]  = 1'b0;
+      live[second] = 1'b1;
+      idle(20);
+      if (r_valid[round % TP][VC_CONTROL])
+        fail($sformatf("round %0d: head still offered to dead port %0d (port %0d)", round, first,
+                       r_port[round % TP][VC_CONTROL]));
+      if (!t_hold[round % TP][VC_CONTROL])
+        fail($sformatf("round %0d: timer of the withdrawn head runs", round));
       closing = '0;
       idle(3);
-      if (int'(r_port[round % TP][VC_CONTROL]) != second)
+      if (!r_valid[round % TP][VC_CONTROL] || int'(r_port[round % TP][VC_CONTROL]) != second)
         fail($sformatf("round %0d: head on port %0d after the group opened, expected %0d", round,
                        r_port[round % TP][VC_CONTROL], second));
       hold_control_ack = 0;

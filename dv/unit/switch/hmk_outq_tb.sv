@@ -77,6 +77,7 @@ module hmk_outq_tb;
     cfg.cfg.edge_port       = '0;
     cfg.cfg.edge_port[PORT] = 1'b1;
     cfg.port_live           = '1;
+    cfg.port_dead           = '0;
     cfg.port_live[PORT]     = live;
   end
 

@@ -30,6 +30,7 @@ module hmk_switch_lint
     input  logic         [NUM_PORTS-1:0]                              tx_ready,
     input  cfg_t                                                      cfg_value,
     input  logic         [NUM_PORTS-1:0]                              port_live,
+    input  logic         [NUM_PORTS-1:0]                              port_dead,
     output logic         [NUM_PORTS-1:0][ESTIMATE_W-1:0]              estimate,
     output logic         [NUM_PORTS-1:0][    HINT_W-1:0]              hint,
     output outq_events_t [NUM_PORTS-1:0]                              events,
@@ -47,6 +48,7 @@ module hmk_switch_lint
 
   assign settings.cfg       = cfg_value;
   assign settings.port_live = port_live;
+  assign settings.port_dead = port_dead;
 
   // ---------------------------------------------------------------------------
   // Interface ends

@@ -67,6 +67,7 @@ module hmk_switch_lint_large
     input  logic         [ NUM_PORTS-1:0]                               tx_ready,
     input  cfg_t                                                        cfg_value,
     input  logic         [ NUM_PORTS-1:0]                               port_live,
+    input  logic         [ NUM_PORTS-1:0]                               port_dead,
     output logic         [ NUM_PORTS-1:0][ ESTIMATE_W-1:0]              estimate,
     output logic         [ NUM_PORTS-1:0][     HINT_W-1:0]              hint,
     output outq_events_t [ NUM_PORTS-1:0]                               events,
@@ -163,6 +164,7 @@ module hmk_switch_lint_large
 
   assign settings.cfg       = cfg_value;
   assign settings.port_live = port_live;
+  assign settings.port_dead = port_dead;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     assign xbar[p].valid           = in_valid[p];

@@ -107,6 +107,7 @@ module hmk_switch_tb;
   logic       [NP-1:0]                           load;
   logic       [NP-1:0][NUM_VCS-1:0][ HELD_W-1:0] load_count;
   logic       [NP-1:0]                           live;
+  logic       [NP-1:0]                           dead;
 
   for (genvar p = 0; p < NP; p++) begin : g_port
     assign front[p].valid      = front_valid[p];
@@ -146,6 +147,7 @@ module hmk_switch_tb;
     cfg.cfg.packet_timeout   = DEFAULT_PACKET_TIMEOUT;
     cfg.cfg.heartbeat_period = DEFAULT_HEARTBEAT_PERIOD;
     cfg.port_live            = live;
+    cfg.port_dead            = dead;
   end
 
   // ---------------------------------------------------------------------------
@@ -914,6 +916,23 @@ module hmk_switch_tb;
     if (!packet_done[second]) fail("escape VC not released by the error end mark");
   endtask
 
+  // No output VC of a port declared dead is granted, although the registered
+  // live bit still shows the port for a cycle or two after the decision
+  task automatic test_dead_grant();
+    int first;
+    int second;
+    dead[5] = 1'b1;
+    step();
+    first  = add_packet(1, VC_CONTROL, 5, 4'b0001, 3);
+    second = add_packet(2, VC_ESCAPE, 5, 4'b0010, 2);
+    repeat (40) step();
+    if (packet_received[first] != 0 || packet_received[second] != 0)
+      fail("a head was granted an output VC of a dead port");
+    dead[5] = 1'b0;
+    drain(cycle + 2000);
+    if (!packet_done[first] || !packet_done[second]) fail("heads not granted once the port lived");
+  endtask
+
   // An abort frees a VC whose head never left
   task automatic test_abort();
     int first;
@@ -1127,6 +1146,7 @@ module hmk_switch_tb;
     load              = '0;
     load_count        = '0;
     live              = '1;
+    dead              = '0;
     for (int p = 0; p < NP; p++) begin
       control_owner[p] = -1;
       control_next[p]  = -1;
@@ -1158,6 +1178,7 @@ module hmk_switch_tb;
       "switch_flip":     test_flip();
       "switch_upset":    test_upset();
       "switch_dead":     test_dead();
+      "switch_dead_grant": test_dead_grant();
       "switch_abort":    test_abort();
       "switch_reroute":  test_reroute();
       "switch_waiting":  test_waiting_heads();
