@@ -405,17 +405,27 @@ replay-window rule of the interface specification.
 Dead output
 ~~~~~~~~~~~
 
-A port that is enabled in PORT_ENABLE and not live (its link died, is down or
-restarting, or it is masked) is a dropping output. hmk_outq drops every flit
-that reaches a dropping output, and in the small build it offers every VC as
-available, so that the switch grants these flits without a credit and a packet
-committed to the port drains at once. The large build passes them at the
-subswitch output stage in the same way. Each packet whose head is dropped
-there is counted in DROP_NO_PORT of the dropping port. The rest of a packet
-whose head had already left is closed by the peer (IN_LINK_CLOSE) or counted
-with the replay buffer, so every packet routed to the port is counted once. A
-port that is only cleared in PORT_ENABLE is not a dropping output, and packets
-already committed to it finish with credits.
+Only a death decision makes an output drop. hmk_fault holds the dead bit of
+each port (port_dead) from the decision, by the link watchdog or by the
+settle time, until the link is next up, and hmk_router wires it to hmk_outq.
+A port that is down, retraining, restarting, masked with its link up or
+cleared in PORT_ENABLE is not dead. Its output queue keeps what it holds, the
+link transmitter takes nothing until the link is up, and the switch grants on
+the credit mirror as usual.
+
+While a port is dead, hmk_outq drops every flit it holds or receives and
+counts each dropped head for DROP_NO_PORT of the port. It offers no credit on
+any VC, so the rest of a committed packet stays at its input until the link
+is up again or the packet timer cuts it. The error end mark of that cut is
+granted on the dead flag without a credit and spends nothing, so truncation
+always releases the output VC. Every other flit that hmk_outq drops was
+granted on a credit. It refunds that credit to its mirror and reports the VC0
+refunds to hmk_fault, whose count of VC0 flits sent and not credited falls
+with them, so a drop never leaks a credit into either count.
+
+After a bring-up that lost state, an output VC whose packet had sent a word
+on the link stays in its drop state until the end of that packet. The rest of
+the packet is granted on credits, dropped and refunded in the same way.
 
 Closing a group
 ~~~~~~~~~~~~~~~
@@ -425,21 +435,33 @@ credited. It follows the same grants, credit returns and mirror restarts as
 the credit mirror of hmk_outq. It also keeps a settle timer per port, which is
 zero while the link is up and counts the cycles since the link left up, up to
 the settle time S. A group is closed in the cycle in which its live set
-changes, and a LINK_GROUP write sets one close flag for the whole router.
+changes, and a LINK_GROUP write closes every group.
 
 While a group is closed, hmk_route keeps every VC0 head bound for it at its
 input with its packet timer suspended. A table-addressed head is held after
 its lookup, and a path-addressed head before it is routed. A head that was
 already offered to the switch keeps its port, because the allocator may hold
-its request, and it is re-selected only when the group opens.
+its request, and it is re-selected only when the group opens. If that port
+stops being live, the offer is withdrawn and the head is held like the rest.
+The switch requests no output VC of a port whose dead flag is set, and
+hmk_fault raises that flag (cfg.port_dead) in the cycle of the link's own
+decision, so no grant reaches a dead port while the registered live bit
+catches up.
 
-A port is settled when its link is up and its count is zero with no VC0
-route record on it (routed with a request, or acknowledged), when its settle
-timer has reached S, or when its link has not been up since reset. The group
-opens after two cycles in which every port of the group is settled, which
-covers a head acknowledged in the cycle the close took effect. Because every
-VC0 head bound for the group waits, path-addressed ones included, the counts
-fall to zero without any copy taken at the close.
+A port is settled when no VC0 packet is committed to it and its count is zero
+with its link up, when its settle timer has reached S, or when its link has
+not been up since reset. A packet is committed while a route record is
+routed with a request or acknowledged on the port, or while it owns the
+port's output VC0 (vc0_owned from the switch). The group opens after two
+cycles in which every port of the group is settled, which covers a head
+acknowledged in the cycle the close took effect. Because every VC0 head bound
+for the group waits, path-addressed ones included, the counts fall to zero
+without any copy taken at the close.
+
+A LINK_GROUP write records, for each port it moves, the group the port left.
+Until both that group and the new one have opened, the port counts in both.
+Waiting for every link port instead would let two routers that write their
+groups at the same time hold each other's groups closed for good.
 
 When the count of a port is zero, every VC0 flit sent on it has left the
 neighbor's input buffer. An older packet of a flow then either owns the
@@ -456,10 +478,11 @@ a retrain at the largest supported serializer latency, so that a restarted
 port normally comes back before it runs out.
 
 A port whose settle timer runs out while it is not masked is masked and
-marked dead, as after a death. Packets committed to it then follow the rule
-for a dead output, and VC0 returns to it only when management re-enables it.
-Flits committed to a link that stays down can therefore never reach the
-neighbor after a newer packet moved to another link.
+marked dead, and hmk_fault pulses settle_death to its link, which takes it as
+its own death decision (death walk, lost state, retrain). LINK_DEATH counts
+only the watchdog. A packet still committed to the port keeps it unsettled
+until the packet timer cuts it, so the group cannot open while such a packet
+could still be sent on the port later.
 
 Receiver hold
 ~~~~~~~~~~~~~
@@ -478,8 +501,7 @@ link stays dead.
 
 A held head cannot be truncated, so a group stays closed only while old VC0
 packets drain or the settle timer runs. Each old packet is forwarded or
-truncated at its own input within the packet timeout, and a packet committed
-to a dropping output drains at once.
+truncated at its own input within the packet timeout.
 
 Epochs and hitless update
 =========================
@@ -929,13 +951,13 @@ when available was set for that VC in the same cycle.
 Faults
 ~~~~~~
 
-Every flit of the owner of an output VC on a dead port passes the subswitch
-output stage without a credit, and hmk_outq drops it. The flit carries a paid
-bit, clear in that case, to the column register. A packet cut by a link death therefore drains
-from the subswitch even when the mirror of the dead port is full, and its
-error end mark releases the output VC. hmk_outq refunds the flits it drops,
-which can take its counts below the true value while the port is dead, and
-the bring-up that follows a death reloads them from the peer's INIT.
+The large build follows the same rule with one difference, because a flit
+that has left its input may sit in a subswitch buffer. Nothing is launched
+from an input toward a dead port. A flit already in a subswitch buffer when
+the port dies passes the subswitch output stage without a credit, and
+hmk_outq drops it. Error end marks pass without a credit. The flit carries a
+paid bit, clear in those cases, to the column register, so hmk_outq refunds
+only flits that spent a credit.
 
 On a reload of the mirror (a bring-up that lost state), credits still held
 by the assigner or the holders stay valid. hmk_outq counts every credit drawn

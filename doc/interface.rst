@@ -743,7 +743,7 @@ Packets in a replay buffer discarded after a lost state         LINK_REPLAY_TRUN
 Packets in a replay buffer whose peer lost its receive state    LINK_REPLAY_UNRESOLVED
 Packets of a dead link whose delivery is not yet known          LINK_REPLAY_UNKNOWN
 Packets cut by their timer at an input                          IN_TRUNCATION
-Packets whose head was dropped at a dropping output             DROP_NO_PORT
+Packets whose head was dropped at a dead output                 DROP_NO_PORT
 =============================================================== =======================
 
 When the wait runs out, the flight computer reads the fault sum S1 in the same
@@ -803,8 +803,8 @@ front of its queue, and it restarts when a flit of the VC is forwarded or
 while the head waits under VC0_HOLD. When it expires the packet is truncated.
 If its head has not left, the packet is discarded at the input. Otherwise the
 rest is dropped at the input and an error end mark follows the last forwarded
-flit on its output VC. An error end mark to a dead port needs no credit, so
-truncation always releases the output VC.
+flit on its output VC. Section `Dead and retraining outputs`_ gives the
+case of a dead output port.
 
 Order and delivery
 ------------------
@@ -825,6 +825,87 @@ The reference model can rely on the rules below.
   times between two bring-ups that lose state, while both sides obey the
   credit rule.
 
+Dead and retraining outputs
+---------------------------
+
+A packet is committed to an output port from the cycle in which its head is
+granted an output VC of that port until its last flit or error end mark has
+passed the switch. A table-addressed head that waits for its output VC is
+routed again in every cycle, so it never waits for a port that is not live.
+A path-addressed head keeps its port, and it waits at its input while that
+port is not live.
+
+A port that is not live and not dead keeps every packet committed to it. This
+covers a link that is down, retrains or restarts, a port masked after a death
+whose link is up again, and a port cleared in PORT_ENABLE. Its flits are sent
+on credits once the link is up, and none is dropped at the output while the
+port waits. A packet has started to leave once one of its words has been
+sent on the link, and only such a packet is open on its output VC. After a
+bring-up that kept state it continues unchanged. After one that lost state
+the rest of it is dropped at the output as given in section `Bring-up and
+retrain`_, and a committed packet that had not started to leave is sent
+whole.
+
+A port is dead from a death decision until its link is next up, and PORT_STATUS
+bit 3 shows it. A death decision is taken by the link watchdog (section
+`Heartbeat and link death`_) or when the settle time of the port runs out
+(section `VC0 across a link group`_). While a port is dead, its output queue
+drops every flit that it holds or receives, and the switch grants it no flit
+on a credit. Each packet whose head is dropped there is counted once, in
+DROP_NO_PORT of the port. A committed packet with flits still at its input
+therefore waits there, and its packet timer runs. When the timer expires the
+packet is truncated at its input and counted once in IN_TRUNCATION of the
+input port. If its head has not left the input, the packet is discarded there
+and its output VC is released with no flit and no end mark. Otherwise the
+rest is dropped at the input and an error end mark is granted to the output
+VC, which releases the VC.
+
+The wait has a cost. The input VC of a committed packet is blocked for up to
+PACKET_TIMEOUT plus 62 cycles after the last flit the packet forwarded, and so
+are the packets queued behind it on that VC, whatever their output. A router
+upstream that feeds that VC runs out of credits for it, and a packet at the
+front of its own input VC can then reach its packet timer there and be
+truncated, although it was never committed to the dead port. On VC1 this can
+cut escape packets upstream.
+
+No flit that the output queue drops changes count[v] or the count of VC0 flits
+sent and not yet credited that the link group rule uses. An error end mark to
+a dead port is granted without a credit. Every other flit that is dropped at
+the output was granted on a credit, and the credit is returned to count[v] in
+the cycle after the drop.
+
+A committed packet goes on when the link is up again before its packet timer
+expires. A death always retrains with lost state, so the outcome depends on
+how far the packet had left at the death decision, as listed below.
+
+=================================== ===============================================================
+Committed packet at the death       Outcome after the link is up again
+=================================== ===============================================================
+Head still at its input             Sent whole on credits and delivered once. Nothing is counted.
+Head in the output queue            The head is dropped at the death and counted in DROP_NO_PORT
+                                    of the port. The rest is forwarded from the input and dropped
+                                    at the output.
+Head sent and accepted by the peer  The peer closes its received part with an error end mark and
+(before its expected number e)      counts it in IN_LINK_CLOSE. Downstream of the peer the packet
+                                    ends after the word before e with that end mark, and nothing
+                                    more of it arrives. The rest is forwarded from the input and
+                                    dropped at the output.
+Head sent, at or after e            Nothing of the packet reaches the peer. It is counted with the
+                                    replay window (section `Replay window after a lost state`_),
+                                    and the rest is forwarded from the input and dropped at the
+                                    output.
+=================================== ===============================================================
+
+A packet that goes on adds nothing to IN_TRUNCATION. A packet truncated by
+its timer whose head had left the input is counted twice, once in
+IN_TRUNCATION and once by the row above that fits it. The link rows are
+counted when the link is up again, or as LINK_REPLAY_UNKNOWN and at the
+peer's own death while it stays dead. A packet of the peer that was being
+received on the dead port is closed as given in section `Heartbeat and link
+death`_. A head that arrives for a dead port and has no other legal port is
+dropped at routing and counted in DROP_NO_PORT, as given in section `Logical
+addressing`_.
+
 VC0 across a link group
 -----------------------
 
@@ -834,19 +915,6 @@ that port is not live, on the lowest-numbered live port of the same link group
 changes. The rules below keep VC0 in order across such a change, and they
 apply in the same way to every cause of the change.
 
-A port that is enabled in PORT_ENABLE and not live is a dropping output. Its
-link died, is down or is restarting, or it is masked after a death. Every flit
-that the switch sends to a dropping output is dropped there, and flits are
-sent to it without a credit, so a packet already committed to the port drains
-at once. Each packet whose head is dropped there is counted once, in
-DROP_NO_PORT of that port. The rest of a packet whose head had already left is
-ended at the peer with an error end mark (IN_LINK_CLOSE there) or counted with
-the replay buffer (LINK_REPLAY_TRUNCATED or LINK_REPLAY_UNKNOWN). A port that
-is only cleared in PORT_ENABLE is not a dropping output, and every packet
-already committed to it is sent with credits. On a death the dead port's replay
-buffer is never sent again, and its packets are counted as given in section
-`Replay window after a lost state`_.
-
 A group is closed in every cycle in which the set of its live ports changes,
 and a write of any LINK_GROUP register closes every group. The close takes
 effect no later than the cycle in which the live set changes. While a group is
@@ -855,29 +923,36 @@ input. These are the table-addressed heads whose table VC0 port lies in the
 group and the path-addressed heads whose hop0 is a live port of the group. A
 waiting head is neither dropped nor truncated, because its packet timer does
 not run, and it is counted nowhere. The packets behind it on the same input VC
-wait with it, path-addressed ones included. A VC0 head that was offered to the
-switch before the close keeps the port it was offered on until it is granted
-or the group opens. VC1 to VC3 are not affected.
+wait with it, path-addressed ones included. VC1 to VC3 are not affected.
 
-A port is settled when one of the following holds:
+A VC0 head that was already waiting for an output VC when its group closed is
+not routed again while the group stays closed. It keeps waiting for the VC of
+the port it was routed to as long as that port is live. When the port stops
+being live, the head stops waiting for it and waits as above, and it is
+routed again when the group opens. No output VC of a dead port is granted to
+any head.
 
-* its link is up, no VC0 head waits for its output VC0 or owns it with the
-  head still at its input, and every VC0 flit sent on the port has been
-  credited,
+A port is settled when no VC0 packet is committed to it (section `Dead and
+retraining outputs`_) and one of the following holds:
+
+* its link is up and every VC0 flit sent on the port has been credited,
 * its link has not been up since the core reset,
 * its link left up at least S cycles ago and has not been up since.
 
-The settle time S is 8 x HEARTBEAT_PERIOD + 256 cycles, which is 768 cycles at
-the reset value. A closed group opens once every one of its ports has been
-settled for two cycles, and no later than 4 cycles after that. A group closed
-by a LINK_GROUP write opens only once every link port of the router is
-settled in the same way.
+A head waiting at its input for a closed group to open is not committed. The
+settle time S is 8 x HEARTBEAT_PERIOD + 256 cycles, which is 768 cycles at the
+reset value. A closed group opens once every one of its ports has been
+settled for two cycles, and no later than 4 cycles after that. After a
+LINK_GROUP write, a port that the write moved to another group also counts
+as a port of its old group, until both groups have opened.
 
-A port whose link left up while the port was not masked, and that is not up
-again S cycles later, is masked and shows as dead in PORT_STATUS, as after a
-death decision. LINK_DEATH does not count it. Like a port masked after a death,
-it stays masked until a re-enable is written while its link is up, so VC0
-returns to it only on that management action.
+When the settle time of a port runs out while the port is not masked, that is
+a death decision of the port, taken as described for the link watchdog in
+section `Heartbeat and link death`_, except that LINK_DEATH does not count it.
+The port is masked and dead (PORT_STATUS bits 2 and 3), and the link retrains
+with lost state. Like a port masked after a watchdog death, it stays masked
+until a re-enable is written while its link is up, so VC0 returns to it only
+on that management action.
 
 When the link of a port leaves up for any reason, the router counts the VC0
 flits then held in that port's input buffer. The count falls by one as each of
@@ -894,9 +969,10 @@ delivered before an earlier one that is delivered, whether the flow moves
 because a link died in both directions or in one, because either side
 restarted the port, or because of PORT_ENABLE, a re-enable or LINK_GROUP.
 Every packet of the flow is delivered exactly once or counted by the counters
-above, and a change made by management while the links of the group are up
-loses nothing. The guarantee on the receiving side needs a peer that applies
-the same rules.
+above. A change of PORT_ENABLE, a re-enable or a LINK_GROUP write made while
+the links of the group are up loses nothing. A port restart is not such a
+change, because it flushes the input buffer and the peer's replay window. The
+guarantee on the receiving side needs a peer that applies the same rules.
 
 The rules make VC0 wait as listed below. Path-addressed VC0 requests to a
 neighbor wait in the same way, so the flight computer should send on VC1
@@ -907,10 +983,13 @@ Event                                            VC0 toward the group waits
 ================================================ ==========================================================
 The link of a group port leaves up and is up     Until the link is up and the VC0 flits sent on the group
 again within S cycles                            have been credited
-The link of a group port leaves up and is not    S cycles after it left up. The port is masked and carries
-up again within S cycles, or dies                traffic again only after a re-enable
+The link of a group port leaves up and is not    S cycles after it left up, and longer while a VC0 packet
+up again within S cycles, or dies                is still committed to the port, up to its packet timer
+                                                 (PACKET_TIMEOUT plus 62 cycles after its last forwarded
+                                                 flit). The port is masked and carries traffic again only
+                                                 after a re-enable
 PORT_ENABLE or a re-enable changes a group port  Until the VC0 flits sent on the group have been credited
-LINK_GROUP is written                            Until every link port of the router is settled
+LINK_GROUP is written                            Until the ports of the group, old and new, are settled
 The link of a port leaves up, at the receiver    Table-addressed VC0 arriving on the other ports of its
                                                  group waits until the counted VC0 flits have left
 ================================================ ==========================================================
@@ -918,11 +997,14 @@ The link of a port leaves up, at the receiver    Table-addressed VC0 arriving on
 A top-level test of these rules can expect the following for one VC0 flow
 from a source to a destination through a group of two links A and B, with A
 its table VC0 port. After both directions of A are cut, the flow continues on
-B no later than 256 + S + 64 cycles after the last good control word from A,
-and every packet of the flow that enters the router after the mask is
-delivered. After A retrains and is re-enabled, the flow returns to A once the
-VC0 flits sent on B have been credited. When A is cleared in PORT_ENABLE and
-set again, the flow moves to B and back with no packet lost and no counter
+B no later than 256 + S + 64 cycles after the last good control word from A
+when no VC0 packet of the flow is committed to A at the death, and every
+packet of the flow that enters the router after the mask is delivered. When
+only the direction from the router to A is cut, the router masks A S cycles
+after its link left up, with LINK_DEATH unchanged, and the flow continues on
+B. After A retrains and is re-enabled, the flow returns to A once the VC0
+flits sent on B have been credited. When A is cleared in PORT_ENABLE and set
+again, the flow moves to B and back with no packet lost and no counter
 raised, and no packet of the flow leaves on the new port before every older
 packet of the flow has left the input buffer of the peer. When the router
 restarts port A and A is up again within S cycles, the flow stays on A.
