@@ -43,12 +43,14 @@ exercise them today.
 |                                  | mgmt_upset, link_upset_voted (unit level      |
 |                                  | only)                                         |
 +----------------------------------+-----------------------------------------------+
-| VC0 across a link group          | route_vc0_return, fault_vc0_return,           |
-|                                  | fault_group_close, fault_group_claim,         |
-|                                  | fault_group_path, fault_inflow,               |
-|                                  | fault_no_port, outq_dead_drop,                |
+| VC0 across a link group          | route_vc0_return, route_group_hold,           |
+|                                  | fault_vc0_return, fault_group_close,          |
+|                                  | fault_group_claim, fault_group_path,          |
+|                                  | fault_inflow, fault_settle, fault_no_port,    |
+|                                  | switch_dead_grant, outq_dead_drop,            |
 |                                  | route_link_group, top_group_move,             |
-|                                  | top_group_enable, top_group_oneway            |
+|                                  | top_group_enable, top_group_oneway,           |
+|                                  | top_group_far_death                           |
 +----------------------------------+-----------------------------------------------+
 | 6. Link errors retried           | top_bit_errors, link_random_ber6,             |
 |                                  | link_crc_credit, link_alias, link_both_lose   |
@@ -131,10 +133,20 @@ The tests are listed below.
 |                        | lost toward port 5 outside its replay windows and open packets |
 |                        | is counted in DROP_NO_PORT or IN_TRUNCATION.                   |
 +------------------------+----------------------------------------------------------------+
-| top_group_enable       | Port 5 of the group is cleared in PORT_ENABLE for 1,500 cycles |
-|                        | under the same traffic and set again. VC0 for the row leaves   |
-|                        | on port 6 while port 5 is disabled and on port 5 afterwards,   |
-|                        | in order, with no packet lost and every loss counter at zero.  |
+| top_group_enable       | Port 5 of the group is cleared in PORT_ENABLE under the same   |
+|                        | traffic, stays cleared until the group has opened and for      |
+|                        | 1,500 cycles more, and is set again. VC0 for the row leaves on |
+|                        | port 6 while port 5 is disabled and on port 5 afterwards, in   |
+|                        | order, with no packet lost, every loss counter at zero and no  |
+|                        | packet of a flow leaving before an older one has left the      |
+|                        | endpoint of the other link.                                    |
++------------------------+----------------------------------------------------------------+
+| top_group_far_death    | Only the direction from the router to port 5 is cut under the  |
+|                        | traffic of top_group_move. The endpoint decides the death and  |
+|                        | the router retrains on its INIT. The router masks port 5 and   |
+|                        | shows it dead S cycles after its link left up, LINK_DEATH      |
+|                        | stays 0, VC0 for the row moves to port 6 in order and returns  |
+|                        | after the re-enable, and every loss toward port 5 is counted.  |
 +------------------------+----------------------------------------------------------------+
 | top_group_oneway       | Port 5 sends VC0 to port 2, whose VC0 credits are frozen, and  |
 |                        | then only the direction toward the router is cut, so the       |
