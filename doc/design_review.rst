@@ -364,24 +364,24 @@ in the retimed VC allocation.
 |      | HEARTBEAT_PERIOD of 0 or 1 leaves no     |          | HEARTBEAT_PERIOD. The legal      |                |                            |
 |      | cycle for data.                          |          | range is 16 to 255.              |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| G1   | A port leaves UP without its own death   | High     | Close the group whenever its VC0 | Built, test    | fault_group_close.         |
-|      | (peer restart, one-way failure seen only |          | choice changes for a reason      | fails          | top_group_enable fails     |
-|      | by the peer, PORT_ENABLE change) and is  |          | other than a death.              |                | (K29)                      |
-|      | never masked, so VC0 returns to it       |          |                                  |                |                            |
+| G1   | A port leaves UP without its own death   | High     | Close the group on every change  | Built          | fault_group_close,         |
+|      | (peer restart, one-way failure seen only |          | of its live set, a death         |                | top_group_enable           |
+|      | by the peer, PORT_ENABLE change) and is  |          | included, and open it only when  |                |                            |
+|      | never masked, so VC0 returns to it       |          | every port is settled.           |                |                            |
 |      | without the close and overtakes older    |          |                                  |                |                            |
 |      | packets still queued at the neighbour.   |          |                                  |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| G2   | The two opening rules of the documents   | High     | One rule that also waits until   | Built          | fault_group_claim          |
-|      | differ. With credits alone, a group      |          | no route record, owner or next   |                |                            |
+| G2   | The two opening rules of the documents   | High     | One rule that also waits until   | Built          | fault_group_claim,         |
+|      | differ. With credits alone, a group      |          | no route record, owner or next   |                | fault_vc0_return           |
 |      | opens while a next owner waits behind a  |          | owner holds a VC0 output of the  |                |                            |
 |      | trickling owner on the substitute, and   |          | group.                           |                |                            |
 |      | the flow's second packet overtakes its   |          |                                  |                |                            |
 |      | first.                                   |          |                                  |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| G3   | Path-addressed VC0 requests through a    | High     | Snapshot at the close and wait   | Built          | fault_group_path           |
-|      | group port keep it from ever showing 8   |          | only for the VC0 credits         |                |                            |
-|      | quiet cycles, so the group stays closed  |          | outstanding then.                |                |                            |
-|      | and its held heads are never timed out   |          |                                  |                |                            |
+| G3   | Path-addressed VC0 requests through a    | High     | Path-addressed VC0 heads bound   | Built          | route_group_hold,          |
+|      | group port keep it from ever showing 8   |          | for a closed group wait like     |                | fault_group_path           |
+|      | quiet cycles, so the group stays closed  |          | table-addressed ones, so the     |                |                            |
+|      | and its held heads are never timed out   |          | counts drain without a snapshot. |                |                            |
 |      | or counted.                              |          |                                  |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
 | G4   | After a one-way death toward the router, | High     | The receiving router holds the   | Built          | fault_inflow,              |
@@ -477,8 +477,9 @@ The link-group close and open rule with its dropping output and receiver hold,
 the replay-window counting rule, the voted reset synchronizers, the
 waiting-head term of adaptive selection and the next-owner handoff of the
 large build were reviewed after their RTL, from the requirements and the
-documents only. The faults below were shown against the documents and are
-not fixed in this release (doc/known_issues.rst K28). The cases worked that
+documents only. The faults below were shown against the documents. The link
+group rule that replaced the close and open rules settles X1, X2, X4, X9 and
+X12, and the others stay open (doc/known_issues.rst K28). The cases worked that
 did not fail were a re-enable and a death in one cycle, copies taken again
 at a second close, a port live again while the peer still holds old packets,
 drop counts from many ports, a receiver hold across a port restart, a peer
@@ -492,20 +493,20 @@ port wanting buffer 1.
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
 | No.  | Failing case                             | Severity | Fix                              | Status         | Test or run                |
 +======+==========================================+==========+==================================+================+============================+
-| X1   | Both directions of a group port are cut  | High     | Copy only the VC0 flits held in  | Open           | None                       |
-|      | for good while its input buffer holds    |          | the buffer and lower the copy    |                |                            |
-|      | VC0 flits. The receiver-hold copy counts |          | for each one forwarded or        |                |                            |
-|      | flits held plus credits owed and falls   |          | dropped.                         |                |                            |
+| X1   | Both directions of a group port are cut  | High     | None needed in the RTL, which    | Text fixed     | fault_inflow,              |
+|      | for good while its input buffer holds    |          | already lowered the copy as the  |                | top_group_oneway           |
+|      | VC0 flits. The receiver-hold copy counts |          | buffer releases each flit, link  |                |                            |
+|      | flits held plus credits owed and falls   |          | up or not. The text now says so. |                |                            |
 |      | only when credits are sent back on the   |          |                                  |                |                            |
 |      | port, which never happens on a dead      |          |                                  |                |                            |
 |      | link, so table-addressed VC0 heads       |          |                                  |                |                            |
 |      | arriving on the other group ports wait   |          |                                  |                |                            |
 |      | for ever.                                |          |                                  |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| X2   | A port restart at the sender leaves its  | High     | After a restart keep the group   | Open           | None                       |
-|      | copy at zero, so the group opens about   |          | closed until the first INIT has  |                |                            |
-|      | three cycles later, while the peer       |          | left the pins plus the longest   |                |                            |
-|      | starts its receiver hold only when the   |          | serializer latency.              |                |                            |
+| X2   | A port restart at the sender leaves its  | High     | A group closed by a link that    | Built          | fault_group_close          |
+|      | copy at zero, so the group opens about   |          | left up stays closed until that  |                |                            |
+|      | three cycles later, while the peer       |          | link is up again and drained, or |                |                            |
+|      | starts its receiver hold only when the   |          | S cycles have passed.            |                |                            |
 |      | first INIT arrives, about 17 cycles plus |          |                                  |                |                            |
 |      | the serializer latency after the         |          |                                  |                |                            |
 |      | restart. An older VC0 packet at the peer |          |                                  |                |                            |
@@ -517,11 +518,13 @@ port wanting buffer 1.
 |      | and the peer delivers the packet with a  |          | keeps dropping that packet to    |                |                            |
 |      | gap and a good tail.                     |          | its end.                         |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| X4   | After a cut of both directions the two   | Medium   | Start the receiver hold after    | Open           | None                       |
-|      | sides decide up to one heartbeat period  |          | three silent heartbeat periods,  |                |                            |
-|      | apart, so the peer can route a moved VC0 |          | or keep the sender group closed  |                |                            |
-|      | packet before its own hold starts.       |          | for HEARTBEAT_PERIOD plus 16     |                |                            |
-|      |                                          |          | cycles after a death.            |                |                            |
+| X4   | After a cut of both directions the two   | Medium   | A death closes the group like    | Built          | fault_vc0_return,          |
+|      | sides decide up to one heartbeat period  |          | any other change, and a port     |                | top_group_death            |
+|      | apart, so the peer can route a moved VC0 |          | down for less than the settle    |                |                            |
+|      | packet before its own hold starts.       |          | time S (8 x HEARTBEAT_PERIOD +   |                |                            |
+|      |                                          |          | 256) keeps it closed, which      |                |                            |
+|      |                                          |          | covers the later decision of the |                |                            |
+|      |                                          |          | peer.                            |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
 | X5   | The fault-sum check of the table update  | Medium   | Take the unknown count only at   | Open           | None                       |
 |      | takes LINK_REPLAY_UNKNOWN at the start   |          | the end and compare against the  |                |                            |
@@ -550,10 +553,10 @@ port wanting buffer 1.
 |      | resolution walk, so the stated single    |          |                                  |                |                            |
 |      | double count is not the only one.        |          |                                  |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| X9   | A LINK_GROUP write while a group is      | Low      | After a LINK_GROUP write, open   | Open           | None                       |
-|      | closed opens the new group on the copies |          | only when the copies of every    |                |                            |
-|      | of its new members only, so VC0 can move |          | old and new member are zero.     |                |                            |
-|      | before the old link drains.              |          |                                  |                |                            |
+| X9   | A LINK_GROUP write while a group is      | Low      | A port moved by a LINK_GROUP     | Built          | fault_group_close          |
+|      | closed opens the new group on the copies |          | write counts in its old and its  |                |                            |
+|      | of its new members only, so VC0 can move |          | new group until both have        |                |                            |
+|      | before the old link drains.              |          | opened.                          |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
 | X10  | The crossbar port table names the        | Low      | Name the fields by buffer.       | Open           | Text                       |
 |      | subswitch buffer by input VC, while an   |          |                                  |                |                            |
@@ -564,8 +567,8 @@ port wanting buffer 1.
 |      | reset, shorter than the link round trip  |          |                                  |                |                            |
 |      | that the INIT token rule needs.          |          |                                  |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| X12  | Path-addressed VC0 packets queued behind | Low      | State it as the VC0_HOLD text    | Open           | Text                       |
-|      | a held head on the same input VC0 are    |          | does, and advise VC1 for         |                |                            |
-|      | delayed by a group close, against the    |          | requests.                        |                |                            |
+| X12  | Path-addressed VC0 packets queued behind | Low      | Stated in the group section,     | Text fixed     | route_group_hold           |
+|      | a held head on the same input VC0 are    |          | with the advice to send requests |                |                            |
+|      | delayed by a group close, against the    |          | on VC1 during link changes.      |                |                            |
 |      | text.                                    |          |                                  |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+

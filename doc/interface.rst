@@ -727,9 +727,11 @@ routers on a VC0 route of the old tables, the bound is::
 After W cycles every packet of the old epoch has been delivered or cut, so VC0
 order holds whether or not the sums met. With the reset timeout, H = 3 and
 the small build, W is 2,633,280 cycles (4.4 ms at 600 MHz). The bound holds
-only while no masked port is re-enabled, because a VC0 head that waits for its
-link group to open has no running packet timer. No re-enable (PORT_CTRL bit 1)
-may therefore be written between steps 4 and 7.
+only while no link group on a VC0 route of the old tables closes, because a
+VC0 head that waits for its link group to open has no running packet timer.
+No re-enable (PORT_CTRL bit 1), PORT_ENABLE change or LINK_GROUP write may
+therefore be made between steps 4 and 7. A link of a group that leaves up
+during the wait can delay old-epoch VC0 beyond W.
 
 The fault sum is taken over the counters below, which count the losses that
 cannot be given an epoch.

@@ -72,19 +72,23 @@ without failing.
 |      |                                              | large build drives coming from the output        |
 |      |                                              | registers of the column.                         |
 +------+----------------------------------------------+--------------------------------------------------+
-| K6   | VC0 order behind a group link, two routers   | The receiving router now holds table-addressed   |
-|      |                                              | VC0 from the other links of the group until the  |
-|      |                                              | VC0 flits it held on a link that left up have    |
-|      |                                              | left (fault_inflow, top_group_oneway). The order |
-|      |                                              | guarantee needs the peer to apply the same rules |
-|      |                                              | and the peer INIT to arrive before its first     |
-|      |                                              | moved packet is routed, which is argued from the |
-|      |                                              | stage counts and not measured. No fabric run     |
-|      |                                              | with a link group has checked it. A held head    |
-|      |                                              | has no running timer, so the hold can last as    |
-|      |                                              | long as the old VC0 packets of the failed link   |
-|      |                                              | take to leave, each within its own packet        |
-|      |                                              | timeout.                                         |
+| K6   | VC0 order behind a group link, two routers   | A router moves VC0 off a link only after the     |
+|      |                                              | link's VC0 flits were credited or the link has   |
+|      |                                              | been down for the settle time S, and the         |
+|      |                                              | receiving router holds table-addressed VC0 from  |
+|      |                                              | the other links of the group until the VC0 flits |
+|      |                                              | it held on a link that left up have left         |
+|      |                                              | (fault_inflow, top_group_oneway,                 |
+|      |                                              | top_group_far_death). The order guarantee needs  |
+|      |                                              | a peer that applies the same rules and takes its |
+|      |                                              | own death decision within 5 heartbeat periods of |
+|      |                                              | the last control word that reached it, which is  |
+|      |                                              | argued from the link rules and not measured. No  |
+|      |                                              | fabric run with a link group has checked it. A   |
+|      |                                              | held head has no running timer, so VC0 toward a  |
+|      |                                              | group can wait up to S cycles after a link       |
+|      |                                              | leaves up, and longer while a packet committed   |
+|      |                                              | to the port waits for its packet timer.          |
 +------+----------------------------------------------+--------------------------------------------------+
 | K7   | Epoch accounting after head loss             | A packet destroyed without a readable head is    |
 |      |                                              | not attributed to an epoch. The table-update     |
@@ -250,17 +254,14 @@ without failing.
 |      |                                              | up to 15 more per port, beyond which counts are  |
 |      |                                              | lost. None of these is tested.                   |
 +------+----------------------------------------------+--------------------------------------------------+
-| K28  | Open findings of the last review             | Review X1 to X12 of doc/design_review.rst are    |
-|      |                                              | open. The largest are X1 (the receiver hold of a |
-|      |                                              | group never ends when the failed link stays      |
-|      |                                              | dead, so VC0 through the rest of the group       |
-|      |                                              | stops), X2 (a port restart at the sender can     |
-|      |                                              | reorder VC0 at the peer) and X3 (a retrain that  |
-|      |                                              | keeps state drops flits of a packet in progress  |
-|      |                                              | uncounted).                                      |
+| K28  | Open findings of the last review             | Review X3, X5 to X8, X10 and X11 of              |
+|      |                                              | doc/design_review.rst are open. The largest is   |
+|      |                                              | X3 (a retrain that keeps state drops flits of a  |
+|      |                                              | packet in progress uncounted). X1, X2, X4, X9    |
+|      |                                              | and X12 are settled by the link group rule.      |
 +------+----------------------------------------------+--------------------------------------------------+
-| K29  | Short two-way cut and group enable fail at   | top_drop_exactly_once cuts both directions of a  |
-|      | the top level                                | link for 200 cycles, less than the death time,   |
+| K29  | Short two-way cut fails at the top level     | top_drop_exactly_once cuts both directions of a  |
+|      |                                              | link for 200 cycles, less than the death time,   |
 |      |                                              | and the link must recover by replay. It now ends |
 |      |                                              | in a retrain that loses state, and 229 packets   |
 |      |                                              | are cut at the endpoint. The test passed before  |
@@ -268,11 +269,18 @@ without failing.
 |      |                                              | receive state and the dropping output were       |
 |      |                                              | merged, and the change that causes it is not     |
 |      |                                              | traced. Review X3 (a retrain makes the port a    |
-|      |                                              | dropping output) is one candidate.               |
-|      |                                              | top_group_enable fails: after a PORT_ENABLE      |
-|      |                                              | change VC0 of its row never moves to the second  |
-|      |                                              | link, and 13 VC0 packets leave before older      |
-|      |                                              | packets of their flow have left the neighbour,   |
-|      |                                              | so the rule of review G1 is not met. Both are    |
-|      |                                              | listed in dv/known_issues.txt.                   |
+|      |                                              | dropping output) is one candidate. It is listed  |
+|      |                                              | in dv/known_issues.txt.                          |
++------+----------------------------------------------+--------------------------------------------------+
+| K30  | Limits of the link group rule                | A port whose link stays out of up for the settle |
+|      |                                              | time S is declared dead, so a retrain slower     |
+|      |                                              | than S (a peer held in reset, for example) masks |
+|      |                                              | the port until a re-enable. The settle run-out   |
+|      |                                              | reaches the link as a death, and a death that    |
+|      |                                              | meets a resolution walk already under way turns  |
+|      |                                              | it into a death walk, which is not tested. The   |
+|      |                                              | large build exports its owned VC0 outputs and    |
+|      |                                              | stops requesting VCs of a dead port in           |
+|      |                                              | hmk_switch_large, and no large-build test runs   |
+|      |                                              | a link group.                                    |
 +------+----------------------------------------------+--------------------------------------------------+
