@@ -749,9 +749,11 @@ routers on a VC0 route of the old tables, the bound is::
 After W cycles every packet of the old epoch has been delivered or cut, so VC0
 order holds whether or not the sums met. With the reset timeout, H = 3 and
 the small build, W is 2,633,280 cycles (4.4 ms at 600 MHz). The bound holds
-only while no masked port is re-enabled, because a VC0 head that waits for its
-link group to open has no running packet timer. No re-enable (PORT_CTRL bit 1)
-may therefore be written between steps 4 and 7.
+only while no link group on a VC0 route of the old tables closes, because a
+VC0 head that waits for its link group to open has no running packet timer.
+No re-enable (PORT_CTRL bit 1), PORT_ENABLE change or LINK_GROUP write may
+therefore be made between steps 4 and 7. A link of a group that leaves up
+during the wait can delay old-epoch VC0 beyond W.
 
 The fault sum is taken over the counters below, which count the losses that
 cannot be given an epoch. LINK_REPLAY_UNKNOWN is a level that falls when a
@@ -951,62 +953,102 @@ VC0 across a link group
 A table-addressed VC0 packet leaves on the VC0 port of its table entry or, when
 that port is not live, on the lowest-numbered live port of the same link group
 (LINK_GROUP). The choice changes only when the set of live ports of the group
-changes, and the rules below then apply.
+changes. The rules below keep VC0 in order across such a change, and they
+apply in the same way to every cause of the change.
 
-When a port of the group dies, VC0 moves to the substitute port together with
-the port mask, within 16 cycles of the death decision and with no hold. Every
-other change closes the group: a port of the group becomes live (re-enable
-with the link up, link up again after a retrain without a death, PORT_ENABLE
-set), a port stops being live without its own death decision (a retrain
-started by the peer, PORT_ENABLE cleared, a port restart), or any LINK_GROUP
-register is written, which closes every group. The close takes effect no later
-than the cycle in which the live set changes. While a group is closed, every
-table-addressed VC0 head whose table VC0 port lies in the group waits at its
-input. It is neither dropped nor truncated, because its packet timer does not
-run, and it is counted nowhere. Path-addressed packets, VC1 to VC3 and VC0
-heads routed to other groups are not affected.
+A group is closed in every cycle in which the set of its live ports changes,
+and a write of any LINK_GROUP register closes every group. The close takes
+effect no later than the cycle in which the live set changes. While a group is
+closed, every VC0 head that would leave on a port of the group waits at its
+input. These are the table-addressed heads whose table VC0 port lies in the
+group and the path-addressed heads whose hop0 is a live port of the group. A
+waiting head is neither dropped nor truncated, because its packet timer does
+not run, and it is counted nowhere. The packets behind it on the same input VC
+wait with it, path-addressed ones included. VC1 to VC3 are not affected.
 
-The group opens when both of the following hold, and not before:
+A VC0 head that was already waiting for an output VC when its group closed is
+not routed again while the group stays closed. It keeps waiting for the VC of
+the port it was routed to as long as that port is live. When the port stops
+being live, the head stops waiting for it and waits as above, and it is
+routed again when the group opens. No output VC of a dead port is granted to
+any head.
 
-* every VC0 flit sent on a port of the group before the close has been
-  credited, or the link of that port has left up since, and
-* no table-addressed VC0 head that was routed into the group before the close
-  still waits for its output VC0 or owns it with its head at the input, and
-  every VC0 flit such a head's packet sent up to the cycle its head left has
-  been credited.
+A port is settled when no VC0 packet is committed to it (section `Dead and
+retraining outputs`_) and one of the following holds:
 
-It opens no later than 4 cycles after the later of the two. VC0 flits that
-other packets, path-addressed ones included, send after the close are not
-waited for. A VC0 packet sent before the close therefore leaves the
-neighbor's input buffer before any newer table-addressed VC0 packet is sent
-into the group.
+* its link is up and every VC0 flit sent on the port has been credited,
+* its link has not been up since the core reset,
+* its link left up at least S cycles ago and has not been up since.
 
-When the link of a port leaves up for any reason, the router also holds VC0
-arriving from the neighbor. It counts the VC0 flits held in that port's input
-buffer and the VC0 credits still owed for it, and until that many VC0 credits
-have been sent back on the port, every table-addressed VC0 head that arrives
-on another port of the same group waits at its input with its timer stopped.
-A port restart clears the count. Heads arriving on the port that left up are
-not held. The hold is in place from the second cycle after the link leaves
-up.
+A head waiting at its input for a closed group to open is not committed. The
+settle time S is 8 x HEARTBEAT_PERIOD + 256 cycles, which is 768 cycles at the
+reset value. A closed group opens once every one of its ports has been
+settled for two cycles, and no later than 4 cycles after that. After a
+LINK_GROUP write, a port that the write moved to another group also counts
+as a port of its old group, until both groups have opened.
+
+When the settle time of a port runs out while the port is not masked, that is
+a death decision of the port, taken as described for the link watchdog in
+section `Heartbeat and link death`_, except that LINK_DEATH does not count it.
+The port is masked and dead (PORT_STATUS bits 2 and 3), and the link retrains
+with lost state. Like a port masked after a watchdog death, it stays masked
+until a re-enable is written while its link is up, so VC0 returns to it only
+on that management action.
+
+When the link of a port leaves up for any reason, the router counts the VC0
+flits then held in that port's input buffer. The count falls by one as each of
+these flits leaves the buffer, forwarded or discarded, whether or not the link
+is up again, and a port restart clears it. Until the count is zero, every
+table-addressed VC0 head that arrives on another port of the same group waits
+at its input with its timer stopped. Heads arriving on the port that left up
+and path-addressed heads are not held. The hold is in place from the second
+cycle after the link leaves up.
 
 Together these rules give the following for one VC0 flow from a source to a
 destination through a group of links. No later packet of the flow is
 delivered before an earlier one that is delivered, whether the flow moves
-because a link died in both directions or in one, because a peer restarted,
-or because of PORT_ENABLE or LINK_GROUP. Every packet of the flow is
-delivered exactly once or counted by the counters above, and a change other
-than a death loses nothing. The guarantee on the receiving side needs a peer
-that applies the same rules.
+because a link died in both directions or in one, because either side
+restarted the port, or because of PORT_ENABLE, a re-enable or LINK_GROUP.
+Every packet of the flow is delivered exactly once or counted by the counters
+above. A change of PORT_ENABLE, a re-enable or a LINK_GROUP write made while
+the links of the group are up loses nothing. A port restart is not such a
+change, because it flushes the input buffer and the peer's replay window. The
+guarantee on the receiving side needs a peer that applies the same rules.
+
+The rules make VC0 wait as listed below. Path-addressed VC0 requests to a
+neighbor wait in the same way, so the flight computer should send on VC1
+while it changes links.
+
+================================================ ==========================================================
+Event                                            VC0 toward the group waits
+================================================ ==========================================================
+The link of a group port leaves up and is up     Until the link is up and the VC0 flits sent on the group
+again within S cycles                            have been credited
+The link of a group port leaves up and is not    S cycles after it left up, and longer while a VC0 packet
+up again within S cycles, or dies                is still committed to the port, up to its packet timer
+                                                 (PACKET_TIMEOUT plus 62 cycles after its last forwarded
+                                                 flit). The port is masked and carries traffic again only
+                                                 after a re-enable
+PORT_ENABLE or a re-enable changes a group port  Until the VC0 flits sent on the group have been credited
+LINK_GROUP is written                            Until the ports of the group, old and new, are settled
+The link of a port leaves up, at the receiver    Table-addressed VC0 arriving on the other ports of its
+                                                 group waits until the counted VC0 flits have left
+================================================ ==========================================================
 
 A top-level test of these rules can expect the following for one VC0 flow
 from a source to a destination through a group of two links A and B, with A
 its table VC0 port. After both directions of A are cut, the flow continues on
-B no later than 256 + 16 cycles after the last good control word from A, and
-no packet of the flow waits for a packet timeout. After A retrains and is
-re-enabled, the flow returns to A after the VC0 credits of B outstanding at
-the re-enable have returned. When A is cleared in PORT_ENABLE and set again,
-the flow moves to B and back with no packet lost and no counter raised.
+B no later than 256 + S + 64 cycles after the last good control word from A
+when no VC0 packet of the flow is committed to A at the death, and every
+packet of the flow that enters the router after the mask is delivered. When
+only the direction from the router to A is cut, the router masks A S cycles
+after its link left up, with LINK_DEATH unchanged, and the flow continues on
+B. After A retrains and is re-enabled, the flow returns to A once the VC0
+flits sent on B have been credited. When A is cleared in PORT_ENABLE and set
+again, the flow moves to B and back with no packet lost and no counter
+raised, and no packet of the flow leaves on the new port before every older
+packet of the flow has left the input buffer of the peer. When the router
+restarts port A and A is up again within S cycles, the flow stays on A.
 
 Management
 ==========

@@ -210,6 +210,7 @@ module hmk_router
 
   // Repaired copies in the switch core and output queues
   logic                 switch_vote_corrected;
+  logic [NUM_PORTS-1:0] vc0_owned;
   logic [NUM_PORTS-1:0] outq_vote_corrected;
 
   // The large build does not count its switch copies yet
@@ -217,13 +218,14 @@ module hmk_router
     assign switch_vote_corrected = 1'b0;
 
     hmk_switch_large u_switch (
-        .clk   (clk),
-        .rst_n (rst_n),
-        .front (front),
-        .route (route),
-        .credit(out_credit),
-        .out   (xbar_out),
-        .cfg   (cfg_bus)
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .front    (front),
+        .route    (route),
+        .credit   (out_credit),
+        .out      (xbar_out),
+        .cfg      (cfg_bus),
+        .vc0_owned(vc0_owned)
     );
   end else begin : g_switch
     hmk_switch u_switch (
@@ -234,6 +236,7 @@ module hmk_router
         .credit        (out_credit),
         .out           (xbar_out),
         .cfg           (cfg_bus),
+        .vc0_owned     (vc0_owned),
         .vote_corrected(switch_vote_corrected)
     );
   end
@@ -353,6 +356,7 @@ module hmk_router
       .vc0_load       (vc0_load),
       .vc0_held       (vc0_held),
       .vc0_release    (vc0_release),
+      .vc0_owned      (vc0_owned),
       .vc0_refund     (vc0_refund),
       .route_no_port  (route_no_port),
       .dead_heads     (dead_heads),
