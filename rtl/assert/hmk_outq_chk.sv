@@ -23,7 +23,8 @@ module hmk_outq_chk #(
     input logic [$clog2(FIFO_DEPTH+1)-1:0]                        fifo_count,
     input logic [    hmk_pkg::NUM_VCS-1:0][hmk_pkg::CREDIT_W-1:0] count,
     input logic [    hmk_pkg::NUM_VCS-1:0][hmk_pkg::CREDIT_W-1:0] over,
-    input logic [             TOTAL_W-1:0]                        shared
+    input logic [             TOTAL_W-1:0]                        shared,
+    input logic [    hmk_pkg::NUM_VCS-1:0]                        pending_wrap
 );
 
   // Checks start after a reset of two cycles or more, because state is
@@ -90,5 +91,10 @@ module hmk_outq_chk #(
   assert property (@(posedge clk) disable iff (!checking)
       shared <= TOTAL_W'(SHARED + (dropping ? NUM_VCS * DROP_SLACK : 0)))
   else $error("hmk_outq_chk: shared pool overdrawn");
+
+  // Credits drawn and not yet retired must fit their count, or a reload
+  // would miss them
+  assert property (@(posedge clk) disable iff (!checking) pending_wrap == '0)
+  else $error("hmk_outq_chk: pending count of VC mask %b wrapped", pending_wrap);
 
 endmodule

@@ -22,6 +22,27 @@ interface hmk_outcredit_if;
   logic               spend;
   logic [   VC_W-1:0] spend_vc;
 
-  modport outq(output available, output room, output dead, input spend, input spend_vc);
-  modport alloc(input available, input room, input dead, output spend, output spend_vc);
+  // A drawn credit that was never used comes back. Only the large-build
+  // credit assigner gives credits back.
+  logic               give_back;
+  logic [   VC_W-1:0] give_back_vc;
+
+  modport outq(
+      output available,
+      output room,
+      output dead,
+      input spend,
+      input spend_vc,
+      input give_back,
+      input give_back_vc
+  );
+  modport alloc(
+      input available,
+      input room,
+      input dead,
+      output spend,
+      output spend_vc,
+      output give_back,
+      output give_back_vc
+  );
 endinterface

@@ -20,6 +20,8 @@ module hmk_credit_assign
     output logic               spend,
     output logic [   VC_W-1:0] spend_vc,
     output logic [NUM_VCS-1:0] banked,
+    output logic               give_back,
+    output logic [   VC_W-1:0] give_back_vc,
 
     // Output VC owner and next owner, and releases at the column stage
     input logic [NUM_VCS-1:0]             vc_busy,
@@ -73,6 +75,8 @@ module hmk_credit_assign
   logic      [NUM_VCS-1:0]                          draw_bulk;
   logic      [NUM_VCS-1:0]                          draw;
   logic      [NUM_VCS-1:0]                          give;
+  logic      [NUM_VCS-1:0]                          idle_bank;
+  logic      [NUM_VCS-1:0]                          bank_out;
   logic      [   ROWS-1:0][NUM_VCS-1:0]             assign_d;
   logic      [   ROWS-1:0][NUM_VCS-1:0]             recall_d;
   logic      [NUM_VCS-1:0][LOCAL_W-1:0]             tag_d;
@@ -164,6 +168,23 @@ module hmk_credit_assign
     give = from_bank | draw;
   end
 
+  // A VC that serves no packet hands one banked credit per cycle back to
+  // hmk_outq. Pool credits parked at an idle VC would otherwise be lost to
+  // the other VCs of the port.
+  always_comb begin
+    for (int v = 0; v < NUM_VCS; v++) begin
+      idle_bank[v] = !target_valid[v] && (state_q[v].bank != '0);
+    end
+    bank_out     = idle_bank & ~(idle_bank - NUM_VCS'(1));
+    give_back    = |bank_out;
+    give_back_vc = '0;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      if (bank_out[v]) begin
+        give_back_vc = VC_W'(v);
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
@@ -183,7 +204,8 @@ module hmk_credit_assign
       end else begin
         state_next[v].assigned = state_q[v].assigned + HOLD_W'(give[v]) - HOLD_W'(spent_any[v]);
       end
-      state_next[v].bank = state_q[v].bank + returned_sum[v] - BANK_W'(from_bank[v]);
+      state_next[v].bank = state_q[v].bank + returned_sum[v] - BANK_W'(from_bank[v])
+          - BANK_W'(bank_out[v]);
     end
   end
 

@@ -38,6 +38,7 @@ module hmk_outq #(
   // longer path from the grant to this queue raises IN_FLIGHT.
   localparam int unsigned PENDING_W = $clog2(FIFO_DEPTH + LANE_DEPTH + IN_FLIGHT + 3);
   localparam int unsigned TOTAL_W = CREDIT_W + 2;
+  localparam int unsigned PULSE_W = 3;
   localparam int unsigned SOURCES = 2;
   localparam int unsigned SOURCE_CONTROL = 0;
   localparam int unsigned SOURCE_BULK = 1;
@@ -67,8 +68,8 @@ module hmk_outq #(
 
   typedef struct packed {
     logic [NUM_VCS-1:0]      spend;
-    logic [NUM_VCS-1:0][1:0] retired;
-    logic [NUM_VCS-1:0][1:0] refund;
+    logic [NUM_VCS-1:0][PULSE_W-1:0] retired;
+    logic [NUM_VCS-1:0][PULSE_W-1:0] refund;
   } pulse_t;
 
   // Input check state per output VC
@@ -166,10 +167,14 @@ module hmk_outq #(
   pulse_t                                                    pulse_d;
   logic                                                      pulse_mismatch;
   logic         [             NUM_VCS-1:0]                   spend_q;
-  logic         [             NUM_VCS-1:0][             1:0] refund_q;
-  logic         [             NUM_VCS-1:0][             1:0] retired_q;
-  logic         [             NUM_VCS-1:0][             1:0] retired_d;
-  logic         [             NUM_VCS-1:0][             1:0] refund_d;
+  logic         [             NUM_VCS-1:0][       PULSE_W-1:0] refund_q;
+  logic         [             NUM_VCS-1:0][       PULSE_W-1:0] retired_q;
+  logic         [             NUM_VCS-1:0][       PULSE_W-1:0] retired_d;
+  logic         [             NUM_VCS-1:0][       PULSE_W-1:0] refund_d;
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [             NUM_VCS-1:0]                   pending_wrap;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic         [             NUM_VCS-1:0][    CREDIT_W-1:0] over_q;
   logic         [             NUM_VCS-1:0][    CREDIT_W-1:0] over_d;
   logic                                                      over_mismatch;
@@ -593,22 +598,27 @@ module hmk_outq #(
   assign retired_q = pulse_q.retired;
   assign refund_q  = pulse_q.refund;
 
-  // Retired flits leave the pending count, discarded ones also return a credit
+  // Retired flits leave the pending count, and discarded ones also return a
+  // credit. A credit given back unused by the assigner counts as both.
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
       refund_d[v]  = '0;
       retired_d[v] = '0;
       if (in_drop_now && in_spent_raw && (raw_vc == VC_W'(v))) begin
-        refund_d[v]  = refund_d[v] + 2'd1;
-        retired_d[v] = retired_d[v] + 2'd1;
+        refund_d[v]  = refund_d[v] + PULSE_W'(1);
+        retired_d[v] = retired_d[v] + PULSE_W'(1);
       end
       for (int s = 0; s < SOURCES; s++) begin
         if (source_consumed[s] && source_tag[s].spent && (source_tag[s].vc == VC_W'(v))) begin
-          retired_d[v] = retired_d[v] + 2'd1;
+          retired_d[v] = retired_d[v] + PULSE_W'(1);
           if (source_discard[s]) begin
-            refund_d[v] = refund_d[v] + 2'd1;
+            refund_d[v] = refund_d[v] + PULSE_W'(1);
           end
         end
+      end
+      if (credit.give_back && (credit.give_back_vc == VC_W'(v))) begin
+        refund_d[v]  = refund_d[v] + PULSE_W'(1);
+        retired_d[v] = retired_d[v] + PULSE_W'(1);
       end
     end
   end
@@ -623,7 +633,8 @@ module hmk_outq #(
     mirror_next = mirror_q;
     for (int v = 0; v < NUM_VCS; v++) begin
       pending = {2'b00, mirror_q.pending[v]} + {{(PENDING_W+1){1'b0}}, spend_q[v]}
-          - {{PENDING_W{1'b0}}, retired_q[v]};
+          - (PENDING_W+2)'(retired_q[v]);
+      pending_wrap[v] = !pending[PENDING_W+1] && pending[PENDING_W];
       if (pending[PENDING_W+1]) begin
         pending = '0;
       end
@@ -635,7 +646,7 @@ module hmk_outq #(
       end else begin
         count = {2'b00, mirror_q.count[v]} + {{(CREDIT_W+1){1'b0}}, spend_q[v]}
             - {{(CREDIT_W+1){1'b0}}, rx_credit.valid && (rx_credit.vc == VC_W'(v))}
-            - {{CREDIT_W{1'b0}}, refund_q[v]};
+            - (CREDIT_W+2)'(refund_q[v]);
         if (count[CREDIT_W+1]) begin
           count = '0;
         end

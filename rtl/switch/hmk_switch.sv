@@ -90,10 +90,12 @@ module hmk_switch (
     assign route_rewrite[p]    = route[p].rewrite;
     assign route[p].ack        = va_grant[p*NUM_VCS+:NUM_VCS];
 
-    assign available[p]        = credit[p].available;
-    assign dead[p]             = credit[p].dead;
-    assign credit[p].spend     = spend[p];
-    assign credit[p].spend_vc  = grant_vc[p];
+    assign available[p]           = credit[p].available;
+    assign dead[p]                = credit[p].dead;
+    assign credit[p].spend        = spend[p];
+    assign credit[p].spend_vc     = grant_vc[p];
+    assign credit[p].give_back    = 1'b0;
+    assign credit[p].give_back_vc = '0;
 
     assign out[p].valid        = out_valid[p];
     assign out[p].word         = out_word[p];

@@ -137,6 +137,8 @@ module hmk_switch_large
 
   logic [NUM_PORTS-1:0] spend;
   logic [NUM_PORTS-1:0][VC_W-1:0] spend_vc;
+  logic [NUM_PORTS-1:0] give_back;
+  logic [NUM_PORTS-1:0][VC_W-1:0] give_back_vc;
   logic [NUM_PORTS-1:0] coming;
   logic [NUM_PORTS-1:0] out_valid;
   xbar_word_t [NUM_PORTS-1:0] out_word;
@@ -166,31 +168,33 @@ module hmk_switch_large
   // ---------------------------------------------------------------------------
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    assign front_valid[p]     = front[p].valid;
-    assign front_word[p]      = front[p].word;
-    assign front_index[p]     = front[p].index;
-    assign front_abort[p]     = front[p].abort;
-    assign front[p].pop       = pop[p];
-    assign front[p].pop_vc    = pop_vc[p];
+    assign front_valid[p]         = front[p].valid;
+    assign front_word[p]          = front[p].word;
+    assign front_index[p]         = front[p].index;
+    assign front_abort[p]         = front[p].abort;
+    assign front[p].pop           = pop[p];
+    assign front[p].pop_vc        = pop_vc[p];
 
-    assign route_valid[p]     = route[p].valid;
-    assign route_port[p]      = route[p].port;
-    assign route_mask[p]      = route[p].vc_mask;
-    assign route_rewrite[p]   = route[p].rewrite;
-    assign route[p].ack       = va_grant[p*NUM_VCS+:NUM_VCS];
+    assign route_valid[p]         = route[p].valid;
+    assign route_port[p]          = route[p].port;
+    assign route_mask[p]          = route[p].vc_mask;
+    assign route_rewrite[p]       = route[p].rewrite;
+    assign route[p].ack           = va_grant[p*NUM_VCS+:NUM_VCS];
 
-    assign available[p]       = credit[p].available;
-    assign dead[p]            = credit[p].dead;
-    assign credit[p].spend    = spend[p];
-    assign credit[p].spend_vc = spend_vc[p];
+    assign available[p]           = credit[p].available;
+    assign dead[p]                = credit[p].dead;
+    assign credit[p].spend        = spend[p];
+    assign credit[p].spend_vc     = spend_vc[p];
+    assign credit[p].give_back    = give_back[p];
+    assign credit[p].give_back_vc = give_back_vc[p];
 
-    assign room[p]            = credit[p].room;
+    assign room[p]                = credit[p].room;
 
-    assign out[p].valid       = out_valid[p];
-    assign out[p].word        = out_word[p];
-    assign out[p].coming      = coming[p];
+    assign out[p].valid           = out_valid[p];
+    assign out[p].word            = out_word[p];
+    assign out[p].coming          = coming[p];
 `ifdef HMK_LARGE
-    assign out[p].paid        = out_paid[p];
+    assign out[p].paid            = out_paid[p];
 `endif
   end
 
@@ -583,6 +587,8 @@ module hmk_switch_large
       .spend        (spend),
       .spend_vc     (spend_vc),
       .banked       (banked),
+      .give_back    (give_back),
+      .give_back_vc (give_back_vc),
       .vc_busy      (va_busy),
       .vc_owner     (va_owner_port),
       .vc_next_valid(va_next_valid),

@@ -34,6 +34,8 @@ module hmk_xbar_hier
     output logic [NUM_PORTS-1:0]              spend,
     output logic [NUM_PORTS-1:0][   VC_W-1:0] spend_vc,
     output logic [NUM_PORTS-1:0][NUM_VCS-1:0] banked,
+    output logic [NUM_PORTS-1:0]              give_back,
+    output logic [NUM_PORTS-1:0][   VC_W-1:0] give_back_vc,
 
     // Output VC owners and next owners from the VC allocators, by input port
     input logic [NUM_PORTS-1:0][NUM_VCS-1:0]             vc_busy,
@@ -234,6 +236,8 @@ module hmk_xbar_hier
         .spend        (spend[o]),
         .spend_vc     (spend_vc[o]),
         .banked       (banked[o]),
+        .give_back    (give_back[o]),
+        .give_back_vc (give_back_vc[o]),
         .vc_busy      (vc_busy[o]),
         .vc_owner     (vc_owner[o]),
         .vc_next_valid(vc_next_valid[o]),

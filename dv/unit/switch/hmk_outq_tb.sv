@@ -27,6 +27,7 @@ module hmk_outq_tb;
     kind_e   kind;
     damage_e damage;
     bit      spend;
+    bit      parked;
   } item_t;
 
   // ---------------------------------------------------------------------------
@@ -101,6 +102,10 @@ module hmk_outq_tb;
 
   int                 down_count        [    NUM_VCS];
   int                 down_open         [    NUM_VCS];
+  int                 park_left         [    NUM_VCS];
+  int                 parked            [    NUM_VCS];
+  int                 give_left         [    NUM_VCS];
+  bit                 use_parked;
   int                 credit_rate;
   int                 ready_rate;
   int                 stall_left;
@@ -143,7 +148,7 @@ module hmk_outq_tb;
     packet_loose[id]    = 0;
     for (int i = 0; i < length; i++) begin
       stream[vc].push_back('{packet: id, index: i, kind: kind_of(i, length), damage: CLEAN,
-                           spend: 1});
+                           spend: 1, parked: 0});
     end
     return id;
   endfunction
@@ -183,11 +188,31 @@ module hmk_outq_tb;
   task automatic drive();
     item_t item;
     bit    granted;
-    item            = '{packet: 0, index: 0, kind: KIND_NULL, damage: CLEAN, spend: 0};
-    credit.spend    = 1'b0;
-    credit.spend_vc = '0;
-    granted         = 0;
-    if (granting) begin
+    item            = '{packet: 0, index: 0, kind: KIND_NULL, damage: CLEAN, spend: 0, parked: 0};
+    credit.spend        = 1'b0;
+    credit.spend_vc     = '0;
+    credit.give_back    = 1'b0;
+    credit.give_back_vc = '0;
+    granted             = 0;
+
+    // Credit assigner stand-in: credits drawn ahead and parked, used by later
+    // flits without a spend, or handed back unused
+    for (int v = 0; v < NUM_VCS; v++) begin
+      if (park_left[v] > 0 && credit.available[v] && !credit.spend) begin
+        credit.spend    = 1'b1;
+        credit.spend_vc = VC_W'(v);
+        park_left[v]--;
+        parked[v]++;
+      end
+      if (give_left[v] > 0 && parked[v] > 0 && !credit.give_back) begin
+        credit.give_back    = 1'b1;
+        credit.give_back_vc = VC_W'(v);
+        give_left[v]--;
+        parked[v]--;
+      end
+    end
+
+    if (granting && !credit.spend) begin
       int start;
       start = $urandom_range(0, NUM_VCS - 1);
       for (int k = 0; k < NUM_VCS && !granted; k++) begin
@@ -195,7 +220,12 @@ module hmk_outq_tb;
         v = (k == 0 && stream[VC_CONTROL].size() > 0) ? VC_CONTROL : (start + k) % NUM_VCS;
         if (stream[v].size() > 0) begin
           item = stream[v][0];
-          if (credit.available[v] || (!item.spend && credit.dead)) begin
+          if (item.spend && use_parked && parked[v] > 0) begin
+            void'(stream[v].pop_front());
+            item.parked = 1;
+            parked[v]--;
+            granted = 1;
+          end else if (credit.available[v] || (!item.spend && credit.dead)) begin
             void'(stream[v].pop_front());
             credit.spend    = item.spend;
             credit.spend_vc = VC_W'(v);
@@ -209,6 +239,9 @@ module hmk_outq_tb;
 
     in.valid = flight_valid[0] && rst_n;
     in.word  = flight_valid[0] ? word_of(flight[0]) : '0;
+`ifdef HMK_LARGE
+    in.paid  = flight_valid[0] && flight[0].spend;
+`endif
 
     if (allow_stalls && stall_left == 0 && $urandom_range(0, 999) < 8) begin
       stall_left = $urandom_range(1, 40);
@@ -529,6 +562,52 @@ module hmk_outq_tb;
     settle(cycle + 20000);
   endtask
 
+  // Large build: credits parked at the assigner stay counted across a mirror
+  // reload, however many there are, and a credit handed back unused is
+  // returned. The downstream model fails any flit beyond the credit rule,
+  // and the port must still fill exactly.
+  task automatic test_reload_parked();
+    localparam int unsigned PARK = 18;
+    localparam int unsigned GIVE = 4;
+    int held;
+    allow_stalls = 0;
+    ready_rate   = 100;
+    credit_rate  = 0;
+    for (int n = 0; n < 40; n++) void'(add_packet($urandom_range(0, 3), $urandom_range(1, 8)));
+    park_left[VC_ADAPTIVE_A] = PARK;
+    repeat (400) step();
+    if (parked[VC_ADAPTIVE_A] != PARK) fail("set-up: credits not parked");
+    $display("outq_reload_parked: %0d credits parked, pending count %0d", parked[VC_ADAPTIVE_A],
+             dut.mirror_q.pending[VC_ADAPTIVE_A]);
+
+    // Peer restart with its buffer held, as in the credit test
+    granting = 0;
+    repeat (FLIGHT + 1) step();
+    quiet       = 1;
+    mirror.load = 1'b1;
+    for (int v = 0; v < NUM_VCS; v++) mirror.count[v] = HELD_W'(down_count[v]);
+    step();
+    granting   = 1;
+    use_parked = 1;
+
+    // Some parked credits handed back, the rest used by VC2 flits, then
+    // every VC pressed against the rule with no credit returned
+    give_left[VC_ADAPTIVE_A] = GIVE;
+    repeat (20) step();
+    for (int n = 0; n < 600; n++) void'(add_packet($urandom_range(0, 3), 1));
+    repeat (3000) step();
+    held = 0;
+    for (int v = 0; v < NUM_VCS; v++) held += down_count[v];
+    $display("outq_reload_parked: downstream holds %0d %0d %0d %0d", down_count[0], down_count[1],
+             down_count[2], down_count[3]);
+    if (parked[VC_ADAPTIVE_A] != 0) fail($sformatf("%0d parked credits never used",
+                                                   parked[VC_ADAPTIVE_A]));
+    if (held != NUM_VCS * VC_RESERVED + SHARED_POOL)
+      fail($sformatf("downstream holds %0d flits, expected %0d", held,
+                     NUM_VCS * VC_RESERVED + SHARED_POOL));
+    settle(cycle + 20000);
+  endtask
+
   // A dead port discards, refunds spent credits and never sends
   task automatic test_dead();
     int id;
@@ -542,7 +621,7 @@ module hmk_outq_tb;
     packet_done[id]   = 1;
     stream[VC_ESCAPE].delete();
     stream[VC_ESCAPE].push_back('{packet: id, index: 7, kind: KIND_ERROR, damage: CLEAN,
-                                spend: 0});
+                                spend: 0, parked: 0});
     for (int n = 0; n < 30; n++) begin
       int lost;
       lost = add_packet($urandom_range(0, 3), $urandom_range(1, 8));
@@ -759,16 +838,20 @@ module hmk_outq_tb;
     stall_left        = 0;
     allow_stalls      = 0;
     granting          = 1;
+    use_parked        = 0;
     live              = 1'b1;
     mirror.load       = 1'b0;
     mirror.count      = '0;
     for (int v = 0; v < NUM_VCS; v++) begin
       down_count[v] = 0;
       down_open[v]  = -1;
+      park_left[v]  = 0;
+      parked[v]     = 0;
+      give_left[v]  = 0;
     end
     for (int k = 0; k < FLIGHT; k++) begin
       item_t none;
-      none = '{packet: 0, index: 0, kind: KIND_NULL, damage: CLEAN, spend: 0};
+      none = '{packet: 0, index: 0, kind: KIND_NULL, damage: CLEAN, spend: 0, parked: 0};
       flight.push_back(none);
       flight_valid.push_back(0);
     end
@@ -776,6 +859,8 @@ module hmk_outq_tb;
     in.word         = '0;
     credit.spend    = 1'b0;
     credit.spend_vc = '0;
+    credit.give_back = 1'b0;
+    credit.give_back_vc = '0;
     tx.ready        = 1'b0;
     rx_credit.valid = 1'b0;
     rx_credit.vc    = '0;
@@ -794,6 +879,7 @@ module hmk_outq_tb;
       "outq_pool": test_pool();
       "outq_reset": test_reset();
       "outq_upset": test_upset();
+      "outq_reload_parked": test_reload_parked();
       default: fail({"unknown test ", test_name});
     endcase
     for (int id = 0; id < packet_count; id++) begin

@@ -13,7 +13,6 @@ module tb_xbar_hier;
   localparam int unsigned LANE_BULK = 1;
   localparam int unsigned BUFFER_SLOTS = 4;
   localparam int unsigned LANE_DEPTH = 4;
-  localparam int unsigned IDLE_CREDITS_LIMIT = 8;
   localparam int unsigned FIRST_OUT_DELAY = 3;
   localparam int unsigned VC0_LATENCY_LIMIT = 12;
   localparam int unsigned MAX_ERRORS_SHOWN = 40;
@@ -101,6 +100,7 @@ module tb_xbar_hier;
   xh_packet        claim       [NUM_PORTS][COLUMNS][NUM_VCS];
   int              spent       [NUM_PORTS][NUM_VCS];
   int unsigned     spends      [NUM_PORTS][NUM_VCS];
+  int unsigned     given       [NUM_PORTS][NUM_VCS];
   int unsigned     paid_flits  [NUM_PORTS][NUM_VCS];
   bit              lane_paid   [NUM_PORTS][LANES][$];
   longint unsigned dead_seen   [NUM_PORTS];
@@ -128,6 +128,8 @@ module tb_xbar_hier;
   logic       [NUM_PORTS-1:0]                              spend;
   logic       [NUM_PORTS-1:0][     VC_W-1:0]               spend_vc;
   logic       [NUM_PORTS-1:0][  NUM_VCS-1:0]               banked;
+  logic       [NUM_PORTS-1:0]                              give_back;
+  logic       [NUM_PORTS-1:0][     VC_W-1:0]               give_back_vc;
   logic       [NUM_PORTS-1:0][  NUM_VCS-1:0]               vc_busy;
   logic       [NUM_PORTS-1:0][  NUM_VCS-1:0][  PORT_W-1:0] vc_owner;
   logic       [NUM_PORTS-1:0][  NUM_VCS-1:0]               vc_next_valid;
@@ -157,6 +159,8 @@ module tb_xbar_hier;
       .spend        (spend),
       .spend_vc     (spend_vc),
       .banked       (banked),
+      .give_back    (give_back),
+      .give_back_vc (give_back_vc),
       .vc_busy      (vc_busy),
       .vc_owner     (vc_owner),
       .vc_next_valid(vc_next_valid),
@@ -265,6 +269,14 @@ module tb_xbar_hier;
         spent[o][spend_vc[o]]++;
         spends[o][spend_vc[o]]++;
       end
+      if (give_back[o]) begin
+        if (spends[o][give_back_vc[o]] <= given[o][give_back_vc[o]] + paid_flits[o][give_back_vc[o]])
+          fail($sformatf("port %0d vc %0d gave back a credit it did not hold", o, give_back_vc[o]));
+        else begin
+          spent[o][give_back_vc[o]]--;
+          given[o][give_back_vc[o]]++;
+        end
+      end
       if (dead[o]) dead_seen[o] = cycle;
       if (out_valid[o]) observe_flit(o, out_word[o], out_paid[o]);
       if (release_valid[o]) observe_release(o, release_vc[o]);
@@ -343,12 +355,13 @@ module tb_xbar_hier;
                      packet.delivered, vc));
     if (paid) begin
       paid_flits[port][vc]++;
-      if (paid_flits[port][vc] > spends[port][vc])
+      if (paid_flits[port][vc] + given[port][vc] > spends[port][vc])
         fail($sformatf(
-             "port %0d vc %0d: %0d flits out on %0d credits drawn",
+             "port %0d vc %0d: %0d flits out and %0d given back on %0d credits drawn",
              port,
              vc,
              paid_flits[port][vc],
+             given[port][vc],
              spends[port][vc]
              ));
     end
@@ -631,15 +644,15 @@ module tb_xbar_hier;
     for (int o = 0; o < NUM_PORTS; o++)
       for (int v = 0; v < NUM_VCS; v++) begin
         if (owner[o][v] != null) fail($sformatf("%s: port %0d vc %0d still owned", label, o, v));
-        if (spends[o][v] < paid_flits[o][v] || spends[o][v] - paid_flits[o][v] > IDLE_CREDITS_LIMIT)
+        if (spends[o][v] != paid_flits[o][v] + given[o][v])
           fail($sformatf(
-               "%s: port %0d vc %0d drew %0d credits for %0d flits, at most %0d may stay idle",
+               "%s: port %0d vc %0d drew %0d credits for %0d flits and gave %0d back",
                label,
                o,
                v,
                spends[o][v],
                paid_flits[o][v],
-               IDLE_CREDITS_LIMIT
+               given[o][v]
                ));
         if (held[o][v] != 0) fail($sformatf("%s: port %0d vc %0d holds %0d at rest", label, o, v, held[o][v]));
       end
@@ -947,7 +960,7 @@ module tb_xbar_hier;
       fail($sformatf("next abort: %0d of %0d and %0d of %0d flits delivered", first.delivered,
                      first.length(), later.delivered, later.length()));
     $display("FIGURE xbar_hier_next_abort_credits_idle %0d",
-             spends[TARGET][VC_CONTROL] - paid_flits[TARGET][VC_CONTROL]);
+             spends[TARGET][VC_CONTROL] - paid_flits[TARGET][VC_CONTROL] - given[TARGET][VC_CONTROL]);
     drain("next abort", 20000);
     check_rest("next abort");
   endtask
@@ -1020,6 +1033,7 @@ module tb_xbar_hier;
         next_owner[p][v] = null;
         spent[p][v] = 0;
         spends[p][v] = 0;
+        given[p][v] = 0;
         paid_flits[p][v] = 0;
         held[p][v] = 0;
         credit_block[p][v] = 0;
