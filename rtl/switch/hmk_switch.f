@@ -6,6 +6,7 @@ rtl/switch/hmk_column.sv
 rtl/switch/hmk_credit_assign.sv
 rtl/switch/hmk_xbar_hier.sv
 rtl/switch/hmk_switch.sv
+rtl/switch/hmk_buffer_claim.sv
 rtl/switch/hmk_switch_large.sv
 rtl/switch/hmk_outq_fifo.sv
 rtl/switch/hmk_outq.sv

@@ -113,10 +113,12 @@ module hmk_switch_large
   logic [NUM_PORTS-1:0][NUM_VCS-1:0][SLOT_COUNT_W-1:0] target_slots;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0][COLUMN_W-1:0] request_column;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] request_strict;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] request_open;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] request_ready;
-  logic [NUM_PORTS-1:0][NUM_COLUMNS-1:0][NUM_VCS-1:0] claimed_q;
-  logic [NUM_PORTS-1:0][NUM_COLUMNS-1:0][NUM_VCS-1:0] claimed_next;
-  logic [NUM_PORTS-1:0][NUM_COLUMNS-1:0][NUM_VCS-1:0] claim_now;
+  logic [NUM_PORTS-1:0][NUM_COLUMNS-1:0][NUM_VCS-1:0] buffer_empty;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] claim_grant;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0][COLUMN_W-1:0] claim_grant_column;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] claim_drop;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] input_request;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] input_tier;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] input_pick;
@@ -213,11 +215,6 @@ module hmk_switch_large
   // VC allocation
   // ===========================================================================
 
-  // Each input VC has its own buffer at every subswitch. A head that asks for
-  // VC0 or VC1 does so only when its buffer is empty and no other packet of
-  // the port has claimed it, so a control or escape packet never holds an
-  // output VC while it waits behind another packet. One claim per buffer is
-  // resolved here, lowest VC first.
   // Control packets use buffer 0 and escape packets buffer 1, whatever
   // their input VC, so an escape packet from VC2 or VC3 never waits behind
   // the adaptive packet ahead of it in its input VC.
@@ -225,19 +222,20 @@ module hmk_switch_large
     return (vc == VC_CONTROL) ? VC_W'(VC_CONTROL) : VC_W'(VC_ESCAPE);
   endfunction
 
+  // A head that asks for VC0 or VC1 does so only when its buffer is empty
+  // and no other packet of the port has claimed it, so a control or escape
+  // packet never holds an output VC while it waits behind another packet
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      logic [NUM_COLUMNS-1:0][NUM_VCS-1:0] taken;
-      taken = claimed_q[p] | claim_now[p];
       for (int v = 0; v < NUM_VCS; v++) begin
         request_column[p][v] = COLUMN_W'(route_port[p][v] >> LOCAL_W);
         request_strict[p][v] = (v == VC_CONTROL) || route_mask[p][v][VC_ESCAPE];
-        request_ready[p][v] = !request_strict[p][v]
-            || ((slots_q[p][request_column[p][v]][strict_buffer(v)]
-                 == SLOT_COUNT_W'(BUFFER_DEPTH))
-                && !taken[request_column[p][v]][strict_buffer(v)]);
-        if (request_ready[p][v] && request_strict[p][v]) begin
-          taken[request_column[p][v]][strict_buffer(v)] = 1'b1;
+        request_open[p][v] = route_valid[p][v] && front_valid[p][v] && is_start[p][v]
+            && !front_abort[p][v] && !record_q[p][v].allocated && !va_grant[p*NUM_VCS+v];
+      end
+      for (int c = 0; c < NUM_COLUMNS; c++) begin
+        for (int b = 0; b < NUM_VCS; b++) begin
+          buffer_empty[p][c][b] = slots_q[p][c][b] == SLOT_COUNT_W'(BUFFER_DEPTH);
         end
       end
     end
@@ -248,9 +246,8 @@ module hmk_switch_large
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
-        request_d[p*NUM_VCS+v].valid = route_valid[p][v] && front_valid[p][v] && is_start[p][v]
-            && !front_abort[p][v] && !record_q[p][v].allocated && !va_grant[p*NUM_VCS+v]
-            && request_ready[p][v];
+        request_d[p*NUM_VCS+v].valid = request_open[p][v]
+            && (!request_strict[p][v] || request_ready[p][v]);
         request_d[p*NUM_VCS+v].port = route_port[p][v];
         request_d[p*NUM_VCS+v].vc_mask = route_mask[p][v];
         request_d[p*NUM_VCS+v].rewrite = route_rewrite[p][v];
@@ -379,37 +376,31 @@ module hmk_switch_large
   // Claims on the control and escape buffers
   // ---------------------------------------------------------------------------
 
-  // A claim is taken at the grant and dropped when the packet's last flit
-  // leaves the input or the packet is aborted
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      claim_now[p]    = '0;
-      claimed_next[p] = claimed_q[p];
       for (int v = 0; v < NUM_VCS; v++) begin
-        logic [COLUMN_W-1:0] granted_column;
-        granted_column = COLUMN_W'(request_q[p*NUM_VCS+v].port >> LOCAL_W);
-        if (record_q[p][v].allocated && record_q[p][v].strict && !record_next[p][v].allocated) begin
-          claimed_next[p][column[p][v]][strict_buffer(v)] = 1'b0;
-        end
-        if (va_grant[p*NUM_VCS+v] && record_next[p][v].strict) begin
-          claim_now[p][granted_column][strict_buffer(v)] = 1'b1;
-        end
+        claim_grant[p][v] = va_grant[p*NUM_VCS+v] && record_next[p][v].strict;
+        claim_grant_column[p][v] = COLUMN_W'(request_q[p*NUM_VCS+v].port >> LOCAL_W);
+        claim_drop[p][v] = record_q[p][v].allocated && record_q[p][v].strict
+            && !record_next[p][v].allocated;
       end
-      claimed_next[p] = claimed_next[p] | claim_now[p];
     end
   end
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_claim
-    hmk_tmr_reg #(
-        .WIDTH      (NUM_COLUMNS * NUM_VCS),
-        .RESET_VALUE('0)
+    hmk_buffer_claim #(
+        .NUM_COLUMNS(NUM_COLUMNS)
     ) u_claim (
-        .clk     (clk),
-        .rst_n   (rst_n),
-        .we      (1'b1),
-        .d       (claimed_next[p]),
-        .q       (claimed_q[p]),
-        .mismatch()
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .asking       (request_open[p] & request_strict[p]),
+        .asking_column(request_column[p]),
+        .empty        (buffer_empty[p]),
+        .grant        (claim_grant[p]),
+        .grant_column (claim_grant_column[p]),
+        .drop         (claim_drop[p]),
+        .drop_column  (column[p]),
+        .ready        (request_ready[p])
     );
   end
 

@@ -25,7 +25,9 @@ rtl/assert/hmk_vcalloc_chk.sv
 rtl/assert/hmk_vcalloc_bind.sv
 rtl/assert/hmk_outq_chk.sv
 rtl/assert/hmk_outq_bind.sv
+rtl/switch/hmk_buffer_claim.sv
 dv/unit/switch/hmk_switch_tb_pkg.sv
+dv/unit/switch/hmk_buffer_claim_tb.sv
 dv/unit/switch/hmk_vcalloc_tb.sv
 dv/unit/switch/hmk_vcalloc_large_tb.sv
 dv/unit/switch/hmk_switch_tb.sv
