@@ -16,6 +16,9 @@ module hmk_switch_large_chk #(
     input logic [NUM_PORTS-1:0] pop,
     input logic [NUM_PORTS-1:0][NUM_VCS-1:0] front_valid,
     input logic [NUM_PORTS-1:0][hmk_pkg::VC_W-1:0] pop_vc,
+    input logic [NUM_PORTS-1:0][NUM_VCS-1:0] is_end,
+    input logic [NUM_PORTS-1:0] release_valid,
+    input logic [NUM_PORTS-1:0][hmk_pkg::VC_W-1:0] release_vc,
     input logic [NUM_PORTS-1:0][NUM_VCS-1:0][SLOT_COUNT_W-1:0] target_slots,
     input logic [NUM_PORTS-1:0][COLUMNS-1:0][NUM_VCS-1:0][SLOT_COUNT_W-1:0] slots,
     input logic [REQUESTERS-1:0] allocated,
@@ -52,6 +55,94 @@ module hmk_switch_large_chk #(
                               && (va_next[allocated_port[r]][allocated_vc[r]] == REQUESTER_W'(r)))))
     else $error("hmk_switch_large_chk: requester %0d holds an output VC it neither owns nor follows",
                 r);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Owners backed by a packet
+  // ---------------------------------------------------------------------------
+
+  // Every owner and next owner of an output VC is a packet that still holds
+  // its allocation record, or one whose end flit has left the input and not
+  // yet released the VC. A next owner aborted in the release cycle of its
+  // owner must therefore never be promoted.
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] busy_q;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0][REQUESTER_W-1:0] owner_q;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] next_valid_q;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0][REQUESTER_W-1:0] next_q;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] released_q;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] owner_sent_q;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] next_sent_q;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] owner_carry;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] next_carry;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] owner_sent;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] next_sent;
+  logic past_q;
+
+  function automatic logic ends_now(input int unsigned requester, input int unsigned port,
+                                    input int unsigned vc);
+    int unsigned input_port;
+    input_port = requester / NUM_VCS;
+    return pop[input_port] && (pop_vc[input_port] == hmk_pkg::VC_W'(requester % NUM_VCS))
+        && is_end[input_port][requester%NUM_VCS] && allocated[requester]
+        && (allocated_port[requester] == hmk_pkg::PORT_W'(port))
+        && (allocated_vc[requester] == hmk_pkg::VC_W'(vc));
+  endfunction
+
+  function automatic logic backed(input int unsigned requester, input int unsigned port,
+                                  input int unsigned vc);
+    return allocated[requester] && (allocated_port[requester] == hmk_pkg::PORT_W'(port))
+        && (allocated_vc[requester] == hmk_pkg::VC_W'(vc));
+  endfunction
+
+  always_comb begin
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        if (released_q[o][v]) begin
+          owner_carry[o][v] = next_valid_q[o][v] && (va_owner[o][v] == next_q[o][v])
+              && next_sent_q[o][v];
+        end else if (busy_q[o][v] && (va_owner[o][v] == owner_q[o][v])) begin
+          owner_carry[o][v] = owner_sent_q[o][v];
+        end else begin
+          owner_carry[o][v] = next_valid_q[o][v] && (va_owner[o][v] == next_q[o][v])
+              && next_sent_q[o][v];
+        end
+        owner_carry[o][v] = owner_carry[o][v] && va_busy[o][v];
+        next_carry[o][v] = va_next_valid[o][v] && next_valid_q[o][v]
+            && (va_next[o][v] == next_q[o][v]) && next_sent_q[o][v];
+        owner_sent[o][v] = owner_carry[o][v] || (va_busy[o][v] && ends_now(va_owner[o][v], o, v));
+        next_sent[o][v] = next_carry[o][v]
+            || (va_next_valid[o][v] && ends_now(va_next[o][v], o, v));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    past_q       <= checking;
+    busy_q       <= va_busy;
+    owner_q      <= va_owner;
+    next_valid_q <= va_next_valid;
+    next_q       <= va_next;
+    owner_sent_q <= owner_sent;
+    next_sent_q  <= next_sent;
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        released_q[o][v] <= release_valid[o] && (release_vc[o] == hmk_pkg::VC_W'(v));
+      end
+    end
+  end
+
+  for (genvar o = 0; o < NUM_PORTS; o++) begin : g_owner
+    for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
+      assert property (@(posedge clk) disable iff (!checking || !past_q)
+          va_busy[o][v] |-> backed(va_owner[o][v], o, v) || owner_carry[o][v])
+      else $error("hmk_switch_large_chk: port %0d vc %0d owned by %0d with no packet behind it",
+                  o, v, va_owner[o][v]);
+
+      assert property (@(posedge clk) disable iff (!checking || !past_q)
+          va_next_valid[o][v] |-> backed(va_next[o][v], o, v) || next_carry[o][v])
+      else $error("hmk_switch_large_chk: port %0d vc %0d next owner %0d with no packet behind it",
+                  o, v, va_next[o][v]);
+    end
   end
 
   // ---------------------------------------------------------------------------

@@ -4,13 +4,15 @@
 // =============================================================================
 
 bind hmk_vcalloc hmk_vcalloc_chk #(
-    .REQUESTERS(REQUESTERS)
+    .REQUESTERS (REQUESTERS),
+    .ABORT_BY_VC(ABORT_BY_VC)
 ) u_chk (
     .clk          (clk),
     .rst_n        (rst_n),
     .request      (request),
     .vc_mask      (vc_mask),
     .abort        (abort),
+    .abort_vc     (abort_vc),
     .available    (available),
     .release_valid(release_valid),
     .release_vc   (release_vc),

@@ -5,6 +5,7 @@
 
 module hmk_vcalloc_chk #(
     parameter  int unsigned REQUESTERS  = hmk_pkg::NUM_PORTS * hmk_pkg::NUM_VCS,
+    parameter  bit          ABORT_BY_VC = 1'b0,
     localparam int unsigned REQUESTER_W = $clog2(REQUESTERS)
 ) (
     input logic                                              clk,
@@ -12,6 +13,7 @@ module hmk_vcalloc_chk #(
     input logic [      REQUESTERS-1:0]                       request,
     input logic [      REQUESTERS-1:0][hmk_pkg::NUM_VCS-1:0] vc_mask,
     input logic [      REQUESTERS-1:0]                       abort,
+    input logic [      REQUESTERS-1:0][   hmk_pkg::VC_W-1:0] abort_vc,
     input logic [hmk_pkg::NUM_VCS-1:0]                       available,
     input logic                                              release_valid,
     input logic [   hmk_pkg::VC_W-1:0]                       release_vc,
@@ -87,6 +89,10 @@ module hmk_vcalloc_chk #(
     end
   end
 
+  function automatic logic aborted_at(input int unsigned requester, input int unsigned vc);
+    return abort[requester] && (!ABORT_BY_VC || (abort_vc[requester] == VC_W'(vc)));
+  endfunction
+
   // Previous cycle
   logic [NUM_VCS-1:0][ REQUESTERS-1:0] granted_q;
   logic [NUM_VCS-1:0]                  busy_q;
@@ -95,6 +101,7 @@ module hmk_vcalloc_chk #(
   logic [NUM_VCS-1:0][REQUESTER_W-1:0] next_owner_q;
   logic [NUM_VCS-1:0]                  kept_q;
   logic [NUM_VCS-1:0]                  handed_q;
+  logic [NUM_VCS-1:0]                  dropped_q;
   logic                                past_q;
 
   always_ff @(posedge clk) begin
@@ -105,9 +112,12 @@ module hmk_vcalloc_chk #(
     next_valid_q <= next_valid;
     next_owner_q <= next_owner;
     for (int v = 0; v < NUM_VCS; v++) begin
-      kept_q[v] <= busy[v] && !(release_valid && release_vc == VC_W'(v)) && !abort[owner[v]];
+      kept_q[v] <= busy[v] && !(release_valid && release_vc == VC_W'(v))
+          && !aborted_at(owner[v], v);
       handed_q[v] <= busy[v] && release_valid && release_vc == VC_W'(v) && next_valid[v]
-          && !abort[next_owner[v]];
+          && !aborted_at(next_owner[v], v);
+      dropped_q[v] <= busy[v] && release_valid && release_vc == VC_W'(v) && next_valid[v]
+          && aborted_at(next_owner[v], v);
     end
   end
 
@@ -121,10 +131,14 @@ module hmk_vcalloc_chk #(
         next_valid[v] |-> busy[v] && next_owner[v] != owner[v])
     else $error("hmk_vcalloc: VC %0d next owner without a different owner", v);
 
-    for (genvar w = v + 1; w < NUM_VCS; w++) begin : g_other
-      one_vc_each :
-      assert property (@(posedge clk) disable iff (!checking) (held[v] & held[w]) == '0)
-      else $error("hmk_vcalloc: a requester holds VC %0d and VC %0d", v, w);
+    // Where aborts name their VC, an input VC may hold one VC per packet,
+    // and the switch checker ties each holder to its packet instead
+    if (!ABORT_BY_VC) begin : g_single_holder
+      for (genvar w = v + 1; w < NUM_VCS; w++) begin : g_other
+        one_vc_each :
+        assert property (@(posedge clk) disable iff (!checking) (held[v] & held[w]) == '0)
+        else $error("hmk_vcalloc: a requester holds VC %0d and VC %0d", v, w);
+      end
     end
 
     owner_kept :
@@ -136,6 +150,12 @@ module hmk_vcalloc_chk #(
     assert property (@(posedge clk) disable iff (!checking || !past_q)
         handed_q[v] |-> busy[v] && owner[v] == next_owner_q[v])
     else $error("hmk_vcalloc: VC %0d not handed to its next owner", v);
+
+    // The abort wins over the promotion
+    aborted_next_not_promoted :
+    assert property (@(posedge clk) disable iff (!checking || !past_q)
+        dropped_q[v] |-> !(busy[v] && owner[v] == next_owner_q[v]))
+    else $error("hmk_vcalloc: VC %0d promoted a next owner aborted in the release cycle", v);
 
     owner_from_grant :
     assert property (@(posedge clk) disable iff (!checking || !past_q)

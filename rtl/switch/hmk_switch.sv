@@ -136,6 +136,7 @@ module hmk_switch (
         .request      (va_request[o]),
         .vc_mask      (request_mask),
         .abort        (request_abort),
+        .abort_vc     ('0),
         .available    (available[o]),
         .live         (cfg.port_live[o]),
         .release_valid(release_valid[o]),

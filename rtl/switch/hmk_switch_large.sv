@@ -98,7 +98,8 @@ module hmk_switch_large
   logic [NUM_PORTS-1:0][NUM_VCS-1:0][PORT_W-1:0] va_next_port;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] grant_credit;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] banked;
-  logic [REQUESTERS-1:0] allocation_abort;
+  logic [NUM_PORTS-1:0][REQUESTERS-1:0] allocation_abort;
+  logic [REQUESTERS-1:0][VC_W-1:0] allocation_vc;
   logic [REQUESTERS-1:0] va_grant;
   logic [REQUESTERS-1:0][VC_W-1:0] va_grant_vc;
 
@@ -253,7 +254,11 @@ module hmk_switch_large
         request_d[p*NUM_VCS+v].rewrite = route_rewrite[p][v];
         request_mask[p*NUM_VCS+v] = request_q[p*NUM_VCS+v].vc_mask;
         request_abort[p*NUM_VCS+v] = front_abort[p][v];
-        allocation_abort[p*NUM_VCS+v] = front_abort[p][v] && record_q[p][v].allocated;
+        allocation_vc[p*NUM_VCS+v] = record_q[p][v].vc;
+        for (int o = 0; o < NUM_PORTS; o++) begin
+          allocation_abort[o][p*NUM_VCS+v] = front_abort[p][v] && record_q[p][v].allocated
+              && (record_q[p][v].port == PORT_W'(o));
+        end
       end
     end
   end
@@ -289,19 +294,23 @@ module hmk_switch_large
     assign grant_credit[o] = available[o] | banked[o];
 
     // The abort of an input VC reaches the allocator only while that VC holds
-    // an allocation. A packet whose head has left is never aborted, so an
-    // abort after its record cleared belongs to the packet behind it and must
-    // not release or empty the slot of the one still in the crossbar.
+    // an allocation there, and it names the VC of the allocation. A packet
+    // whose head has left is never aborted, so an abort after its record
+    // cleared belongs to the packet behind it, which may hold a VC of
+    // another port or another VC of this one, and it must not release or
+    // empty the slot of the packet still in the crossbar.
     hmk_vcalloc #(
-        .PORT      (o),
-        .NUM_INPUTS(NUM_PORTS),
-        .NEXT_OWNER(1'b1)
+        .PORT       (o),
+        .NUM_INPUTS (NUM_PORTS),
+        .NEXT_OWNER (1'b1),
+        .ABORT_BY_VC(1'b1)
     ) u_vcalloc (
         .clk          (clk),
         .rst_n        (rst_n),
         .request      (va_request[o]),
         .vc_mask      (request_mask),
-        .abort        (allocation_abort),
+        .abort        (allocation_abort[o]),
+        .abort_vc     (allocation_vc),
         .available    (grant_credit[o]),
         .live         (cfg.port_live[o]),
         .release_valid(release_valid[o]),

@@ -7,6 +7,7 @@ module hmk_vcalloc #(
     parameter  int unsigned PORT        = 0,
     parameter  int unsigned NUM_INPUTS  = hmk_pkg::NUM_PORTS,
     parameter  bit          NEXT_OWNER  = 1'b1,
+    parameter  bit          ABORT_BY_VC = 1'b0,
     localparam int unsigned REQUESTERS  = NUM_INPUTS * hmk_pkg::NUM_VCS,
     localparam int unsigned REQUESTER_W = $clog2(REQUESTERS)
 ) (
@@ -15,6 +16,7 @@ module hmk_vcalloc #(
     input  logic [      REQUESTERS-1:0]                       request,
     input  logic [      REQUESTERS-1:0][hmk_pkg::NUM_VCS-1:0] vc_mask,
     input  logic [      REQUESTERS-1:0]                       abort,
+    input  logic [      REQUESTERS-1:0][   hmk_pkg::VC_W-1:0] abort_vc,
     input  logic [hmk_pkg::NUM_VCS-1:0]                       available,
     input  logic                                              live,
     input  logic                                              release_valid,
@@ -108,6 +110,8 @@ module hmk_vcalloc #(
   logic       [REQUESTERS-1:0]                 picked_lower;
   logic       [   NUM_VCS-1:0]                 released;
   logic       [   NUM_VCS-1:0]                 next_aborted;
+  logic       [   NUM_VCS-1:0][REQUESTERS-1:0] owner_hot;
+  logic       [   NUM_VCS-1:0][REQUESTERS-1:0] abort_here;
 
   // ---------------------------------------------------------------------------
   // Candidates per output VC
@@ -120,6 +124,14 @@ module hmk_vcalloc #(
   assign free       = grantable_q.free & available & {NUM_VCS{rst_n}};
   assign queue_open = grantable_q.open & {NUM_VCS{rst_n}};
 
+  // A requester never follows itself. In the large build an input VC can
+  // still own a VC with the tail of one packet while its next head asks.
+  always_comb begin
+    for (int o = 0; o < NUM_VCS; o++) begin
+      owner_hot[o] = REQUESTERS'(1) << state_q.owner[o];
+    end
+  end
+
   always_comb begin
     for (int r = 0; r < REQUESTERS; r++) begin
       single[r] = (vc_mask[r] == NUM_VCS'(1) << VC_CONTROL)
@@ -127,7 +139,7 @@ module hmk_vcalloc #(
       eligible[r] = 1'b0;
       for (int o = 0; o < NUM_VCS; o++) begin
         candidate[o][r] = request[r] && !abort[r] && vc_mask[r][o]
-            && (free[o] || (queue_open[o] && single[r]));
+            && (free[o] || (queue_open[o] && single[r] && !owner_hot[o][r]));
         eligible[r] |= request[r] && !abort[r] && vc_mask[r][o] && free[o];
       end
     end
@@ -228,12 +240,17 @@ module hmk_vcalloc #(
 
   // A tail, single or error end mark that wins the output stage releases its
   // VC at once, and the next owner takes it over. An abort releases a VC
-  // whose head never left, or empties the next-owner slot.
+  // whose head never left, or empties the next-owner slot, and it wins over
+  // a release in the same cycle. Where an input VC can hold two VCs of the
+  // port, one per packet, the abort names the VC of its own packet.
   always_comb begin
     for (int o = 0; o < NUM_VCS; o++) begin
+      for (int r = 0; r < REQUESTERS; r++) begin
+        abort_here[o][r] = abort[r] && (!ABORT_BY_VC || (abort_vc[r] == VC_W'(o)));
+      end
       released[o] = (release_valid && (release_vc == VC_W'(o)))
-          || (state_q.busy[o] && abort[state_q.owner[o]]);
-      next_aborted[o] = state_q.next_valid[o] && abort[state_q.next_owner[o]];
+          || (state_q.busy[o] && abort_here[o][state_q.owner[o]]);
+      next_aborted[o] = state_q.next_valid[o] && abort_here[o][state_q.next_owner[o]];
     end
   end
 

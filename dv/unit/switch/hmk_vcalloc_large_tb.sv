@@ -6,7 +6,8 @@
 module hmk_vcalloc_large_tb;
 
   hmk_vcalloc_tb #(
-      .NUM_INPUTS(32)
+      .NUM_INPUTS (32),
+      .ABORT_BY_VC(1'b1)
   ) u_test ();
 
 endmodule

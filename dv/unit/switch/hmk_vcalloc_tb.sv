@@ -4,7 +4,8 @@
 // =============================================================================
 
 module hmk_vcalloc_tb #(
-    parameter int unsigned NUM_INPUTS = hmk_pkg::NUM_PORTS
+    parameter int unsigned NUM_INPUTS  = hmk_pkg::NUM_PORTS,
+    parameter bit          ABORT_BY_VC = 1'b0
 );
   import hmk_pkg::*;
 
@@ -27,6 +28,7 @@ module hmk_vcalloc_tb #(
   logic [REQUESTERS-1:0]                  request;
   logic [REQUESTERS-1:0][    NUM_VCS-1:0] vc_mask;
   logic [REQUESTERS-1:0]                  abort;
+  logic [REQUESTERS-1:0][       VC_W-1:0] abort_vc;
   logic [   NUM_VCS-1:0]                  available;
   logic                                   live;
   logic                                   release_valid;
@@ -46,14 +48,16 @@ module hmk_vcalloc_tb #(
   logic                                   live_seen;
 
   hmk_vcalloc #(
-      .PORT      (PORT),
-      .NUM_INPUTS(NUM_INPUTS)
+      .PORT       (PORT),
+      .NUM_INPUTS (NUM_INPUTS),
+      .ABORT_BY_VC(ABORT_BY_VC)
   ) dut (
       .clk          (clk),
       .rst_n        (rst_n),
       .request      (request),
       .vc_mask      (vc_mask),
       .abort        (abort),
+      .abort_vc     (abort_vc),
       .available    (available),
       .live         (live),
       .release_valid(release_valid),
@@ -82,6 +86,8 @@ module hmk_vcalloc_tb #(
   int                        model_next_owner[   NUM_VCS];
   int unsigned               handoffs;
   int unsigned               release_grants;
+  int unsigned               release_aborts;
+  int unsigned               release_abort_percent;
   int unsigned               errors;
   int unsigned               grants;
   int unsigned               max_wait;
@@ -120,6 +126,7 @@ module hmk_vcalloc_tb #(
       end
       request[r] = (phase[r] == ASKING);
       abort[r]   = (phase[r] != IDLE) && ($urandom_range(0, 999) < 5);
+      abort_vc[r] = VC_W'(held_vc[r]);
       if (phase[r] == HOLDING && !abort[r]) holders.push_back(r);
     end
     for (int o = 0; o < NUM_VCS; o++) available[o] = ($urandom_range(0, 99) < 85);
@@ -132,6 +139,8 @@ module hmk_vcalloc_tb #(
       pick          = holders[$urandom_range(0, holders.size()-1)];
       release_valid = 1'b1;
       release_vc    = VC_W'(held_vc[pick]);
+      if (model_next[held_vc[pick]] && $urandom_range(0, 99) < release_abort_percent)
+        abort[model_next_owner[held_vc[pick]]] = 1'b1;
     end
   endtask
 
@@ -209,6 +218,7 @@ module hmk_vcalloc_tb #(
     for (int o = 0; o < NUM_VCS; o++) begin
       bit next_gone;
       next_gone = model_next[o] && abort[model_next_owner[o]];
+      if (released[o] && next_gone) release_aborts++;
       if (released[o]) begin
         if (model_busy[o] && phase[model_owner[o]] == HOLDING) phase[model_owner[o]] = IDLE;
         model_busy[o] = model_next[o] && !next_gone;
@@ -258,6 +268,7 @@ module hmk_vcalloc_tb #(
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("release_abort=%d", release_abort_percent)) release_abort_percent = 0;
     void'($urandom(seed));
     errors         = 0;
     grants         = 0;
@@ -266,16 +277,19 @@ module hmk_vcalloc_tb #(
     model_next     = '0;
     handoffs       = 0;
     release_grants = 0;
+    release_aborts = 0;
     live           = 1'b1;
     request        = '0;
     vc_mask        = '0;
     abort          = '0;
+    abort_vc       = '0;
     available      = '0;
     release_valid  = 1'b0;
     release_vc     = '0;
     for (int r = 0; r < REQUESTERS; r++) begin
-      phase[r]  = IDLE;
-      waited[r] = 0;
+      phase[r]   = IDLE;
+      waited[r]  = 0;
+      held_vc[r] = 0;
     end
     rst_n = 1'b0;
     live_seen = 1'b0;
@@ -297,6 +311,10 @@ module hmk_vcalloc_tb #(
     // A slot granted in the cycle its VC is released must own the VC at once
     if (release_grants == 0) fail("no slot grant in a release cycle seen");
     $display("vcalloc: %0d slot grants in a release cycle", release_grants);
+    // The next owner aborted in the release cycle of its owner is not promoted
+    $display("vcalloc: %0d releases with the next owner aborted", release_aborts);
+    if (release_abort_percent != 0 && release_aborts < 20)
+      fail("fewer than 20 releases with the next owner aborted");
     if (errors == 0) begin
       $display("TEST PASSED vcalloc_random");
       $finish;
