@@ -16,6 +16,10 @@ interface hmk_front_if;
   logic                                  pop;
   logic       [   VC_W-1:0]              pop_vc;
 
+  // The packet at the front holds its output VC, so pops are near. Only the
+  // large-build switch drives it high.
+  logic       [NUM_VCS-1:0]              granted;
+
   // Route drops the packet whose head is at the front
   logic                                  discard;
   logic       [   VC_W-1:0]              discard_vc;
@@ -32,6 +36,7 @@ interface hmk_front_if;
       output abort,
       input pop,
       input pop_vc,
+      input granted,
       input discard,
       input discard_vc
   );
@@ -42,7 +47,8 @@ interface hmk_front_if;
       input index,
       input abort,
       output pop,
-      output pop_vc
+      output pop_vc,
+      output granted
   );
   modport route_side(
       input valid,
@@ -61,6 +67,7 @@ interface hmk_front_if;
       input abort,
       input pop,
       input pop_vc,
+      input granted,
       input discard,
       input discard_vc
   );

@@ -263,7 +263,9 @@ module hmk_inbuf #(
   // RAM output. That pointer is used before its syndrome is known, and the
   // read is squashed a cycle later when the syndrome is not zero. Reads that
   // need a pop to find room are speculative and are dropped on landing when
-  // staging is still full.
+  // staging is still full. A rejected landing stops them until the front
+  // moves, except while the front packet holds its output VC, because its
+  // first pop would otherwise find no third flit on the way.
   logic [NUM_VCS-1:0] eligible;
   logic [NUM_VCS-1:0] choose;
   logic [   VC_W-1:0] read_vc;
@@ -279,7 +281,8 @@ module hmk_inbuf #(
       end else begin
         eligible[v] = (fetchable[v] != '0) && !front_mark[v];
       end
-      eligible[v] = eligible[v] && !clear && ((need[v] <= 2'd1) || !stalled[v]);
+      eligible[v] = eligible[v] && !clear
+          && ((need[v] <= 2'd1) || !stalled[v] || front.granted[v]);
     end
   end
 

@@ -83,6 +83,7 @@ module hmk_switch (
     assign front_abort[p]      = front[p].abort;
     assign front[p].pop        = pop[p];
     assign front[p].pop_vc     = pop_vc[p];
+    assign front[p].granted    = '0;
 
     assign route_valid[p]      = route[p].valid;
     assign route_port[p]       = route[p].port;

@@ -125,6 +125,7 @@ module hmk_switch_large
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] input_pick;
   logic [NUM_PORTS-1:0] pop;
   logic [NUM_PORTS-1:0][VC_W-1:0] pop_vc;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] granted;
 
   sideband_t [NUM_PORTS-1:0] launch_d;
   sideband_t [NUM_PORTS-1:0] launch_q;
@@ -177,6 +178,7 @@ module hmk_switch_large
     assign front_abort[p]         = front[p].abort;
     assign front[p].pop           = pop[p];
     assign front[p].pop_vc        = pop_vc[p];
+    assign front[p].granted       = granted[p];
 
     assign route_valid[p]         = route[p].valid;
     assign route_port[p]          = route[p].port;
@@ -238,6 +240,14 @@ module hmk_switch_large
         for (int b = 0; b < NUM_VCS; b++) begin
           buffer_empty[p][c][b] = slots_q[p][c][b] == SLOT_COUNT_W'(BUFFER_DEPTH);
         end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        granted[p][v] = record_q[p][v].allocated;
       end
     end
   end

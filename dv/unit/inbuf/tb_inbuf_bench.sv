@@ -364,6 +364,7 @@ module tb_inbuf_bench
   bit                  send_enable = 1'b0;
   bit                  pop_enable = 1'b0;
   bit                  pipelined_pop = 1'b0;
+  logic  [NUM_VCS-1:0] granted_mask = '0;
   logic  [NUM_VCS-1:0] send_mask = '1;
   logic  [NUM_VCS-1:0] pop_mask = '1;
   int                  pop_hold = 0;
@@ -447,6 +448,7 @@ module tb_inbuf_bench
     in_if.flit           = '0;
     front_if.pop         = 1'b0;
     front_if.pop_vc      = '0;
+    front_if.granted     = granted_mask;
     front_if.discard     = 1'b0;
     front_if.discard_vc  = '0;
     timeout_if.truncate  = truncate_now;

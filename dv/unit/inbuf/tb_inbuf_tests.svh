@@ -184,6 +184,47 @@ task automatic test_stream();
       count, rate, lost);
 endtask
 
+// A VC whose front packet holds its output VC, as the large build signals,
+// keeps reading while its staging is full, so a switch that pops whenever the
+// front is valid streams from the first pop with no cycle lost
+task automatic test_granted_stream();
+  longint first;
+  longint start_pops;
+  longint lost;
+  pop_enable  = 1'b0;
+  send_enable = 1'b1;
+  send_rate   = 100;
+  send_mask   = 4'b0100;
+  min_length  = 8;
+  max_length  = 32;
+  while (charged[2] < LIMIT - 16) begin
+    step();
+  end
+  send_enable = 1'b0;
+  wait_cycles(20);
+
+  granted_mask  = 4'b0100;
+  pop_mask      = 4'b0100;
+  pop_rate      = 100;
+  pipelined_pop = 1'b0;
+  pop_enable    = 1'b1;
+  start_pops    = popped;
+  while (popped == start_pops) begin
+    step();
+  end
+  first = cycle - 1;
+  while (queue_model[2].size() > 0) begin
+    step();
+  end
+  lost = (cycle - first) - (popped - start_pops);
+  require(lost == 0, $sformatf("granted VC lost %0d cycles in a stream of %0d flits", lost,
+                               popped - start_pops));
+  granted_mask = '0;
+  drain(5000);
+  check_events(1'b1);
+  $display("FIGURE inbuf granted stream: %0d flits, %0d cycles lost", popped - start_pops, lost);
+endtask
+
 // -----------------------------------------------------------------------------
 // Route discard
 // -----------------------------------------------------------------------------
@@ -623,6 +664,7 @@ task automatic run_test();
     "inbuf_fill":          test_fill();
     "inbuf_bypass":        test_bypass();
     "inbuf_stream":        test_stream();
+    "inbuf_granted_stream": test_granted_stream();
     "inbuf_discard":       test_discard();
     "inbuf_ecc_single":    test_ecc(1'b0);
     "inbuf_ecc_double":    test_ecc(1'b1);
