@@ -549,7 +549,9 @@ the VC at once if it gets the slot while the end flit wins, which keeps the
 handoff after a single-flit packet free of idle cycles. Adaptive
 heads (VC2 and VC3) are granted only a free VC, so that they can still fall to
 the escape VC while they wait. An abort of the owner passes the VC to the next
-owner, and an abort of the next owner empties the slot.
+owner, and an abort of the next owner empties the slot. When the owner's end
+flit releases the VC in the cycle its next owner is aborted, the abort wins
+and the VC becomes free.
 
 Within one output, every output VC arbitrates its candidates by round robin in
 parallel, and a requester that wins two VCs keeps the lower one. A free VC is
@@ -660,6 +662,11 @@ The input buffer aborts a packet only before its head has left, so once the
 record has cleared at the last flit, an abort on the same input VC belongs to
 the packet behind. It is not passed to the allocator then, because the packet
 that left may still own or follow an output VC with flits in a subswitch.
+For the same reason an input VC can hold two output VCs at once, one for the
+packet whose tail has left and one for the packet behind it. The abort
+therefore reaches only the allocator of the port in the record and names the
+VC in the record, and a requester is never given the next-owner slot of a VC
+it owns.
 
 The input stage of each port picks one of its VCs per cycle, VC0 first and
 then the oldest packet. A VC may send when its staging head is valid, it holds
@@ -707,8 +714,12 @@ buffer of its input VC. A head that asks for VC0 or VC1, including a bulk head
 that falls to the escape VC, does so only when that buffer is empty, with all
 4 credits back, and when no other packet of its input port has claimed it. The claim is taken at the VC grant and dropped when
 the last flit of the packet leaves the input or the packet is aborted. Only
-one claim per buffer and port is requested in a cycle, lowest VC first, so
-two allocators cannot grant the same buffer at once. A control or escape
+one claim per buffer and port is requested in a cycle, so two allocators
+cannot grant the same buffer at once. The search for that request starts at
+a rotating input VC, which moves past the first escape claim granted. A head
+that fell to VC1 from VC2 or VC3 is thus not passed for ever by a stream of
+VC1 packets of its own input. Only heads that ask for an output VC in that
+cycle take part. A control or escape
 packet thus never holds an output VC while it waits behind another packet in
 a subswitch, and an escape packet never waits behind an adaptive one. Adaptive
 packets may hold an output VC while they wait behind an earlier packet of
@@ -849,8 +860,12 @@ t+4     The head of B wins the column stage
 
 The output VC therefore carries no flit in one cycle per handoff, against
 five cycles when the VC is freed before it is granted again. Other VCs of the
-output can use that cycle. Credits that an idle VC keeps at the assigner stay
-counted as spent in the mirror, at most 8 for each VC.
+output can use that cycle.
+
+A VC that serves no packet gives its banked credits back to hmk_outq, one per
+cycle on the give_back port, and hmk_outq retires and refunds each of them.
+Without this, pool credits banked at an idle VC0 would stay out of reach of
+the other VCs of the port, and a stalled port would not fill.
 
 The cases that failed an earlier version of the handoff go through the rules
 as follows.
@@ -884,13 +899,14 @@ Signal             Dir   Width                  Function
 ================== ===== ====================== =============================================
 launch_valid       in    [32]                   A flit is on the row bus of input port p
 launch_word        in    [32] xbar_word_t       Crossbar codeword
-launch_in_vc       in    [32][2]                Input VC, which selects the buffer
+launch_in_vc       in    [32][2]                Subswitch buffer: 0 for a packet on VC0,
+                                                1 for a packet given VC1, else the input VC
 launch_port        in    [32][5]                Output port
 launch_out_vc      in    [32][2]                Output VC
 launch_start       in    [32]                   Head or single flit
 launch_end         in    [32]                   Tail, single flit or error end mark
 launch_error       in    [32]                   Error end mark
-slot_free          out   [32][4][4]             One slot of buffer (column, input VC) of
+slot_free          out   [32][4][4]             One slot of buffer (column, buffer) of
                                                 input port p was freed
 available          in    [32][4]                hmk_outq has a credit for VC v of port o
 dead               in    [32]                   Output port o is dead
@@ -898,6 +914,8 @@ room               in    [32][2]                hmk_outq can take a flit in its 
                                                 or bulk FIFO [1]
 spend, spend_vc    out   [32], [32][2]          A credit of that VC is drawn from hmk_outq
 banked             out   [32][4]                The assigner holds a returned credit of that VC
+give_back          out   [32]                   A drawn credit is given back unused
+give_back_vc       out   [32][2]                VC of the credit given back
 vc_busy            in    [32][4]                Output VC v of port o is allocated
 vc_owner           in    [32][4][5]             Input port that owns it
 vc_next_valid      in    [32][4]                It has a next owner

@@ -477,8 +477,8 @@ The link-group close and open rule with its dropping output and receiver hold,
 the replay-window counting rule, the voted reset synchronizers, the
 waiting-head term of adaptive selection and the next-owner handoff of the
 large build were reviewed after their RTL, from the requirements and the
-documents only. The faults below were shown against the documents and are
-not fixed in this release (doc/known_issues.rst K28). The cases worked that
+documents only. The faults below were shown against the documents. Those
+still open are listed in doc/known_issues.rst (K28). The cases worked that
 did not fail were a re-enable and a death in one cycle, copies taken again
 at a second close, a port live again while the peer still holds old packets,
 drop counts from many ports, a receiver hold across a port restart, a peer
@@ -531,17 +531,24 @@ port wanting buffer 1.
 |      | counted loss makes every later update    |          |                                  |                |                            |
 |      | time out.                                |          |                                  |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| X6   | The owner tail releases an output VC in  | Medium   | The abort wins, and every        | Open           | None                       |
-|      | the cycle its next owner is aborted. If  |          | promoted owner must hold an      |                |                            |
-|      | the promotion wins, the next owner owns  |          | allocated record (assertion).    |                |                            |
-|      | the VC with a cleared record and no tail |          |                                  |                |                            |
-|      | ever comes.                              |          |                                  |                |                            |
+| X6   | The owner tail releases an output VC in  | Medium   | The abort wins, and every        | Built          | vcalloc_release_abort      |
+|      | the cycle its next owner is aborted. If  |          | promoted owner must hold an      |                | (1,819 such cycles, fails  |
+|      | the promotion wins, the next owner owns  |          | allocated record (assertion).    |                | on a copy in which the     |
+|      | the VC with a cleared record and no tail |          | The RTL already let the abort    |                | promotion wins), VC        |
+|      | ever comes.                              |          | win. The text now says so, and   |                | allocator and large switch |
+|      |                                          |          | the checkers assert it. The      |                | checkers                   |
+|      |                                          |          | large build also passes an abort |                |                            |
+|      |                                          |          | only to the allocator of the     |                |                            |
+|      |                                          |          | record's port and only for the   |                |                            |
+|      |                                          |          | record's VC, and never gives a   |                |                            |
+|      |                                          |          | requester the next-owner slot of |                |                            |
+|      |                                          |          | a VC it owns.                    |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| X7   | An escape head that fell from VC2 or VC3 | Medium   | Rotate the claim priority among  | Open           | None                       |
-|      | asks for subswitch buffer 1 behind a     |          | the input VCs.                   |                |                            |
-|      | stream of VC1 arrivals of its own input, |          |                                  |                |                            |
-|      | which win the lowest-VC-first claim      |          |                                  |                |                            |
-|      | every time, so it waits until its packet |          |                                  |                |                            |
+| X7   | An escape head that fell from VC2 or VC3 | Medium   | Rotate the claim priority among  | Built          | claim_rotate (fails on the |
+|      | asks for subswitch buffer 1 behind a     |          | the input VCs. Built in          |                | lowest-VC-first order),    |
+|      | stream of VC1 arrivals of its own input, |          | hmk_buffer_claim, and only heads |                | claim_random               |
+|      | which win the lowest-VC-first claim      |          | that ask for an output VC take   |                |                            |
+|      | every time, so it waits until its packet |          | part.                            |                |                            |
 |      | timeout.                                 |          |                                  |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
 | X8   | A packet that the sender cut itself,     | Low      | Uncount a packet whose error end | Open           | None                       |
@@ -555,7 +562,7 @@ port wanting buffer 1.
 |      | of its new members only, so VC0 can move |          | old and new member are zero.     |                |                            |
 |      | before the old link drains.              |          |                                  |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| X10  | The crossbar port table names the        | Low      | Name the fields by buffer.       | Open           | Text                       |
+| X10  | The crossbar port table names the        | Low      | Name the fields by buffer.       | Text fixed     | Text                       |
 |      | subswitch buffer by input VC, while an   |          |                                  |                |                            |
 |      | escapee from VC2 or VC3 uses buffer 1.   |          |                                  |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
