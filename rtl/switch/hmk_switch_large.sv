@@ -126,7 +126,6 @@ module hmk_switch_large
   logic [NUM_PORTS-1:0] pop;
   logic [NUM_PORTS-1:0][VC_W-1:0] pop_vc;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] granted;
-  logic [NUM_PORTS-1:0] adaptive_full;
 
   sideband_t [NUM_PORTS-1:0] launch_d;
   sideband_t [NUM_PORTS-1:0] launch_q;
@@ -245,22 +244,11 @@ module hmk_switch_large
     end
   end
 
-  // An input feeds one flit per cycle and serves its oldest packet first, so
-  // a third bulk packet allocated there would hold an output VC idle for the
-  // length of the first. Adaptive heads therefore ask only while fewer than
-  // two bulk packets of the input hold a record. Control and escape heads
-  // are never held back, so the escape network keeps its progress.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      logic [1:0] bulk_count;
-      bulk_count = '0;
       for (int v = 0; v < NUM_VCS; v++) begin
         granted[p][v] = record_q[p][v].allocated;
-        if (record_q[p][v].allocated && (v != VC_CONTROL)) begin
-          bulk_count = bulk_count + 2'd1;
-        end
       end
-      adaptive_full[p] = bulk_count >= 2'd2;
     end
   end
 
@@ -270,7 +258,7 @@ module hmk_switch_large
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
         request_d[p*NUM_VCS+v].valid = request_open[p][v]
-            && (request_strict[p][v] ? request_ready[p][v] : !adaptive_full[p]);
+            && (!request_strict[p][v] || request_ready[p][v]);
         request_d[p*NUM_VCS+v].port = route_port[p][v];
         request_d[p*NUM_VCS+v].vc_mask = route_mask[p][v];
         request_d[p*NUM_VCS+v].rewrite = route_rewrite[p][v];
