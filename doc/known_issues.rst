@@ -20,27 +20,42 @@ without failing.
 +------+----------------------------------------------+--------------------------------------------------+
 | No.  | Item                                         | Reason or state                                  |
 +======+==============================================+==================================================+
-| K1   | Large build not offered                      | The hierarchical crossbar is built and passes    |
-|      |                                              | its unit tests (xbar_hier_*), the next-owner     |
-|      |                                              | handoff included. make large last ran before the |
-|      |                                              | handoff change: large_latency (14 cycles, limit  |
-|      |                                              | 14) and large_hotspot (output utilization 0.582) |
-|      |                                              | passed, large_vc0_load (worst VC0 tail 65        |
-|      |                                              | cycles, limit 60), large_uniform, large_stream,  |
-|      |                                              | large_pool_credits and large_escape_hold failed  |
-|      |                                              | (K16, K24), and large_vc0_past_bulk gave no      |
-|      |                                              | verdict. The 32-port top-level tests have not    |
-|      |                                              | run on the handoff, so the README does not offer |
-|      |                                              | the large build.                                 |
+| K1   | Large build not offered                      | make large ran on this branch with the give-back |
+|      |                                              | of banked credits, the rotating buffer claims    |
+|      |                                              | and the VC allocation aborts by port and VC.     |
+|      |                                              | large_latency (worst 14 cycles, limit 14),       |
+|      |                                              | large_vc0_load (worst VC0 tail 47 cycles, limit  |
+|      |                                              | 60), large_hotspot, large_pool_credits (512 of   |
+|      |                                              | 512 flits) and large_escape_hold (86 cycles)     |
+|      |                                              | pass. large_uniform and large_stream miss their  |
+|      |                                              | targets (K16), and large_vc0_past_bulk gave no   |
+|      |                                              | verdict within its 1,800 s limit on the loaded   |
+|      |                                              | host. On main the three tests under bulk load    |
+|      |                                              | stopped on the VC allocator checker, which did   |
+|      |                                              | not let an input VC hold two output VCs. The     |
+|      |                                              | large build allows that, one VC per packet, but  |
+|      |                                              | an abort then released every VC the input VC     |
+|      |                                              | held, and an input VC could follow itself as     |
+|      |                                              | next owner. Both are fixed, and the checkers now |
+|      |                                              | tie each owner to its packet. main, run past the |
+|      |                                              | checker, lost one packet of large_vc0_load, and  |
+|      |                                              | this branch lost none. The input-buffer change   |
+|      |                                              | of K16 was tested at unit level only. The README |
+|      |                                              | therefore does not offer the large build yet.    |
 +------+----------------------------------------------+--------------------------------------------------+
-| K2   | Large-build subswitch output stage misses    | The grant is now registered and the flit         |
-|      | 600 MHz                                      | selected one cycle later (review C8). make synth |
+| K2   | Large-build subswitch output stage misses    | The grant is registered and the flit selected    |
+|      | 600 MHz                                      | one cycle later (review C8). make synth          |
 |      |                                              | UNIT=hmk_subswitch LARGE=1 gives -117.4 ps at    |
 |      |                                              | the slow corner without placement, against -308  |
 |      |                                              | ps before. The worst paths run from the credit   |
 |      |                                              | assignment input into the voted credit holders.  |
 |      |                                              | This was the second attempt, so the miss is      |
-|      |                                              | listed with its best figure. hmk_switch_large    |
+|      |                                              | listed with its best figure. The units changed   |
+|      |                                              | since meet the clock before placement:           |
+|      |                                              | hmk_credit_assign with the give-back at +317.9   |
+|      |                                              | ps (make synth UNIT=hmk_credit_assign LARGE=1)   |
+|      |                                              | and hmk_buffer_claim at +390.2 ps (make synth    |
+|      |                                              | UNIT=hmk_buffer_claim LARGE=1). hmk_switch_large |
 |      |                                              | and the whole hmk_xbar_hier were not             |
 |      |                                              | synthesized.                                     |
 +------+----------------------------------------------+--------------------------------------------------+
@@ -166,17 +181,33 @@ without failing.
 |      |                                              | input-buffer change that removes it is not       |
 |      |                                              | built.                                           |
 +------+----------------------------------------------+--------------------------------------------------+
-| K16  | Large-build uniform throughput and streaming | The next-owner handoff is built (review C5, V2   |
-|      |                                              | to V4) and leaves at most one idle cycle per     |
-|      |                                              | handoff at unit level (xbar_hier_handoff).       |
-|      |                                              | Before it, large_uniform reached a mean of 0.708 |
-|      |                                              | and a lowest output of 0.587 of link rate        |
-|      |                                              | against 0.80 (review C4), and large_stream 0.969 |
-|      |                                              | flit per cycle within 32-flit packets against    |
-|      |                                              | one flit per cycle, while the crossbar alone     |
-|      |                                              | streams at 1.000. No fix of the uniform          |
-|      |                                              | throughput was tried, and make large has not run |
-|      |                                              | on the handoff.                                  |
+| K16  | Large-build uniform throughput and streaming | large_uniform (make large) reaches a mean of     |
+|      |                                              | 0.719 of link rate over the 31 outputs, lowest   |
+|      |                                              | 0.603 on port 12, against 0.80. Its idle counts  |
+|      |                                              | put the loss upstream of the column stage: an    |
+|      |                                              | output VC is owned and has a credit while no     |
+|      |                                              | flit is there in 0.173 of the cycles of an       |
+|      |                                              | output, no VC of the output is owned in 0.105,   |
+|      |                                              | and a missing credit in 0.002. An input launches |
+|      |                                              | nothing while all its heads wait for output VCs  |
+|      |                                              | in 0.234 of its cycles. Each input VC is a FIFO, |
+|      |                                              | so a head that waits for a busy output VC blocks |
+|      |                                              | the packets behind it, and an input serves its   |
+|      |                                              | oldest packet first while its other packets hold |
+|      |                                              | their output VCs idle. A limit of two bulk       |
+|      |                                              | records per input was built but could not be     |
+|      |                                              | measured at the top level in time, so it was     |
+|      |                                              | taken out, and no fix is in this release.        |
+|      |                                              | large_stream (make large) gives 0.969 flit per   |
+|      |                                              | cycle within 32-flit packets against 0.99, one   |
+|      |                                              | idle cycle per packet, 0.886 with handoffs. The  |
+|      |                                              | cycle is lost when a VC whose head waited for    |
+|      |                                              | its output VC refills its third flit a cycle     |
+|      |                                              | late. The input buffer now keeps reading for a   |
+|      |                                              | VC whose front packet holds its output VC, which |
+|      |                                              | removes the cycle at unit level                  |
+|      |                                              | (inbuf_granted_stream), but make large has not   |
+|      |                                              | run on it.                                       |
 +------+----------------------------------------------+--------------------------------------------------+
 | K17  | Fabric and 32-port tests outside CI          | The 32-port top bench builds in 26 minutes with  |
 |      |                                              | loops kept rolled at -O1, measured on a loaded   |
@@ -227,17 +258,6 @@ without failing.
 |      |                                              | FIFO), H4 (large-build groups not forced) and    |
 |      |                                              | the write of review F3 are open in               |
 |      |                                              | doc/design_review.rst.                           |
-+------+----------------------------------------------+--------------------------------------------------+
-| K24  | Large-build pool credits and escape hold     | large_pool_credits fills a stalled port to 509   |
-|      |                                              | of 512 flits, because the VC0 assigner keeps up  |
-|      |                                              | to 3 pool credits that VC1 to VC3 cannot use,    |
-|      |                                              | and returning them needs a give-back path        |
-|      |                                              | through hmk_outcredit_if. VC1 packets from input |
-|      |                                              | VC2 or VC3 now use subswitch buffer 1, which is  |
-|      |                                              | the fix for large_escape_hold, and make large    |
-|      |                                              | has not run on it. A bulk head that falls to VC1 |
-|      |                                              | can wait for buffer 1 while its own input keeps  |
-|      |                                              | claiming it with VC1 packets (review X7).        |
 +------+----------------------------------------------+--------------------------------------------------+
 | K27  | Dropping-output edge cases                   | A flit granted without a credit in the last      |
 |      |                                              | cycle a port drops, and arriving once it is live |

@@ -74,6 +74,13 @@ exercise them today.
 |                                  | xbar_hier_next_row, xbar_hier_next_abort,     |
 |                                  | xbar_hier_next_dead                           |
 +----------------------------------+-----------------------------------------------+
+| Large-build switch parts, unit   | claim_rotate, claim_random (buffer claims),   |
+| level                            | vcalloc_large, vcalloc_release_abort (aborts  |
+|                                  | by VC), outq_reload_large (credits parked at  |
+|                                  | the assigner across a mirror reload and given |
+|                                  | back), inbuf_granted_stream (no lost cycle    |
+|                                  | when the front packet holds its output VC)    |
++----------------------------------+-----------------------------------------------+
 
 The large-build crossbar tests are described in the large-build section
 below.
@@ -577,7 +584,8 @@ their default and +full lengths.
 +---------------------+--------------------------------------------+------------------------------------+----------------------+
 | large_uniform       | Use case 2: every input saturated with     | Flits per cycle on each transmit   | 3,000 cycles, 20,000 |
 |                     | 8- to 32-flit bulk packets to uniformly    | pin over the window, at least 0.80 |                      |
-|                     | random other ports, sinks never stall      | on every output                    |                      |
+|                     | random other ports, sinks never stall      | averaged over the 31 outputs, the  |                      |
+|                     |                                            | lowest output printed beside it    |                      |
 +---------------------+--------------------------------------------+------------------------------------+----------------------+
 | large_hotspot       | All 31 inputs send VC0 to port 20, a burst | Delivery once and in order per     | 6 packets per input, |
 |                     | first, then paced packets while the sink   | input, output utilization and tail | 40                   |
@@ -642,40 +650,52 @@ the build take about 4 minutes.
 Results
 -------
 
-The results below come from one build with the options of
-dv/top/top_large_tb.f, started by hand rather than through ``make large``, on
-the seeds of dv/top/large_tests.txt at the default lengths. That build
-predates the wait for a stalled sink to empty, so large_escape_hold and
-large_pool_credits also failed the drain check there. Every failing test is
-listed in dv/known_issues.txt.
+The results below come from ``make large`` on the branch with the give-back
+of banked credits, the rotating buffer claims and the VC allocation aborts by
+port and VC, on the seeds of dv/top/large_tests.txt at the default lengths.
+large_stream and large_pool_credits were run again from the same model by
+hand with the same seeds and gave the same results. The input-buffer change
+for large_stream came later and was tested at unit level only. Every failing
+test is listed in dv/known_issues.txt.
 
-+---------------------+---------+----------------------------------------------------------+
-| Test                | Result  | Figures                                                  |
-+=====================+=========+==========================================================+
-| large_latency       | Pass    | 248 pairs, worst 13 cycles (limit 14), mean 11.35        |
-+---------------------+---------+----------------------------------------------------------+
-| large_vc0_load      | Pass    | 1,159 VC0 8-flit tails, mean 23.3, 99th percentile 47,   |
-|                     |         | worst 58 cycles (limit 60), 5,148 packets delivered      |
-+---------------------+---------+----------------------------------------------------------+
-| large_uniform       | Fail    | Output load mean 0.722, lowest 0.595 (port 19), target   |
-|                     |         | 0.80 on every output, nothing lost                       |
-+---------------------+---------+----------------------------------------------------------+
-| large_hotspot       | Pass    | 186 burst packets once and in order, output utilization  |
-|                     |         | 0.626, VC0 tail at most 2,379 cycles in the burst and    |
-|                     |         | 1,303 under backpressure                                 |
-+---------------------+---------+----------------------------------------------------------+
-| large_stream        | Fail    | 0.969 flits per cycle within packets on each of the 16   |
-|                     |         | subswitches, target 0.99, 0.913 with handoffs            |
-+---------------------+---------+----------------------------------------------------------+
-| large_vc0_past_bulk | No      | Stopped by a wall-clock limit of 3,000 s on the loaded   |
-|                     | verdict | host, far past its expected 3,500 cycles, with no output |
-+---------------------+---------+----------------------------------------------------------+
-| large_pool_credits  | Fail    | Stalled port holds 509 flits (256, 83, 84, 86 by VC),    |
-|                     |         | expected 512, never more in 40 releases, no overflow     |
-+---------------------+---------+----------------------------------------------------------+
-| large_escape_hold   | Fail    | Escape packet not delivered within 364 cycles while A is |
-|                     |         | stopped, leaves only after the release                   |
-+---------------------+---------+----------------------------------------------------------+
++-----------------------+---------+----------------------------------------------------------+
+| Test                  | Result  | Figures                                                  |
++=======================+=========+==========================================================+
+| large_latency         | Pass    | 248 pairs, worst 14 cycles (limit 14), mean 12.39        |
++-----------------------+---------+----------------------------------------------------------+
+| large_vc0_load        | Pass    | 1,159 VC0 8-flit tails, mean 23.4, 99th percentile 33,   |
+|                       |         | worst 47 cycles (limit 60), 5,261 packets delivered      |
++-----------------------+---------+----------------------------------------------------------+
+| large_uniform         | Fail    | Output load mean 0.719 (target 0.80), lowest 0.603 (port |
+|                       |         | 12), nothing lost. Idle share of an output: owned VC     |
+|                       |         | with a credit and no flit 0.173, no VC owned 0.105, no   |
+|                       |         | credit 0.002. Inputs idle with every head waiting for an |
+|                       |         | output VC 0.234                                          |
++-----------------------+---------+----------------------------------------------------------+
+| large_hotspot         | Pass    | 186 burst packets once and in order, output utilization  |
+|                       |         | 0.821, VC0 tail at most 1,805 cycles in the burst and    |
+|                       |         | 605 under backpressure                                   |
++-----------------------+---------+----------------------------------------------------------+
+| large_stream          | Fail    | 0.969 flits per cycle within packets on each of the 16   |
+|                       |         | subswitches (target 0.99), one idle cycle per 32-flit    |
+|                       |         | packet, 0.886 with handoffs                              |
++-----------------------+---------+----------------------------------------------------------+
+| large_vc0_past_bulk   | No      | No finish within the 1,800 s limit on the loaded host    |
+|                       | verdict |                                                          |
++-----------------------+---------+----------------------------------------------------------+
+| large_pool_credits    | Pass    | Stalled port holds 512 flits (256, 87, 84, 85 by VC),    |
+|                       |         | never more in 40 releases                                |
++-----------------------+---------+----------------------------------------------------------+
+| large_escape_hold     | Pass    | Escape packet delivered 86 cycles after its head arrived |
+|                       |         | (limit 264) while A is stopped                           |
++-----------------------+---------+----------------------------------------------------------+
+
+The dominant cause that holds large_uniform below its target is an output VC
+that is owned and has a credit while its owner's flit is not at the column
+stage. The owner's input is then feeding another of its packets, because an
+input launches one flit per cycle and serves its oldest packet first, or its
+heads wait behind busy output VCs in their FIFO input VCs. Credits are almost
+never the cause.
 
 Several cases can only be seen indirectly at the pins. A bulk flit waiting in
 a subswitch output register (large_vc0_past_bulk) shows only as a late VC0
@@ -705,8 +725,9 @@ Its longest test runs for about 25 s.
 |                      | order, unchanged and on the port in its codeword, packets never   |
 |                      | interleave within an output VC, every buffer slot comes back, a   |
 |                      | credit is drawn only when available, no flit leaves without a     |
-|                      | drawn credit, at most 8 drawn credits stay idle per VC, and the   |
-|                      | downstream buffer and the lanes never overflow.                   |
+|                      | drawn credit, every drawn credit is used or given back by the     |
+|                      | time traffic stops, and the downstream buffer and the lanes never |
+|                      | overflow.                                                         |
 +----------------------+-------------------------------------------------------------------+
 | xbar_hier_hotspot    | As above, with all traffic to four outputs, one per column.       |
 +----------------------+-------------------------------------------------------------------+

@@ -12,9 +12,9 @@ tests fail for reasons listed in dv/known_issues.txt and doc/known_issues.rst.
 The most serious is a cut of both directions of a link for 200 cycles, shorter
 than the death time, which now ends in a retrain that loses state instead of
 a replay (K29). The 32-port build has its hierarchical crossbar of sixteen 8x8
-subswitches, which passes its own unit tests, but its top-level tests have
-not run on the current crossbar and several failed before, among them uniform
-throughput, so it is not offered as a product yet.
+subswitches. Its latency, VC0 load, hot-spot, pool-credit and escape tests
+pass at the top level, but uniform throughput and single-VC streaming miss
+their targets (K16), so it is not offered as a product yet.
 
 ## Block diagram
 
@@ -91,9 +91,10 @@ is named.
 | One input VC through one subswitch, 32-port crossbar unit | 1.000 flit per cycle within packets | 1.000 | xbar_hier_stream |
 | VC0 flit past blocked bulk, launch to column register, 32-port crossbar unit | 4 cycles | | xbar_hier_vc0_first |
 | Output VC handed between packets, 32-port crossbar unit | at most 1 idle cycle in 94 handoffs | | xbar_hier_handoff |
-| Idle VC0 head latency, 32-port build, worst of 248 port pairs | 14 cycles | 14 | large_latency (make large, before the handoff change) |
-| VC0 8-flit tail, 32-port build, 100% bulk load and 10% VC0 per port | max 65 cycles (fails) | 60 | large_vc0_load (make large, before the handoff change) |
-| Uniform random bulk, 32-port build | mean 0.708, lowest output 0.587 of link rate (fails) | 0.80 | large_uniform (make large, before the handoff change) |
+| Idle VC0 head latency, 32-port build, worst of 248 port pairs | 14 cycles, mean 12.39 | 14 | large_latency (make large) |
+| VC0 8-flit tail, 32-port build, 100% bulk load and 10% VC0 per port | mean 23.4, p99 33, max 47 cycles | 60 | large_vc0_load (make large) |
+| Uniform random bulk, 32-port build | mean 0.719, lowest output 0.603 of link rate (fails) | 0.80 mean | large_uniform (make large) |
+| One input VC through one subswitch, 32-port build | 0.969 flit per cycle within packets (fails) | 0.99 | large_stream (make large) |
 | Non-minimal against minimal routing, mixed four-router fabric, cut run | 1.67 times | 1.5 | fab_uc2_mixed (make fabric FABRIC_MANIFEST=dv/fabric/ci_tests.txt) |
 | RTL coverage, unit testbenches, exclusions in dv/coverage/exclusions.txt | 99.3% of lines, 97.7% of branches | 90% | make coverage |
 
