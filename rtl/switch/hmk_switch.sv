@@ -84,6 +84,7 @@ module hmk_switch (
     assign front_abort[p]      = front[p].abort;
     assign front[p].pop        = pop[p];
     assign front[p].pop_vc     = pop_vc[p];
+    assign front[p].granted    = '0;
 
     assign route_valid[p]      = route[p].valid;
     assign route_port[p]       = route[p].port;
@@ -91,10 +92,12 @@ module hmk_switch (
     assign route_rewrite[p]    = route[p].rewrite;
     assign route[p].ack        = va_grant[p*NUM_VCS+:NUM_VCS];
 
-    assign available[p]        = credit[p].available;
-    assign dead[p]             = credit[p].dead;
-    assign credit[p].spend     = spend[p];
-    assign credit[p].spend_vc  = grant_vc[p];
+    assign available[p]           = credit[p].available;
+    assign dead[p]                = credit[p].dead;
+    assign credit[p].spend        = spend[p];
+    assign credit[p].spend_vc     = grant_vc[p];
+    assign credit[p].give_back    = 1'b0;
+    assign credit[p].give_back_vc = '0;
 
     assign out[p].valid        = out_valid[p];
     assign out[p].word         = out_word[p];
@@ -135,6 +138,7 @@ module hmk_switch (
         .request      (va_request[o]),
         .vc_mask      (request_mask),
         .abort        (request_abort),
+        .abort_vc     ('0),
         .available    (available[o]),
         .live         (cfg.port_live[o]),
         .release_valid(release_valid[o]),

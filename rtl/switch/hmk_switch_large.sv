@@ -99,7 +99,8 @@ module hmk_switch_large
   logic [NUM_PORTS-1:0][NUM_VCS-1:0][PORT_W-1:0] va_next_port;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] grant_credit;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] banked;
-  logic [REQUESTERS-1:0] allocation_abort;
+  logic [NUM_PORTS-1:0][REQUESTERS-1:0] allocation_abort;
+  logic [REQUESTERS-1:0][VC_W-1:0] allocation_vc;
   logic [REQUESTERS-1:0] va_grant;
   logic [REQUESTERS-1:0][VC_W-1:0] va_grant_vc;
 
@@ -114,15 +115,18 @@ module hmk_switch_large
   logic [NUM_PORTS-1:0][NUM_VCS-1:0][SLOT_COUNT_W-1:0] target_slots;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0][COLUMN_W-1:0] request_column;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] request_strict;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] request_open;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] request_ready;
-  logic [NUM_PORTS-1:0][NUM_COLUMNS-1:0][NUM_VCS-1:0] claimed_q;
-  logic [NUM_PORTS-1:0][NUM_COLUMNS-1:0][NUM_VCS-1:0] claimed_next;
-  logic [NUM_PORTS-1:0][NUM_COLUMNS-1:0][NUM_VCS-1:0] claim_now;
+  logic [NUM_PORTS-1:0][NUM_COLUMNS-1:0][NUM_VCS-1:0] buffer_empty;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] claim_grant;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0][COLUMN_W-1:0] claim_grant_column;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] claim_drop;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] input_request;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] input_tier;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] input_pick;
   logic [NUM_PORTS-1:0] pop;
   logic [NUM_PORTS-1:0][VC_W-1:0] pop_vc;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] granted;
 
   sideband_t [NUM_PORTS-1:0] launch_d;
   sideband_t [NUM_PORTS-1:0] launch_q;
@@ -138,6 +142,8 @@ module hmk_switch_large
 
   logic [NUM_PORTS-1:0] spend;
   logic [NUM_PORTS-1:0][VC_W-1:0] spend_vc;
+  logic [NUM_PORTS-1:0] give_back;
+  logic [NUM_PORTS-1:0][VC_W-1:0] give_back_vc;
   logic [NUM_PORTS-1:0] coming;
   logic [NUM_PORTS-1:0] out_valid;
   xbar_word_t [NUM_PORTS-1:0] out_word;
@@ -167,31 +173,34 @@ module hmk_switch_large
   // ---------------------------------------------------------------------------
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    assign front_valid[p]     = front[p].valid;
-    assign front_word[p]      = front[p].word;
-    assign front_index[p]     = front[p].index;
-    assign front_abort[p]     = front[p].abort;
-    assign front[p].pop       = pop[p];
-    assign front[p].pop_vc    = pop_vc[p];
+    assign front_valid[p]         = front[p].valid;
+    assign front_word[p]          = front[p].word;
+    assign front_index[p]         = front[p].index;
+    assign front_abort[p]         = front[p].abort;
+    assign front[p].pop           = pop[p];
+    assign front[p].pop_vc        = pop_vc[p];
+    assign front[p].granted       = granted[p];
 
-    assign route_valid[p]     = route[p].valid;
-    assign route_port[p]      = route[p].port;
-    assign route_mask[p]      = route[p].vc_mask;
-    assign route_rewrite[p]   = route[p].rewrite;
-    assign route[p].ack       = va_grant[p*NUM_VCS+:NUM_VCS];
+    assign route_valid[p]         = route[p].valid;
+    assign route_port[p]          = route[p].port;
+    assign route_mask[p]          = route[p].vc_mask;
+    assign route_rewrite[p]       = route[p].rewrite;
+    assign route[p].ack           = va_grant[p*NUM_VCS+:NUM_VCS];
 
-    assign available[p]       = credit[p].available;
-    assign dead[p]            = credit[p].dead;
-    assign credit[p].spend    = spend[p];
-    assign credit[p].spend_vc = spend_vc[p];
+    assign available[p]           = credit[p].available;
+    assign dead[p]                = credit[p].dead;
+    assign credit[p].spend        = spend[p];
+    assign credit[p].spend_vc     = spend_vc[p];
+    assign credit[p].give_back    = give_back[p];
+    assign credit[p].give_back_vc = give_back_vc[p];
 
-    assign room[p]            = credit[p].room;
+    assign room[p]                = credit[p].room;
 
-    assign out[p].valid       = out_valid[p];
-    assign out[p].word        = out_word[p];
-    assign out[p].coming      = coming[p];
+    assign out[p].valid           = out_valid[p];
+    assign out[p].word            = out_word[p];
+    assign out[p].coming          = coming[p];
 `ifdef HMK_LARGE
-    assign out[p].paid        = out_paid[p];
+    assign out[p].paid            = out_paid[p];
 `endif
   end
 
@@ -210,11 +219,6 @@ module hmk_switch_large
   // VC allocation
   // ===========================================================================
 
-  // Each input VC has its own buffer at every subswitch. A head that asks for
-  // VC0 or VC1 does so only when its buffer is empty and no other packet of
-  // the port has claimed it, so a control or escape packet never holds an
-  // output VC while it waits behind another packet. One claim per buffer is
-  // resolved here, lowest VC first.
   // Control packets use buffer 0 and escape packets buffer 1, whatever
   // their input VC, so an escape packet from VC2 or VC3 never waits behind
   // the adaptive packet ahead of it in its input VC.
@@ -222,20 +226,29 @@ module hmk_switch_large
     return (vc == VC_CONTROL) ? VC_W'(VC_CONTROL) : VC_W'(VC_ESCAPE);
   endfunction
 
+  // A head that asks for VC0 or VC1 does so only when its buffer is empty
+  // and no other packet of the port has claimed it, so a control or escape
+  // packet never holds an output VC while it waits behind another packet
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      logic [NUM_COLUMNS-1:0][NUM_VCS-1:0] taken;
-      taken = claimed_q[p] | claim_now[p];
       for (int v = 0; v < NUM_VCS; v++) begin
         request_column[p][v] = COLUMN_W'(route_port[p][v] >> LOCAL_W);
         request_strict[p][v] = (v == VC_CONTROL) || route_mask[p][v][VC_ESCAPE];
-        request_ready[p][v] = !request_strict[p][v]
-            || ((slots_q[p][request_column[p][v]][strict_buffer(v)]
-                 == SLOT_COUNT_W'(BUFFER_DEPTH))
-                && !taken[request_column[p][v]][strict_buffer(v)]);
-        if (request_ready[p][v] && request_strict[p][v]) begin
-          taken[request_column[p][v]][strict_buffer(v)] = 1'b1;
+        request_open[p][v] = route_valid[p][v] && front_valid[p][v] && is_start[p][v]
+            && !front_abort[p][v] && !record_q[p][v].allocated && !va_grant[p*NUM_VCS+v];
+      end
+      for (int c = 0; c < NUM_COLUMNS; c++) begin
+        for (int b = 0; b < NUM_VCS; b++) begin
+          buffer_empty[p][c][b] = slots_q[p][c][b] == SLOT_COUNT_W'(BUFFER_DEPTH);
         end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        granted[p][v] = record_q[p][v].allocated;
       end
     end
   end
@@ -245,15 +258,18 @@ module hmk_switch_large
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
-        request_d[p*NUM_VCS+v].valid = route_valid[p][v] && front_valid[p][v] && is_start[p][v]
-            && !front_abort[p][v] && !record_q[p][v].allocated && !va_grant[p*NUM_VCS+v]
-            && request_ready[p][v];
+        request_d[p*NUM_VCS+v].valid = request_open[p][v]
+            && (!request_strict[p][v] || request_ready[p][v]);
         request_d[p*NUM_VCS+v].port = route_port[p][v];
         request_d[p*NUM_VCS+v].vc_mask = route_mask[p][v];
         request_d[p*NUM_VCS+v].rewrite = route_rewrite[p][v];
         request_mask[p*NUM_VCS+v] = request_q[p*NUM_VCS+v].vc_mask;
         request_abort[p*NUM_VCS+v] = front_abort[p][v];
-        allocation_abort[p*NUM_VCS+v] = front_abort[p][v] && record_q[p][v].allocated;
+        allocation_vc[p*NUM_VCS+v] = record_q[p][v].vc;
+        for (int o = 0; o < NUM_PORTS; o++) begin
+          allocation_abort[o][p*NUM_VCS+v] = front_abort[p][v] && record_q[p][v].allocated
+              && (record_q[p][v].port == PORT_W'(o));
+        end
       end
     end
   end
@@ -289,19 +305,23 @@ module hmk_switch_large
     assign grant_credit[o] = available[o] | banked[o];
 
     // The abort of an input VC reaches the allocator only while that VC holds
-    // an allocation. A packet whose head has left is never aborted, so an
-    // abort after its record cleared belongs to the packet behind it and must
-    // not release or empty the slot of the one still in the crossbar.
+    // an allocation there, and it names the VC of the allocation. A packet
+    // whose head has left is never aborted, so an abort after its record
+    // cleared belongs to the packet behind it, which may hold a VC of
+    // another port or another VC of this one, and it must not release or
+    // empty the slot of the packet still in the crossbar.
     hmk_vcalloc #(
-        .PORT      (o),
-        .NUM_INPUTS(NUM_PORTS),
-        .NEXT_OWNER(1'b1)
+        .PORT       (o),
+        .NUM_INPUTS (NUM_PORTS),
+        .NEXT_OWNER (1'b1),
+        .ABORT_BY_VC(1'b1)
     ) u_vcalloc (
         .clk          (clk),
         .rst_n        (rst_n),
         .request      (va_request[o]),
         .vc_mask      (request_mask),
-        .abort        (allocation_abort),
+        .abort        (allocation_abort[o]),
+        .abort_vc     (allocation_vc),
         .available    (grant_credit[o]),
         .live         (cfg.port_live[o]),
         .release_valid(release_valid[o]),
@@ -378,37 +398,31 @@ module hmk_switch_large
   // Claims on the control and escape buffers
   // ---------------------------------------------------------------------------
 
-  // A claim is taken at the grant and dropped when the packet's last flit
-  // leaves the input or the packet is aborted
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      claim_now[p]    = '0;
-      claimed_next[p] = claimed_q[p];
       for (int v = 0; v < NUM_VCS; v++) begin
-        logic [COLUMN_W-1:0] granted_column;
-        granted_column = COLUMN_W'(request_q[p*NUM_VCS+v].port >> LOCAL_W);
-        if (record_q[p][v].allocated && record_q[p][v].strict && !record_next[p][v].allocated) begin
-          claimed_next[p][column[p][v]][strict_buffer(v)] = 1'b0;
-        end
-        if (va_grant[p*NUM_VCS+v] && record_next[p][v].strict) begin
-          claim_now[p][granted_column][strict_buffer(v)] = 1'b1;
-        end
+        claim_grant[p][v] = va_grant[p*NUM_VCS+v] && record_next[p][v].strict;
+        claim_grant_column[p][v] = COLUMN_W'(request_q[p*NUM_VCS+v].port >> LOCAL_W);
+        claim_drop[p][v] = record_q[p][v].allocated && record_q[p][v].strict
+            && !record_next[p][v].allocated;
       end
-      claimed_next[p] = claimed_next[p] | claim_now[p];
     end
   end
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_claim
-    hmk_tmr_reg #(
-        .WIDTH      (NUM_COLUMNS * NUM_VCS),
-        .RESET_VALUE('0)
+    hmk_buffer_claim #(
+        .NUM_COLUMNS(NUM_COLUMNS)
     ) u_claim (
-        .clk     (clk),
-        .rst_n   (rst_n),
-        .we      (1'b1),
-        .d       (claimed_next[p]),
-        .q       (claimed_q[p]),
-        .mismatch()
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .asking       (request_open[p] & request_strict[p]),
+        .asking_column(request_column[p]),
+        .empty        (buffer_empty[p]),
+        .grant        (claim_grant[p]),
+        .grant_column (claim_grant_column[p]),
+        .drop         (claim_drop[p]),
+        .drop_column  (column[p]),
+        .ready        (request_ready[p])
     );
   end
 
@@ -586,6 +600,8 @@ module hmk_switch_large
       .spend        (spend),
       .spend_vc     (spend_vc),
       .banked       (banked),
+      .give_back    (give_back),
+      .give_back_vc (give_back_vc),
       .vc_busy      (va_busy),
       .vc_owner     (va_owner_port),
       .vc_next_valid(va_next_valid),
