@@ -637,19 +637,28 @@
   // Use case 3: link death
   // ---------------------------------------------------------------------------
 
-  task automatic test_death_escape();
+  // A VC1 packet is open on port 5 when its link dies. The link either stays
+  // dead past the packet timeout or comes back before it.
+  task automatic death_escape(input string label, input bit returns);
     localparam int unsigned PORT = 5;
     localparam int unsigned SOURCE = 1;
     localparam int unsigned STALL_CYCLES = 64;
     localparam int unsigned SETUP_LIMIT = 1500;
+    localparam int unsigned BEFORE_DEATH = 150;
     longint unsigned        cut;
     longint unsigned        masked;
     longint unsigned        truncated_at;
     longint unsigned        last_flit;
     longint unsigned        frozen;
+    longint unsigned        timer_end;
     int unsigned            stalled;
     int unsigned            victim;
+    int unsigned            victim_source;
+    int unsigned            truncations;
     logic            [31:0] value;
+    logic            [31:0] status;
+    logic            [31:0] dropped_before;
+    logic            [31:0] truncated_before;
 
     program_tables();
     model.flap_port = PORT;
@@ -678,18 +687,21 @@
                  track_receive_open[SIDE_ROUTER][PORT][VC_ESCAPE] != 0) &&
                cycle < frozen + SETUP_LIMIT);
     victim = track_send_open[SIDE_ROUTER][PORT][VC_ESCAPE];
-    $display("FIGURE small_death_escape_endpoint_vc1_held_flits %0d",
+    $display("FIGURE small_%s_endpoint_vc1_held_flits %0d", label,
              endpoint_buffered[PORT][VC_ESCAPE]);
     if (stalled < STALL_CYCLES || victim == 0 || !scoreboard.packets.exists(victim) ||
         track_receive_open[SIDE_ROUTER][PORT][VC_ESCAPE] == 0) begin
-      fail($sformatf("death_escape: no VC1 packet held on port %0d within %0d cycles", PORT,
+      fail($sformatf("%s: no VC1 packet held on port %0d within %0d cycles", label, PORT,
                      SETUP_LIMIT));
       return;
     end
+    victim_source = scoreboard.packets[victim].source;
     last_flit = track_last_word[victim];
-    note($sformatf("death_escape: router holds the rest of %s, endpoint packet %08h open",
+    note($sformatf("%s: router holds the rest of %s, endpoint packet %08h open", label,
                    scoreboard.packets[victim].describe(),
                    track_receive_open[SIDE_ROUTER][PORT][VC_ESCAPE]));
+    apb.read(port_reg(PORT, DROP_NO_PORT), dropped_before);
+    apb.read(port_reg(victim_source, IN_TRUNCATION), truncated_before);
     arm_tracker(PORT);
     risk_port = PORT;
     scoreboard.mark_at_risk(PORT);
@@ -698,61 +710,101 @@
     serdes_cut[1][PORT] = 1;
     credit_freeze[PORT][VC_ESCAPE] = 0;
 
-    wait_masked(PORT, cut, "small_death_escape", masked);
+    // Down but not yet declared dead: the port holds what is committed to it
+    // and drops nothing at its output
+    wait_cycles(BEFORE_DEATH);
+    apb.read(port_reg(PORT, DROP_NO_PORT), value);
+    apb.read(port_reg(PORT, PORT_STATUS), status);
+    if (status[PORT_STATUS_DEAD] || status[PORT_STATUS_LIVE])
+      fail($sformatf("%s: status %08h %0d cycles after the cut, expected down and not dead",
+                     label, status, BEFORE_DEATH));
+    else if (value != dropped_before)
+      fail($sformatf("%s: DROP_NO_PORT[%0d] rose from %0d to %0d before the death decision",
+                     label, PORT, dropped_before, value));
+
+    wait_masked(PORT, cut, {"small_", label}, masked);
     model.link_up[PORT] = 0;
     wait_cycles(MASK_CYCLES);
     masked_port = PORT;
 
-    // The held VC1 packet must still be open on the port at its death, and
-    // the timer of its input cuts it
+    // The held VC1 packet is still open on the port at its death
     while (track_death_cycle[SIDE_ROUTER][PORT] == NO_CYCLE && cycle < cut + 2 * DEATH_CYCLES)
       @(posedge clk);
     if (death_send_open[SIDE_ROUTER][PORT][VC_ESCAPE] != victim) begin
-      fail($sformatf("death_escape: VC1 packet open on port %0d at its death is %08h, expected %08h",
+      fail($sformatf("%s: VC1 packet open on port %0d at its death is %08h, expected %08h", label,
                      PORT, death_send_open[SIDE_ROUTER][PORT][VC_ESCAPE], victim));
       return;
     end
-    check_unknown("death_escape", PORT);
-    truncated_at = NO_CYCLE;
-    do begin
-      apb.read(port_reg(scoreboard.packets[victim].source, IN_TRUNCATION), value);
-      if (value != 0) truncated_at = apb.last_setup_cycle;
-    end while (truncated_at == NO_CYCLE && cycle < cut + 3 * TIMEOUT_CYCLES);
+    if (!holds(open_set[SIDE_ENDPOINT][PORT], victim))
+      fail($sformatf("%s: %s not open at the endpoint at the death", label,
+                     scoreboard.packets[victim].describe()));
+    check_unknown(label, PORT);
 
     // The input timer restarts with each flit forwarded, which is a few
     // cycles before the flit reaches the pins
-    if (truncated_at == NO_CYCLE) begin
-      fail($sformatf("death_escape: %s never truncated", scoreboard.packets[victim].describe()));
+    timer_end = last_flit + TIMEOUT_CYCLES + TIMEOUT_RESOLUTION + APB_POLL_CYCLES;
+    if (returns) begin
+      // Back before the timer expires: the packet goes on, its rest leaves
+      // the input and is dropped at the output, and nothing is truncated
+      restore_link(PORT, {label, " restore"});
+      if (cycle >= last_flit + TIMEOUT_CYCLES - 16)
+        fail($sformatf("%s: link live again only %0d cycles after the last flit", label,
+                       cycle - last_flit));
+      while (cycle < timer_end + 100) @(posedge clk);
+      apb.read(port_reg(victim_source, IN_TRUNCATION), value);
+      if (value != truncated_before)
+        fail($sformatf("%s: IN_TRUNCATION[%0d] rose from %0d to %0d after the link returned",
+                       label, victim_source, truncated_before, value));
     end else begin
-      $display("FIGURE small_death_escape_last_flit_to_truncation_cycles %0d",
-               truncated_at - last_flit);
-      if (scoreboard.packets[victim].source == SOURCE && value != 1)
-        fail($sformatf("death_escape: IN_TRUNCATION[%0d] %0d, expected 1", SOURCE, value));
-      if (truncated_at + 16 < last_flit + TIMEOUT_CYCLES ||
-          truncated_at > last_flit + TIMEOUT_CYCLES + TIMEOUT_RESOLUTION + APB_POLL_CYCLES)
-        fail($sformatf(
-             "death_escape: truncation %0d cycles after the last flit sent, expected %0d to %0d",
-             truncated_at - last_flit,
-             TIMEOUT_CYCLES - 16,
-             TIMEOUT_CYCLES + TIMEOUT_RESOLUTION + APB_POLL_CYCLES
-             ));
+      // Dead past the timer: the packet is truncated at its input
+      truncated_at = NO_CYCLE;
+      do begin
+        apb.read(port_reg(victim_source, IN_TRUNCATION), value);
+        if (value != truncated_before) truncated_at = apb.last_setup_cycle;
+      end while (truncated_at == NO_CYCLE && cycle < cut + 3 * TIMEOUT_CYCLES);
+      if (truncated_at == NO_CYCLE) begin
+        fail($sformatf("%s: %s never truncated", label, scoreboard.packets[victim].describe()));
+      end else begin
+        $display("FIGURE small_%s_last_flit_to_truncation_cycles %0d", label,
+                 truncated_at - last_flit);
+        if (value != truncated_before + 1)
+          fail($sformatf("%s: IN_TRUNCATION[%0d] rose from %0d to %0d, expected one more", label,
+                         victim_source, truncated_before, value));
+        if (truncated_at + 16 < last_flit + TIMEOUT_CYCLES || truncated_at > timer_end)
+          fail($sformatf(
+               "%s: truncation %0d cycles after the last flit sent, expected %0d to %0d",
+               label,
+               truncated_at - last_flit,
+               TIMEOUT_CYCLES - 16,
+               TIMEOUT_CYCLES + TIMEOUT_RESOLUTION + APB_POLL_CYCLES
+               ));
+      end
+      if (cycle < cut + 2600) wait_cycles(int'(cut + 2600 - cycle));
+      restore_link(PORT, {label, " restore"});
     end
-    if (cycle < cut + 2600) wait_cycles(int'(cut + 2600 - cycle));
 
-    restore_link(PORT, "death_escape restore");
     wait_cycles(1500);
     stop_traffic();
     model.flap_port = -1;
-    drain("death_escape");
-    check_delivery("death_escape", lost_total);
-    death_ledger("death_escape", PORT, 1, 1);
+    drain(label);
+    check_delivery(label, lost_total);
+    death_ledger(label, PORT, 1, 1);
+
+    // Either way the endpoint closes the part it received
     if (!scoreboard.packets[victim].truncated || scoreboard.packets[victim].delivered != 0)
-      fail($sformatf("death_escape: %s not cut at the endpoint", scoreboard.packets[victim].describe()));
+      fail($sformatf("%s: %s not cut at the endpoint", label, scoreboard.packets[victim].describe()));
+    if (returns) begin
+      read_sum(IN_TRUNCATION, -1, truncations);
+      if (truncations != 0)
+        fail($sformatf("%s: %0d packets truncated by their timer, the link returned first", label,
+                       truncations));
+    end
     apb.read_expect(port_reg(PORT, LINK_DEATH), 1, "LINK_DEATH");
     apb.read(IRQ_STATUS, value);
-    if (value[1:0] != 2'b11 || !value[IRQ_BIT_TRUNCATION])
-      fail($sformatf("death_escape: IRQ_STATUS %08h, expected death, mask and truncation", value));
-    credit_probe(1, PORT, "death_escape");
+    if (value[1:0] != 2'b11 || (!returns && !value[IRQ_BIT_TRUNCATION]))
+      fail($sformatf("%s: IRQ_STATUS %08h, expected death and mask%s", label, value,
+                     returns ? "" : " and truncation"));
+    credit_probe(1, PORT, label);
   endtask
 
   // Two links of one group carry VC0 and VC1 for one row, and the first dies
@@ -1945,7 +1997,8 @@
     found = 1;
     case (name)
 `ifdef HMK_FAULT_DEATH
-      "top_death_escape":      test_death_escape();
+      "top_death_escape":      death_escape("death_escape", 0);
+      "top_death_escape_return": death_escape("death_escape_return", 1);
       "top_group_death":       group_death("group_death", 0);
       "top_group_vc0_order":   group_death("group_vc0_order", 1);
       "top_peer_restart":      test_peer_restart();
