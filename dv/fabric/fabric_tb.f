@@ -13,5 +13,6 @@ dv/top/hmk_top_tb_pkg.sv
 dv/top/hmk_top_apb_if.sv
 dv/top/hmk_top_serializer.sv
 dv/top/hmk_top_endpoint.sv
+dv/common/hmk_credit_monitor.sv
 dv/fabric/hmk_fabric_tb_pkg.sv
 dv/fabric/hmk_fabric_tb.sv

@@ -166,6 +166,141 @@ module hmk_fabric_tb;
   end
 
   // ---------------------------------------------------------------------------
+  // Credit monitors, one per link
+  // ---------------------------------------------------------------------------
+
+  // The routers are built as separate blocks, so only their pins are seen.
+  // A router side counts its flits and credits from its pins, and a link
+  // between two routers is checked from the port with the lower slot.
+  logic [3:0] core_sync;
+  logic       router_in_reset;
+
+  initial core_sync = '0;
+
+  always @(posedge clk) core_sync <= {core_sync[2:0], rst_core_n};
+
+  assign router_in_reset = !rst_core_n || core_sync != 4'b1111;
+
+  for (genvar r = 0; r < ROUTERS; r++) begin : gen_credit_router
+    for (genvar p = 1; p < NUM_PORTS; p++) begin : gen_credit
+      localparam int unsigned SLOT = r * NUM_PORTS + p;
+      logic                             enable;
+      logic                             endpoint;
+      logic       [1:0]                 tx_valid;
+      logic       [1:0]                 rx_valid;
+      link_word_t                       tx_word        [2];
+      link_word_t                       rx_word        [2];
+      int                               count          [2][NUM_VCS];
+      logic       [1:0]                 flit_sent;
+      logic       [1:0][VC_W-1:0]       flit_sent_vc;
+      logic       [1:0]                 flit_received;
+      logic       [1:0][VC_W-1:0]       flit_received_vc;
+      logic       [1:0]                 credit_received;
+      logic       [1:0][VC_W-1:0]       credit_received_vc;
+      logic       [1:0]                 credit_returned;
+      logic       [1:0][VC_W-1:0]       credit_returned_vc;
+      logic       [1:0]                 mirror_load;
+      logic       [1:0][NUM_VCS-1:0][HELD_W-1:0] mirror_count;
+      logic       [1:0][NUM_VCS-1:0][HELD_W-1:0] buffered;
+      logic       [1:0]                 link_up;
+
+      always_comb begin
+        endpoint = peer_slot[SLOT] < 0 && p <= ENDPOINT_PORTS;
+        enable = endpoint || (peer_slot[SLOT] > int'(SLOT));
+        tx_valid[0] = router_tx_valid[SLOT];
+        tx_word[0] = router_tx_word[SLOT];
+        rx_valid[0] = router_rx_valid[SLOT];
+        rx_word[0] = router_rx_word[SLOT];
+        if (peer_slot[SLOT] >= 0) begin
+          tx_valid[1] = router_tx_valid[peer_slot[SLOT]];
+          tx_word[1] = router_tx_word[peer_slot[SLOT]];
+          rx_valid[1] = router_rx_valid[peer_slot[SLOT]];
+          rx_word[1] = router_rx_word[peer_slot[SLOT]];
+        end else begin
+          tx_valid[1] = endpoint_tx_valid[SLOT];
+          tx_word[1] = endpoint_tx_word[SLOT];
+          rx_valid[1] = endpoint_rx_valid[SLOT];
+          rx_word[1] = endpoint_rx_word[SLOT];
+        end
+      end
+
+      if (p <= ENDPOINT_PORTS) begin : gen_taps
+        always_comb begin
+          for (int v = 0; v < NUM_VCS; v++) begin
+            count[0][v] = 0;
+            count[1][v] = gen_router[r].gen_port[p].gen_endpoint.endpoint.count[v];
+          end
+          flit_sent = {gen_router[r].gen_port[p].gen_endpoint.endpoint.tx_flit.valid &&
+                       gen_router[r].gen_port[p].gen_endpoint.endpoint.tx_flit.ready, 1'b0};
+          flit_sent_vc = {gen_router[r].gen_port[p].gen_endpoint.endpoint.tx_flit.vc, 2'b0};
+          flit_received = {gen_router[r].gen_port[p].gen_endpoint.endpoint.rx_flit.valid, 1'b0};
+          flit_received_vc = {gen_router[r].gen_port[p].gen_endpoint.endpoint.rx_flit.vc, 2'b0};
+          credit_received = {gen_router[r].gen_port[p].gen_endpoint.endpoint.rx_credit.valid, 1'b0};
+          credit_received_vc = {gen_router[r].gen_port[p].gen_endpoint.endpoint.rx_credit.vc, 2'b0};
+          credit_returned = {gen_router[r].gen_port[p].gen_endpoint.endpoint.return_credit.valid,
+                             1'b0};
+          credit_returned_vc = {gen_router[r].gen_port[p].gen_endpoint.endpoint.return_credit.vc,
+                                2'b0};
+          mirror_load = {gen_router[r].gen_port[p].gen_endpoint.endpoint.mirror.load, 1'b0};
+          mirror_count[1] = gen_router[r].gen_port[p].gen_endpoint.endpoint.mirror.count;
+          mirror_count[0] = '0;
+          buffered[1] = gen_router[r].gen_port[p].gen_endpoint.endpoint.ctrl.held;
+          buffered[0] = '0;
+          link_up = {gen_router[r].gen_port[p].gen_endpoint.endpoint.ctrl.link_up, 1'b0};
+        end
+      end else begin : gen_no_taps
+        always_comb begin
+          for (int v = 0; v < NUM_VCS; v++) begin
+            count[0][v] = 0;
+            count[1][v] = 0;
+          end
+          flit_sent = '0;
+          flit_sent_vc = '0;
+          flit_received = '0;
+          flit_received_vc = '0;
+          credit_received = '0;
+          credit_received_vc = '0;
+          credit_returned = '0;
+          credit_returned_vc = '0;
+          mirror_load = '0;
+          mirror_count = '0;
+          buffered = '0;
+          link_up = '0;
+        end
+      end
+
+      hmk_credit_monitor #(
+          .SIDE0($sformatf("router %0d port %0d", r, p)),
+          .SIDE1($sformatf("peer of router %0d port %0d", r, p))
+      ) monitor (
+          .clk               (clk),
+          .cycle             (cycle),
+          .enable            (enable),
+          .in_reset          ({endpoint ? !endpoint_rst_n : router_in_reset, router_in_reset}),
+          .tapped            ({endpoint, 1'b0}),
+          .counted           ({endpoint, 1'b0}),
+          .link_up           (link_up),
+          .tx_valid          (tx_valid),
+          .tx_word           (tx_word),
+          .rx_valid          (rx_valid),
+          .rx_word           (rx_word),
+          .flit_sent         (flit_sent),
+          .flit_sent_vc      (flit_sent_vc),
+          .flit_received     (flit_received),
+          .flit_received_vc  (flit_received_vc),
+          .credit_received   (credit_received),
+          .credit_received_vc(credit_received_vc),
+          .credit_returned   (credit_returned),
+          .credit_returned_vc(credit_returned_vc),
+          .mirror_load       (mirror_load),
+          .mirror_count      (mirror_count),
+          .buffered          (buffered),
+          .count             (count)
+      );
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Pin monitor: hops, credits and hints
   // ---------------------------------------------------------------------------
 

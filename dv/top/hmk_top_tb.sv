@@ -182,6 +182,67 @@ module hmk_top_tb;
   end
 
   // ---------------------------------------------------------------------------
+  // Credit monitors, one per link
+  // ---------------------------------------------------------------------------
+
+  // The router's terms come from its unit interfaces, because no register
+  // gives its per-VC credit counts: link to buffer (rx_flit), buffer to link
+  // (return_credit), link to output queue (rx_credit, mirror), output queue
+  // to link (txq) and the buffer's held counts (port_ctrl). Its own count is
+  // rebuilt from them.
+  logic router_in_reset;
+
+  assign router_in_reset = !rst_core_n || core_sync != 4'b1111;
+
+  for (genvar p = 1; p < NUM_PORTS; p++) begin : gen_credit
+    link_word_t tx_word   [2];
+    link_word_t rx_word   [2];
+    int         count     [2][NUM_VCS];
+
+    assign tx_word[0] = link_tx_word[p];
+    assign tx_word[1] = gen_link[p].endpoint_tx_word;
+    assign rx_word[0] = link_rx_word[p];
+    assign rx_word[1] = gen_link[p].endpoint_rx_word;
+
+    always_comb begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        count[0][v] = 0;
+        count[1][v] = gen_link[p].endpoint.count[v];
+      end
+    end
+
+    hmk_credit_monitor #(
+        .SIDE0($sformatf("router port %0d", p)),
+        .SIDE1($sformatf("endpoint %0d", p))
+    ) monitor (
+        .clk               (clk),
+        .cycle             (cycle),
+        .enable            (1'b1),
+        .in_reset          ({!endpoint_rst_n, router_in_reset}),
+        .tapped            (2'b11),
+        .counted           (2'b10),
+        .link_up           ({gen_link[p].endpoint.ctrl.link_up, dut.port_ctrl[p].link_up}),
+        .tx_valid          ({gen_link[p].endpoint_tx_valid, link_tx_valid[p]}),
+        .tx_word           (tx_word),
+        .rx_valid          ({gen_link[p].endpoint_rx_valid, link_rx_valid[p]}),
+        .rx_word           (rx_word),
+        .flit_sent         ({gen_link[p].endpoint.tx_flit.valid && gen_link[p].endpoint.tx_flit.ready,
+                             dut.txq[p].valid && dut.txq[p].ready}),
+        .flit_sent_vc      ({gen_link[p].endpoint.tx_flit.vc, dut.txq[p].vc}),
+        .flit_received     ({gen_link[p].endpoint.rx_flit.valid, dut.rx_flit[p].valid}),
+        .flit_received_vc  ({gen_link[p].endpoint.rx_flit.vc, dut.rx_flit[p].vc}),
+        .credit_received   ({gen_link[p].endpoint.rx_credit.valid, dut.rx_credit[p].valid}),
+        .credit_received_vc({gen_link[p].endpoint.rx_credit.vc, dut.rx_credit[p].vc}),
+        .credit_returned   ({gen_link[p].endpoint.return_credit.valid, dut.return_credit[p].valid}),
+        .credit_returned_vc({gen_link[p].endpoint.return_credit.vc, dut.return_credit[p].vc}),
+        .mirror_load       ({gen_link[p].endpoint.mirror.load, dut.mirror[p].load}),
+        .mirror_count      ({gen_link[p].endpoint.mirror.count, dut.mirror[p].count}),
+        .buffered          ({gen_link[p].endpoint.ctrl.held, dut.port_ctrl[p].held}),
+        .count             (count)
+    );
+  end
+
+  // ---------------------------------------------------------------------------
   // Test sequencing helpers
   // ---------------------------------------------------------------------------
 

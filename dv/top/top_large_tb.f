@@ -12,4 +12,5 @@ dv/top/hmk_top_tb_pkg.sv
 dv/top/hmk_top_apb_if.sv
 dv/top/hmk_top_serializer.sv
 dv/top/hmk_top_endpoint.sv
+dv/common/hmk_credit_monitor.sv
 dv/top/hmk_top_tb.sv
