@@ -1058,8 +1058,8 @@
     int unsigned     write_pointer;
     int unsigned     listed;
     int unsigned     slot;
-    int unsigned     held_early;
-    int unsigned     held_late;
+    int unsigned     router_share;
+    int unsigned     endpoint_share;
     longint unsigned flush_seen;
     hmk_top_packet waiting[$];
     logic   [31:0] flushed;
@@ -1111,17 +1111,7 @@
         waiting.push_back(packet);
       end
       wait_cycles(1500);
-
-      // Heads that reached the router before its first INIT were held at
-      // the flush, give or take the 18 cycles from the flush to that INIT
       flush_seen = track_death_cycle[SIDE_ROUTER][UPSET_PORT];
-      held_early = 0;
-      held_late = 0;
-      foreach (waiting[i]) begin
-        if (waiting[i].rx_pin_cycle == NO_CYCLE || flush_seen == NO_CYCLE) continue;
-        if (waiting[i].rx_pin_cycle + 20 < flush_seen) held_early++;
-        if (waiting[i].rx_pin_cycle < flush_seen) held_late++;
-      end
     end else begin
       fill_buffer(110, 6);
       waiting_packets(waiting);
@@ -1167,13 +1157,32 @@
     if (lost_total > flushed + closed + endpoint_replay_truncated[UPSET_PORT])
       fail($sformatf("%s: %0d packets lost, %0d counted", label, lost_total,
                      flushed + closed + endpoint_replay_truncated[UPSET_PORT]));
+    // The restart keeps the expected number e of the router INIT. A lost
+    // packet whose head the router accepted, before e, is counted by its
+    // flush, and one whose head lies at or after e by the endpoint replay
+    // window. Arrival time on the pins does not decide it, because the link
+    // accepts words until the restart starts.
     if (free_list) begin
-      $display("SUMMARY %s: router port retrained in cycle %0d, %0d to %0d held heads at the flush",
-               label, flush_seen, held_early, held_late);
+      router_share = 0;
+      endpoint_share = 0;
+      foreach (waiting[i]) begin
+        if (waiting[i].delivered == 1 && !waiting[i].truncated) continue;
+        if (holds(count_set[SIDE_ENDPOINT][UPSET_PORT], waiting[i].id)) endpoint_share++;
+        else router_share++;
+      end
+      $display(
+          "SUMMARY %s: router port retrained in cycle %0d with expected number %0d, %0d lost packets before it, %0d at or after it",
+          label, flush_seen, track_peer_expected[SIDE_ENDPOINT][UPSET_PORT], router_share,
+          endpoint_share);
       if (flush_seen == NO_CYCLE) fail($sformatf("%s: port %0d never retrained", label, UPSET_PORT));
-      if (flushed + closed < held_early || flushed + closed > held_late)
-        fail($sformatf("%s: IN_FLUSH + IN_LINK_CLOSE %0d, %0d to %0d packets held at the flush",
-                       label, flushed + closed, held_early, held_late));
+      if (flushed + closed != router_share)
+        fail($sformatf("%s: IN_FLUSH + IN_LINK_CLOSE %0d, %0d lost packets had their head accepted",
+                       label, flushed + closed, router_share));
+      if (endpoint_replay_truncated[UPSET_PORT] != count_set[SIDE_ENDPOINT][UPSET_PORT].size())
+        fail($sformatf("%s: endpoint counted %0d replay truncations, %0d heads at or after %0d",
+                       label, endpoint_replay_truncated[UPSET_PORT],
+                       count_set[SIDE_ENDPOINT][UPSET_PORT].size(),
+                       track_peer_expected[SIDE_ENDPOINT][UPSET_PORT]));
     end
     credit_probe(UPSET_PORT, UPSET_TARGET, label);
   endtask
