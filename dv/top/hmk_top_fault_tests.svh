@@ -710,13 +710,13 @@
     serdes_cut[1][PORT] = 1;
     credit_freeze[PORT][VC_ESCAPE] = 0;
 
-    // Down but not yet declared dead: the port holds what is committed to it
-    // and drops nothing at its output
+    // Cut but not yet declared dead: the port holds what is committed to it
+    // and drops nothing at its output. Its link reads up until the death.
     wait_cycles(BEFORE_DEATH);
     apb.read(port_reg(PORT, DROP_NO_PORT), value);
     apb.read(port_reg(PORT, PORT_STATUS), status);
-    if (status[PORT_STATUS_DEAD] || status[PORT_STATUS_LIVE])
-      fail($sformatf("%s: status %08h %0d cycles after the cut, expected down and not dead",
+    if (status[PORT_STATUS_DEAD] || status[PORT_STATUS_MASKED])
+      fail($sformatf("%s: status %08h %0d cycles after the cut, expected not dead",
                      label, status, BEFORE_DEATH));
     else if (value != dropped_before)
       fail($sformatf("%s: DROP_NO_PORT[%0d] rose from %0d to %0d before the death decision",
