@@ -63,8 +63,13 @@ module hmk_top_endpoint
 
   int unsigned buffered[NUM_VCS];
 
+  // The link counts a credit as its own from the cycle it is offered on
+  // return_credit, so the buffer count leaves it out in that cycle, as the
+  // router's input buffer does. Counting it in both made every INIT sent
+  // while credits drain one too high.
   always_comb begin
-    for (int v = 0; v < NUM_VCS; v++) ctrl.held[v] = HELD_W'(buffered[v]);
+    for (int v = 0; v < NUM_VCS; v++)
+    ctrl.held[v] = HELD_W'(buffered[v] - ((return_credit.valid && return_credit.vc == VC_W'(v)) ? 1 : 0));
   end
 
   assign ctrl.restart = endpoint_restart[SLOT];
