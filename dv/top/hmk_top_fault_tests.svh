@@ -643,7 +643,7 @@
     localparam int unsigned PORT = 5;
     localparam int unsigned SOURCE = 1;
     localparam int unsigned STALL_CYCLES = 64;
-    localparam int unsigned SETUP_LIMIT = 1500;
+    localparam int unsigned SETUP_LIMIT = 4000;
     localparam int unsigned BEFORE_DEATH = 150;
     longint unsigned        cut;
     longint unsigned        masked;
@@ -671,7 +671,9 @@
 
     // Stop VC1 credits of the endpoint, so the router runs out of credit
     // inside a VC1 packet and holds the rest of it, then cut both directions
-    // while the router also has a VC1 packet from the endpoint open
+    // while the router also has a VC1 packet from the endpoint open. The
+    // endpoint must hold the whole VC1 allowance, or the packet could move
+    // on before the death.
     credit_freeze[PORT][VC_ESCAPE] = 1;
     frozen = cycle;
     stalled = 0;
@@ -684,15 +686,17 @@
         stalled = 0;
       else stalled++;
     end while (!(stalled >= STALL_CYCLES && track_send_open[SIDE_ROUTER][PORT][VC_ESCAPE] != 0 &&
-                 track_receive_open[SIDE_ROUTER][PORT][VC_ESCAPE] != 0) &&
+                 track_receive_open[SIDE_ROUTER][PORT][VC_ESCAPE] != 0 &&
+                 endpoint_buffered[PORT][VC_ESCAPE] == VC_RESERVED + SHARED_POOL) &&
                cycle < frozen + SETUP_LIMIT);
     victim = track_send_open[SIDE_ROUTER][PORT][VC_ESCAPE];
     $display("FIGURE small_%s_endpoint_vc1_held_flits %0d", label,
              endpoint_buffered[PORT][VC_ESCAPE]);
     if (stalled < STALL_CYCLES || victim == 0 || !scoreboard.packets.exists(victim) ||
-        track_receive_open[SIDE_ROUTER][PORT][VC_ESCAPE] == 0) begin
-      fail($sformatf("%s: no VC1 packet held on port %0d within %0d cycles", label, PORT,
-                     SETUP_LIMIT));
+        track_receive_open[SIDE_ROUTER][PORT][VC_ESCAPE] == 0 ||
+        endpoint_buffered[PORT][VC_ESCAPE] != VC_RESERVED + SHARED_POOL) begin
+      fail($sformatf("%s: no VC1 packet held on port %0d behind a full VC1 allowance within %0d cycles",
+                     label, PORT, SETUP_LIMIT));
       return;
     end
     victim_source = scoreboard.packets[victim].source;

@@ -120,12 +120,18 @@ module hmk_top_tb;
   // First INIT sent by each router port since the mark was cleared
   longint unsigned first_init_cycle[NUM_PORTS];
 
-  // Port that must not start a packet while it is masked
+  // Port that must not start a packet while it is masked. A packet that had
+  // reached the router before the mask may have been committed to the port
+  // and is sent whole once its link is up.
   int              masked_port;
+  int              masked_last;
+  longint unsigned masked_from;
 
   always @(posedge clk) begin
     link_word_t word;
     ctrl_msg_t  message;
+    if (masked_port != masked_last) masked_from = cycle;
+    masked_last = masked_port;
     for (int p = 1; p < NUM_PORTS; p++) begin
       if (link_rx_valid[p]) begin
         word = link_rx_word[p];
@@ -136,7 +142,9 @@ module hmk_top_tb;
       end
       if (link_tx_valid[p]) begin
         word = link_tx_word[p];
-        if (p == masked_port && (word.kind == KIND_HEAD || word.kind == KIND_SINGLE))
+        if (p == masked_port && (word.kind == KIND_HEAD || word.kind == KIND_SINGLE) &&
+            !(scoreboard.packets.exists(word.payload[31:0]) &&
+              scoreboard.packets[word.payload[31:0]].rx_pin_cycle < masked_from))
           fail($sformatf("head %016h sent on masked port %0d", word.payload, p));
         if ((word.kind == KIND_HEAD || word.kind == KIND_SINGLE) && scoreboard.packets.exists(
                 word.payload[31:0]
@@ -1516,6 +1524,8 @@ module hmk_top_tb;
     traffic_on = 0;
     recovered_cycle = NO_CYCLE;
     masked_port = -1;
+    masked_last = -1;
+    masked_from = 0;
     core_sync = '0;
     apb_sync = '0;
     for (int p = 0; p < NUM_PORTS; p++) first_init_cycle[p] = NO_CYCLE;
