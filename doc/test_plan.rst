@@ -101,17 +101,23 @@ The tests are listed below.
 +------------------------+----------------------------------------------------------------+
 | Test                   | Stimulus and checks                                            |
 +========================+================================================================+
-| top_death_escape       | Port 1 streams 32-flit VC1 packets to port 5 and the endpoint  |
-|                        | of port 5 stops its VC1 credits, so the router runs out of     |
+| top_death_escape,      | Port 1 streams 32-flit VC1 packets to port 5 and the endpoint  |
+| top_death_escape_return| of port 5 stops its VC1 credits, so the router runs out of     |
 |                        | credit inside a VC1 packet. Both directions of port 5 are cut  |
 |                        | once no VC1 flit has left for 64 cycles and a VC1 packet from  |
-|                        | the endpoint is open at the router input. Mask within 256 + 16 |
-|                        | cycles of the cut. The held packet is still open on the port   |
-|                        | at its death, IN_TRUNCATION of its input becomes 1 between     |
-|                        | 2,032 and 2,110 cycles after its last flit left (plus the APB  |
-|                        | poll), and the endpoint receives it cut. LINK_REPLAY_UNKNOWN   |
-|                        | while dead equals the packets in the replay window, and every  |
-|                        | other packet is delivered once under the death ledger below.   |
+|                        | the endpoint is open at the router input. 150 cycles after the |
+|                        | cut the port is down and not dead, and DROP_NO_PORT of port 5  |
+|                        | has not moved. Mask within 256 + 16 cycles of the cut. The     |
+|                        | held packet is open on the port and at the endpoint at its     |
+|                        | death, and LINK_REPLAY_UNKNOWN while dead equals the packets   |
+|                        | in the replay window. In top_death_escape the link stays dead, |
+|                        | and IN_TRUNCATION of the packet's input rises by exactly one   |
+|                        | between 2,032 and 2,110 cycles after its last flit left (plus  |
+|                        | the APB poll). In top_death_escape_return the link is up and   |
+|                        | the port re-enabled before the timer, IN_TRUNCATION does not   |
+|                        | move past the timer and is 0 on every port at the end. Either  |
+|                        | way the endpoint receives the packet cut, the death ledger     |
+|                        | below holds and the credit probe fills 416 flits.              |
 +------------------------+----------------------------------------------------------------+
 | top_group_death        | Ports 5 and 6 form one link group that carries VC0 and VC1 for |
 |                        | one row. Port 5 dies and recovers under VC0, VC1 and bulk      |
@@ -158,7 +164,11 @@ The tests are listed below.
 |                        | VC2 credits are used up, and draining them, and the list must  |
 |                        | then hold more than 120 words. The port is flushed and         |
 |                        | restarted, FLUSH is raised, held packets are discarded         |
-|                        | (IN_FLUSH) or cut (IN_LINK_CLOSE), and traffic resumes.        |
+|                        | (IN_FLUSH) or cut (IN_LINK_CLOSE), and traffic resumes. In the |
+|                        | free-list case IN_FLUSH + IN_LINK_CLOSE equals the lost        |
+|                        | packets whose head lies before the expected number of the      |
+|                        | router's INIT, and the endpoint's LINK_REPLAY_TRUNCATED those  |
+|                        | whose head lies at or after it.                                |
 +------------------------+----------------------------------------------------------------+
 | top_upset_table        | One bit in each half of a route table row under traffic is     |
 |                        | corrected and written back by the scrubber. Two bits in each   |
@@ -275,6 +285,79 @@ only once or a few times per run. Longer runs with more seeds would add cuts
 at every phase of a packet and of a replay, upsets on every state group at
 every pipeline phase, error rates down to 1e-6 for millions of cycles with a
 measured tail distribution, and deaths of several links of one group.
+
+Credit invariant monitor
+========================
+
+Every link of the 8-port and 32-port top-level benches and of the fabric
+bench carries one credit monitor (dv/common/hmk_credit_monitor.sv). In each
+cycle and for each VC of each direction it checks the credit rule of
+doc/interface.rst: the sender's count[v] equals the VC v flits sent and not
+yet accepted, plus the receiver's held[v], plus the VC v credits sent back
+and not yet accepted. The monitor samples on the falling clock edge, checks
+the state of the cycle and then adds the events of the cycle. It stops the
+test at the first cycle the sum breaks, with the port, direction, VC, cycle
+and terms, and with the last 24 cycles of link words and events.
+
+Each term comes from the place listed below. The router's count[v] and the
+pending credits of its link transmitter are in no register, so the first is
+rebuilt from the router's unit interfaces and the second from the credits
+given to the link and those seen leaving on the pins.
+
++---------------------------+----------------------------------------------+----------------------------------------------+
+| Term                      | Router side                                  | Endpoint side                                |
++===========================+==============================================+==============================================+
+| Sender count[v]           | Rebuilt: load from mirror.count at           | The endpoint model's own count               |
+|                           | mirror.load, plus txq handshakes, less       |                                              |
+|                           | rx_credit                                    |                                              |
++---------------------------+----------------------------------------------+----------------------------------------------+
+| Flits sent                | txq handshakes (hmk_txq_if)                  | tx_flit handshakes of the endpoint link      |
++---------------------------+----------------------------------------------+----------------------------------------------+
+| Flits accepted            | rx_flit (hmk_flit_if, link to buffer)        | rx_flit of the endpoint link                 |
++---------------------------+----------------------------------------------+----------------------------------------------+
+| Buffer part of held[v]    | rx_flit less return_credit (hmk_credit_if)   | rx_flit less return_credit of the endpoint   |
+|                           |                                              | link                                         |
++---------------------------+----------------------------------------------+----------------------------------------------+
+| Pending part of held[v]   | return_credit less the credits of new data   | The same on the endpoint link                |
+|                           | words on link_tx_word                        |                                              |
++---------------------------+----------------------------------------------+----------------------------------------------+
+| Credits sent back         | Credits of new data words on link_tx_word    | Credits of new data words on the endpoint    |
+|                           |                                              | pins                                         |
++---------------------------+----------------------------------------------+----------------------------------------------+
+| Credits accepted          | rx_credit (hmk_credit_if, link to output     | rx_credit of the endpoint link               |
+|                           | queue)                                       |                                              |
++---------------------------+----------------------------------------------+----------------------------------------------+
+
+A data word on the transmit pins is new when its sequence number, found from
+its CRC-8 (the context of an unaltered word is unique), is the next number of
+its stream. Any other data word is a resend and must lie within 128 numbers
+behind it. A count load (mirror.load) starts a new stream and restarts the
+sender's terms, and the receiver's credits in flight restart at the
+receiver's own load. After a core reset, or after one side loads, a
+direction is not checked until both sides have loaded, and both sides up for
+300 cycles without the second load stops the test. A port restart, a death
+or a retrain that keeps state changes no term and is checked through.
+
+The monitor also checks, in every cycle:
+
+* every flit and credit accepted was sent, per VC,
+* a side never sends a credit its buffer did not return,
+* a new data word carries a credit when one has waited more than 8 cycles
+  at the transmitter,
+* the held counts of each INIT equal the buffer and pending terms of the
+  side that sends it,
+* the router never sends a flit beyond the credit rule on its rebuilt count.
+
+The buffer's own count (port_ctrl.held) is compared with its buffer term as
+well. It may already leave out the credit offered on return_credit in the
+same cycle. It is not part of the rule, so a difference is reported once as
+a note and counted in the summary line, and the INIT check decides.
+
+In the fabric the routers are separate simulation blocks and only their pins
+are seen. A router side then counts its flits and credits from its pins, and
+takes a word as accepted when it passes the CRC-8 with the expected number of
+its receiver. Its held term is only bounded (0 to 416), the check of a link
+between two routers stops at a retrain, and a router's load is not seen.
 
 Fabric tests
 ============
