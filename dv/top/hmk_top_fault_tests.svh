@@ -647,7 +647,7 @@
     localparam int unsigned PORT = 5;
     localparam int unsigned SOURCE = 1;
     localparam int unsigned STALL_CYCLES = 64;
-    localparam int unsigned SETUP_LIMIT = 1500;
+    localparam int unsigned SETUP_LIMIT = 4000;
     localparam int unsigned BEFORE_DEATH = 150;
     longint unsigned        cut;
     longint unsigned        masked;
@@ -675,7 +675,9 @@
 
     // Stop VC1 credits of the endpoint, so the router runs out of credit
     // inside a VC1 packet and holds the rest of it, then cut both directions
-    // while the router also has a VC1 packet from the endpoint open
+    // while the router also has a VC1 packet from the endpoint open. The
+    // endpoint must hold the whole VC1 allowance, or the packet could move
+    // on before the death.
     credit_freeze[PORT][VC_ESCAPE] = 1;
     frozen = cycle;
     stalled = 0;
@@ -688,15 +690,17 @@
         stalled = 0;
       else stalled++;
     end while (!(stalled >= STALL_CYCLES && track_send_open[SIDE_ROUTER][PORT][VC_ESCAPE] != 0 &&
-                 track_receive_open[SIDE_ROUTER][PORT][VC_ESCAPE] != 0) &&
+                 track_receive_open[SIDE_ROUTER][PORT][VC_ESCAPE] != 0 &&
+                 endpoint_buffered[PORT][VC_ESCAPE] == VC_RESERVED + SHARED_POOL) &&
                cycle < frozen + SETUP_LIMIT);
     victim = track_send_open[SIDE_ROUTER][PORT][VC_ESCAPE];
     $display("FIGURE small_%s_endpoint_vc1_held_flits %0d", label,
              endpoint_buffered[PORT][VC_ESCAPE]);
     if (stalled < STALL_CYCLES || victim == 0 || !scoreboard.packets.exists(victim) ||
-        track_receive_open[SIDE_ROUTER][PORT][VC_ESCAPE] == 0) begin
-      fail($sformatf("%s: no VC1 packet held on port %0d within %0d cycles", label, PORT,
-                     SETUP_LIMIT));
+        track_receive_open[SIDE_ROUTER][PORT][VC_ESCAPE] == 0 ||
+        endpoint_buffered[PORT][VC_ESCAPE] != VC_RESERVED + SHARED_POOL) begin
+      fail($sformatf("%s: no VC1 packet held on port %0d behind a full VC1 allowance within %0d cycles",
+                     label, PORT, SETUP_LIMIT));
       return;
     end
     victim_source = scoreboard.packets[victim].source;
@@ -714,13 +718,13 @@
     serdes_cut[1][PORT] = 1;
     credit_freeze[PORT][VC_ESCAPE] = 0;
 
-    // Down but not yet declared dead: the port holds what is committed to it
-    // and drops nothing at its output
+    // Cut but not yet declared dead: the port holds what is committed to it
+    // and drops nothing at its output. Its link reads up until the death.
     wait_cycles(BEFORE_DEATH);
     apb.read(port_reg(PORT, DROP_NO_PORT), value);
     apb.read(port_reg(PORT, PORT_STATUS), status);
-    if (status[PORT_STATUS_DEAD] || status[PORT_STATUS_LIVE])
-      fail($sformatf("%s: status %08h %0d cycles after the cut, expected down and not dead",
+    if (status[PORT_STATUS_DEAD] || status[PORT_STATUS_MASKED])
+      fail($sformatf("%s: status %08h %0d cycles after the cut, expected not dead",
                      label, status, BEFORE_DEATH));
     else if (value != dropped_before)
       fail($sformatf("%s: DROP_NO_PORT[%0d] rose from %0d to %0d before the death decision",
@@ -1062,8 +1066,8 @@
     int unsigned     write_pointer;
     int unsigned     listed;
     int unsigned     slot;
-    int unsigned     held_early;
-    int unsigned     held_late;
+    int unsigned     router_share;
+    int unsigned     endpoint_share;
     longint unsigned flush_seen;
     hmk_top_packet waiting[$];
     logic   [31:0] flushed;
@@ -1115,17 +1119,7 @@
         waiting.push_back(packet);
       end
       wait_cycles(1500);
-
-      // Heads that reached the router before its first INIT were held at
-      // the flush, give or take the 18 cycles from the flush to that INIT
       flush_seen = track_death_cycle[SIDE_ROUTER][UPSET_PORT];
-      held_early = 0;
-      held_late = 0;
-      foreach (waiting[i]) begin
-        if (waiting[i].rx_pin_cycle == NO_CYCLE || flush_seen == NO_CYCLE) continue;
-        if (waiting[i].rx_pin_cycle + 20 < flush_seen) held_early++;
-        if (waiting[i].rx_pin_cycle < flush_seen) held_late++;
-      end
     end else begin
       fill_buffer(110, 6);
       waiting_packets(waiting);
@@ -1171,13 +1165,32 @@
     if (lost_total > flushed + closed + endpoint_replay_truncated[UPSET_PORT])
       fail($sformatf("%s: %0d packets lost, %0d counted", label, lost_total,
                      flushed + closed + endpoint_replay_truncated[UPSET_PORT]));
+    // The restart keeps the expected number e of the router INIT. A lost
+    // packet whose head the router accepted, before e, is counted by its
+    // flush, and one whose head lies at or after e by the endpoint replay
+    // window. Arrival time on the pins does not decide it, because the link
+    // accepts words until the restart starts.
     if (free_list) begin
-      $display("SUMMARY %s: router port retrained in cycle %0d, %0d to %0d held heads at the flush",
-               label, flush_seen, held_early, held_late);
+      router_share = 0;
+      endpoint_share = 0;
+      foreach (waiting[i]) begin
+        if (waiting[i].delivered == 1 && !waiting[i].truncated) continue;
+        if (holds(count_set[SIDE_ENDPOINT][UPSET_PORT], waiting[i].id)) endpoint_share++;
+        else router_share++;
+      end
+      $display(
+          "SUMMARY %s: router port retrained in cycle %0d with expected number %0d, %0d lost packets before it, %0d at or after it",
+          label, flush_seen, track_peer_expected[SIDE_ENDPOINT][UPSET_PORT], router_share,
+          endpoint_share);
       if (flush_seen == NO_CYCLE) fail($sformatf("%s: port %0d never retrained", label, UPSET_PORT));
-      if (flushed + closed < held_early || flushed + closed > held_late)
-        fail($sformatf("%s: IN_FLUSH + IN_LINK_CLOSE %0d, %0d to %0d packets held at the flush",
-                       label, flushed + closed, held_early, held_late));
+      if (flushed + closed != router_share)
+        fail($sformatf("%s: IN_FLUSH + IN_LINK_CLOSE %0d, %0d lost packets had their head accepted",
+                       label, flushed + closed, router_share));
+      if (endpoint_replay_truncated[UPSET_PORT] != count_set[SIDE_ENDPOINT][UPSET_PORT].size())
+        fail($sformatf("%s: endpoint counted %0d replay truncations, %0d heads at or after %0d",
+                       label, endpoint_replay_truncated[UPSET_PORT],
+                       count_set[SIDE_ENDPOINT][UPSET_PORT].size(),
+                       track_peer_expected[SIDE_ENDPOINT][UPSET_PORT]));
     end
     credit_probe(UPSET_PORT, UPSET_TARGET, label);
   endtask

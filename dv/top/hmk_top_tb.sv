@@ -121,12 +121,18 @@ module hmk_top_tb;
   // First INIT sent by each router port since the mark was cleared
   longint unsigned first_init_cycle[NUM_PORTS];
 
-  // Port that must not start a packet while it is masked
+  // Port that must not start a packet while it is masked. A packet that had
+  // reached the router before the mask may have been committed to the port
+  // and is sent whole once its link is up.
   int              masked_port;
+  int              masked_last;
+  longint unsigned masked_from;
 
   always @(posedge clk) begin
     link_word_t word;
     ctrl_msg_t  message;
+    if (masked_port != masked_last) masked_from = cycle;
+    masked_last = masked_port;
     for (int p = 1; p < NUM_PORTS; p++) begin
       if (link_rx_valid[p]) begin
         word = link_rx_word[p];
@@ -137,7 +143,9 @@ module hmk_top_tb;
       end
       if (link_tx_valid[p]) begin
         word = link_tx_word[p];
-        if (p == masked_port && (word.kind == KIND_HEAD || word.kind == KIND_SINGLE))
+        if (p == masked_port && (word.kind == KIND_HEAD || word.kind == KIND_SINGLE) &&
+            !(scoreboard.packets.exists(word.payload[31:0]) &&
+              scoreboard.packets[word.payload[31:0]].rx_pin_cycle < masked_from))
           fail($sformatf("head %016h sent on masked port %0d", word.payload, p));
         if ((word.kind == KIND_HEAD || word.kind == KIND_SINGLE) && scoreboard.packets.exists(
                 word.payload[31:0]
@@ -180,6 +188,67 @@ module hmk_top_tb;
       fail($sformatf("link_tx_valid[%0d] unknown out of reset", p));
     if (core_sync[1] && apb_sync[1] && apb.psel && apb.penable && apb.pready === 1'bx)
       fail("PREADY unknown in an access phase");
+  end
+
+  // ---------------------------------------------------------------------------
+  // Credit monitors, one per link
+  // ---------------------------------------------------------------------------
+
+  // The router's terms come from its unit interfaces, because no register
+  // gives its per-VC credit counts: link to buffer (rx_flit), buffer to link
+  // (return_credit), link to output queue (rx_credit, mirror), output queue
+  // to link (txq) and the buffer's held counts (port_ctrl). Its own count is
+  // rebuilt from them.
+  logic router_in_reset;
+
+  assign router_in_reset = !rst_core_n || core_sync != 4'b1111;
+
+  for (genvar p = 1; p < NUM_PORTS; p++) begin : gen_credit
+    link_word_t tx_word   [2];
+    link_word_t rx_word   [2];
+    int         count     [2][NUM_VCS];
+
+    assign tx_word[0] = link_tx_word[p];
+    assign tx_word[1] = gen_link[p].endpoint_tx_word;
+    assign rx_word[0] = link_rx_word[p];
+    assign rx_word[1] = gen_link[p].endpoint_rx_word;
+
+    always_comb begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        count[0][v] = 0;
+        count[1][v] = gen_link[p].endpoint.count[v];
+      end
+    end
+
+    hmk_credit_monitor #(
+        .SIDE0($sformatf("router port %0d", p)),
+        .SIDE1($sformatf("endpoint %0d", p))
+    ) monitor (
+        .clk               (clk),
+        .cycle             (cycle),
+        .enable            (1'b1),
+        .in_reset          ({!endpoint_rst_n, router_in_reset}),
+        .tapped            (2'b11),
+        .counted           (2'b10),
+        .link_up           ({gen_link[p].endpoint.ctrl.link_up, dut.port_ctrl[p].link_up}),
+        .tx_valid          ({gen_link[p].endpoint_tx_valid, link_tx_valid[p]}),
+        .tx_word           (tx_word),
+        .rx_valid          ({gen_link[p].endpoint_rx_valid, link_rx_valid[p]}),
+        .rx_word           (rx_word),
+        .flit_sent         ({gen_link[p].endpoint.tx_flit.valid && gen_link[p].endpoint.tx_flit.ready,
+                             dut.txq[p].valid && dut.txq[p].ready}),
+        .flit_sent_vc      ({gen_link[p].endpoint.tx_flit.vc, dut.txq[p].vc}),
+        .flit_received     ({gen_link[p].endpoint.rx_flit.valid, dut.rx_flit[p].valid}),
+        .flit_received_vc  ({gen_link[p].endpoint.rx_flit.vc, dut.rx_flit[p].vc}),
+        .credit_received   ({gen_link[p].endpoint.rx_credit.valid, dut.rx_credit[p].valid}),
+        .credit_received_vc({gen_link[p].endpoint.rx_credit.vc, dut.rx_credit[p].vc}),
+        .credit_returned   ({gen_link[p].endpoint.return_credit.valid, dut.return_credit[p].valid}),
+        .credit_returned_vc({gen_link[p].endpoint.return_credit.vc, dut.return_credit[p].vc}),
+        .mirror_load       ({gen_link[p].endpoint.mirror.load, dut.mirror[p].load}),
+        .mirror_count      ({gen_link[p].endpoint.mirror.count, dut.mirror[p].count}),
+        .buffered          ({gen_link[p].endpoint.ctrl.held, dut.port_ctrl[p].held}),
+        .count             (count)
+    );
   end
 
   // ---------------------------------------------------------------------------
@@ -1469,6 +1538,8 @@ module hmk_top_tb;
     traffic_on = 0;
     recovered_cycle = NO_CYCLE;
     masked_port = -1;
+    masked_last = -1;
+    masked_from = 0;
     core_sync = '0;
     apb_sync = '0;
     for (int p = 0; p < NUM_PORTS; p++) first_init_cycle[p] = NO_CYCLE;
