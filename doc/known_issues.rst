@@ -147,10 +147,9 @@ without failing.
 |      |                                              | points bound in the top-level benches are not    |
 |      |                                              | counted. make formal runs in CI, but the SEC-DED |
 |      |                                              | proof at the flit width was undecided within 400 |
-|      |                                              | s and is proved at 9 and 11 bits only, the VC    |
-|      |                                              | allocator proof is bounded at 12 cycles and the  |
-|      |                                              | credit assigner proof at 15, and                 |
-|      |                                              | hmk_link_replay, hmk_tmr_reg and hmk_ecc_reg     |
+|      |                                              | s and is proved at 9 and 11 bits only, the       |
+|      |                                              | credit assigner proof is bounded at 15 cycles,   |
+|      |                                              | and hmk_link_replay, hmk_tmr_reg and hmk_ecc_reg |
 |      |                                              | have no proof.                                   |
 +------+----------------------------------------------+--------------------------------------------------+
 | K12  | Uncounted large-build repairs                | The link, output-queue and small-build switch    |

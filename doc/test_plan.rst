@@ -898,9 +898,10 @@ Proofs
 ------
 
 The proofs, the RTL files each one reads and the way each is decided are
-listed below. "Unbounded" means that abc pdr found an inductive invariant, so
-the property holds in every reachable state. A bounded proof holds for every
-input sequence of the stated number of cycles after reset.
+listed below. "Unbounded" means that abc pdr found an inductive invariant, or
+that smtbmc proved the properties by k-induction, so they hold in every
+reachable state. A bounded proof holds for every input sequence of the stated
+number of cycles after reset.
 
 +-------------------------+----------------------------------+-------------------+---------------------------------------------------+
 | Task                    | RTL read                         | Size and bound    | Properties                                        |
@@ -935,9 +936,9 @@ input sequence of the stated number of cycles after reset.
 +-------------------------+----------------------------------+-------------------+---------------------------------------------------+
 | hmk_vcalloc             | rtl/hmk_pkg.sv,                  | 2 inputs (8       | A grant goes to a requester, within its VC mask,  |
 |                         | rtl/prim/hmk_tmr_reg.sv,         | requesters),      | one per output VC per cycle. An adaptive head is  |
-|                         | rtl/switch/hmk_vcalloc.sv        | bounded, 12       | granted only a VC that is not busy, a busy VC     |
-|                         |                                  | cycles            | only into an empty next-owner slot, and a free VC |
-|                         |                                  |                   | only while available is set. Each VC has at most  |
+|                         | rtl/switch/hmk_vcalloc.sv        | unbounded         | granted only a VC that is not busy, a busy VC     |
+|                         |                                  | (k-induction,     | only into an empty next-owner slot, and a free VC |
+|                         |                                  | depth 6)          | only while available is set. Each VC has at most  |
 |                         |                                  |                   | an owner and a different next owner, and no       |
 |                         |                                  |                   | requester holds two VCs. The owner stays until    |
 |                         |                                  |                   | a release of its VC or its own abort, the next    |
@@ -982,7 +983,9 @@ passes one flit per cycle. Within the same 15 cycles the cover task must
 reach a release while a next owner waits and the assigner holds returned
 credits, a recall and a credit of the next packet at one holder, an abort of
 a next owner whose holder has credits, and the tail of a next owner passing
-the subswitch.
+the subswitch. It reaches all four by cycle 6, so the 15-cycle bound follows
+each of them for at least 9 more cycles. The bounded task runs abc bmc3,
+which decides the 15 cycles in about 15 s, where smtbmc took over 240 s.
 The hmk_inbuf_alloc, hmk_vcalloc and
 hmk_credit_assign proofs must be rerun after any change of the files they
 read.
@@ -1099,7 +1102,10 @@ prefix against the crossbar word were not decided by abc pdr, yices or
 bitwuzla within 150 s to 400 s, so only the 9-bit and 11-bit sizes are in the
 target. hmk_tmr_reg and hmk_ecc_reg are not proved, because an upset cannot be
 applied through their ports. abc pdr did not decide hmk_vcalloc within 400 s,
-so it is bounded. The replay window of hmk_link_replay has no proof yet.
+but its properties are 2-inductive, so smtbmc proves them by k-induction. abc
+pdr did not decide hmk_credit_assign within 1,200 s, and its credit counts are
+not k-inductive without invariants on the assigner state, so that proof stays
+bounded. The replay window of hmk_link_replay has no proof yet.
 
 Coverage
 ========

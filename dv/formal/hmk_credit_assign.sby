@@ -13,7 +13,8 @@ cover: mode cover
 depth 15
 
 [engines]
-smtbmc yices
+bmc: abc bmc3
+cover: smtbmc yices
 
 [script]
 read_slang -DFORMAL -DHMK_LARGE --top hmk_credit_assign_prop hmk_pkg.sv hmk_tmr_reg.sv hmk_rr_arb.sv hmk_credit_assign.sv hmk_credit_assign_prop.sv

@@ -4,8 +4,8 @@
 # =============================================================================
 
 [options]
-mode bmc
-depth 12
+mode prove
+depth 6
 
 [engines]
 smtbmc yices
