@@ -584,3 +584,113 @@ port wanting buffer 1.
 |      | delayed by a group close, against the    |          | on VC1 during link changes.      |                |                            |
 |      | text.                                    |          |                                  |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+
+Review of the dead-output and link-group rules
+==============================================
+
+The rule for dead and retraining outputs and the simpler link-group rule (one
+close for every change of the live set, and a settle time S) were reviewed
+before their RTL, from the requirements and the documents only. The cases
+worked that did not fail were the settle time against a cut in one or both
+directions, a sender restart at a serializer latency of 74, the open bound of
+the group test, a port back within S with a committed packet, a peer restart,
+PORT_ENABLE cleared and set under traffic, management writes during a close,
+the end of the receiver hold on a link down for good, a tail in the replay
+buffer at a death, an error end mark to a dead port against the credit
+invariant, and the use case 3 timing.
+
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| No.  | Failing case                             | Severity | Fix                              | Status         | Test or run                |
++======+==========================================+==========+==================================+================+============================+
+| Y1   | A packet committed to a dead port blocks | High     | None in the design. The packet   | Stated as a    | top_death_escape           |
+|      | its input VC until its packet timer      |          | timer stays the rule for a dead  | cost (K30)     |                            |
+|      | expires, so a packet upstream that was   |          | output, so that an interrupt of  |                |                            |
+|      | never committed to the dead port can     |          | the serializer longer than the   |                |                            |
+|      | reach its own timeout behind it.         |          | death time is ridden through.    |                |                            |
+|      |                                          |          | The cost is stated in the        |                |                            |
+|      |                                          |          | interface.                       |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| Y2   | A VC0 packet committed to a dead port is | High     | A port is never settled while a  | Built          | fault_vc0_return           |
+|      | sent on it after the group reopened at   |          | VC0 packet is committed to it,   |                |                            |
+|      | the settle time, behind a newer packet   |          | whatever its settle timer.       |                |                            |
+|      | of its flow sent on the other link.      |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| Y3   | After a bring-up that lost state, the    | High     | Flits dropped at the output are  | Built          | fault_vc0_refund,          |
+|      | rest of an open packet is granted on     |          | refunded, and leave both count   |                | outq_dead                  |
+|      | credits and dropped, so count[v] and the |          | and the VC0 outstanding count.   |                |                            |
+|      | VC0 count stay high for good and the     |          |                                  |                |                            |
+|      | group never opens.                       |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| Y4   | A cut of one direction leaves the far    | High     | The settle-time run-out is a     | Built          | fault_settle,              |
+|      | side training for good with no death     |          | death decision in every respect  |                | top_group_far_death        |
+|      | decision, so nothing is truncated or     |          | except LINK_DEATH.               |                |                            |
+|      | counted.                                 |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| Y5   | The architecture and the large build     | High     | Text of both builds rewritten.   | Small build    | outq_dead,                 |
+|      | still drained a dead output at once.     |          | The small build follows it.      | built, large   | outq_retrain_hold          |
+|      |                                          |          |                                  | open (K31)     |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| Y6   | A packet that owns its VC and has sent   | Low      | Both stated.                     | Text fixed     | Text                       |
+|      | nothing, and the release of the VC when  |          |                                  |                |                            |
+|      | a committed packet is discarded, were    |          |                                  |                |                            |
+|      | not stated.                              |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| Z1   | After a LINK_GROUP write in two routers, | High     | Each group opens once its own    | Built          | fault_group_close          |
+|      | each holds a VC0 packet the other waits  |          | old and new member ports are     |                |                            |
+|      | for, and the router-wide open never      |          | settled.                         |                |                            |
+|      | comes.                                   |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| Z2   | A head offered before the close keeps    | High     | No output VC of a dead port is   | Built          | switch_dead_grant,         |
+|      | its port and is granted a VC of a port   |          | granted. The request is          |                | route_group_hold           |
+|      | that has just died.                      |          | withdrawn and the head waits     |                |                            |
+|      |                                          |          | held until the group opens.      |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| Z3   | The open condition read literally waits  | Low      | Worded as route records.         | Text fixed     | Text                       |
+|      | for the heads the close holds.           |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| Z4   | A port restart was said to lose nothing, | Low      | Port restart excluded.           | Text fixed     | Text                       |
+|      | although it flushes the buffer.          |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+
+Review of the three-stage allocation plan
+=========================================
+
+A plan that splits allocation into a VC allocation stage, a switch input
+stage and an output stage with a registered crossbar launch, and starts the
+route lookup from the receive register, was reviewed from the requirements
+and the documents only. Its idle VC0 budgets came to 8 of 9 cycles on the
+small build and 13 of 14 on the large. The plan and its RTL are not part of
+this release, because the RTL had not passed the top-level suite (known issue
+K3). The findings below stand against the plan and must be closed with it.
+
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| No.  | Failing case                             | Severity | Fix                              | Status         | Test or run                |
++======+==========================================+==========+==================================+================+============================+
+| W2   | A packet timer expires in the cycle a    | High     | The output stage masks an input  | Open           | None                       |
+|      | registered grant is applied, and the     |          | VC whose registered abort is     |                |                            |
+|      | head is launched on a VC it does not     |          | high, and no abort reaches the   |                |                            |
+|      | own. A restart abort after a release     |          | allocator for an input VC whose  |                |                            |
+|      | frees the VC of the next owner.          |          | end flit is in the release       |                |                            |
+|      |                                          |          | register.                        |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| W3   | Large build: a slot grant lands on a VC  | High     | Register the column release and  | Open           | None                       |
+|      | released by the column stage a cycle     |          | apply it with the grant          |                |                            |
+|      | earlier, and nothing promotes the next   |          | registers.                       |                |                            |
+|      | owner.                                   |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| W4   | Large build: for one cycle a grant is    | High     | A re-route, or a second claim on | Open           | None                       |
+|      | seen only by the allocator that made it, |          | the same buffer, only two cycles |                |                            |
+|      | so a re-routed head holds two VCs and    |          | after a registered request.      |                |                            |
+|      | two escape packets share one subswitch   |          |                                  |                |                            |
+|      | buffer.                                  |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| W5   | Large build: a VC0 handoff leaves two    | Medium   | State the idle cycles for the    | Open           | None                       |
+|      | idle cycles, against the interface.      |          | large build and measure them.    |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| W6   | A heartbeat held for a coming flit       | Medium   | Load a timer-due control word    | Open           | None                       |
+|      | leaves a 65-cycle gap.                   |          | two cycles before the period     |                |                            |
+|      |                                          |          | runs out.                        |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| W7   | Eligibility, rule 3 and the pipeline     | Low      | Text.                            | Open           | None                       |
+|      | principle contradicted the tables.       |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+

@@ -72,7 +72,16 @@ without failing.
 |      |                                              | the front words into the VC allocator state.     |
 |      |                                              | This was the second attempt, so the miss is      |
 |      |                                              | listed with its best figure. Review finding W1   |
-|      |                                              | against it is open.                              |
+|      |                                              | against it is open. A third design, allocation   |
+|      |                                              | in three stages with a registered crossbar       |
+|      |                                              | launch and the lookup started from the receive   |
+|      |                                              | register, was planned and reviewed (W2 to W7 of  |
+|      |                                              | doc/design_review.rst). Neither the plan nor its |
+|      |                                              | RTL is in this release, because the RTL had not  |
+|      |                                              | passed the top-level suite. The whole router was |
+|      |                                              | not timed: make synth UNIT=hmk_router did not    |
+|      |                                              | finish on the shared host, so no per-stage slack |
+|      |                                              | of the router is known.                          |
 +------+----------------------------------------------+--------------------------------------------------+
 | K4   | hmk_inbuf at the margin                      | Slack -12 ps before placement (make synth        |
 |      |                                              | UNIT=hmk_inbuf), mostly one unbuffered RAM       |

@@ -79,7 +79,7 @@ module hmk_router
   outq_events_t  [ NUM_PORTS-1:0]                 outq_events;
   logic          [ NUM_PORTS-1:0][           1:0] dead_heads;
   logic          [ NUM_PORTS-1:0]                 port_dead;
-  logic          [ NUM_PORTS-1:0][           1:0] vc0_refund;
+  logic          [ NUM_PORTS-1:0][           2:0] vc0_refund;
   table_events_t [NUM_GROUPS-1:0]                 table_events;
 
   logic          [ NUM_PORTS-1:0][     SEQ_W-1:0] link_replay_unknown;

@@ -78,20 +78,24 @@ module hmk_switch_large_chk #(
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] next_sent;
   logic past_q;
 
-  function automatic logic ends_now(input int unsigned requester, input int unsigned port,
-                                    input int unsigned vc);
-    int unsigned input_port;
-    input_port = requester / NUM_VCS;
-    return pop[input_port] && (pop_vc[input_port] == hmk_pkg::VC_W'(requester % NUM_VCS))
-        && is_end[input_port][requester%NUM_VCS] && allocated[requester]
-        && (allocated_port[requester] == hmk_pkg::PORT_W'(port))
-        && (allocated_vc[requester] == hmk_pkg::VC_W'(vc));
+  function automatic logic ends_now(input logic [REQUESTER_W-1:0] requester,
+                                    input logic [hmk_pkg::PORT_W-1:0] port,
+                                    input logic [hmk_pkg::VC_W-1:0] vc);
+    logic [hmk_pkg::PORT_W-1:0] input_port;
+    logic [hmk_pkg::VC_W-1:0]   input_vc;
+    input_port = requester[REQUESTER_W-1:hmk_pkg::VC_W];
+    input_vc   = requester[hmk_pkg::VC_W-1:0];
+    return pop[input_port] && (pop_vc[input_port] == input_vc)
+        && is_end[input_port][input_vc] && allocated[requester]
+        && (allocated_port[requester] == port)
+        && (allocated_vc[requester] == vc);
   endfunction
 
-  function automatic logic backed(input int unsigned requester, input int unsigned port,
-                                  input int unsigned vc);
-    return allocated[requester] && (allocated_port[requester] == hmk_pkg::PORT_W'(port))
-        && (allocated_vc[requester] == hmk_pkg::VC_W'(vc));
+  function automatic logic backed(input logic [REQUESTER_W-1:0] requester,
+                                  input logic [hmk_pkg::PORT_W-1:0] port,
+                                  input logic [hmk_pkg::VC_W-1:0] vc);
+    return allocated[requester] && (allocated_port[requester] == port)
+        && (allocated_vc[requester] == vc);
   endfunction
 
   always_comb begin
@@ -109,9 +113,9 @@ module hmk_switch_large_chk #(
         owner_carry[o][v] = owner_carry[o][v] && va_busy[o][v];
         next_carry[o][v] = va_next_valid[o][v] && next_valid_q[o][v]
             && (va_next[o][v] == next_q[o][v]) && next_sent_q[o][v];
-        owner_sent[o][v] = owner_carry[o][v] || (va_busy[o][v] && ends_now(va_owner[o][v], o, v));
+        owner_sent[o][v] = owner_carry[o][v] || (va_busy[o][v] && ends_now(va_owner[o][v], hmk_pkg::PORT_W'(o), hmk_pkg::VC_W'(v)));
         next_sent[o][v] = next_carry[o][v]
-            || (va_next_valid[o][v] && ends_now(va_next[o][v], o, v));
+            || (va_next_valid[o][v] && ends_now(va_next[o][v], hmk_pkg::PORT_W'(o), hmk_pkg::VC_W'(v)));
       end
     end
   end
@@ -134,12 +138,12 @@ module hmk_switch_large_chk #(
   for (genvar o = 0; o < NUM_PORTS; o++) begin : g_owner
     for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
       assert property (@(posedge clk) disable iff (!checking || !past_q)
-          va_busy[o][v] |-> backed(va_owner[o][v], o, v) || owner_carry[o][v])
+          va_busy[o][v] |-> backed(va_owner[o][v], hmk_pkg::PORT_W'(o), hmk_pkg::VC_W'(v)) || owner_carry[o][v])
       else $error("hmk_switch_large_chk: port %0d vc %0d owned by %0d with no packet behind it",
                   o, v, va_owner[o][v]);
 
       assert property (@(posedge clk) disable iff (!checking || !past_q)
-          va_next_valid[o][v] |-> backed(va_next[o][v], o, v) || next_carry[o][v])
+          va_next_valid[o][v] |-> backed(va_next[o][v], hmk_pkg::PORT_W'(o), hmk_pkg::VC_W'(v)) || next_carry[o][v])
       else $error("hmk_switch_large_chk: port %0d vc %0d next owner %0d with no packet behind it",
                   o, v, va_next[o][v]);
     end

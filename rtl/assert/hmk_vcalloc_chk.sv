@@ -75,7 +75,10 @@ module hmk_vcalloc_chk #(
   // ---------------------------------------------------------------------------
 
   logic [NUM_VCS-1:0][REQUESTERS-1:0] granted;
+  // Read only by the single-holder check, which the large build leaves out
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_VCS-1:0][REQUESTERS-1:0] held;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
@@ -89,8 +92,9 @@ module hmk_vcalloc_chk #(
     end
   end
 
-  function automatic logic aborted_at(input int unsigned requester, input int unsigned vc);
-    return abort[requester] && (!ABORT_BY_VC || (abort_vc[requester] == VC_W'(vc)));
+  function automatic logic aborted_at(input logic [REQUESTER_W-1:0] requester,
+                                      input logic [VC_W-1:0] vc);
+    return abort[requester] && (!ABORT_BY_VC || (abort_vc[requester] == vc));
   endfunction
 
   // Previous cycle
@@ -113,11 +117,11 @@ module hmk_vcalloc_chk #(
     next_owner_q <= next_owner;
     for (int v = 0; v < NUM_VCS; v++) begin
       kept_q[v] <= busy[v] && !(release_valid && release_vc == VC_W'(v))
-          && !aborted_at(owner[v], v);
+          && !aborted_at(owner[v], VC_W'(v));
       handed_q[v] <= busy[v] && release_valid && release_vc == VC_W'(v) && next_valid[v]
-          && !aborted_at(next_owner[v], v);
+          && !aborted_at(next_owner[v], VC_W'(v));
       dropped_q[v] <= busy[v] && release_valid && release_vc == VC_W'(v) && next_valid[v]
-          && aborted_at(next_owner[v], v);
+          && aborted_at(next_owner[v], VC_W'(v));
     end
   end
 

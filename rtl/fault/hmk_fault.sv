@@ -21,7 +21,7 @@ module hmk_fault (
     input logic [hmk_pkg::NUM_PORTS-1:0][hmk_pkg::HELD_W-1:0] vc0_held,
     input logic [hmk_pkg::NUM_PORTS-1:0] vc0_release,
     input logic [hmk_pkg::NUM_PORTS-1:0] vc0_owned,
-    input logic [hmk_pkg::NUM_PORTS-1:0][1:0] vc0_refund,
+    input logic [hmk_pkg::NUM_PORTS-1:0][2:0] vc0_refund,
     input logic [hmk_pkg::NUM_PORTS-1:0] route_no_port,
     input logic [hmk_pkg::NUM_PORTS-1:0][1:0] dead_heads,
     output logic [hmk_pkg::NUM_PORTS-1:0] no_port_event,

@@ -26,7 +26,7 @@ module hmk_outq #(
     input  logic                                            port_dead,
     output hmk_pkg::outq_events_t                           events,
     output logic                  [                    1:0] dead_heads,
-    output logic                  [                    1:0] control_refund,
+    output logic                  [                    2:0] control_refund,
     output logic                                            vote_corrected
 );
 

@@ -263,6 +263,14 @@ module hmk_switch_large
         request_d[p*NUM_VCS+v].port = route_port[p][v];
         request_d[p*NUM_VCS+v].vc_mask = route_mask[p][v];
         request_d[p*NUM_VCS+v].rewrite = route_rewrite[p][v];
+      end
+    end
+  end
+
+  // Allocator inputs come from the registered requests and records only
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
         request_mask[p*NUM_VCS+v] = request_q[p*NUM_VCS+v].vc_mask;
         request_abort[p*NUM_VCS+v] = front_abort[p][v];
         allocation_vc[p*NUM_VCS+v] = record_q[p][v].vc;

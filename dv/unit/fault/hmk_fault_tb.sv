@@ -82,7 +82,7 @@ module hmk_fault_tb;
 
   logic [P-1:0]             vc0_spend;
   logic [P-1:0]             vc0_return;
-  logic [P-1:0][1:0]        vc0_refund;
+  logic [P-1:0][2:0]        vc0_refund;
   logic [P-1:0]             vc0_load;
   logic [P-1:0][HELD_W-1:0] vc0_held;
   logic                     unit_upset;
@@ -761,23 +761,23 @@ module hmk_fault_tb;
     pulse_spend(1, 6);
     if (u_fault.vc0_q.outstanding[1] != HELD_W'(6))
       fail($sformatf("outstanding %0d after six spends", u_fault.vc0_q.outstanding[1]));
-    vc0_refund[1] = 2'd2;
+    vc0_refund[1] = 3'd2;
     vc0_return[1] = 1'b1;
     step();
-    vc0_refund[1] = 2'd1;
+    vc0_refund[1] = 3'd1;
     vc0_spend[1]  = 1'b1;
     step();
     vc0_spend[1]  = 1'b0;
     vc0_return[1] = 1'b0;
-    vc0_refund[1] = 2'd1;
+    vc0_refund[1] = 3'd1;
     step();
     vc0_refund[1] = '0;
     step();
     if (u_fault.vc0_q.outstanding[1] != HELD_W'(1))
       fail($sformatf("outstanding %0d, expected 1", u_fault.vc0_q.outstanding[1]));
-    vc0_refund[1] = 2'd2;
+    vc0_refund[1] = 3'd2;
     step();
-    vc0_refund[1] = 2'd1;
+    vc0_refund[1] = 3'd1;
     step();
     vc0_refund[1] = '0;
     step();
