@@ -274,7 +274,14 @@ module hmk_switch_large
         request_mask[p*NUM_VCS+v] = request_q[p*NUM_VCS+v].vc_mask;
         request_abort[p*NUM_VCS+v] = front_abort[p][v];
         allocation_vc[p*NUM_VCS+v] = record_q[p][v].vc;
-        for (int o = 0; o < NUM_PORTS; o++) begin
+      end
+    end
+  end
+
+  for (genvar o = 0; o < NUM_PORTS; o++) begin : g_allocation_abort
+    always_comb begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int v = 0; v < NUM_VCS; v++) begin
           allocation_abort[o][p*NUM_VCS+v] = front_abort[p][v] && record_q[p][v].allocated
               && (record_q[p][v].port == PORT_W'(o));
         end
