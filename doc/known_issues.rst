@@ -223,13 +223,20 @@ without failing.
 |      |                                              | (inbuf_granted_stream), but make large has not   |
 |      |                                              | run on it.                                       |
 +------+----------------------------------------------+--------------------------------------------------+
-| K17  | Fabric and 32-port tests outside CI          | The 32-port top bench builds in 26 minutes with  |
-|      |                                              | loops kept rolled at -O1, measured on a loaded   |
-|      |                                              | host. The fabric bench now builds with one make  |
-|      |                                              | job, because two jobs raced on the router model, |
-|      |                                              | and its clean build time with one job is not     |
-|      |                                              | measured. Both stay outside CI (make large, make |
-|      |                                              | fabric).                                         |
+| K17  | Build time of the top-level benches          | The 32-port top bench builds in about 26 minutes |
+|      |                                              | and the fabric bench in 6 to 12, so both stay    |
+|      |                                              | outside CI (make large, make fabric). The 8-port |
+|      |                                              | top bench is still built once for each of its    |
+|      |                                              | six file lists, and one build took 1,292 s with  |
+|      |                                              | six builds side by side, past the old limit of   |
+|      |                                              | 1,200 s, because Verilator puts every test body  |
+|      |                                              | into one coroutine file that gcc compiles on one |
+|      |                                              | core. The build limit of scripts/run_tests.py is |
+|      |                                              | now 2,400 s. A single shared build was tried and |
+|      |                                              | taken back, because with one process per test    |
+|      |                                              | some tests hung and their random streams         |
+|      |                                              | changed. CI is far from the ten-minute aim on    |
+|      |                                              | two cores.                                       |
 +------+----------------------------------------------+--------------------------------------------------+
 | K19  | Spurious credit refund in the small build    | The large build carries a paid bit on            |
 |      |                                              | hmk_xbar_if, and hmk_outq refunds only flits     |
@@ -240,20 +247,15 @@ without failing.
 |      |                                              | not drive the paid bit yet. No top-level test    |
 |      |                                              | forces either race.                              |
 +------+----------------------------------------------+--------------------------------------------------+
-| K22  | Dead-port tests against the new rule         | A dead port now keeps its committed packets for  |
-|      |                                              | the packet timer. top_death_escape and           |
-|      |                                              | top_death_escape_return were rewritten from that |
-|      |                                              | rule and fail on three bench checks that         |
-|      |                                              | disagree with it: PORT_STATUS is expected down   |
-|      |                                              | 150 cycles after a cut, while the link stays up  |
-|      |                                              | and live until the death decision; a head of a   |
-|      |                                              | packet committed before the death is flagged     |
-|      |                                              | when it is sent whole on the masked port after   |
-|      |                                              | the link returns; and in top_death_escape the    |
-|      |                                              | set-up stall is not on VC1 credits (the endpoint |
-|      |                                              | holds 0 VC1 flits), so the packet thought held   |
-|      |                                              | moves on before the death. The cases are handed  |
-|      |                                              | back to the test writer.                         |
+| K22  | Dead-port tests                              | top_death_escape_return passes (make test): the  |
+|      |                                              | link returns before the packet timer and the     |
+|      |                                              | committed packet goes on, with the port masked   |
+|      |                                              | 272 cycles after the cut. top_death_escape stops |
+|      |                                              | on the credit monitor (K33) before its           |
+|      |                                              | truncation checks, so the timer path of the      |
+|      |                                              | dead-output rule has no passing top-level test   |
+|      |                                              | yet. The unit tests outq_dead and                |
+|      |                                              | outq_retrain_hold pass.                          |
 +------+----------------------------------------------+--------------------------------------------------+
 | K23  | Open findings of the containment review      | H4 (large-build groups not forced) and the write |
 |      |                                              | of review F3 are open in doc/design_review.rst.  |
@@ -274,14 +276,15 @@ without failing.
 |      |                                              | X4, X9 and X12 are settled by the link group     |
 |      |                                              | rule.                                            |
 +------+----------------------------------------------+--------------------------------------------------+
-| K29  | Group enable and short two-way cut           | top_group_enable and top_drop_exactly_once,      |
-|      |                                              | listed here before, pass. top_group_enable now   |
-|      |                                              | keeps the port disabled until the group opens.   |
+| K29  | Group enable and short two-way cut           | top_group_enable and top_drop_exactly_once pass  |
+|      |                                              | (make test). top_group_enable keeps the port     |
+|      |                                              | disabled until the group opens.                  |
 |      |                                              | top_drop_exactly_once failed because the         |
 |      |                                              | watchdog expired at four heartbeat periods, when |
 |      |                                              | the fourth heartbeat after a 200-cycle cut was   |
-|      |                                              | due, and death now needs four missed heartbeats  |
-|      |                                              | (272 cycles).                                    |
+|      |                                              | due. Death now needs four missed heartbeats (272 |
+|      |                                              | silent cycles), and top_drop_short shows the     |
+|      |                                              | 100-cycle cut that retry alone always recovers.  |
 +------+----------------------------------------------+--------------------------------------------------+
 | K30  | Cost of waiting for the packet timer at a    | A packet committed to a dead port blocks its     |
 |      | dead port                                    | input VC for up to PACKET_TIMEOUT plus 62 cycles |
@@ -321,4 +324,31 @@ without failing.
 |      |                                              | stops requesting VCs of a dead port in           |
 |      |                                              | hmk_switch_large, and no large-build test runs   |
 |      |                                              | a link group.                                    |
++------+----------------------------------------------+--------------------------------------------------+
+| K33  | Credit monitor after a lost-state bring-up   | The credit monitor of the top-level bench stops  |
+|      |                                              | top_death_escape, top_peer_restart,              |
+|      |                                              | top_retrain_held, top_group_oneway,              |
+|      |                                              | top_group_vc0_order and top_group_far_death      |
+|      |                                              | (make test). In each, both sides of a port are   |
+|      |                                              | up 300 cycles after a bring-up that lost state,  |
+|      |                                              | and the monitor has seen no reload of the        |
+|      |                                              | sender's count on one side (the router or the    |
+|      |                                              | endpoint link). The link loads its mirror when   |
+|      |                                              | its own or its peer's state was lost, so either  |
+|      |                                              | the design misses a reload in these cases or the |
+|      |                                              | monitor misreads which side lost state. This is  |
+|      |                                              | not yet settled, and the other checks of these   |
+|      |                                              | tests do not run while they stop there.          |
+|      |                                              | top_retrain_held and top_group_oneway passed     |
+|      |                                              | before the monitor was added.                    |
++------+----------------------------------------------+--------------------------------------------------+
+| K34  | Group move bound against the group rule      | top_group_move fails (make test): a VC0 tail     |
+|      |                                              | after the mask took 2,226 cycles, and the test   |
+|      |                                              | allows less than one packet timeout. The group   |
+|      |                                              | rule keeps a group closed while a VC0 packet is  |
+|      |                                              | committed to its dead port, until that packet    |
+|      |                                              | goes on or its packet timer cuts it, and         |
+|      |                                              | doc/interface.rst states this wait. The bound of |
+|      |                                              | the test predates the rule and has not been      |
+|      |                                              | rewritten from it.                               |
 +------+----------------------------------------------+--------------------------------------------------+
