@@ -7,14 +7,20 @@ build with a flat crossbar and a 32-port build. Port 0 is the internal
 management port, and every other port exchanges one 80-bit link word per cycle
 with an external serializer.
 
-The 8-port build is integrated and tested end to end. Some of its top-level
-tests fail for reasons listed in dv/known_issues.txt and doc/known_issues.rst.
-The most serious is a cut of both directions of a link for 200 cycles, shorter
-than the death time, which now ends in a retrain that loses state instead of
-a replay (K29). The 32-port build has its hierarchical crossbar of sixteen 8x8
-subswitches. Its latency, VC0 load, hot-spot, pool-credit and escape tests
-pass at the top level, but uniform throughput and single-VC streaming miss
-their targets (K16), so it is not offered as a product yet.
+The 8-port build is integrated and tested end to end. A short cut of both
+directions of a link is recovered by replay, a dead output keeps its
+committed packets for the packet timer (shown at unit level and, for a link
+that returns in time, at the top level), and VC0 moves between the links of a
+group under one close-and-settle rule. Several top-level tests fail for
+reasons listed in dv/known_issues.txt and doc/known_issues.rst. The largest
+group stops on the new per-cycle credit monitor after a bring-up that lost
+state (K33), which is not yet settled as a design or a bench fault. The
+32-port build has its hierarchical crossbar of sixteen 8x8 subswitches. Its
+latency, VC0 load, hot-spot, pool-credit and escape tests passed at the top
+level before the last merges, but uniform throughput and single-VC streaming
+miss their targets (K16), and it does not yet follow the dead-output rule
+(K31), so it is not offered as a product yet. The allocation stage of the
+switch core misses 600 MHz (K3).
 
 ## Block diagram
 
@@ -91,10 +97,10 @@ is named.
 | One input VC through one subswitch, 32-port crossbar unit | 1.000 flit per cycle within packets | 1.000 | xbar_hier_stream |
 | VC0 flit past blocked bulk, launch to column register, 32-port crossbar unit | 4 cycles | | xbar_hier_vc0_first |
 | Output VC handed between packets, 32-port crossbar unit | at most 1 idle cycle in 94 handoffs | | xbar_hier_handoff |
-| Idle VC0 head latency, 32-port build, worst of 248 port pairs | 14 cycles, mean 12.39 | 14 | large_latency (make large) |
-| VC0 8-flit tail, 32-port build, 100% bulk load and 10% VC0 per port | mean 23.4, p99 33, max 47 cycles | 60 | large_vc0_load (make large) |
-| Uniform random bulk, 32-port build | mean 0.719, lowest output 0.603 of link rate (fails) | 0.80 mean | large_uniform (make large) |
-| One input VC through one subswitch, 32-port build | 0.969 flit per cycle within packets (fails) | 0.99 | large_stream (make large) |
+| Idle VC0 head latency, 32-port build, worst of 248 port pairs | 14 cycles, mean 12.39 | 14 | large_latency (make large, before the last merges) |
+| VC0 8-flit tail, 32-port build, 100% bulk load and 10% VC0 per port | mean 23.4, p99 33, max 47 cycles | 60 | large_vc0_load (make large, before the last merges) |
+| Uniform random bulk, 32-port build | mean 0.719, lowest output 0.603 of link rate (fails) | 0.80 mean | large_uniform (make large, before the last merges) |
+| One input VC through one subswitch, 32-port build | 0.969 flit per cycle within packets (fails) | 0.99 | large_stream (make large, before the last merges) |
 | Non-minimal against minimal routing, mixed four-router fabric, cut run | 1.67 times | 1.5 | fab_uc2_mixed (make fabric FABRIC_MANIFEST=dv/fabric/ci_tests.txt) |
 | RTL coverage, unit testbenches, exclusions in dv/coverage/exclusions.txt | 99.3% of lines, 97.7% of branches | 90% | make coverage |
 
