@@ -54,11 +54,8 @@ module hmk_buffer_claim
 
   // The search starts at a rotating VC, so a head that fell to the escape VC
   // cannot be passed for ever by a stream of VC1 packets of its own input
-  // Only registered claims block a request. A grant of this cycle comes from
-  // this cycle's requests, so reading it here would close a loop through the
-  // VC allocators, and the search already lets one head ask for each buffer.
   always_comb begin
-    taken = state_q.claimed;
+    taken = state_q.claimed | claim_now;
     ready = '0;
     for (int k = 0; k < NUM_VCS; k++) begin
       logic [VC_W-1:0] vc;
