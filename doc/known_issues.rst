@@ -232,7 +232,7 @@ without failing.
 |      |                                              | 1,200 s, because Verilator puts every test body  |
 |      |                                              | into one coroutine file that gcc compiles on one |
 |      |                                              | core. The build limit of scripts/run_tests.py is |
-|      |                                              | now 2,400 s. A single shared build was tried and |
+|      |                                              | now 3,600 s. A single shared build was tried and |
 |      |                                              | taken back, because with one process per test    |
 |      |                                              | some tests hung and their random streams         |
 |      |                                              | changed. CI is far from the ten-minute aim on    |

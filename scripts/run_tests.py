@@ -23,7 +23,7 @@ VERILATOR_FLAGS = [
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 DEFAULT_SEED = 1
 DEFAULT_TIMEOUT = 300
-BUILD_TIMEOUT = 2400
+BUILD_TIMEOUT = 3600
 
 
 # -----------------------------------------------------------------------------
