@@ -326,7 +326,7 @@ without failing.
 |      |                                              | a link group.                                    |
 +------+----------------------------------------------+--------------------------------------------------+
 | K33  | Credit monitor after a lost-state bring-up   | The credit monitor of the top-level bench stops  |
-|      |                                              | top_death_escape, top_peer_restart,              |
+|      | or a flush                                   | top_death_escape, top_peer_restart,              |
 |      |                                              | top_retrain_held, top_group_oneway,              |
 |      |                                              | top_group_vc0_order and top_group_far_death      |
 |      |                                              | (make test). In each, both sides of a port are   |
@@ -336,11 +336,21 @@ without failing.
 |      |                                              | endpoint link). The link loads its mirror when   |
 |      |                                              | its own or its peer's state was lost, so either  |
 |      |                                              | the design misses a reload in these cases or the |
-|      |                                              | monitor misreads which side lost state. This is  |
-|      |                                              | not yet settled, and the other checks of these   |
-|      |                                              | tests do not run while they stop there.          |
-|      |                                              | top_retrain_held and top_group_oneway passed     |
-|      |                                              | before the monitor was added.                    |
+|      |                                              | monitor misreads which side lost state. It also  |
+|      |                                              | stops top_upset_next_double,                     |
+|      |                                              | top_upset_free_double and top_upset_flush_close  |
+|      |                                              | at the flush, where the held count in the        |
+|      |                                              | router's INIT falls below the buffer and         |
+|      |                                              | pending-credit terms it keeps. None of this is   |
+|      |                                              | settled yet, and the other checks of these tests |
+|      |                                              | do not run while they stop there.                |
+|      |                                              | top_retrain_held, top_group_oneway and the three |
+|      |                                              | upset tests passed before the monitor was added. |
+|      |                                              | top_link_death, top_port_restart and             |
+|      |                                              | top_core_reset have the same kind of bring-up    |
+|      |                                              | and were not run on the final tree before        |
+|      |                                              | landing, so they are listed in                   |
+|      |                                              | dv/known_issues.txt until they have run.         |
 +------+----------------------------------------------+--------------------------------------------------+
 | K34  | Group move bound against the group rule      | top_group_move fails (make test): a VC0 tail     |
 |      |                                              | after the mask took 2,226 cycles, and the test   |

@@ -87,8 +87,8 @@ is named.
 | Seven inputs sending VC0 to one output at 85% load | p99 60, max 72 cycles; output busy 90.3% when saturated | | top_hotspot |
 | Word error rate 1e-3 on every link | nothing lost or duplicated, every CRC failure counted | | top_ber_stress |
 | Bit error rate 1e-4 on every link (word error rate 0.008) | 1,050 packets, none lost or duplicated, 147 of 147 check failures counted, 100 of them on words carrying credits | | top_ber_stress_1e4 |
-| Forced single and double upsets under traffic in input buffer, pointers, free list, table rows, crossbar words, voted registers, output-queue state and output staging words | singles corrected and counted, doubles contained and counted | | top_upset_inbuf, top_upset_next_double, top_upset_free_double, top_upset_table, top_upset_xbar, top_upset_voted, top_upset_outq, outq_stage_upset |
-| Link death declared to port masked | 258 cycles after the cut | 256 + 16 | top_link_death |
+| Forced single and double upsets under traffic in input buffer, pointers, free list, table rows, crossbar words, voted registers, output-queue state and output staging words | singles corrected and counted, doubles contained and counted | | top_upset_inbuf, top_upset_table, top_upset_xbar, top_upset_voted, top_upset_outq, outq_stage_upset (the free-list and pointer double-error tests stop on the credit monitor, K33) |
+| Link death declared to port masked, dead-port test | 272 cycles after the cut | four missed heartbeats + 16 | top_death_escape_return |
 | Link efficiency, both directions saturated, serializer latency 4, 20 and 40 | 97.0% each | | link_efficiency, link_efficiency_20, link_efficiency_40 |
 | Replay round trip, serializer latency 4, 20 and 40 | 19, 51 and 91 cycles | | link_replay_rtt, link_replay_rtt_20, link_replay_rtt_40 |
 | Back-to-back packets on one output VC | 1.000 flit per cycle | | switch_rate |
