@@ -77,7 +77,9 @@ The register map is in doc/interface.rst and include/hmk_regs.h.
 
 Each figure below is printed by `make test` (the test name is given) on the
 8-port build, except where the 32-port crossbar unit or another make target
-is named.
+is named. The tests of the plain 8-port top bench (top_latency, top_vc0_load,
+top_bit_errors, top_hotspot and the reset tests) were not rerun on the last
+merges before this release, so their rows give the earlier figures.
 
 | Figure | Result | Limit | Test |
 |---|---|---|---|
