@@ -41,6 +41,8 @@ module hmk_credit_assign_prop #(
   logic                                        spend;
   logic [   VC_W-1:0]                          spend_vc;
   logic [NUM_VCS-1:0]                          banked;
+  logic                                        give_back;
+  logic [   VC_W-1:0]                          give_back_vc;
   logic [   ROWS-1:0][NUM_VCS-1:0]             spent;
   logic [   ROWS-1:0][NUM_VCS-1:0]             tail_passed;
   logic [   ROWS-1:0][NUM_VCS-1:0][HOLD_W-1:0] returned;
@@ -68,6 +70,8 @@ module hmk_credit_assign_prop #(
       .spend        (spend),
       .spend_vc     (spend_vc),
       .banked       (banked),
+      .give_back    (give_back),
+      .give_back_vc (give_back_vc),
       .vc_busy      (busy_q),
       .vc_owner     (owner_q),
       .vc_next_valid(next_valid_q),
@@ -291,6 +295,7 @@ module hmk_credit_assign_prop #(
   logic signed [NUM_VCS-1:0][        5:0]      kept_q;
   logic signed [NUM_VCS-1:0][        5:0]      at_assigner;
   logic        [NUM_VCS-1:0]                   drawn;
+  logic        [NUM_VCS-1:0]                   given_back;
   logic signed [NUM_VCS-1:0][        5:0]      returned_sum;
   logic        [   ROWS-1:0][NUM_VCS-1:0]      stale;
   logic        [   ROWS-1:0][NUM_VCS-1:0][1:0] stale_q;
@@ -298,6 +303,7 @@ module hmk_credit_assign_prop #(
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
       drawn[v]        = spend && (spend_vc == VC_W'(v));
+      given_back[v]   = give_back && (give_back_vc == VC_W'(v));
       at_assigner[v]  = kept_q[v];
       returned_sum[v] = '0;
       for (int r = 0; r < ROWS; r++) begin
@@ -319,7 +325,7 @@ module hmk_credit_assign_prop #(
       end else begin
         expected_valid_q[v] <= owner_live[v] || next_live[v];
         expected_port_q[v]  <= owner_live[v] ? owner_q[v] : next_q[v];
-        kept_q[v]           <= at_assigner[v] + 6'(drawn[v]) + returned_sum[v];
+        kept_q[v]           <= at_assigner[v] + 6'(drawn[v]) + returned_sum[v] - 6'(given_back[v]);
       end
       for (int r = 0; r < ROWS; r++) begin
         if (!rst_n || !stale[r][v] || recall[r][v]) stale_q[r][v] <= '0;
@@ -343,6 +349,9 @@ module hmk_credit_assign_prop #(
         assert (at_assigner[v] <= 6'(KEPT_LIMIT));
         assert (banked[v] == (at_assigner[v] != 0));
         assert (!drawn[v] || at_assigner[v] == 0);
+
+        // Give-back only from an idle VC with credits banked
+        assert (!given_back[v] || (at_assigner[v] != 0 && !owner_live[v] && !next_live[v]));
 
         for (int r = 0; r < ROWS; r++) begin
           // One holder per VC
