@@ -328,29 +328,28 @@ without failing.
 | K33  | Credit monitor after a lost-state bring-up   | The credit monitor of the top-level bench stops  |
 |      | or a flush                                   | top_death_escape, top_peer_restart,              |
 |      |                                              | top_retrain_held, top_group_oneway,              |
-|      |                                              | top_group_vc0_order and top_group_far_death      |
-|      |                                              | (make test). In each, both sides of a port are   |
-|      |                                              | up 300 cycles after a bring-up that lost state,  |
-|      |                                              | and the monitor has seen no reload of the        |
-|      |                                              | sender's count on one side (the router or the    |
-|      |                                              | endpoint link). The link loads its mirror when   |
-|      |                                              | its own or its peer's state was lost, so either  |
-|      |                                              | the design misses a reload in these cases or the |
-|      |                                              | monitor misreads which side lost state. It also  |
-|      |                                              | stops top_upset_next_double,                     |
-|      |                                              | top_upset_free_double and top_upset_flush_close  |
-|      |                                              | at the flush, where the held count in the        |
-|      |                                              | router's INIT falls below the buffer and         |
-|      |                                              | pending-credit terms it keeps. None of this is   |
-|      |                                              | settled yet, and the other checks of these tests |
-|      |                                              | do not run while they stop there.                |
-|      |                                              | top_retrain_held, top_group_oneway and the three |
-|      |                                              | upset tests passed before the monitor was added. |
-|      |                                              | top_link_death, top_port_restart and             |
-|      |                                              | top_core_reset have the same kind of bring-up    |
-|      |                                              | and were not run on the final tree before        |
-|      |                                              | landing, so they are listed in                   |
-|      |                                              | dv/known_issues.txt until they have run.         |
+|      |                                              | top_group_vc0_order, top_group_far_death and     |
+|      |                                              | top_core_reset (make test). In each, both sides  |
+|      |                                              | of a port are up 300 cycles after a bring-up     |
+|      |                                              | that lost state, and the monitor has seen no     |
+|      |                                              | reload of the sender's count on one side (the    |
+|      |                                              | router or the endpoint link). The link loads its |
+|      |                                              | mirror when its own or its peer's state was      |
+|      |                                              | lost, so either the design misses a reload in    |
+|      |                                              | these cases or the monitor misreads which side   |
+|      |                                              | lost state. It also stops top_upset_next_double, |
+|      |                                              | top_upset_free_double, top_upset_flush_close and |
+|      |                                              | top_port_restart at the flush, where the held    |
+|      |                                              | count in the router's INIT falls below the       |
+|      |                                              | buffer and pending-credit terms it keeps (in     |
+|      |                                              | top_port_restart 0 against 114 VC1 flits         |
+|      |                                              | received and not credited before the restart).   |
+|      |                                              | None of this is settled yet, and the other       |
+|      |                                              | checks of these tests do not run while they stop |
+|      |                                              | there. top_retrain_held, top_group_oneway and    |
+|      |                                              | the three upset tests passed before the monitor  |
+|      |                                              | was added. top_link_death passes with the        |
+|      |                                              | monitor.                                         |
 +------+----------------------------------------------+--------------------------------------------------+
 | K34  | Group move bound against the group rule      | top_group_move fails (make test): a VC0 tail     |
 |      |                                              | after the mask took 2,226 cycles, and the test   |
