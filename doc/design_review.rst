@@ -171,18 +171,23 @@ listed below.
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
 | S4   | Saturating epoch counters stop balancing | High     | Epoch counters wrap and are      | Fixed in the   | mgmt_counters passes       |
 |      | after 2^32 packets, and a truncated      |          | compared modulo 2^32. A packet   | specification  | (epoch counters wrap and   |
-|      | packet counted where it was cut and      |          | exit is counted once, where its  |                | are never cleared). The    |
-|      | again where its error end mark leaves is |          | last remaining part ends. Losses |                | balance over a fabric is   |
-|      | counted twice. The hold is then never    |          | with no readable head stay       |                | not yet tested.            |
-|      | cleared, or cleared early.               |          | unattributed, a known            |                |                            |
-|      |                                          |          | limitation.                      |                |                            |
+|      | packet counted where it was cut and      |          | exit is counted once, where its  |                | are never cleared).        |
+|      | again where its error end mark leaves is |          | last remaining part ends. Losses |                | top_epoch_balance passes   |
+|      | counted twice. The hold is then never    |          | with no readable head stay       |                | on one router with         |
+|      | cleared, or cleared early.               |          | unattributed, a known            |                | stamping and other ports,  |
+|      |                                          |          | limitation.                      |                | drops included. The        |
+|      |                                          |          |                                  |                | balance over a fabric is   |
+|      |                                          |          |                                  |                | not yet tested.            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
 | S5   | A VC0 packet held at ingress during an   | High     | The packet timer does not run    | Fixed in the   | fault_timeout (no          |
 |      | update reaches the packet timeout and is |          | under the hold, and update       | specification  | truncation under the hold) |
 |      | truncated. A held request of the flight  |          | requests may travel on VC1 along |                | and route_hold pass at     |
-|      | computer also blocks its own later       |          | escape paths.                    |                | unit level. The            |
-|      | requests queued behind it.               |          |                                  |                | router-level update is not |
-|      |                                          |          |                                  |                | yet tested.                |
+|      | computer also blocks its own later       |          | escape paths.                    |                | unit level. top_hold_timer |
+|      | requests queued behind it.               |          |                                  |                | passes (VC0 held at an     |
+|      |                                          |          |                                  |                | edge port for three packet |
+|      |                                          |          |                                  |                | timeouts, nothing cut).    |
+|      |                                          |          |                                  |                | The router-level update is |
+|      |                                          |          |                                  |                | not yet tested.            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
 | S6   | A group link that carries VC0 dies and   | High     | A dead link discards its replay  | Move back      | fault_vc0_return and       |
 |      | VC0 moves to another link of the group.  |          | buffer and never replays after   | built          | route_vc0_return pass at   |
@@ -327,11 +332,11 @@ in the retimed VC allocation.
 |      |                                          |          | separate counter is              |                |                            |
 |      |                                          |          | LINK_REPLAY_UNRESOLVED (0x7C).   |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| F3   | Both directions of a link are cut for    | High     | The dead side keeps its expected | Partly built   | mgmt_port                  |
-|      | good with unacknowledged packets in the  |          | number readable, and writing it  |                |                            |
-|      | replay buffer. The packets stay in       |          | into the sender's port applies   |                |                            |
-|      | LINK_REPLAY_UNKNOWN as a level and are   |          | the retrain rule. The expected   |                |                            |
-|      | never counted, although use case 3       |          | number reads in bits 15:8 of     |                |                            |
+| F3   | Both directions of a link are cut for    | High     | The dead side keeps its expected | Partly built   | mgmt_port,                 |
+|      | good with unacknowledged packets in the  |          | number readable, and writing it  |                | top_replay_expected        |
+|      | replay buffer. The packets stay in       |          | into the sender's port applies   |                | (expected number read      |
+|      | LINK_REPLAY_UNKNOWN as a level and are   |          | the retrain rule. The expected   |                | under traffic, at rest and |
+|      | never counted, although use case 3       |          | number reads in bits 15:8 of     |                | while the link is dead)    |
 |      | requires every committed packet to be    |          | LINK_REPLAY_UNKNOWN. The write   |                |                            |
 |      | truncated and counted.                   |          | that applies it is not built.    |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
@@ -378,8 +383,8 @@ in the retimed VC allocation.
 |      | first.                                   |          |                                  |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
 | G3   | Path-addressed VC0 requests through a    | High     | Path-addressed VC0 heads bound   | Built          | route_group_hold,          |
-|      | group port keep it from ever showing 8   |          | for a closed group wait like     |                | fault_group_path           |
-|      | quiet cycles, so the group stays closed  |          | table-addressed ones, so the     |                |                            |
+|      | group port keep it from ever showing 8   |          | for a closed group wait like     |                | fault_group_path,          |
+|      | quiet cycles, so the group stays closed  |          | table-addressed ones, so the     |                | top_group_path_hold        |
 |      | and its held heads are never timed out   |          | counts drain without a snapshot. |                |                            |
 |      | or counted.                              |          |                                  |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
@@ -579,8 +584,8 @@ port wanting buffer 1.
 |      | reset, shorter than the link round trip  |          | lasts at least 160 cycles.       |                | top_upset_reset_sync       |
 |      | that the INIT token rule needs.          |          |                                  |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| X12  | Path-addressed VC0 packets queued behind | Low      | Stated in the group section,     | Text fixed     | route_group_hold           |
-|      | a held head on the same input VC0 are    |          | with the advice to send requests |                |                            |
+| X12  | Path-addressed VC0 packets queued behind | Low      | Stated in the group section,     | Text fixed     | route_group_hold,          |
+|      | a held head on the same input VC0 are    |          | with the advice to send requests |                | top_group_path_hold        |
 |      | delayed by a group close, against the    |          | on VC1 during link changes.      |                |                            |
 |      | text.                                    |          |                                  |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+

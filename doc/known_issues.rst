@@ -328,36 +328,44 @@ without failing.
 | K33  | Credit monitor after a lost-state bring-up   | The credit monitor of the top-level bench stops  |
 |      | or a flush                                   | top_death_escape, top_peer_restart,              |
 |      |                                              | top_retrain_held, top_group_oneway,              |
-|      |                                              | top_group_vc0_order, top_group_far_death and     |
-|      |                                              | top_core_reset (make test). In each, both sides  |
-|      |                                              | of a port are up 300 cycles after a bring-up     |
-|      |                                              | that lost state, and the monitor has seen no     |
-|      |                                              | reload of the sender's count on one side (the    |
-|      |                                              | router or the endpoint link). The link loads its |
-|      |                                              | mirror when its own or its peer's state was      |
-|      |                                              | lost, so either the design misses a reload in    |
-|      |                                              | these cases or the monitor misreads which side   |
-|      |                                              | lost state. It also stops top_upset_next_double, |
-|      |                                              | top_upset_free_double, top_upset_flush_close and |
-|      |                                              | top_port_restart at the flush, where the held    |
-|      |                                              | count in the router's INIT falls below the       |
-|      |                                              | buffer and pending-credit terms it keeps (in     |
-|      |                                              | top_port_restart 0 against 114 VC1 flits         |
-|      |                                              | received and not credited before the restart).   |
-|      |                                              | None of this is settled yet, and the other       |
-|      |                                              | checks of these tests do not run while they stop |
-|      |                                              | there. top_retrain_held, top_group_oneway and    |
-|      |                                              | the three upset tests passed before the monitor  |
-|      |                                              | was added. top_link_death passes with the        |
-|      |                                              | monitor.                                         |
+|      |                                              | top_group_vc0_order, top_group_far_death,        |
+|      |                                              | top_group_restart and top_core_reset (make       |
+|      |                                              | test). In each, both sides of a port are up 300  |
+|      |                                              | cycles after a bring-up that lost state, and the |
+|      |                                              | monitor has seen no reload of the sender's count |
+|      |                                              | on one side (the router or the endpoint link).   |
+|      |                                              | The link loads its mirror when its own or its    |
+|      |                                              | peer's state was lost, so either the design      |
+|      |                                              | misses a reload in these cases or the monitor    |
+|      |                                              | misreads which side lost state. It also stops    |
+|      |                                              | top_upset_next_double, top_upset_free_double,    |
+|      |                                              | top_upset_flush_close and top_port_restart at    |
+|      |                                              | the flush, where the held count in the router's  |
+|      |                                              | INIT falls below the buffer and pending-credit   |
+|      |                                              | terms it keeps (in top_port_restart 0 against    |
+|      |                                              | 114 VC1 flits received and not credited before   |
+|      |                                              | the restart). None of this is settled yet, and   |
+|      |                                              | the other checks of these tests do not run while |
+|      |                                              | they stop there. top_retrain_held,               |
+|      |                                              | top_group_oneway and the three upset tests       |
+|      |                                              | passed before the monitor was added.             |
+|      |                                              | top_link_death passes with the monitor.          |
 +------+----------------------------------------------+--------------------------------------------------+
-| K34  | Group move bound against the group rule      | top_group_move fails (make test): a VC0 tail     |
-|      |                                              | after the mask took 2,226 cycles, and the test   |
-|      |                                              | allows less than one packet timeout. The group   |
-|      |                                              | rule keeps a group closed while a VC0 packet is  |
-|      |                                              | committed to its dead port, until that packet    |
-|      |                                              | goes on or its packet timer cuts it, and         |
-|      |                                              | doc/interface.rst states this wait. The bound of |
-|      |                                              | the test predates the rule and has not been      |
-|      |                                              | rewritten from it.                               |
+| K35  | Link word tracker after an answering         | The link word tracker of the top-level fault     |
+|      | INIT_ACK                                     | tests takes the peer's expected number as the    |
+|      |                                              | next number of a stream at the first data word   |
+|      |                                              | after any INIT or INIT_ACK the side sends. A     |
+|      |                                              | side that has gone up still sends INIT_ACK while |
+|      |                                              | it answers, so when it sends data words in that  |
+|      |                                              | time the tracker falls behind by their number    |
+|      |                                              | until the next entry into training. In           |
+|      |                                              | top_replay_expected the tracked endpoint streams |
+|      |                                              | of ports 2, 3 and 6 were 3 to 12 numbers behind  |
+|      |                                              | the router's expected number at rest, so that    |
+|      |                                              | test takes its reference from the CRC-8 context  |
+|      |                                              | of the words on the pins instead. The replay     |
+|      |                                              | windows that the death ledger and the            |
+|      |                                              | LINK_REPLAY_UNKNOWN checks take from the tracker |
+|      |                                              | can be wrong on a port that dies before it has   |
+|      |                                              | retrained once.                                  |
 +------+----------------------------------------------+--------------------------------------------------+

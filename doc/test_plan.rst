@@ -51,7 +51,13 @@ exercise them today.
 |                                  | outq_dead, outq_retrain_hold,                 |
 |                                  | route_link_group, top_group_move,             |
 |                                  | top_group_enable, top_group_oneway,           |
-|                                  | top_group_far_death                           |
+|                                  | top_group_far_death, top_group_path_hold,     |
+|                                  | top_group_restart                             |
++----------------------------------+-----------------------------------------------+
+| Epochs and the VC0 hold          | route_hold, fault_timeout, mgmt_counters,     |
+|                                  | top_hold_timer, top_epoch_balance             |
++----------------------------------+-----------------------------------------------+
+| Heartbeat and expected number    | top_heartbeat_gap, top_replay_expected        |
 +----------------------------------+-----------------------------------------------+
 | 6. Link errors retried           | top_bit_errors, link_random_ber6,             |
 |                                  | link_crc_credit, link_alias, link_both_lose   |
@@ -147,10 +153,13 @@ The tests are listed below.
 +------------------------+----------------------------------------------------------------+
 | top_group_move         | As top_group_vc0_order, with the checks of the group rule      |
 |                        | only. VC0 for the row moves to port 6 and back to port 5, VC0  |
-|                        | order per source and row holds on the transmit pins, no VC0    |
-|                        | tail after the mask takes a packet timeout, and every packet   |
-|                        | lost toward port 5 outside its replay windows and open packets |
-|                        | is counted in DROP_NO_PORT or IN_TRUNCATION.                   |
+|                        | order per source and row holds on the transmit pins, and every |
+|                        | packet lost toward port 5 outside its replay windows and open  |
+|                        | packets is counted in DROP_NO_PORT or IN_TRUNCATION. No VC0    |
+|                        | head of rows 100 and 101 that reaches the pins after the death |
+|                        | leaves on the group sooner than S cycles after the death, and  |
+|                        | every VC0 tail of row 100 that enters after the mask meets the |
+|                        | bound given below the table.                                   |
 +------------------------+----------------------------------------------------------------+
 | top_group_enable       | Port 5 of the group is cleared in PORT_ENABLE under the same   |
 |                        | traffic, stays cleared until the group has opened and for      |
@@ -173,6 +182,63 @@ The tests are listed below.
 |                        | After the credits are released, no VC0 packet that reached     |
 |                        | port 6 two cycles or more after port 5 left up leaves before   |
 |                        | the last one the router received on port 5.                    |
++------------------------+----------------------------------------------------------------+
+| top_group_path_hold    | Port 5 is cleared in PORT_ENABLE while its endpoint withholds  |
+|                        | every VC0 credit, so the group stays closed for 400 cycles     |
+|                        | longer than the packet timer. A table-addressed VC0 packet     |
+|                        | from port 1 for row 100, the path-addressed VC0 packet behind  |
+|                        | it on port 1 and a path-addressed VC0 packet from port 7 to    |
+|                        | port 6 do not leave while the group is closed. A               |
+|                        | path-addressed VC0 packet from port 4 to port 2 and a VC1      |
+|                        | packet for row 100 are delivered, and IN_TRUNCATION stays 0.   |
+|                        | Once the credits are released, the held packets leave within   |
+|                        | the time that the 32 credits, the open and the idle latency    |
+|                        | take, the table-addressed one on port 6 and ahead of the       |
+|                        | packet behind it, and no loss counter moves.                   |
++------------------------+----------------------------------------------------------------+
+| top_group_restart      | The router restarts port 5 under the VC0 and VC1 streams of    |
+|                        | top_group_move, while the endpoint of port 5 sends nothing.    |
+|                        | Port 5 is live again well within S, so VC0 for row 100 waits   |
+|                        | and then continues on port 5, and none of it leaves on port 6. |
+|                        | Port 5 is neither masked nor dead, LINK_DEATH stays 0, VC0     |
+|                        | order holds, and the packets lost are no more than the         |
+|                        | router's loss counters and the endpoint's replay and close     |
+|                        | counts.                                                        |
++------------------------+----------------------------------------------------------------+
+| top_hold_timer         | Port 1 is the only edge port and VC0_HOLD is set. Four         |
+|                        | table-addressed VC0 packets from port 1 and a path-addressed   |
+|                        | VC0 packet behind them do not leave for three packet timeouts, |
+|                        | and IN_TRUNCATION stays 0. Path-addressed VC0 from port 2,     |
+|                        | table-addressed VC1 from port 1 and table-addressed VC0 from   |
+|                        | port 4, which does not stamp, are delivered during the hold.   |
+|                        | After the hold is cleared the held packets are delivered in    |
+|                        | order, and every counter reads the model's count.              |
++------------------------+----------------------------------------------------------------+
+| top_epoch_balance      | Ports 1 to 4 stamp and ports 5 to 7 do not. Table-addressed    |
+|                        | traffic with range and invalid-row drops runs on epoch 0,      |
+|                        | drains, and runs again on epoch 1. STAMPED_VC0, STAMPED_ALL,   |
+|                        | LEFT_VC0 and LEFT_ALL of both epochs equal the counts of the   |
+|                        | reference model. A packet from a stamping port is stamped      |
+|                        | unless it is dropped at routing. A packet has left when its    |
+|                        | tail is sent on a stamping port, or when it came in on another |
+|                        | port and is dropped at routing.                                |
++------------------------+----------------------------------------------------------------+
+| top_heartbeat_gap      | Random table and path traffic with backpressure, twice, each   |
+|                        | time followed by 3,000 idle cycles. On every port the router   |
+|                        | sends a control word within HEARTBEAT_PERIOD (64) cycles of    |
+|                        | the one before, and exactly 64 cycles after it while the link  |
+|                        | is idle. No link retrains and nothing is lost.                 |
++------------------------+----------------------------------------------------------------+
+| top_replay_expected    | Table-addressed traffic on every port with the receive check   |
+|                        | model on. 120 reads of LINK_REPLAY_UNKNOWN on random ports     |
+|                        | under traffic give in bits 15:8 the model's expected number of |
+|                        | some cycle of the read. Both directions of port 7 are then     |
+|                        | cut. While the link is dead, five reads 400 cycles apart give  |
+|                        | the model's last expected number and, in bits 7:0, the packets |
+|                        | of the router's replay window. After the link returns and      |
+|                        | traffic drains, every port reads no packets and the number     |
+|                        | after the last data word at its receive pins, found from the   |
+|                        | word's CRC-8 context.                                          |
 +------------------------+----------------------------------------------------------------+
 | top_upset_inbuf        | Port 2 withholds VC2 credits so packets from port 1 wait in    |
 |                        | its buffer. One bit in a head and in a body is corrected       |
@@ -289,6 +355,26 @@ The tests are listed below.
 |                        | each time (LINK_RETRAIN), without a death, and the ledger      |
 |                        | holds.                                                         |
 +------------------------+----------------------------------------------------------------+
+
+The tail bound of top_group_move follows from the link group rule of
+doc/interface.rst. The test takes the death decision D from the APB poll that
+first shows the mask, which comes within 16 cycles of D, widened by one poll
+period either way. The death closes the group. Port 5 is settled no earlier
+than S = 8 x HEARTBEAT_PERIOD + 256 = 768 cycles after its link left up, and
+not while a VC0 packet is committed to it. The dead port forwards no flit
+after D, so the packet timer cuts every such packet within PACKET_TIMEOUT + 62
+= 2,110 cycles of D, and the group opens no later than D + 2,110 + 6. A VC0
+packet of the row that enters after the mask can start at the later of its
+arrival and that cycle. It then waits for the VC0 flits still in the router
+ahead of it: the packets toward the group that arrived before it, the packets
+ahead of it on its own input VC, and one packet of every other input for each
+round-robin round that its own input needs. Port 6 spends at most one word in
+32 on ACKs and one in 64 on heartbeats, so these flits take 64/61 cycles each,
+and the idle latency of 9 cycles and one credit loop of 20 cycles are added.
+Packets that had left before the start, or that were never delivered whole,
+are not charged. Packets ahead on the same input VC toward outputs outside the
+group are charged their own length only, because VC0 toward those outputs is
+light in this test.
 
 The death ledger applies the replay-window rule of doc/interface.rst, with
 the tracker's own record of the words on the pins. A side whose peer kept its

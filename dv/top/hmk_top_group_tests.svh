@@ -7,6 +7,10 @@
 
   localparam int unsigned DEST_PORT = 2;
   localparam int unsigned DEST_ROW = 102;
+  localparam int unsigned SETTLE_CYCLES = 8 * int'(DEFAULT_HEARTBEAT_PERIOD) + 256;
+  localparam int unsigned OPEN_CYCLES = 2 + 4;
+  localparam int unsigned TIMER_CYCLES = TIMEOUT_CYCLES + TIMEOUT_RESOLUTION;
+  localparam int unsigned CREDIT_LOOP_CYCLES = 2 * 6 + 8;
 
   // Rows 100 and 101 name the two links of the group, row 102 sends to port 2
   task automatic group_setup(input int unsigned first, input int unsigned second);
@@ -132,19 +136,137 @@
     $display("FIGURE small_%s_vc0_tail_after_mask_max_cycles %0d", label, worst);
   endtask
 
+  function automatic bit toward_group(input hmk_top_packet packet);
+    if (packet.vc != VC_CONTROL) return 0;
+    foreach (packet.legal_port[k])
+      if (packet.legal_port[k] == GROUP_FIRST || packet.legal_port[k] == GROUP_SECOND) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit group_row_vc0(input hmk_top_packet packet);
+    return packet.vc == VC_CONTROL && !packet.data[0][32+H_PATH] &&
+        (packet.data[0][59:48] == GROUP_ROW || packet.data[0][59:48] == OTHER_ROW);
+  endfunction
+
+  // The group cannot open before the dead port has been down for the settle
+  // time, so no VC0 head routed after the death may leave on the group sooner
+  function automatic int unsigned group_early_heads(input string label,
+                                                    input longint unsigned death_low,
+                                                    input longint unsigned death_high);
+    int unsigned early;
+    early = 0;
+    foreach (scoreboard.sent[i]) begin
+      hmk_top_packet packet;
+      packet = scoreboard.sent[i];
+      if (!group_row_vc0(packet) || packet.delivered != 1 || packet.rx_pin_cycle == NO_CYCLE ||
+          packet.rx_pin_cycle < death_high || packet.tx_head_cycle == NO_CYCLE)
+        continue;
+      if (packet.tx_head_cycle < death_low + SETTLE_CYCLES) begin
+        early++;
+        if (early <= 5)
+          fail($sformatf("%s: %s reached the pins in cycle %0d and left in cycle %0d, before %0d",
+                         label, packet.describe(), packet.rx_pin_cycle, packet.tx_head_cycle,
+                         death_low + SETTLE_CYCLES));
+      end
+    end
+    return early;
+  endfunction
+
+  // Tail bound of a VC0 packet of the row that reaches the pins after the
+  // mask. The death closes the group. The dead port is settled S cycles after
+  // its link left up, or once the packet timer has cut every VC0 packet
+  // committed to it, whichever is later, and the group opens within 6 cycles
+  // of that. From then on the packet waits for the VC0 flits ahead of it: the
+  // packets toward the group that reached the pins before it, the packets
+  // ahead of it on its own input VC, and, because output VC0 passes between
+  // inputs in round-robin order, one packet of every other input for each
+  // round its own input needs. Packets that left before the packet could
+  // start, or never arrived intact, are not charged, and packets ahead on its
+  // own input VC toward outputs outside the group only their length, because
+  // VC0 toward those outputs is light here. Port 6 spends at most one word in
+  // 32 on ACKs and one in 64 on heartbeats, so the flits take 64/61 cycles
+  // each, and the idle latency and one credit loop are added.
+  function automatic longint unsigned group_tail_bound(input hmk_top_packet packet,
+                                                       input longint unsigned open_by);
+    longint unsigned start;
+    int unsigned     flits;
+    int unsigned     own_ahead;
+    int unsigned     later[NUM_PORTS];
+    start = packet.rx_pin_cycle > open_by ? packet.rx_pin_cycle : open_by;
+    flits = packet.length();
+    own_ahead = 0;
+    foreach (scoreboard.sent[j]) begin
+      hmk_top_packet other;
+      other = scoreboard.sent[j];
+      if (other == packet || other.vc != VC_CONTROL || other.delivered != 1 || other.truncated ||
+          other.rx_pin_cycle == NO_CYCLE || other.rx_pin_cycle >= packet.rx_pin_cycle)
+        continue;
+      if (other.tx_tail_cycle != NO_CYCLE && other.tx_tail_cycle < start) continue;
+      if (!toward_group(other) && other.source != packet.source) continue;
+      flits += other.length();
+      if (other.source == packet.source) own_ahead++;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) later[p] = 0;
+    foreach (scoreboard.sent[j]) begin
+      hmk_top_packet other;
+      other = scoreboard.sent[j];
+      if (other == packet || other.source == packet.source || !toward_group(other) ||
+          other.rx_pin_cycle == NO_CYCLE || other.rx_pin_cycle < packet.rx_pin_cycle)
+        continue;
+      if (later[other.source] > own_ahead) continue;
+      later[other.source]++;
+      flits += other.length();
+    end
+    return start + (longint'(flits) * 64 + 60) / 61 + IDLE_LATENCY_LIMIT + CREDIT_LOOP_CYCLES;
+  endfunction
+
+  task automatic group_tail_check(input string label, input longint unsigned masked,
+                                  input longint unsigned open_by, output int unsigned over);
+    longint unsigned bound;
+    int unsigned     slack;
+    over = 0;
+    slack = NO_CYCLE;
+    foreach (scoreboard.sent[i]) begin
+      hmk_top_packet packet;
+      packet = scoreboard.sent[i];
+      if (packet.vc != VC_CONTROL || packet.data[0][32+H_PATH] || packet.data[0][59:48] != GROUP_ROW)
+        continue;
+      if (packet.rx_pin_cycle == NO_CYCLE || packet.rx_pin_cycle < masked + MASK_CYCLES ||
+          packet.rx_pin_cycle >= recovered_cycle || packet.delivered != 1 || packet.truncated)
+        continue;
+      bound = group_tail_bound(packet, open_by);
+      if (packet.tx_tail_cycle > bound) begin
+        over++;
+        if (over <= 5)
+          fail($sformatf("%s: %s entered in cycle %0d, tail left in cycle %0d, bound %0d", label,
+                         packet.describe(), packet.rx_pin_cycle, packet.tx_tail_cycle, bound));
+      end else if (bound - packet.tx_tail_cycle < slack) begin
+        slack = int'(bound - packet.tx_tail_cycle);
+      end
+    end
+    $display("FIGURE small_%s_vc0_tail_over_bound %0d", label, over);
+    if (slack != NO_CYCLE) $display("FIGURE small_%s_vc0_tail_least_slack_cycles %0d", label, slack);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Death and recovery of a group link under VC0
   // ---------------------------------------------------------------------------
 
   // VC0 waits in the router behind the dying link and in the endpoint, whose
   // credits come back slowly. The link dies with VC0 in its replay buffer and
-  // comes back, and VC0 runs on the row throughout.
+  // comes back, and VC0 runs on the row throughout. The death lies within 16
+  // cycles before the mask and one APB poll either way of the poll that saw
+  // it, and the group opens by the later of S and the packet timer after it.
   task automatic test_group_move();
     longint unsigned cut;
     longint unsigned masked;
+    longint unsigned death_low;
+    longint unsigned death_high;
+    longint unsigned open_by;
     int unsigned     worst;
     int unsigned     moved;
     int unsigned     back;
+    int unsigned     over;
 
     group_setup(GROUP_FIRST, GROUP_SECOND);
     model.flap_port = GROUP_FIRST;
@@ -183,8 +305,14 @@
     $display("FIGURE small_group_move_vc0_back_on_first_link %0d", back);
     if (moved == 0) fail("group_move: no VC0 packet for the row moved to the second link");
     if (back == 0) fail("group_move: VC0 for the row never returned to the first link");
-    if (worst >= TIMEOUT_CYCLES)
-      fail($sformatf("group_move: a VC0 tail after the mask took %0d cycles", worst));
+
+    death_low = masked - MASK_CYCLES - APB_POLL_CYCLES;
+    death_high = masked + APB_POLL_CYCLES;
+    open_by = death_high + (SETTLE_CYCLES > TIMER_CYCLES ? SETTLE_CYCLES : TIMER_CYCLES) +
+        OPEN_CYCLES;
+    $display("FIGURE small_group_move_vc0_heads_before_settle %0d",
+             group_early_heads("group_move", death_low, death_high));
+    group_tail_check("group_move", masked, open_by, over);
     check_vc0_order("group_move");
     group_loss_ledger("group_move", GROUP_FIRST);
   endtask
@@ -322,8 +450,6 @@
   // death, and the router retrains on its INIT and never comes up. The router
   // takes the settle time as a death of its own, which LINK_DEATH does not
   // count, and VC0 of the row moves to the second link.
-  localparam int unsigned SETTLE_CYCLES = 8 * 64 + 256;
-
   task automatic test_group_far_death();
     longint unsigned cut;
     longint unsigned left_up;
@@ -488,6 +614,162 @@
            early, last_old));
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Heads held by a closed group
+  // ---------------------------------------------------------------------------
+
+  // Port 5 is cleared in PORT_ENABLE while its endpoint withholds every VC0
+  // credit, so the group stays closed until the credits come back. A
+  // table-addressed VC0 head from port 1 waits with the path-addressed VC0
+  // packet to port 2 behind it, and a path-addressed VC0 packet from port 7
+  // to port 6 waits as well. A path-addressed VC0 packet from port 4 to port
+  // 2 and VC1 for the row go on. The close lasts longer than the packet
+  // timer, and nothing is cut. Once the endpoint releases them, the 32 VC0
+  // credits come back one per word, and the group opens and the two held
+  // packets on port 1 leave within the limit below.
+  task automatic test_group_path_hold();
+    localparam int unsigned CLOSE_CYCLES = TIMER_CYCLES + 400;
+    localparam int unsigned OPEN_LIMIT = (4 * 8 * 64 + 60) / 61 + CREDIT_LOOP_CYCLES + OPEN_CYCLES +
+        IDLE_LATENCY_LIMIT + 8 + 4;
+    hmk_top_packet   early[$];
+    hmk_top_packet   table_head;
+    hmk_top_packet   behind;
+    hmk_top_packet   to_group;
+    hmk_top_packet   passing[$];
+    longint unsigned released;
+    int unsigned     truncations;
+    logic     [15:0] none[$];
+
+    group_setup(GROUP_FIRST, GROUP_SECOND);
+    credit_freeze[GROUP_FIRST][VC_CONTROL] = 1;
+    for (int n = 0; n < 4; n++) begin
+      early.push_back(make_packet(3, VC_CONTROL, logical_header(0, 0, 12'(GROUP_ROW), 16'(n)), 8));
+      send(early[n]);
+    end
+    wait_cycles(300);
+    foreach (early[n])
+      if (early[n].tx_head_cycle == NO_CYCLE || early[n].out_port != GROUP_FIRST)
+        fail($sformatf("group_path_hold: set-up %s did not leave on port %0d", early[n].describe(),
+                       GROUP_FIRST));
+
+    set_port_enable(GROUP_FIRST, 0);
+    model.port_enable[GROUP_FIRST] = 0;
+    wait_cycles(20);
+
+    table_head = make_packet(1, VC_CONTROL, logical_header(0, 0, 12'(GROUP_ROW), 16'h0), 8);
+    behind = make_packet(1, VC_CONTROL, hop_to(DEST_PORT), 4);
+    to_group = make_packet(7, VC_CONTROL, hop_to(GROUP_SECOND), 8);
+    passing.push_back(make_packet(4, VC_CONTROL, hop_to(DEST_PORT), 8));
+    passing.push_back(make_packet(2, VC_ESCAPE, logical_header(0, 0, 12'(GROUP_ROW), 16'h0), 8));
+    send(table_head);
+    send(behind);
+    send(to_group);
+    foreach (passing[n]) send(passing[n]);
+    wait_cycles(CLOSE_CYCLES);
+
+    if (table_head.tx_head_cycle != NO_CYCLE)
+      fail("group_path_hold: table-addressed VC0 left while the group was closed");
+    if (behind.tx_head_cycle != NO_CYCLE)
+      fail("group_path_hold: path-addressed VC0 behind a held head left while the group was closed");
+    if (to_group.tx_head_cycle != NO_CYCLE)
+      fail("group_path_hold: path-addressed VC0 to port 6 left while the group was closed");
+    foreach (passing[n])
+      if (passing[n].delivered != 1)
+        fail($sformatf("group_path_hold: %s not delivered while the group was closed",
+                       passing[n].describe()));
+    read_sum(IN_TRUNCATION, -1, truncations);
+    if (truncations != 0)
+      fail($sformatf("group_path_hold: %0d packets cut while the group was closed", truncations));
+
+    released = cycle;
+    credit_freeze[GROUP_FIRST][VC_CONTROL] = 0;
+    wait_cycles(OPEN_LIMIT);
+    if (table_head.delivered != 1 || behind.delivered != 1 || to_group.delivered != 1)
+      fail($sformatf("group_path_hold: held packets not delivered %0d cycles after the credits came back",
+                     OPEN_LIMIT));
+    else begin
+      $display("FIGURE small_group_path_hold_release_to_head_cycles %0d",
+               table_head.tx_head_cycle - released);
+      if (table_head.out_port != GROUP_SECOND)
+        fail($sformatf("group_path_hold: table-addressed VC0 left on port %0d", table_head.out_port));
+      if (behind.tx_head_cycle < table_head.tx_head_cycle)
+        fail("group_path_hold: the path-addressed packet overtook the held head");
+    end
+
+    set_port_enable(GROUP_FIRST, 1);
+    model.port_enable[GROUP_FIRST] = 1;
+    wait_cycles(200);
+    drain("group_path_hold");
+    check_delivery("group_path_hold", lost_total);
+    if (lost_total != 0) fail($sformatf("group_path_hold: %0d packets lost", lost_total));
+    check_vc0_order("group_path_hold");
+    expect_quiet("group_path_hold", none);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Port restart of a group link
+  // ---------------------------------------------------------------------------
+
+  // The router restarts port 5 under the VC0 streams of the group while the
+  // endpoint of port 5 sends nothing. The link is up again well within S, so
+  // the group opens on port 5 once it is up and credited, and VC0 for row
+  // 100 never leaves on port 6. Port 5 is neither masked nor dead, and every
+  // packet lost is one the restart may remove and is counted.
+  task automatic test_group_restart();
+    longint unsigned restart;
+    longint unsigned live_again;
+    logic     [31:0] status;
+    int unsigned     moved;
+    int unsigned     back;
+    int unsigned     losses;
+    int unsigned     counted;
+
+    group_setup(GROUP_FIRST, GROUP_SECOND);
+    model.flap_port = GROUP_FIRST;
+    group_streams(150);
+    wait_cycles(2000);
+
+    risk_port = GROUP_FIRST;
+    scoreboard.mark_at_risk(GROUP_FIRST);
+    restart = cycle;
+    apb.write(port_reg(GROUP_FIRST, PORT_CTRL), PORT_CTRL_RESTART);
+    wait_cycles(RESTART_CYCLES + 4);
+    wait_port_live(GROUP_FIRST, "group_restart");
+    live_again = cycle;
+    $display("FIGURE small_group_restart_restart_to_live_cycles %0d", live_again - restart);
+    if (live_again - restart >= SETTLE_CYCLES)
+      fail($sformatf("group_restart: port %0d live again only after %0d cycles", GROUP_FIRST,
+                     live_again - restart));
+    recovered_cycle = cycle;
+    risk_port = -2;
+    wait_cycles(2000);
+    stop_traffic();
+    model.flap_port = -1;
+    drain("group_restart");
+    check_delivery("group_restart", lost_total);
+
+    apb.read(port_reg(GROUP_FIRST, PORT_STATUS), status);
+    if (status[PORT_STATUS_MASKED] || status[PORT_STATUS_DEAD] || !status[PORT_STATUS_LIVE])
+      fail($sformatf("group_restart: port %0d status %08h at the end", GROUP_FIRST, status));
+    apb.read_expect(port_reg(GROUP_FIRST, LINK_DEATH), 0, "group_restart LINK_DEATH");
+    moved = left_on(GROUP_SECOND, restart, NO_CYCLE);
+    back = left_on(GROUP_FIRST, live_again, NO_CYCLE);
+    $display("FIGURE small_group_restart_vc0_on_second_link %0d", moved);
+    $display("FIGURE small_group_restart_vc0_on_first_link_after %0d", back);
+    if (moved != 0)
+      fail($sformatf("group_restart: %0d VC0 packets for the row left on port %0d", moved,
+                     GROUP_SECOND));
+    if (back == 0) fail("group_restart: VC0 for the row did not go on on the restarted port");
+    check_vc0_order("group_restart");
+    read_loss_counters(losses);
+    counted = losses + endpoint_replay_truncated[GROUP_FIRST] + endpoint_tx_cut[GROUP_FIRST] +
+        endpoint_rx_close[GROUP_FIRST];
+    $display("SUMMARY group_restart: %0d at-risk packets lost or cut, %0d counted", lost_total,
+             counted);
+    if (lost_total > counted)
+      fail($sformatf("group_restart: %0d packets lost but only %0d counted", lost_total, counted));
+  endtask
+
 `endif
 
   task automatic run_group_test(input string name, output bit found);
@@ -498,6 +780,8 @@
       "top_group_enable": test_group_enable();
       "top_group_oneway": test_group_oneway();
       "top_group_far_death": test_group_far_death();
+      "top_group_path_hold": test_group_path_hold();
+      "top_group_restart":   test_group_restart();
 `endif
       default:            found = 0;
     endcase

@@ -1,6 +1,6 @@
 // =============================================================================
 // hmk_top_guard_tests.svh
-// Reset synchronizer, flush and management upset tests
+// Reset, flush, hold, epoch counter and link rule tests
 // =============================================================================
 
   // One flop of one synchronizer copy inverted until the next edge rewrites it
@@ -178,6 +178,365 @@
     if (lost_total > 1) fail($sformatf("flush_close: %0d packets lost", lost_total));
   endtask
 
+`ifdef HMK_GROUP_TESTS
+
+  // ---------------------------------------------------------------------------
+  // VC0 hold at an edge port
+  // ---------------------------------------------------------------------------
+
+  // Port 1 stamps. While VC0_HOLD is set, its table-addressed VC0 packets
+  // wait before their lookup, with a path-addressed VC0 packet queued behind
+  // them, for three packet timeouts, and none is cut. Path-addressed VC0 from
+  // port 2, VC1 from port 1 and table-addressed VC0 from port 4, which does
+  // not stamp, go on during the hold.
+  task automatic test_hold_timer();
+    localparam int unsigned EDGE = 1;
+    localparam int unsigned PATH_SOURCE = 2;
+    localparam int unsigned INNER = 4;
+    localparam int unsigned TARGET = 3;
+    localparam int unsigned ROW = 20;
+    localparam int unsigned HOLD_CYCLES = 3 * (TIMEOUT_CYCLES + TIMEOUT_RESOLUTION);
+    route_entry_t           entry;
+    hmk_top_packet          held    [$];
+    hmk_top_packet          passing [$];
+    longint unsigned        released;
+    longint unsigned        first_out;
+    int unsigned            truncations;
+    logic            [15:0] none    [$];
+
+    entry = '0;
+    entry.valid = 1'b1;
+    entry.vc0_port = PORT_W'(TARGET);
+    entry.escape_port = PORT_W'(TARGET);
+    entry.minimal[TARGET] = 1'b1;
+    write_row(ROW, 0, entry);
+    write_row(ROW, 1, entry);
+    apb.write(EDGE_PORT, 32'(1) << EDGE);
+    model.edge_port = '0;
+    model.edge_port[EDGE] = 1'b1;
+    apb.write(VC0_HOLD, 32'h1);
+    wait_cycles(10);
+
+    for (int n = 0; n < 4; n++)
+      held.push_back(make_packet(EDGE, VC_CONTROL, logical_header(0, 0, 12'(ROW), 16'(n)), 8));
+    held.push_back(make_packet(EDGE, VC_CONTROL, hop_to(TARGET), 4));
+    for (int n = 0; n < 4; n++) begin
+      passing.push_back(make_packet(PATH_SOURCE, VC_CONTROL, hop_to(TARGET), 8));
+      passing.push_back(make_packet(EDGE, VC_ESCAPE, logical_header(0, 0, 12'(ROW), 16'(n)), 8));
+      passing.push_back(make_packet(INNER, VC_CONTROL, logical_header(0, 0, 12'(ROW), 16'(n)), 8));
+    end
+    foreach (held[n]) send(held[n]);
+    foreach (passing[n]) send(passing[n]);
+    wait_cycles(HOLD_CYCLES);
+
+    foreach (held[n])
+      if (held[n].tx_head_cycle != NO_CYCLE)
+        fail($sformatf("hold_timer: %s left in cycle %0d under the hold", held[n].describe(),
+                       held[n].tx_head_cycle));
+    foreach (passing[n])
+      if (passing[n].delivered != 1)
+        fail($sformatf("hold_timer: %s not delivered under the hold", passing[n].describe()));
+    read_sum(IN_TRUNCATION, -1, truncations);
+    if (truncations != 0)
+      fail($sformatf("hold_timer: %0d packets cut under the hold", truncations));
+
+    released = cycle;
+    apb.write(VC0_HOLD, 32'h0);
+    drain("hold_timer");
+    check_delivery("hold_timer", lost_total);
+    if (lost_total != 0) fail($sformatf("hold_timer: %0d packets lost", lost_total));
+    first_out = NO_CYCLE;
+    foreach (held[n]) begin
+      if (held[n].delivered != 1 || held[n].truncated) continue;
+      if (held[n].tx_head_cycle < first_out) first_out = held[n].tx_head_cycle;
+      if (n != 0 && held[n].tx_head_cycle < held[n-1].tx_head_cycle)
+        fail($sformatf("hold_timer: %s left before the packet ahead of it", held[n].describe()));
+    end
+    if (first_out != NO_CYCLE)
+      $display("FIGURE small_hold_timer_release_to_head_cycles %0d", first_out - released);
+    $display("FIGURE small_hold_timer_held_cycles %0d", released - held[0].queued_cycle);
+    check_vc0_order("hold_timer");
+    expect_quiet("hold_timer", none);
+    check_counters("hold_timer", 1);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Epoch counters of one router
+  // ---------------------------------------------------------------------------
+
+  // Ports 1 to 4 stamp and ports 5 to 7 do not. Table-addressed traffic with
+  // routing drops runs on epoch 0, drains, and runs again on epoch 1. A packet
+  // from a stamping port counts as stamped when it is not dropped at routing.
+  // A packet counts as left when its tail is sent on a stamping port, or when
+  // it came in on another port and is dropped at routing. Each epoch counter
+  // must equal the count of the reference model.
+  task automatic test_epoch_balance();
+    localparam int unsigned EDGES = 32'h1E;
+    int unsigned     stamped    [2][2];
+    int unsigned     left       [2][2];
+    int unsigned     inner_drops;
+    int unsigned     edge_to_inner;
+
+    program_tables();
+    apb.write(EDGE_PORT, EDGES);
+    model.edge_port = NUM_PORTS'(EDGES);
+    for (int epoch = 0; epoch < 2; epoch++) begin
+      apb.write(ACTIVE_EPOCH, 32'(epoch));
+      model.active_epoch = 1'(epoch);
+      random_traffic(MIX_TABLE, 80, 1, 30);
+      drain($sformatf("epoch_balance epoch %0d", epoch));
+    end
+    check_delivery("epoch_balance", lost_total);
+    if (lost_total != 0) fail($sformatf("epoch_balance: %0d packets lost", lost_total));
+
+    for (int e = 0; e < 2; e++)
+      for (int c = 0; c < 2; c++) begin
+        stamped[e][c] = 0;
+        left[e][c] = 0;
+      end
+    inner_drops = 0;
+    edge_to_inner = 0;
+    foreach (scoreboard.sent[i]) begin
+      hmk_top_packet packet;
+      bit            edge_in;
+      int unsigned   epoch;
+      packet = scoreboard.sent[i];
+      if (packet.data[0][32+H_PATH]) continue;
+      edge_in = EDGES[packet.source];
+      if (packet.fate == FATE_DELIVER) begin
+        if (packet.delivered != 1 || packet.legal_header.size() == 0) continue;
+        epoch = packet.legal_header[0][H_EPOCH];
+        if (edge_in) begin
+          stamped[epoch][1]++;
+          if (packet.vc == VC_CONTROL) stamped[epoch][0]++;
+        end
+        if (EDGES[packet.out_port]) begin
+          left[epoch][1]++;
+          if (packet.vc == VC_CONTROL) left[epoch][0]++;
+        end else if (edge_in) begin
+          edge_to_inner++;
+        end
+      end else if (!edge_in) begin
+        inner_drops++;
+        epoch = packet.data[0][32+H_EPOCH];
+        left[epoch][1]++;
+        if (packet.vc == VC_CONTROL) left[epoch][0]++;
+      end
+    end
+
+    for (int e = 0; e < 2; e++) begin
+      apb.read_expect(epoch_counter(e, EC_STAMPED_VC0), stamped[e][0],
+                      $sformatf("epoch_balance STAMPED_VC0[%0d]", e));
+      apb.read_expect(epoch_counter(e, EC_STAMPED_ALL), stamped[e][1],
+                      $sformatf("epoch_balance STAMPED_ALL[%0d]", e));
+      apb.read_expect(epoch_counter(e, EC_LEFT_VC0), left[e][0],
+                      $sformatf("epoch_balance LEFT_VC0[%0d]", e));
+      apb.read_expect(epoch_counter(e, EC_LEFT_ALL), left[e][1],
+                      $sformatf("epoch_balance LEFT_ALL[%0d]", e));
+      $display("SUMMARY epoch_balance: epoch %0d stamped %0d (VC0 %0d), left %0d (VC0 %0d)", e,
+               stamped[e][1], stamped[e][0], left[e][1], left[e][0]);
+    end
+    $display("FIGURE small_epoch_balance_inner_drops %0d", inner_drops);
+    $display("FIGURE small_epoch_balance_edge_to_inner %0d", edge_to_inner);
+    if (stamped[0][0] == 0 || stamped[1][0] == 0 || inner_drops == 0 || edge_to_inner == 0)
+      fail("epoch_balance: traffic did not reach every case of the rule");
+    check_counters("epoch_balance", 1);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Control word spacing
+  // ---------------------------------------------------------------------------
+
+  // Gaps between control words sent by the router, on links that stay up
+  longint unsigned heartbeat_last [NUM_PORTS];
+  int unsigned     heartbeat_worst[NUM_PORTS];
+  int unsigned     heartbeat_odd  [NUM_PORTS];
+  bit              heartbeat_on;
+  bit              heartbeat_idle;
+
+  initial heartbeat_on = 0;
+
+  always @(posedge clk) begin
+    if (heartbeat_on)
+      for (int p = 1; p < NUM_PORTS; p++) begin
+        link_word_t word;
+        word = link_tx_word[p];
+        if (!link_tx_valid[p] || word.kind != KIND_CONTROL) continue;
+        if (heartbeat_last[p] != NO_CYCLE) begin
+          if (cycle - heartbeat_last[p] > heartbeat_worst[p])
+            heartbeat_worst[p] = int'(cycle - heartbeat_last[p]);
+          if (heartbeat_idle && cycle - heartbeat_last[p] != DEFAULT_HEARTBEAT_PERIOD)
+            heartbeat_odd[p]++;
+        end
+        heartbeat_last[p] = cycle;
+      end
+  end
+
+  // Under traffic with backpressure a control word follows the one before it
+  // within one heartbeat period. On an idle link nothing else is due, so the
+  // gap is exactly one period.
+  task automatic test_heartbeat_gap();
+    localparam int unsigned IDLE_CYCLES = 3000;
+    logic [31:0] value;
+    int unsigned worst;
+    int unsigned odd;
+
+    program_tables();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      heartbeat_last[p] = NO_CYCLE;
+      heartbeat_worst[p] = 0;
+      heartbeat_odd[p] = 0;
+    end
+    heartbeat_idle = 0;
+    heartbeat_on = 1;
+    for (int round = 0; round < 2; round++) begin
+      random_traffic(MIX_BOTH, 120, 0, 60);
+      drain($sformatf("heartbeat_gap round %0d", round));
+      heartbeat_idle = 1;
+      wait_cycles(IDLE_CYCLES);
+      heartbeat_idle = 0;
+    end
+    heartbeat_on = 0;
+    for (int p = 1; p < NUM_PORTS; p++)
+      if (heartbeat_last[p] != NO_CYCLE && cycle - heartbeat_last[p] > DEFAULT_HEARTBEAT_PERIOD)
+        fail($sformatf("heartbeat_gap: port %0d silent for %0d cycles at the end", p,
+                       cycle - heartbeat_last[p]));
+
+    worst = 0;
+    odd = 0;
+    for (int p = 1; p < NUM_PORTS; p++) begin
+      if (heartbeat_worst[p] > worst) worst = heartbeat_worst[p];
+      odd += heartbeat_odd[p];
+      if (heartbeat_worst[p] > DEFAULT_HEARTBEAT_PERIOD)
+        fail($sformatf("heartbeat_gap: port %0d sent no control word for %0d cycles", p,
+                       heartbeat_worst[p]));
+      if (heartbeat_odd[p] != 0)
+        fail($sformatf("heartbeat_gap: port %0d had %0d idle gaps other than %0d cycles", p,
+                       heartbeat_odd[p], DEFAULT_HEARTBEAT_PERIOD));
+      apb.read_expect(port_reg(p, LINK_RETRAIN), 0, $sformatf("heartbeat_gap LINK_RETRAIN[%0d]", p));
+    end
+    $display("FIGURE small_heartbeat_gap_max_cycles %0d", worst);
+    $display("FIGURE small_heartbeat_gap_idle_other_than_period %0d", odd);
+    check_delivery("heartbeat_gap", lost_total);
+    if (lost_total != 0) fail($sformatf("heartbeat_gap: %0d packets lost", lost_total));
+    check_counters("heartbeat_gap", 1);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Expected number of a receiver
+  // ---------------------------------------------------------------------------
+
+  // Receive check model value of each port over the last cycles
+  localparam int unsigned EXPECTED_HISTORY = 64;
+  int unsigned expected_seen[NUM_PORTS][EXPECTED_HISTORY];
+
+  always @(posedge clk)
+    for (int p = 1; p < NUM_PORTS; p++)
+      expected_seen[p][cycle % EXPECTED_HISTORY] = rx_expected[p];
+
+  // Sequence number of the last data word at the router pins, found from
+  // its CRC-8, whose context is unique for an unaltered word
+  int unsigned last_rx_seq[NUM_PORTS];
+
+  always @(posedge clk)
+    for (int p = 1; p < NUM_PORTS; p++) begin
+      link_word_t word;
+      word = link_rx_word[p];
+      if (link_rx_valid[p] && word.kind <= KIND_ERROR)
+        last_rx_seq[p] = context_of_crc[word.crc ^ crc8(8'h00, word[LINK_BODY_W-1:0])];
+    end
+
+  // LINK_REPLAY_UNKNOWN bits 15:8 against the model values around the read
+  task automatic read_expected(input int unsigned port, input string label,
+                               output bit matched, output logic [31:0] value);
+    longint unsigned setup;
+    apb.read(port_reg(port, LINK_REPLAY_UNKNOWN), value);
+    setup = apb.last_setup_cycle;
+    matched = 0;
+    for (longint unsigned c = setup - 4; c <= setup + APB_WAIT_STATES + 2; c++)
+      if (value[15:8] == 8'(expected_seen[port][c % EXPECTED_HISTORY])) matched = 1;
+    if (!matched)
+      fail($sformatf("%s: LINK_REPLAY_UNKNOWN[%0d] expected number %0d, model %0d", label, port,
+                     value[15:8], expected_seen[port][setup % EXPECTED_HISTORY]));
+  endtask
+
+  // The expected number of the router receiver reads in LINK_REPLAY_UNKNOWN
+  // bits 15:8 under traffic and at rest, and it stays there while the link
+  // of port 7 is dead, beside the packets of the dead side's replay window
+  task automatic test_replay_expected();
+    localparam int unsigned PORT = 7;
+    localparam int unsigned READS = 120;
+    longint unsigned cut;
+    longint unsigned masked;
+    logic     [31:0] value;
+    bit              matched;
+    int unsigned     misses;
+    int unsigned     frozen;
+
+    program_tables();
+    rx_model_on = 1;
+    background_except(0);
+    wait_cycles(500);
+    misses = 0;
+    for (int n = 0; n < READS; n++) begin
+      read_expected(1 + $urandom % LINKS, "replay_expected traffic", matched, value);
+      if (!matched) misses++;
+      wait_cycles(10 + $urandom % 30);
+    end
+    $display("FIGURE small_replay_expected_reads_under_traffic %0d", READS);
+    $display("FIGURE small_replay_expected_misses_under_traffic %0d", misses);
+
+    // Death of port 7 under traffic
+    arm_tracker(PORT);
+    risk_port = PORT;
+    scoreboard.mark_at_risk(PORT);
+    model.flap_port = PORT;
+    cut = cycle;
+    serdes_cut[0][PORT] = 1;
+    serdes_cut[1][PORT] = 1;
+    wait_masked(PORT, cut, "small_replay_expected", masked);
+    model.link_up[PORT] = 0;
+    wait_cycles(MASK_CYCLES);
+    masked_port = PORT;
+    while (track_death_cycle[SIDE_ROUTER][PORT] == NO_CYCLE && cycle < cut + 2 * DEATH_CYCLES)
+      @(posedge clk);
+    while (cycle < track_death_cycle[SIDE_ROUTER][PORT] + WALK_CYCLES) @(posedge clk);
+    frozen = rx_expected[PORT];
+    for (int n = 0; n < 5; n++) begin
+      apb.read(port_reg(PORT, LINK_REPLAY_UNKNOWN), value);
+      if (value[15:8] != 8'(frozen) || value[7:0] != replay_set[SIDE_ROUTER][PORT].size())
+        fail($sformatf(
+             "replay_expected: LINK_REPLAY_UNKNOWN[%0d] %04h while dead, expected number %0d and %0d packets",
+             PORT, value[15:0], frozen, replay_set[SIDE_ROUTER][PORT].size()));
+      wait_cycles(400);
+    end
+    $display("FIGURE small_replay_expected_dead_window_packets %0d",
+             replay_set[SIDE_ROUTER][PORT].size());
+
+    restore_link(PORT, "replay_expected restore");
+    wait_cycles(1500);
+    stop_traffic();
+    model.flap_port = -1;
+    drain("replay_expected");
+    check_delivery("replay_expected", lost_total);
+    // At rest on an error-free link the last data word the endpoint sent was
+    // accepted, so the receiver expects the number after it. The receive
+    // check model is not used here, because it does not follow the data
+    // words that a side still in training ignores after a lost-state
+    // bring-up.
+    $display("SUMMARY replay_expected: port %0d expected %0d while dead, %0d at rest", PORT, frozen,
+             (last_rx_seq[PORT] + 1) % SEQ_SPACE);
+    for (int p = 1; p < NUM_PORTS; p++) begin
+      apb.read(port_reg(p, LINK_REPLAY_UNKNOWN), value);
+      if (value[15:8] != 8'(last_rx_seq[p] + 1) || value[7:0] != 0)
+        fail($sformatf("replay_expected: LINK_REPLAY_UNKNOWN[%0d] %04h at rest, expected number %0d",
+                       p, value[15:0], (last_rx_seq[p] + 1) % SEQ_SPACE));
+    end
+    rx_model_on = 0;
+  endtask
+
+`endif
+
   // ---------------------------------------------------------------------------
   // Dispatch
   // ---------------------------------------------------------------------------
@@ -188,6 +547,12 @@
 `ifdef HMK_FAULT_UPSET
       "top_upset_reset_sync":  test_reset_upset();
       "top_upset_flush_close": test_flush_close();
+`endif
+`ifdef HMK_GROUP_TESTS
+      "top_hold_timer":        test_hold_timer();
+      "top_epoch_balance":     test_epoch_balance();
+      "top_heartbeat_gap":     test_heartbeat_gap();
+      "top_replay_expected":   test_replay_expected();
 `endif
       default:                 found = 0;
     endcase
