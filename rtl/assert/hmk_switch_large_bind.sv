@@ -20,5 +20,9 @@ bind hmk_switch_large hmk_switch_large_chk u_switch_large_chk (
     .va_busy       (va_busy),
     .va_owner      (va_owner),
     .va_next_valid (va_next_valid),
-    .va_next       (va_next)
+    .va_next       (va_next),
+    .dead          (dead),
+    .launch_valid  (launch_valid),
+    .launch_port   (launch_port),
+    .launch_error  (launch_error)
 );

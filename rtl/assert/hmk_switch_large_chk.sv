@@ -27,7 +27,11 @@ module hmk_switch_large_chk #(
     input logic [NUM_PORTS-1:0][NUM_VCS-1:0] va_busy,
     input logic [NUM_PORTS-1:0][NUM_VCS-1:0][REQUESTER_W-1:0] va_owner,
     input logic [NUM_PORTS-1:0][NUM_VCS-1:0] va_next_valid,
-    input logic [NUM_PORTS-1:0][NUM_VCS-1:0][REQUESTER_W-1:0] va_next
+    input logic [NUM_PORTS-1:0][NUM_VCS-1:0][REQUESTER_W-1:0] va_next,
+    input logic [NUM_PORTS-1:0] dead,
+    input logic [NUM_PORTS-1:0] launch_valid,
+    input logic [NUM_PORTS-1:0][hmk_pkg::PORT_W-1:0] launch_port,
+    input logic [NUM_PORTS-1:0] launch_error
 );
 
   // Checks start after a reset of two cycles or more, because state is
@@ -164,6 +168,21 @@ module hmk_switch_large_chk #(
         else $error("hmk_switch_large_chk: input %0d holds more than four credits", p);
       end
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Dead ports
+  // ---------------------------------------------------------------------------
+
+  logic [NUM_PORTS-1:0] dead_q;
+
+  always_ff @(posedge clk) dead_q <= dead;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_dead
+    assert property (@(posedge clk) disable iff (!checking || !past_q)
+        launch_valid[p] && dead_q[launch_port[p]] |-> launch_error[p])
+    else $error("hmk_switch_large_chk: input %0d launched a flit toward dead port %0d", p,
+                launch_port[p]);
   end
 
 endmodule

@@ -357,9 +357,10 @@ module hmk_subswitch
   // A holder credit serves only the input named by its tag, so a next owner
   // in the owner's row cannot spend the owner's credits. An arriving credit
   // can be spent in the cycle it arrives, while credits being recalled
-  // cannot. Every flit of the owner of an output VC on a dead port passes
+  // cannot. A flit of the owner of an output VC on a dead port passes
   // without a credit, because hmk_outq drops it and a full mirror would
-  // otherwise strand it here until the link came back.
+  // otherwise strand it here until the link came back. Only flits that were
+  // here at the death and error end marks are launched toward a dead port.
   // A flit granted in the previous cycle still counts against the room of
   // its output register, where it lands at the end of this cycle.
   always_comb begin

@@ -113,6 +113,7 @@ module hmk_switch_large
   logic [NUM_PORTS-1:0][NUM_VCS-1:0][COLUMN_W-1:0] column;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0][VC_W-1:0] buffer;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0][SLOT_COUNT_W-1:0] target_slots;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] target_dead;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0][COLUMN_W-1:0] request_column;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] request_strict;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] request_open;
@@ -454,14 +455,18 @@ module hmk_switch_large
     end
   end
 
+  // Nothing but an error end mark is launched toward a dead port, so the
+  // rest of a committed packet waits at its input for the link or its
+  // packet timer. Flits already past the input drain through the subswitch.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
         column[p][v] = COLUMN_W'(record_q[p][v].port >> LOCAL_W);
         buffer[p][v] = record_q[p][v].strict ? strict_buffer(v) : VC_W'(v);
         target_slots[p][v] = slots_q[p][column[p][v]][buffer[p][v]];
+        target_dead[p][v] = dead[record_q[p][v].port] && (kind[p][v] != KIND_ERROR);
         input_request[p][v] = front_valid[p][v] && record_q[p][v].allocated
-            && !front_abort[p][v] && (target_slots[p][v] != '0);
+            && !front_abort[p][v] && (target_slots[p][v] != '0) && !target_dead[p][v];
       end
       input_tier[p] = input_request[p][VC_CONTROL] ? NUM_VCS'(1 << VC_CONTROL) : input_request[p];
     end

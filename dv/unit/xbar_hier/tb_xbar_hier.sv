@@ -467,6 +467,7 @@ module tb_xbar_hier;
       int       best_vc;
       best = null;
       best_vc = -1;
+      if (dead[o]) continue;
       for (int v = 0; v < NUM_VCS; v++) begin
         if (released[o][v]) continue;
         if (owner[o][v] != null &&
@@ -517,6 +518,7 @@ module tb_xbar_hier;
         if (pending[p][v].size() == 0) continue;
         front = pending[p][v][0];
         if (!front.granted || front.launched == front.length() || front.hold_launch) continue;
+        if (dead[front.out_port] && !(front.cut && front.launched == front.length() - 1)) continue;
         column = front.out_port / GROUP_SIZE;
         if (credits[p][column][buffer_of(front, front.out_vc)] <= 0) continue;
         if (best == null || (v == VC_CONTROL) ||
@@ -565,7 +567,7 @@ module tb_xbar_hier;
       launch();
       for (int o = 0; o < NUM_PORTS; o++) begin
         for (int v = 0; v < NUM_VCS; v++) begin
-          available[o][v] <= !credit_block[o][v] && rule_allows(o, v);
+          available[o][v] <= !credit_block[o][v] && !dead[o] && rule_allows(o, v);
           vc_busy[o][v] <= owner[o][v] != null;
           vc_owner[o][v] <= (owner[o][v] != null) ? PORT_W'(owner[o][v].in_port) : '0;
           vc_next_valid[o][v] <= next_owner[o][v] != null;
@@ -872,6 +874,20 @@ module tb_xbar_hier;
     packet.aborted = 1;
   endtask
 
+  // The packet timer cuts a packet whose head has left its input. The rest
+  // is dropped at the input and an error end mark takes its place.
+  task automatic cut_rest(input xh_packet packet);
+    xbar_word_t word;
+    if (packet.launched == 0 || packet.launched == packet.length())
+      fail($sformatf("cut: %s has %0d flits launched", packet.describe(), packet.launched));
+    word = packet.words[packet.launched];
+    word.flit.flit.kind = KIND_ERROR;
+    while (packet.words.size() > packet.launched) void'(packet.words.pop_back());
+    packet.words.push_back(word);
+    packet.cut = 1;
+    packet.hold_launch = 0;
+  endtask
+
   // VC0 packets from two inputs of every row to one output, so each handoff
   // finds the next owner's head waiting at its subswitch. The gaps between
   // one packet's tail and the next one's head show the handoff.
@@ -967,9 +983,9 @@ module tb_xbar_hier;
 
   // Owner, next owner from another row and next owner from the owner's row
   // on a port that dies with all three waiting. The owner's last flit is
-  // held at its input after the others have drained, so the next owner in
-  // its row finds the subswitch free. Only the owner passes without a credit
-  // and only its tail releases the VC.
+  // held at its input, and the owner is cut after the others have drained,
+  // so the next owner in its row finds the subswitch free. Only the owner
+  // passes without a credit and only its end mark releases the VC.
   task automatic test_next_dead();
     localparam int unsigned TARGET = 29;
     xh_packet owners[2];
@@ -994,14 +1010,107 @@ module tb_xbar_hier;
       lane_block[TARGET][LANE_VC0] = 0;
       lane_block[TARGET][LANE_BULK] = 0;
       wait_cycles(40);
-      foreach (owners[k]) owners[k].hold_launch = 0;
+      foreach (owners[k]) cut_rest(owners[k]);
       wait_cycles(100);
-      if (undelivered() != 0) fail($sformatf("next dead: %0d packets left, round %0d", undelivered(), n));
+
+      // A head not yet granted waits for the port to return
+      foreach (all_packets[i])
+        if (all_packets[i].granted && all_packets[i].delivered != all_packets[i].length())
+          fail($sformatf("next dead: %s left with %0d flits out, round %0d",
+                         all_packets[i].describe(), all_packets[i].delivered, n));
       dead[TARGET] <= 1'b0;
-      wait_cycles(20);
+      wait_cycles(60);
+      if (undelivered() != 0) fail($sformatf("next dead: %0d packets left, round %0d", undelivered(), n));
     end
     drain("next dead", 20000);
     check_rest("next dead");
+  endtask
+
+  // Packets committed to a port on each class, stopped downstream with flits
+  // in the subswitch and the rest at the input. On a death the subswitch
+  // passes what it holds without a credit and the input launches nothing
+  // more, so the rest waits for the packet timer or for the port to return.
+  // A port that stops without a death keeps every flit and credit.
+  task automatic dead_setup(input int unsigned target, input int unsigned round,
+                            output xh_packet packets[3]);
+    lane_block[target][LANE_VC0] = 1;
+    lane_block[target][LANE_BULK] = 1;
+    packets[0] = make_packet(2 + round % 4, VC_CONTROL, target, 0, 24, 0);
+    packets[1] = make_packet(9 + round % 4, VC_ESCAPE, target, 0, 24, 0);
+    packets[2] = make_packet(17 + round % 4, VC_ADAPTIVE_A, target, 0, 24, 0);
+    wait_cycles(60);
+    foreach (packets[k])
+      if (!packets[k].granted || packets[k].launched == 0 ||
+          packets[k].launched == packets[k].length())
+        fail($sformatf("dead hold: %s not part launched as set up (%0d flits)",
+                       packets[k].describe(), packets[k].launched));
+  endtask
+
+  task automatic test_dead_hold();
+    localparam int unsigned TARGET = 22;
+    xh_packet    packets[3];
+    int unsigned launched[3];
+    int unsigned spends_before;
+
+    return_percent = 100;
+    for (int round = 0; round < 6; round++) begin
+      dead_setup(TARGET, round, packets);
+
+      // Death: the subswitch drains unpaid, the input holds the rest
+      foreach (packets[k]) launched[k] = packets[k].launched;
+      spends_before = 0;
+      for (int v = 0; v < NUM_VCS; v++) spends_before += spends[TARGET][v];
+      dead[TARGET] <= 1'b1;
+      wait_cycles(2);
+      lane_block[TARGET][LANE_VC0] = 0;
+      lane_block[TARGET][LANE_BULK] = 0;
+      wait_cycles(80);
+      foreach (packets[k]) begin
+        if (packets[k].launched != launched[k])
+          fail($sformatf("dead hold: %s launched %0d flits toward the dead port", packets[k].describe(),
+                         packets[k].launched - launched[k]));
+        if (packets[k].delivered != packets[k].launched)
+          fail($sformatf("dead hold: %s kept %0d flits in the crossbar while its port was dead",
+                         packets[k].describe(), packets[k].launched - packets[k].delivered));
+        if (packets[k].released) fail($sformatf("dead hold: %s released early", packets[k].describe()));
+      end
+      for (int v = 0; v < NUM_VCS; v++) spends_before -= spends[TARGET][v];
+      if (spends_before != 0) fail($sformatf("dead hold: %0d credits drawn while dead", -spends_before));
+
+      if (round % 2 == 0) begin
+        // Packet timers expire: the end marks pass unpaid and release every VC
+        foreach (packets[k]) cut_rest(packets[k]);
+        wait_cycles(40);
+        foreach (packets[k])
+          if (!packets[k].released || packets[k].delivered != packets[k].length())
+            fail($sformatf("dead hold: %s not closed by its end mark (%0d of %0d out)",
+                           packets[k].describe(), packets[k].delivered, packets[k].length()));
+        dead[TARGET] <= 1'b0;
+        wait_cycles(20);
+      end else begin
+        // The port returns first: the rest goes on credits
+        dead[TARGET] <= 1'b0;
+        wait_cycles(300);
+        foreach (packets[k])
+          if (packets[k].delivered != packets[k].length())
+            fail($sformatf("dead hold: %s has %0d of %0d flits out after the port returned",
+                           packets[k].describe(), packets[k].delivered, packets[k].length()));
+      end
+    end
+    $display("FIGURE xbar_hier_dead_hold_rounds 6");
+
+    // Stopped without a death: nothing passes until the port takes again
+    dead_setup(TARGET, 0, packets);
+    for (int v = 0; v < NUM_VCS; v++) credit_block[TARGET][v] = 1;
+    lane_block[TARGET][LANE_VC0] = 0;
+    lane_block[TARGET][LANE_BULK] = 0;
+    wait_cycles(200);
+    foreach (packets[k])
+      if (packets[k].delivered == packets[k].length())
+        fail($sformatf("dead hold: %s finished on a stopped port", packets[k].describe()));
+    for (int v = 0; v < NUM_VCS; v++) credit_block[TARGET][v] = 0;
+    drain("dead hold", 20000);
+    check_rest("dead hold");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1086,6 +1195,7 @@ module tb_xbar_hier;
       "xbar_hier_next_row":  test_next_row();
       "xbar_hier_next_abort": test_next_abort();
       "xbar_hier_next_dead": test_next_dead();
+      "xbar_hier_dead_hold": test_dead_hold();
       default:               fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
