@@ -14,6 +14,16 @@
   localparam int unsigned SINK_EMPTY_LIMIT = 2000;
   localparam real UNIFORM_LOAD_TARGET = 0.80;
   localparam real STREAM_RATE_TARGET = 0.99;
+  localparam int unsigned DEATH_PORT = 13;
+  localparam int unsigned DEATH_SOURCE = 26;
+  localparam int unsigned DEATH_FILLER = 25;
+  localparam int unsigned DEATH_OTHER = 14;
+  localparam int unsigned DEATH_SENT_FLITS = 8;
+  localparam int unsigned DEATH_DECISION_CYCLES = 272;
+  localparam int unsigned DEATH_HOLD_CYCLES = 400;
+  localparam int unsigned TIMER_SLACK_CYCLES = 62;
+  localparam int unsigned POLL_SLACK_CYCLES = 40;
+  localparam int unsigned RETURN_TIMEOUT = 4096;
 
   // Full-length runs are selected with +full; CI runs the short lengths
   bit full_length;
@@ -834,6 +844,183 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // Committed packets on a dead output
+  // ---------------------------------------------------------------------------
+
+  // Allocation record of an input VC in the switch core
+  function automatic bit committed(input int unsigned port, input int unsigned vc);
+`ifdef HMK_LARGE
+    return dut.g_switch.u_switch.record_q[port][vc].allocated;
+`else
+    return 1'b0;
+`endif
+  endfunction
+
+  // Packet A (DEATH_SOURCE, VC2) is committed to DEATH_PORT and stopped by
+  // the sink after DEATH_SENT_FLITS flits, with its rest at its input and
+  // packet B behind it on the same input VC for DEATH_OTHER. The link of
+  // DEATH_PORT is then cut both ways until the watchdog declares it dead.
+  task automatic death_setup(input string label, output hmk_top_packet held,
+                             output hmk_top_packet behind, output longint unsigned cut,
+                             output longint unsigned dead_cycle);
+    int unsigned expected[NUM_VCS];
+    logic [31:0] status;
+
+    // VC1 and the pool full, VC2 DEATH_SENT_FLITS short of its reserve
+    for (int v = VC_ESCAPE; v <= VC_ADAPTIVE_A; v++) credit_freeze[DEATH_PORT][v] = 1;
+    for (int n = 0; n < (VC_RESERVED + SHARED_POOL) / MAX_PACKET_FLITS; n++)
+      send(make_packet(DEATH_FILLER, VC_ESCAPE, one_hop(DEATH_PORT), MAX_PACKET_FLITS));
+    send(make_packet(DEATH_FILLER, VC_ADAPTIVE_A, one_hop(DEATH_PORT),
+                     VC_RESERVED - DEATH_SENT_FLITS));
+    expected = '{0, VC_RESERVED + SHARED_POOL, VC_RESERVED - DEATH_SENT_FLITS, 0};
+    wait_buffered(DEATH_PORT, expected, 2000, {label, " fill"});
+
+    held = make_packet(DEATH_SOURCE, VC_ADAPTIVE_A, one_hop(DEATH_PORT), MAX_PACKET_FLITS);
+    send(held);
+    behind = make_packet(DEATH_SOURCE, VC_ADAPTIVE_A, one_hop(DEATH_OTHER), 8);
+    send(behind);
+    expected = '{0, VC_RESERVED + SHARED_POOL, VC_RESERVED, 0};
+    wait_buffered(DEATH_PORT, expected, 400, {label, " stop"});
+    wait_cycles(50);
+    if (held.tx_head_cycle == NO_CYCLE || !committed(DEATH_SOURCE, VC_ADAPTIVE_A) ||
+        behind.delivered != 0)
+      fail($sformatf("%s: %s not committed and stopped as set up", label, held.describe()));
+
+    scoreboard.mark_at_risk(DEATH_PORT);
+    risk_port = DEATH_PORT;
+    cut = cycle;
+    serdes_cut[0][DEATH_PORT] = 1;
+    serdes_cut[1][DEATH_PORT] = 1;
+    do apb.read(port_reg(DEATH_PORT, PORT_STATUS), status);
+    while (!status[PORT_STATUS_DEAD] && cycle < cut + 4 * DEATH_DECISION_CYCLES);
+    dead_cycle = apb.last_setup_cycle;
+    if (!status[PORT_STATUS_DEAD]) fail($sformatf("%s: port %0d not dead after the cut", label, DEATH_PORT));
+    $display("FIGURE %s_cut_to_dead_cycles %0d", label, dead_cycle - cut);
+    model.link_up[DEATH_PORT] = 0;
+  endtask
+
+  // While the port is dead the rest of A stays at its input, and B with it
+  task automatic check_held(input string label, input hmk_top_packet behind,
+                            input longint unsigned dead_cycle);
+    logic [31:0] truncations;
+    wait_cycles(DEATH_HOLD_CYCLES);
+    apb.read(port_reg(DEATH_SOURCE, IN_TRUNCATION), truncations);
+    if (!committed(DEATH_SOURCE, VC_ADAPTIVE_A))
+      fail($sformatf("%s: packet to dead port %0d left its input within %0d cycles of the death",
+                     label, DEATH_PORT, cycle - dead_cycle));
+    if (truncations != 0)
+      fail($sformatf("%s: IN_TRUNCATION[%0d] %0d before the packet timer", label, DEATH_SOURCE,
+                     truncations));
+    if (behind.delivered != 0)
+      fail($sformatf("%s: %s passed the packet held for the dead port", label, behind.describe()));
+  endtask
+
+  // The link stays cut, so the packet timer truncates A at its input and B
+  // leaves after it
+  task automatic test_large_death_hold();
+    hmk_top_packet   held;
+    hmk_top_packet   behind;
+    longint unsigned cut;
+    longint unsigned dead_cycle;
+    longint unsigned truncated_cycle;
+    logic [31:0]     value;
+    bit              delivered;
+
+    death_setup("large_death_hold", held, behind, cut, dead_cycle);
+    check_held("large_death_hold", behind, dead_cycle);
+
+    do apb.read(port_reg(DEATH_SOURCE, IN_TRUNCATION), value);
+    while (value == 0 && cycle < cut + DEFAULT_PACKET_TIMEOUT + TIMER_SLACK_CYCLES + POLL_SLACK_CYCLES);
+    truncated_cycle = apb.last_setup_cycle;
+    $display("FIGURE large_death_hold_cut_to_truncation_cycles %0d", truncated_cycle - cut);
+    if (value != 1)
+      fail($sformatf("large death hold: IN_TRUNCATION[%0d] %0d by cycle %0d, expected 1", DEATH_SOURCE,
+                     value, truncated_cycle));
+    wait_delivered(behind, 500, delivered);
+    if (!delivered) fail($sformatf("large death hold: %s not delivered after the truncation", behind.describe()));
+    else $display("FIGURE large_death_hold_behind_tail_after_truncation_cycles %0d",
+                  longint'(behind.tx_tail_cycle) - longint'(truncated_cycle));
+    if (committed(DEATH_SOURCE, VC_ADAPTIVE_A))
+      fail("large death hold: input VC still committed after the truncation");
+    apb.read(port_reg(DEATH_PORT, DROP_NO_PORT), value);
+    $display("SUMMARY large_death_hold: DROP_NO_PORT[%0d] %0d, %s truncated at its input", DEATH_PORT,
+             value, held.describe());
+
+    // The other ports carry on while the link stays down
+    for (int p = 1; p < NUM_PORTS; p++) begin
+      int unsigned to;
+      to = (p == DEATH_OTHER) ? DEATH_OTHER + 1 : DEATH_OTHER;
+      if (p == DEATH_PORT) continue;
+      send(make_packet(p, p % NUM_VCS, one_hop(to), 1 + $urandom % 16));
+    end
+    wait_cycles(1000);
+    foreach (scoreboard.sent[i])
+      if (!scoreboard.sent[i].at_risk && scoreboard.sent[i].delivered != 1)
+        fail($sformatf("large death hold: %s not delivered", scoreboard.sent[i].describe()));
+  endtask
+
+  // The link returns before the packet timer, so the rest of A is forwarded
+  // from the input and dropped at the output, and nothing is truncated. The
+  // timer is raised so that the bring-up fits well within it.
+  task automatic test_large_death_return();
+    hmk_top_packet   held;
+    hmk_top_packet   behind;
+    hmk_top_packet   after;
+    longint unsigned cut;
+    longint unsigned dead_cycle;
+    longint unsigned up_cycle;
+    logic [31:0]     status;
+    logic [31:0]     value;
+    bit              delivered;
+
+    apb.write(PACKET_TIMEOUT, RETURN_TIMEOUT);
+    death_setup("large_death_return", held, behind, cut, dead_cycle);
+    check_held("large_death_return", behind, dead_cycle);
+
+    serdes_cut[0][DEATH_PORT] = 0;
+    serdes_cut[1][DEATH_PORT] = 0;
+    do apb.read(port_reg(DEATH_PORT, PORT_STATUS), status);
+    while (!status[PORT_STATUS_LINK_UP] && cycle < cut + RETURN_TIMEOUT);
+    up_cycle = apb.last_setup_cycle;
+    if (!status[PORT_STATUS_LINK_UP] || status[PORT_STATUS_DEAD] || !status[PORT_STATUS_MASKED])
+      fail($sformatf("large death return: status %08h after the link came back, expected up and masked",
+                     status));
+    $display("FIGURE large_death_return_cut_to_up_cycles %0d", up_cycle - cut);
+
+    // Masked, not dead: the committed packet goes on
+    wait_delivered(behind, 600, delivered);
+    if (!delivered)
+      fail($sformatf("large death return: %s not delivered after the link returned", behind.describe()));
+    else $display("FIGURE large_death_return_up_to_behind_tail_cycles %0d",
+                  longint'(behind.tx_tail_cycle) - longint'(up_cycle));
+    if (committed(DEATH_SOURCE, VC_ADAPTIVE_A))
+      fail("large death return: input VC still committed after the link returned");
+
+    while (cycle < cut + RETURN_TIMEOUT + TIMER_SLACK_CYCLES + POLL_SLACK_CYCLES) @(posedge clk);
+    apb.read(port_reg(DEATH_SOURCE, IN_TRUNCATION), value);
+    if (value != 0)
+      fail($sformatf("large death return: IN_TRUNCATION[%0d] %0d, expected 0", DEATH_SOURCE, value));
+    apb.read(port_reg(DEATH_PORT, DROP_NO_PORT), value);
+    $display("SUMMARY large_death_return: DROP_NO_PORT[%0d] %0d, %s went on after the return",
+             DEATH_PORT, value, held.describe());
+    for (int v = 0; v < NUM_VCS; v++) credit_freeze[DEATH_PORT][v] = 0;
+
+    // Re-enabled, the port carries new traffic
+    apb.write(port_reg(DEATH_PORT, PORT_CTRL), PORT_CTRL_REENABLE);
+    wait_port_live(DEATH_PORT, "large death return re-enable");
+    model.link_up[DEATH_PORT] = 1;
+    recovered_cycle = cycle;
+    risk_port = -2;
+    after = make_packet(DEATH_SOURCE, VC_ADAPTIVE_A, one_hop(DEATH_PORT), MAX_PACKET_FLITS);
+    send(after);
+    wait_delivered(after, 1000, delivered);
+    if (!delivered)
+      fail($sformatf("large death return: %s not delivered after the re-enable", after.describe()));
+    drain("large_death_return");
+    check_delivery("large_death_return", lost_total);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Dispatch
   // ---------------------------------------------------------------------------
 
@@ -852,6 +1039,8 @@
       "large_vc0_past_bulk":  test_large_vc0_past_bulk();
       "large_pool_credits":   test_large_pool_credits();
       "large_escape_hold":    test_large_escape_hold();
+      "large_death_hold":     test_large_death_hold();
+      "large_death_return":   test_large_death_return();
       default:                fail($sformatf("unknown test %s", name));
     endcase
   endtask
