@@ -24,6 +24,7 @@
   localparam int unsigned TIMER_SLACK_CYCLES = 62;
   localparam int unsigned POLL_SLACK_CYCLES = 40;
   localparam int unsigned RETURN_TIMEOUT = 4096;
+  localparam int unsigned SETTLE_CYCLES = 8000;
 
   // Full-length runs are selected with +full; CI runs the short lengths
   bit full_length;
@@ -615,6 +616,69 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // Stuck traffic
+  // ---------------------------------------------------------------------------
+
+  // Undelivered packets and the switch state of their input VCs and outputs
+  task automatic report_stuck(input string label);
+    int unsigned shown;
+    bit          port_shown[NUM_PORTS];
+    shown = 0;
+    foreach (port_shown[p]) port_shown[p] = 0;
+    foreach (scoreboard.sent[i]) begin
+      hmk_top_packet packet;
+      packet = scoreboard.sent[i];
+      if (packet.fate != FATE_DELIVER || packet.delivered != 0 || shown >= 16) continue;
+      shown++;
+      note($sformatf("%s: stuck %s, queued %0d, on rx pins %0d, head out %0d, routes %p", label,
+                     packet.describe(), packet.queued_cycle, longint'(packet.rx_pin_cycle),
+                     longint'(packet.tx_head_cycle), packet.legal_port));
+`ifdef HMK_LARGE
+      for (int v = 0; v < NUM_VCS; v++)
+        note($sformatf(
+             "%s: input %0d vc %0d front %0d kind %0d allocated %0d to port %0d vc %0d, route valid %0d port %0d",
+             label, packet.source, v, dut.g_switch.u_switch.front_valid[packet.source][v],
+             dut.g_switch.u_switch.kind[packet.source][v],
+             dut.g_switch.u_switch.record_q[packet.source][v].allocated,
+             dut.g_switch.u_switch.record_q[packet.source][v].port,
+             dut.g_switch.u_switch.record_q[packet.source][v].vc,
+             dut.g_switch.u_switch.route_valid[packet.source][v],
+             dut.g_switch.u_switch.route_port[packet.source][v]));
+      foreach (packet.legal_port[k]) begin
+        int unsigned o;
+        o = packet.legal_port[k];
+        if (port_shown[o]) continue;
+        port_shown[o] = 1;
+        for (int v = 0; v < NUM_VCS; v++)
+          note($sformatf(
+               "%s: output %0d vc %0d busy %0d owner %0d next %0d/%0d available %0d banked %0d, endpoint holds %0d",
+               label, o, v, dut.g_switch.u_switch.va_busy[o][v],
+               dut.g_switch.u_switch.va_owner[o][v], dut.g_switch.u_switch.va_next_valid[o][v],
+               dut.g_switch.u_switch.va_next[o][v], dut.g_switch.u_switch.available[o][v],
+               dut.g_switch.u_switch.banked[o][v], endpoint_buffered[o][v]));
+      end
+`endif
+    end
+  endtask
+
+  // Waits for every packet that is not at risk, and reports the stuck ones
+  // long before the drain limit of the bench
+  task automatic settle(input string label, input int unsigned limit, output bit settled);
+    int unsigned waited;
+    waited = 0;
+    while (scoreboard.outstanding() != 0 && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    settled = scoreboard.outstanding() == 0;
+    if (!settled) begin
+      fail($sformatf("%s: %0d packets outstanding %0d cycles after the traffic stopped", label,
+                     scoreboard.outstanding(), limit));
+      report_stuck(label);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // VC0 past bulk flits held in a subswitch output stage
   // ---------------------------------------------------------------------------
 
@@ -627,6 +691,7 @@
     int unsigned  first_id;
     int unsigned  worst;
     int unsigned  phases;
+    bit           settled;
 
     entry = '0;
     entry.valid = 1'b1;
@@ -675,6 +740,10 @@
       for (int v = VC_ESCAPE; v < NUM_VCS; v++) credit_hold_percent[TARGET][v] = 0;
       wait_cycles(300);
     end
+    traffic_on = 0;
+    for (int v = VC_ESCAPE; v < NUM_VCS; v++) credit_hold_percent[TARGET][v] = 0;
+    settle("large_vc0_past_bulk", SETTLE_CYCLES, settled);
+    if (!settled) return;
     drain("large_vc0_past_bulk");
     check_delivery("large_vc0_past_bulk", lost_total);
     if (lost_total != 0) fail($sformatf("large vc0 past bulk: %0d packets lost", lost_total));
