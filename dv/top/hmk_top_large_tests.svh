@@ -638,10 +638,10 @@
         note($sformatf(
              "%s: input %0d vc %0d front %0d kind %0d allocated %0d to port %0d vc %0d, route valid %0d port %0d",
              label, packet.source, v, dut.g_switch.u_switch.front_valid[packet.source][v],
-             dut.g_switch.u_switch.kind[packet.source][v],
-             dut.g_switch.u_switch.record_q[packet.source][v].allocated,
-             dut.g_switch.u_switch.record_q[packet.source][v].port,
-             dut.g_switch.u_switch.record_q[packet.source][v].vc,
+             dut.g_switch.u_switch.front_word[packet.source][v].flit.kind,
+             dut.g_switch.u_switch.allocated[packet.source*NUM_VCS+v],
+             dut.g_switch.u_switch.allocated_port[packet.source*NUM_VCS+v],
+             dut.g_switch.u_switch.allocated_vc[packet.source*NUM_VCS+v],
              dut.g_switch.u_switch.route_valid[packet.source][v],
              dut.g_switch.u_switch.route_port[packet.source][v]));
       foreach (packet.legal_port[k]) begin
@@ -651,11 +651,10 @@
         port_shown[o] = 1;
         for (int v = 0; v < NUM_VCS; v++)
           note($sformatf(
-               "%s: output %0d vc %0d busy %0d owner %0d next %0d/%0d available %0d banked %0d, endpoint holds %0d",
+               "%s: output %0d vc %0d busy %0d owner %0d next %0d available %0d, endpoint holds %0d",
                label, o, v, dut.g_switch.u_switch.va_busy[o][v],
                dut.g_switch.u_switch.va_owner[o][v], dut.g_switch.u_switch.va_next_valid[o][v],
-               dut.g_switch.u_switch.va_next[o][v], dut.g_switch.u_switch.available[o][v],
-               dut.g_switch.u_switch.banked[o][v], endpoint_buffered[o][v]));
+               dut.g_switch.u_switch.available[o][v], endpoint_buffered[o][v]));
       end
 `endif
     end
@@ -916,10 +915,12 @@
   // Committed packets on a dead output
   // ---------------------------------------------------------------------------
 
-  // Allocation record of an input VC in the switch core
+  // Allocation record of an input VC in the switch core. Only names that
+  // both switch cores declare can be used, because Verilator resolves the
+  // reference in either branch of the generate.
   function automatic bit committed(input int unsigned port, input int unsigned vc);
 `ifdef HMK_LARGE
-    return dut.g_switch.u_switch.record_q[port][vc].allocated;
+    return dut.g_switch.u_switch.allocated[port*NUM_VCS+vc];
 `else
     return 1'b0;
 `endif
