@@ -76,7 +76,7 @@ exercise them today.
 |                                  | xbar_hier_vc0_first, xbar_hier_pool,          |
 |                                  | xbar_hier_escape, xbar_hier_handoff,          |
 |                                  | xbar_hier_next_row, xbar_hier_next_abort,     |
-|                                  | xbar_hier_next_dead                           |
+|                                  | xbar_hier_next_dead, xbar_hier_dead_hold      |
 +----------------------------------+-----------------------------------------------+
 | Large-build switch parts, unit   | claim_rotate, claim_random (buffer claims),   |
 | level                            | vcalloc_large, vcalloc_release_abort (aborts  |
@@ -723,6 +723,19 @@ their default and +full lengths.
 |                     | behind A escapes to port 14 in the same    |                                    |                      |
 |                     | column                                     |                                    |                      |
 +---------------------+--------------------------------------------+------------------------------------+----------------------+
+| large_death_hold    | Packet A (input 26, VC2) committed to port | A still committed 400 cycles after | Same                 |
+|                     | 13 and stopped on credits after 8 flits,   | the death, IN_TRUNCATION[26] 0,    |                      |
+|                     | packet B behind it for port 14, then the   | then exactly 1 by the packet       |                      |
+|                     | link of port 13 cut both ways and left cut | timeout after the cut, B delivered |                      |
+|                     |                                            | after it, all other traffic        |                      |
+|                     |                                            | delivered                          |                      |
++---------------------+--------------------------------------------+------------------------------------+----------------------+
+| large_death_return  | As large_death_hold with PACKET_TIMEOUT    | A held while dead as above, then   | Same                 |
+|                     | 4,096, and the link restored 400 cycles    | B delivered and A's input VC freed |                      |
+|                     | after the death, then the port re-enabled  | once the link is up, IN_TRUNCATION |                      |
+|                     |                                            | 0 past the timeout, a new packet   |                      |
+|                     |                                            | to port 13 delivered, drain        |                      |
++---------------------+--------------------------------------------+------------------------------------+----------------------+
 
 Build
 -----
@@ -870,9 +883,21 @@ Its longest test runs for about 25 s.
 |                      | after it is delivered and at most 8 credits per VC stay idle.     |
 +----------------------+-------------------------------------------------------------------+
 | xbar_hier_next_dead  | Owner, next owner in its row and next owner in another row, on a  |
-|                      | port that dies while all wait. Only the owner passes without a    |
-|                      | credit (paid bit clear), releases come in packet order, and no    |
-|                      | flit passes to a live port without a credit.                      |
+|                      | port that dies while all wait. The owners are cut by an error end |
+|                      | mark. Only the owner passes without a credit (paid bit clear),    |
+|                      | releases come in packet order, a head not yet granted waits for   |
+|                      | the port to return, and no flit passes to a live port without a   |
+|                      | credit.                                                           |
++----------------------+-------------------------------------------------------------------+
+| xbar_hier_dead_hold  | A VC0, a VC1 and a VC2 packet committed to one port, stopped with |
+|                      | flits in the subswitch and the rest at the input, then the port   |
+|                      | dies. The input model launches nothing but end marks toward a     |
+|                      | dead port and the allocator model grants no VC of it. Within 80   |
+|                      | cycles every flit in the crossbar has left unpaid, no credit is   |
+|                      | drawn and no VC is released. In three rounds the packets are cut  |
+|                      | and their end marks release the VCs unpaid. In three the port     |
+|                      | returns and the rest leaves on credits. A port stopped without a  |
+|                      | death keeps its packets.                                          |
 +----------------------+-------------------------------------------------------------------+
 
 Formal proofs

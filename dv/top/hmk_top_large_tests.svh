@@ -660,15 +660,48 @@
     end
   endtask
 
+  // A bulk head that waits longer than PACKET_TIMEOUT for its output VC is
+  // discarded at its input and counted in IN_TRUNCATION there. Each input
+  // must count exactly its packets that never arrived, and those are then
+  // taken as cut.
+  task automatic count_timer_cuts(input string label, output int unsigned cuts);
+    int unsigned missing[NUM_PORTS];
+    logic [31:0] counted;
+    cuts = 0;
+    foreach (missing[p]) missing[p] = 0;
+    foreach (scoreboard.sent[i]) begin
+      hmk_top_packet packet;
+      packet = scoreboard.sent[i];
+      if (packet.fate != FATE_DELIVER || packet.at_risk || packet.delivered != 0) continue;
+      if (packet.vc == VC_CONTROL) fail($sformatf("%s: VC0 %s never arrived", label, packet.describe()));
+      else missing[packet.source]++;
+    end
+    for (int p = 1; p < NUM_PORTS; p++) begin
+      apb.read(port_reg(p, IN_TRUNCATION), counted);
+      if (counted != missing[p]) begin
+        fail($sformatf("%s: input %0d lost %0d packets and counted %0d in IN_TRUNCATION", label, p,
+                       missing[p], counted));
+        continue;
+      end
+      cuts += counted;
+      foreach (scoreboard.sent[i])
+        if (scoreboard.sent[i].source == p && scoreboard.sent[i].delivered == 0)
+          scoreboard.sent[i].at_risk = 1;
+    end
+    $display("FIGURE %s_bulk_cut_by_timer %0d", label, cuts);
+  endtask
+
   // Waits for every packet that is not at risk, and reports the stuck ones
   // long before the drain limit of the bench
-  task automatic settle(input string label, input int unsigned limit, output bit settled);
+  task automatic settle(input string label, input int unsigned limit, output bit settled,
+                        output int unsigned cuts);
     int unsigned waited;
     waited = 0;
     while (scoreboard.outstanding() != 0 && waited < limit) begin
       @(posedge clk);
       waited++;
     end
+    count_timer_cuts(label, cuts);
     settled = scoreboard.outstanding() == 0;
     if (!settled) begin
       fail($sformatf("%s: %0d packets outstanding %0d cycles after the traffic stopped", label,
@@ -691,6 +724,7 @@
     int unsigned  worst;
     int unsigned  phases;
     bit           settled;
+    int unsigned  cuts;
 
     entry = '0;
     entry.valid = 1'b1;
@@ -741,11 +775,13 @@
     end
     traffic_on = 0;
     for (int v = VC_ESCAPE; v < NUM_VCS; v++) credit_hold_percent[TARGET][v] = 0;
-    settle("large_vc0_past_bulk", SETTLE_CYCLES, settled);
+    settle("large_vc0_past_bulk", SETTLE_CYCLES, settled, cuts);
     if (!settled) return;
     drain("large_vc0_past_bulk");
     check_delivery("large_vc0_past_bulk", lost_total);
-    if (lost_total != 0) fail($sformatf("large vc0 past bulk: %0d packets lost", lost_total));
+    if (lost_total != cuts)
+      fail($sformatf("large vc0 past bulk: %0d packets lost, %0d of them cut and counted", lost_total,
+                     cuts));
 
     tail_latencies(VC_CONTROL, 8, first_id, latencies);
     tail_figures("large_vc0_past_bulk_tail", latencies);
@@ -961,6 +997,10 @@
     cut = cycle;
     serdes_cut[0][DEATH_PORT] = 1;
     serdes_cut[1][DEATH_PORT] = 1;
+
+    // The sink drains behind the cut, as a peer does that restarts
+    wait_cycles(8);
+    for (int v = 0; v < NUM_VCS; v++) credit_freeze[DEATH_PORT][v] = 0;
     do apb.read(port_reg(DEATH_PORT, PORT_STATUS), status);
     while (!status[PORT_STATUS_DEAD] && cycle < cut + 4 * DEATH_DECISION_CYCLES);
     dead_cycle = apb.last_setup_cycle;
@@ -1073,7 +1113,6 @@
     apb.read(port_reg(DEATH_PORT, DROP_NO_PORT), value);
     $display("SUMMARY large_death_return: DROP_NO_PORT[%0d] %0d, %s went on after the return",
              DEATH_PORT, value, held.describe());
-    for (int v = 0; v < NUM_VCS; v++) credit_freeze[DEATH_PORT][v] = 0;
 
     // Re-enabled, the port carries new traffic
     apb.write(port_reg(DEATH_PORT, PORT_CTRL), PORT_CTRL_REENABLE);
