@@ -988,10 +988,12 @@ Faults
 ~~~~~~
 
 The large build follows the same rule with one difference, because a flit
-that has left its input may sit in a subswitch buffer. Nothing is launched
-from an input toward a dead port. A flit already in a subswitch buffer when
-the port dies passes the subswitch output stage without a credit, and
-hmk_outq drops it. Error end marks pass without a credit. The flit carries a
+that has left its input may sit in a subswitch buffer. Nothing but an error
+end mark is launched from an input toward a dead port, so the rest of a
+committed packet waits at its input for the link or its packet timer. A flit
+already in a subswitch buffer when the port dies passes the subswitch output
+stage without a credit, and hmk_outq drops it. Error end marks pass without a
+credit. The flit carries a
 paid bit, clear in those cases, to the column register, so hmk_outq refunds
 only flits that spent a credit.
 

@@ -626,9 +626,10 @@ invariant, and the use case 3 timing.
 |      | decision, so nothing is truncated or     |          | except LINK_DEATH.               |                |                            |
 |      | counted.                                 |          |                                  |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| Y5   | The architecture and the large build     | High     | Text of both builds rewritten.   | Small build    | outq_dead,                 |
-|      | still drained a dead output at once.     |          | The small build follows it.      | built, large   | outq_retrain_hold          |
-|      |                                          |          |                                  | open (K31)     |                            |
+| Y5   | The architecture and the large build     | High     | Text of both builds rewritten,   | Built          | outq_dead,                 |
+|      | still drained a dead output at once.     |          | and both builds follow it.       |                | outq_retrain_hold,         |
+|      |                                          |          |                                  |                | xbar_hier_dead_hold,       |
+|      |                                          |          |                                  |                | large_death_hold           |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
 | Y6   | A packet that owns its VC and has sent   | Low      | Both stated.                     | Text fixed     | Text                       |
 |      | nothing, and the release of the VC when  |          |                                  |                |                            |

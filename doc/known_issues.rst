@@ -20,28 +20,25 @@ without failing.
 +------+----------------------------------------------+--------------------------------------------------+
 | No.  | Item                                         | Reason or state                                  |
 +======+==============================================+==================================================+
-| K1   | Large build not offered                      | make large ran on this branch with the give-back |
-|      |                                              | of banked credits, the rotating buffer claims    |
-|      |                                              | and the VC allocation aborts by port and VC.     |
+| K1   | Large build not offered                      | make large ran on this branch, on which the      |
+|      |                                              | large build follows the dead-output rule.        |
 |      |                                              | large_latency (worst 14 cycles, limit 14),       |
-|      |                                              | large_vc0_load (worst VC0 tail 47 cycles, limit  |
-|      |                                              | 60), large_hotspot, large_pool_credits (512 of   |
-|      |                                              | 512 flits) and large_escape_hold (86 cycles)     |
-|      |                                              | pass. large_uniform and large_stream miss their  |
-|      |                                              | targets (K16), and large_vc0_past_bulk gave no   |
-|      |                                              | verdict within its 1,800 s limit on the loaded   |
-|      |                                              | host. On main the three tests under bulk load    |
-|      |                                              | stopped on the VC allocator checker, which did   |
-|      |                                              | not let an input VC hold two output VCs. The     |
-|      |                                              | large build allows that, one VC per packet, but  |
-|      |                                              | an abort then released every VC the input VC     |
-|      |                                              | held, and an input VC could follow itself as     |
-|      |                                              | next owner. Both are fixed, and the checkers now |
-|      |                                              | tie each owner to its packet. main, run past the |
-|      |                                              | checker, lost one packet of large_vc0_load, and  |
-|      |                                              | this branch lost none. The input-buffer change   |
-|      |                                              | of K16 was tested at unit level only. The README |
-|      |                                              | therefore does not offer the large build yet.    |
+|      |                                              | large_vc0_load (worst VC0 tail 42 cycles, limit  |
+|      |                                              | 60), large_hotspot, large_stream (1.000 flit per |
+|      |                                              | cycle within packets), large_vc0_past_bulk       |
+|      |                                              | (worst VC0 tail 26 cycles), large_pool_credits   |
+|      |                                              | (512 of 512 flits), large_escape_hold (84        |
+|      |                                              | cycles), large_death_hold and large_death_return |
+|      |                                              | pass. large_uniform misses its target (K16).     |
+|      |                                              | large_vc0_past_bulk ran into its watchdog        |
+|      |                                              | before, because one VC1 head that waited longer  |
+|      |                                              | than PACKET_TIMEOUT for its output VC was        |
+|      |                                              | discarded at its input and counted in            |
+|      |                                              | IN_TRUNCATION, as specified, while the test      |
+|      |                                              | waited for it. The test now takes such a packet  |
+|      |                                              | as cut only when its input counts it. The README |
+|      |                                              | does not offer the large build yet, because      |
+|      |                                              | large_uniform fails.                             |
 +------+----------------------------------------------+--------------------------------------------------+
 | K2   | Large-build subswitch output stage misses    | The grant is registered and the flit selected    |
 |      | 600 MHz                                      | one cycle later (review C8). make synth          |
@@ -195,16 +192,16 @@ without failing.
 |      |                                              | input-buffer change that removes it is not       |
 |      |                                              | built.                                           |
 +------+----------------------------------------------+--------------------------------------------------+
-| K16  | Large-build uniform throughput and streaming | large_uniform (make large) reaches a mean of     |
-|      |                                              | 0.719 of link rate over the 31 outputs, lowest   |
-|      |                                              | 0.603 on port 12, against 0.80. Its idle counts  |
+| K16  | Large-build uniform throughput               | large_uniform (make large) reaches a mean of     |
+|      |                                              | 0.711 of link rate over the 31 outputs, lowest   |
+|      |                                              | 0.584 on port 17, against 0.80. Its idle counts  |
 |      |                                              | put the loss upstream of the column stage: an    |
 |      |                                              | output VC is owned and has a credit while no     |
-|      |                                              | flit is there in 0.173 of the cycles of an       |
-|      |                                              | output, no VC of the output is owned in 0.105,   |
+|      |                                              | flit is there in 0.165 of the cycles of an       |
+|      |                                              | output, no VC of the output is owned in 0.121,   |
 |      |                                              | and a missing credit in 0.002. An input launches |
 |      |                                              | nothing while all its heads wait for output VCs  |
-|      |                                              | in 0.234 of its cycles. Each input VC is a FIFO, |
+|      |                                              | in 0.227 of its cycles. Each input VC is a FIFO, |
 |      |                                              | so a head that waits for a busy output VC blocks |
 |      |                                              | the packets behind it, and an input serves its   |
 |      |                                              | oldest packet first while its other packets hold |
@@ -212,27 +209,23 @@ without failing.
 |      |                                              | records per input was built but could not be     |
 |      |                                              | measured at the top level in time, so it was     |
 |      |                                              | taken out, and no fix is in this release.        |
-|      |                                              | large_stream (make large) gives 0.969 flit per   |
-|      |                                              | cycle within 32-flit packets against 0.99, one   |
-|      |                                              | idle cycle per packet, 0.886 with handoffs. The  |
-|      |                                              | cycle is lost when a VC whose head waited for    |
-|      |                                              | its output VC refills its third flit a cycle     |
-|      |                                              | late. The input buffer now keeps reading for a   |
-|      |                                              | VC whose front packet holds its output VC, which |
-|      |                                              | removes the cycle at unit level                  |
-|      |                                              | (inbuf_granted_stream), but make large has not   |
-|      |                                              | run on it.                                       |
 +------+----------------------------------------------+--------------------------------------------------+
-| K17  | Build time of the top-level benches          | The 32-port top bench builds in about 26 minutes |
-|      |                                              | and the fabric bench in 6 to 12, so both stay    |
-|      |                                              | outside CI (make large, make fabric). The 8-port |
-|      |                                              | top bench is still built once for each of its    |
-|      |                                              | six file lists, and one build took 1,292 s with  |
-|      |                                              | six builds side by side, past the old limit of   |
-|      |                                              | 1,200 s, because Verilator puts every test body  |
-|      |                                              | into one coroutine file that gcc compiles on one |
-|      |                                              | core. The build limit of scripts/run_tests.py is |
-|      |                                              | now 3,600 s. A single shared build was tried and |
+| K17  | Build time of the top-level benches          | The 32-port top bench builds in 30 to 34 minutes |
+|      |                                              | with two make jobs and a load average of 15 to   |
+|      |                                              | 20 (make large), and the fabric bench in 6 to    |
+|      |                                              | 12, so both stay outside CI (make large, make    |
+|      |                                              | fabric). Hierarchical blocks for hmk_subswitch,  |
+|      |                                              | hmk_column and hmk_credit_assign made the        |
+|      |                                              | crossbar unit bench take 229 s to build against  |
+|      |                                              | 135 s without them, so they were not tried on    |
+|      |                                              | the 32-port bench. The 8-port top bench is still |
+|      |                                              | built once for each of its six file lists, and   |
+|      |                                              | one build took 1,292 s with six builds side by   |
+|      |                                              | side, past the old limit of 1,200 s, because     |
+|      |                                              | Verilator puts every test body into one          |
+|      |                                              | coroutine file that gcc compiles on one core.    |
+|      |                                              | The build limit of scripts/run_tests.py is now   |
+|      |                                              | 3,600 s. A single shared build was tried and     |
 |      |                                              | taken back, because with one process per test    |
 |      |                                              | some tests hung and their random streams         |
 |      |                                              | changed. CI is far from the ten-minute aim on    |
@@ -301,17 +294,6 @@ without failing.
 |      |                                              | twice, in IN_TRUNCATION and by the link or       |
 |      |                                              | DROP_NO_PORT. Both are stated in                 |
 |      |                                              | doc/interface.rst and no test measures them.     |
-+------+----------------------------------------------+--------------------------------------------------+
-| K31  | Large-build dead output                      | The large build does not follow the dead-output  |
-|      |                                              | rule. Its subswitch passes every flit of the     |
-|      |                                              | owner of an output VC on a dead port without a   |
-|      |                                              | credit, so a committed packet drains at the      |
-|      |                                              | death and is counted only in DROP_NO_PORT, with  |
-|      |                                              | no wait for the packet timer. The rule for it    |
-|      |                                              | (no launch from an input to a dead port, flits   |
-|      |                                              | already in a subswitch buffer pass free and are  |
-|      |                                              | dropped, end marks pass free) is in              |
-|      |                                              | doc/architecture.rst and is not built.           |
 +------+----------------------------------------------+--------------------------------------------------+
 | K32  | Limits of the link group rule                | A port whose link stays out of up for the settle |
 |      |                                              | time S is declared dead, so a retrain slower     |

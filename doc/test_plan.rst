@@ -709,9 +709,11 @@ their default and +full lengths.
 |                     |                                            | cycle within packets               |                      |
 +---------------------+--------------------------------------------+------------------------------------+----------------------+
 | large_vc0_past_bulk | Bulk from five inputs (two in the row of   | VC0 8-flit tails at most 60 cycles | 3 phases, 12         |
-|                     | the target) to port 20, whose bulk credits | after their heads arrived          |                      |
-|                     | are stopped, throttled and free in turn,   |                                    |                      |
-|                     | and VC0 from three inputs                  |                                    |                      |
+|                     | the target) to port 20, whose bulk credits | after their heads arrived. A bulk  |                      |
+|                     | are stopped, throttled and free in turn,   | packet may be missing 8,000 cycles |                      |
+|                     | and VC0 from three inputs                  | after the traffic stops only when  |                      |
+|                     |                                            | IN_TRUNCATION of its input counts  |                      |
+|                     |                                            | exactly the missing ones           |                      |
 +---------------------+--------------------------------------------+------------------------------------+----------------------+
 | large_pool_credits  | Each VC of stalled port 13 fed from a      | The endpoint fails any flit beyond | 40 releases, 400     |
 |                     | different subswitch row, credits then      | the credit rule, and the stalled   |                      |
@@ -765,53 +767,72 @@ between 15 and 35, are given below.
 +--------------------------------------+------------------------+--------------------+
 | Crossbar unit, loops rolled, -O1     | 10 s (17 MB of C++)    | 2.7 min            |
 +--------------------------------------+------------------------+--------------------+
+| 32-port top, loops rolled, -O1, load | 3.5 min                | 30 to 34 min       |
+| average 15 to 20                     |                        |                    |
++--------------------------------------+------------------------+--------------------+
+| Crossbar unit, loops rolled, -O1,    |                        | 135 s              |
+| load average about 15                |                        |                    |
++--------------------------------------+------------------------+--------------------+
+| Crossbar unit, as above with         |                        | 229 s              |
+| hmk_subswitch, hmk_column and        |                        |                    |
+| hmk_credit_assign as hierarchical    |                        |                    |
+| blocks                               |                        |                    |
++--------------------------------------+------------------------+--------------------+
 
-The 32-port build does not fit the ten minutes that CI aims at, so no
-32-port test runs in CI and the large-build tests are checked only by
-``make large``. The crossbar unit bench runs in CI, and its eleven tests with
-the build take about 4 minutes.
+Hierarchical blocks also cost build time at the unit level, because each
+block is verilated and compiled with its own precompiled header while the
+wrapper of every instance stays in the final model. The 32-port build does
+not fit the ten minutes that CI aims at, so no 32-port test runs in CI and
+the large-build tests are checked only by ``make large``. The crossbar unit
+bench runs in CI, and its twelve tests with the build take about 4 minutes.
 
 Results
 -------
 
-The results below come from ``make large`` on the branch with the give-back
-of banked credits, the rotating buffer claims and the VC allocation aborts by
-port and VC, on the seeds of dv/top/large_tests.txt at the default lengths.
-large_stream and large_pool_credits were run again from the same model by
-hand with the same seeds and gave the same results. The input-buffer change
-for large_stream came later and was tested at unit level only. Every failing
-test is listed in dv/known_issues.txt.
+The results below come from ``make large`` on the branch on which the large
+build follows the dead-output rule, on the seeds of dv/top/large_tests.txt at
+the default lengths. Every failing test is listed in dv/known_issues.txt.
 
 +-----------------------+---------+----------------------------------------------------------+
 | Test                  | Result  | Figures                                                  |
 +=======================+=========+==========================================================+
 | large_latency         | Pass    | 248 pairs, worst 14 cycles (limit 14), mean 12.39        |
 +-----------------------+---------+----------------------------------------------------------+
-| large_vc0_load        | Pass    | 1,159 VC0 8-flit tails, mean 23.4, 99th percentile 33,   |
-|                       |         | worst 47 cycles (limit 60), 5,261 packets delivered      |
+| large_vc0_load        | Pass    | 1,159 VC0 8-flit tails, mean 22.5, 99th percentile 33,   |
+|                       |         | worst 42 cycles (limit 60), 5,286 packets delivered      |
 +-----------------------+---------+----------------------------------------------------------+
-| large_uniform         | Fail    | Output load mean 0.719 (target 0.80), lowest 0.603 (port |
-|                       |         | 12), nothing lost. Idle share of an output: owned VC     |
-|                       |         | with a credit and no flit 0.173, no VC owned 0.105, no   |
+| large_uniform         | Fail    | Output load mean 0.711 (target 0.80), lowest 0.584 (port |
+|                       |         | 17), nothing lost. Idle share of an output: owned VC     |
+|                       |         | with a credit and no flit 0.165, no VC owned 0.121, no   |
 |                       |         | credit 0.002. Inputs idle with every head waiting for an |
-|                       |         | output VC 0.234                                          |
+|                       |         | output VC 0.227                                          |
 +-----------------------+---------+----------------------------------------------------------+
 | large_hotspot         | Pass    | 186 burst packets once and in order, output utilization  |
-|                       |         | 0.821, VC0 tail at most 1,805 cycles in the burst and    |
-|                       |         | 605 under backpressure                                   |
+|                       |         | 0.854, VC0 tail at most 1,732 cycles in the burst and    |
+|                       |         | 720 under backpressure                                   |
 +-----------------------+---------+----------------------------------------------------------+
-| large_stream          | Fail    | 0.969 flits per cycle within packets on each of the 16   |
-|                       |         | subswitches (target 0.99), one idle cycle per 32-flit    |
-|                       |         | packet, 0.886 with handoffs                              |
+| large_stream          | Pass    | 1.000 flits per cycle within packets on each of the 16   |
+|                       |         | subswitches (target 0.99), 0.913 with handoffs           |
 +-----------------------+---------+----------------------------------------------------------+
-| large_vc0_past_bulk   | No      | No finish within the 1,800 s limit on the loaded host    |
-|                       | verdict |                                                          |
+| large_vc0_past_bulk   | Pass    | 53 VC0 8-flit tails, worst 26 cycles (limit 60). One     |
+|                       |         | VC1 packet of input 18 waited for its output VC past     |
+|                       |         | PACKET_TIMEOUT, was discarded at the input and is the    |
+|                       |         | one count in IN_TRUNCATION                               |
 +-----------------------+---------+----------------------------------------------------------+
-| large_pool_credits    | Pass    | Stalled port holds 512 flits (256, 87, 84, 85 by VC),    |
+| large_pool_credits    | Pass    | Stalled port holds 512 flits (256, 88, 83, 85 by VC),    |
 |                       |         | never more in 40 releases                                |
 +-----------------------+---------+----------------------------------------------------------+
-| large_escape_hold     | Pass    | Escape packet delivered 86 cycles after its head arrived |
+| large_escape_hold     | Pass    | Escape packet delivered 84 cycles after its head arrived |
 |                       |         | (limit 264) while A is stopped                           |
++-----------------------+---------+----------------------------------------------------------+
+| large_death_hold      | Pass    | Port dead 234 cycles after the cut, A held at its input, |
+|                       |         | cut 2,002 cycles after the cut (IN_TRUNCATION[26] 1), B  |
+|                       |         | out 37 cycles after that                                 |
++-----------------------+---------+----------------------------------------------------------+
+| large_death_return    | Pass    | Port dead 258 cycles after the cut, link up again 762    |
+|                       |         | cycles after it, B out 39 cycles after that,             |
+|                       |         | IN_TRUNCATION[26] 0 past the timeout, A closed by the    |
+|                       |         | endpoint, 16 of 17 packets delivered                     |
 +-----------------------+---------+----------------------------------------------------------+
 
 The dominant cause that holds large_uniform below its target is an output VC

@@ -15,12 +15,11 @@ group under one close-and-settle rule. Several top-level tests fail for
 reasons listed in dv/known_issues.txt and doc/known_issues.rst. The largest
 group stops on the new per-cycle credit monitor after a bring-up that lost
 state (K33), which is not yet settled as a design or a bench fault. The
-32-port build has its hierarchical crossbar of sixteen 8x8 subswitches. Its
-latency, VC0 load, hot-spot, pool-credit and escape tests passed at the top
-level before the last merges, but uniform throughput and single-VC streaming
-miss their targets (K16), and it does not yet follow the dead-output rule
-(K31), so it is not offered as a product yet. The allocation stage of the
-switch core misses 600 MHz (K3).
+32-port build has its hierarchical crossbar of sixteen 8x8 subswitches. It
+follows the same dead-output rule, and its latency, VC0 load, hot-spot,
+streaming, pool-credit, escape and dead-port tests pass at the top level, but
+uniform throughput misses its target (K16), so it is not offered as a product
+yet. The allocation stage of the switch core misses 600 MHz (K3).
 
 ## Block diagram
 
@@ -99,10 +98,11 @@ merges before this release, so their rows give the earlier figures.
 | One input VC through one subswitch, 32-port crossbar unit | 1.000 flit per cycle within packets | 1.000 | xbar_hier_stream |
 | VC0 flit past blocked bulk, launch to column register, 32-port crossbar unit | 4 cycles | | xbar_hier_vc0_first |
 | Output VC handed between packets, 32-port crossbar unit | at most 1 idle cycle in 94 handoffs | | xbar_hier_handoff |
-| Idle VC0 head latency, 32-port build, worst of 248 port pairs | 14 cycles, mean 12.39 | 14 | large_latency (make large, before the last merges) |
-| VC0 8-flit tail, 32-port build, 100% bulk load and 10% VC0 per port | mean 23.4, p99 33, max 47 cycles | 60 | large_vc0_load (make large, before the last merges) |
-| Uniform random bulk, 32-port build | mean 0.719, lowest output 0.603 of link rate (fails) | 0.80 mean | large_uniform (make large, before the last merges) |
-| One input VC through one subswitch, 32-port build | 0.969 flit per cycle within packets (fails) | 0.99 | large_stream (make large, before the last merges) |
+| Idle VC0 head latency, 32-port build, worst of 248 port pairs | 14 cycles, mean 12.39 | 14 | large_latency (make large) |
+| VC0 8-flit tail, 32-port build, 100% bulk load and 10% VC0 per port | mean 22.5, p99 33, max 42 cycles | 60 | large_vc0_load (make large) |
+| Uniform random bulk, 32-port build | mean 0.711, lowest output 0.584 of link rate (fails) | 0.80 mean | large_uniform (make large) |
+| One input VC through one subswitch, 32-port build | 1.000 flit per cycle within packets, 0.913 with handoffs | 0.99 | large_stream (make large) |
+| Packet committed to a dead port, 32-port build | held at its input, cut 2,002 cycles after the link cut | PACKET_TIMEOUT (2,048) after its last forwarded flit, plus 62 | large_death_hold (make large) |
 | Non-minimal against minimal routing, mixed four-router fabric, cut run | 1.67 times | 1.5 | fab_uc2_mixed (make fabric FABRIC_MANIFEST=dv/fabric/ci_tests.txt) |
 | RTL coverage, unit testbenches, exclusions in dv/coverage/exclusions.txt | 99.3% of lines, 97.7% of branches | 90% | make coverage |
 
