@@ -672,7 +672,9 @@ written in dv/top/hmk_top_large_tests.svh and only read the pins and the
 registers. Each one ends with the drain of the testbench, which checks that
 every packet was delivered once and in order per VC0 source, that no flits of
 two packets interleave within a VC, and that every endpoint credit count is
-back at zero.
+back at zero. large_death_hold is the exception. Its link stays cut to the
+end, so it checks itself that every packet not bound for the dead port
+arrives.
 
 The large-build tests run by ``make large`` from dv/top/large_tests.txt and
 are not part of ``make test`` or CI. They run short versions by default, and
