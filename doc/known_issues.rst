@@ -36,9 +36,12 @@ without failing.
 |      |                                              | discarded at its input and counted in            |
 |      |                                              | IN_TRUNCATION, as specified, while the test      |
 |      |                                              | waited for it. The test now takes such a packet  |
-|      |                                              | as cut only when its input counts it. The README |
-|      |                                              | does not offer the large build yet, because      |
-|      |                                              | large_uniform fails.                             |
+|      |                                              | as cut only when its input counts it. The        |
+|      |                                              | dead-port term added to the input-stage request  |
+|      |                                              | (the dead flag selected by the port of the       |
+|      |                                              | allocation record) has not been through make     |
+|      |                                              | synth. The README does not offer the large build |
+|      |                                              | yet, because large_uniform fails.                |
 +------+----------------------------------------------+--------------------------------------------------+
 | K2   | Large-build subswitch output stage misses    | The grant is registered and the flit selected    |
 |      | 600 MHz                                      | one cycle later (review C8). make synth          |
