@@ -6,13 +6,16 @@
 module hmk_credit_monitor
   import hmk_pkg::*;
 #(
-    parameter string SIDE0 = "router",
-    parameter string SIDE1 = "endpoint"
+    parameter string    SIDE0   = "router",
+    parameter string    SIDE1   = "endpoint",
+    // Sides whose input buffer a port restart empties
+    parameter bit [1:0] FLUSHES = 2'b01
 ) (
     input logic                                 clk,
     input longint unsigned                      cycle,
     input logic                                 enable,
     input logic [1:0]                           in_reset,
+    input logic [1:0]                           restart,
     input logic [1:0]                           tapped,
     input logic [1:0]                           counted,
     input logic [1:0]                           link_up,
@@ -128,6 +131,8 @@ module hmk_credit_monitor
   int              credits_taken [2][NUM_VCS];
   bit              suspended     [2];
   bit              load_wanted   [2][2];
+  bit              up_since_load [2];
+  bit              restarted     [2];
   int unsigned     both_up       [2];
   bit              blind         [2];
 
@@ -160,6 +165,8 @@ module hmk_credit_monitor
   endfunction
 
   function automatic void clear_side(input int unsigned side);
+    up_since_load[side] = 0;
+    restarted[side] = 0;
     next_seq[side] = NO_SEQ;
     sent_data[side] = 0;
     token[side] = -1;
@@ -350,10 +357,20 @@ module hmk_credit_monitor
     if (word.credit_valid) take_credit(side, word.credit_vc);
   endfunction
 
+  // A side loads again for every peer INIT it takes before it is up. Until
+  // it is up it sends and takes nothing, so such a load restarts no term and
+  // asks nothing of the peer. A load after the side was up starts a new
+  // lost state, which both sides must load for.
   function automatic void load(input int unsigned side);
     int unsigned peer;
+    string       repeated;
     peer = 1 - side;
     loads[side]++;
+    repeated = "";
+    if (!up_since_load[side]) repeated = ", again before it is up";
+    $display("NOTE  %0d: credit monitor: %s loads its count with %0d %0d %0d %0d%s", cycle,
+             side_name(side), mirror_count[side][0], mirror_count[side][1], mirror_count[side][2],
+             mirror_count[side][3], repeated);
     for (int v = 0; v < NUM_VCS; v++) begin
       count_model[side][v] = int'(mirror_count[side][v]);
       flits_sent[side][v] = 0;
@@ -362,11 +379,25 @@ module hmk_credit_monitor
       credits_sent[peer][v] = 0;
     end
     next_seq[side] = NO_SEQ;
-    if (!suspended[side]) suspend(side);
-    if (!suspended[peer]) suspend(peer);
+    if (up_since_load[side]) begin
+      if (!suspended[side]) suspend(side);
+      if (!suspended[peer]) suspend(peer);
+    end
+    up_since_load[side] = 0;
     load_wanted[side][side] = 0;
     load_wanted[peer][side] = 0;
     for (int s = 0; s < 2; s++) if (!load_wanted[s][0] && !load_wanted[s][1]) suspended[s] = 0;
+  endfunction
+
+  // A restart loses the side's state. Its link drops the credits its buffer
+  // offers meanwhile, and a side that flushes on restart holds nothing after
+  // it.
+  function automatic void restarting(input int unsigned side);
+    if (!restarted[side])
+      $display("NOTE  %0d: credit monitor: %s restarts", cycle, side_name(side));
+    if (!suspended[0]) suspend(0);
+    if (!suspended[1]) suspend(1);
+    if (FLUSHES[side]) for (int v = 0; v < NUM_VCS; v++) buffer_events[side][v] = 0;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -465,14 +496,19 @@ module hmk_credit_monitor
           if (flit_received[side]) accept_flit(side, flit_received_vc[side]);
           if (credit_received[side]) take_credit(side, credit_received_vc[side]);
           if (credit_returned[side]) begin
-            pending[side][credit_returned_vc[side]]++;
             buffer_events[side][credit_returned_vc[side]]--;
-            pending_since[side].push_back(cycle);
-            if (pending_since[side].size() > worst_pending[side])
-              worst_pending[side] = pending_since[side].size();
+            if (!restart[side]) begin
+              pending[side][credit_returned_vc[side]]++;
+              pending_since[side].push_back(cycle);
+              if (pending_since[side].size() > worst_pending[side])
+                worst_pending[side] = pending_since[side].size();
+            end
           end
           if (mirror_load[side]) load(side);
         end
+        if (restart[side]) restarting(side);
+        restarted[side] = restart[side];
+        if (link_up[side]) up_since_load[side] = 1;
       end
 
       for (int side = 0; side < 2; side++) begin

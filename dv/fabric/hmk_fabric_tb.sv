@@ -203,6 +203,7 @@ module hmk_fabric_tb;
       logic       [1:0][NUM_VCS-1:0][HELD_W-1:0] mirror_count;
       logic       [1:0][NUM_VCS-1:0][HELD_W-1:0] buffered;
       logic       [1:0]                 link_up;
+      logic       [1:0]                 restart;
 
       always_comb begin
         endpoint = peer_slot[SLOT] < 0 && p <= ENDPOINT_PORTS;
@@ -247,6 +248,7 @@ module hmk_fabric_tb;
           buffered[1] = gen_router[r].gen_port[p].gen_endpoint.endpoint.ctrl.held;
           buffered[0] = '0;
           link_up = {gen_router[r].gen_port[p].gen_endpoint.endpoint.ctrl.link_up, 1'b0};
+          restart = {gen_router[r].gen_port[p].gen_endpoint.endpoint.ctrl.restart, 1'b0};
         end
       end else begin : gen_no_taps
         always_comb begin
@@ -266,6 +268,7 @@ module hmk_fabric_tb;
           mirror_count = '0;
           buffered = '0;
           link_up = '0;
+          restart = '0;
         end
       end
 
@@ -277,6 +280,7 @@ module hmk_fabric_tb;
           .cycle             (cycle),
           .enable            (enable),
           .in_reset          ({endpoint ? !endpoint_rst_n : router_in_reset, router_in_reset}),
+          .restart           (restart),
           .tapped            ({endpoint, 1'b0}),
           .counted           ({endpoint, 1'b0}),
           .link_up           (link_up),

@@ -228,6 +228,7 @@ module hmk_top_tb;
         .cycle             (cycle),
         .enable            (1'b1),
         .in_reset          ({!endpoint_rst_n, router_in_reset}),
+        .restart           ({gen_link[p].endpoint.ctrl.restart, dut.port_ctrl[p].restart}),
         .tapped            (2'b11),
         .counted           (2'b10),
         .link_up           ({gen_link[p].endpoint.ctrl.link_up, dut.port_ctrl[p].link_up}),
