@@ -391,15 +391,34 @@ credit is returned for it. If it belongs to an open packet, that packet is
 closed with an error end mark and its remaining flits are dropped.
 
 Every other flit the router accepts from a link returns exactly one credit for
-its VC. The credit is queued at the transmitter of the same port when the flit
-leaves the input buffer or is dropped, whether it was forwarded or not.
-Pending credits leave one per data word on the next data word sent, which is a
-null word when no flit is waiting. The order in which pending credits of
-different VCs leave is free. Control words carry no credit.
+its VC, unless a port restart removes it (below). The credit is queued at the
+transmitter of the same port when the flit leaves the input buffer or is
+dropped, whether it was forwarded or not. Pending credits leave one per data
+word on the next data word sent, which is a null word when no flit is waiting.
+The order in which pending credits of different VCs leave is free. Control
+words carry no credit.
 
 Credits travel in sequenced words, so a replayed word carries its credit
 again. The receiver takes a credit only from an accepted word and accepts each
 sequence number once, so each credit is counted once.
+
+For each VC of each direction, count[v] of the sender equals the flits in
+flight to the peer, plus the peer's held[v], plus the credits in flight back
+to the sender. The sum holds in every cycle, across retrains that keep state,
+and is set anew only by a bring-up that loses state, in which each side sets
+count[v] to the held[v] of the peer's INIT (section `Bring-up and retrain`_).
+Each side does this for every INIT and INIT_ACK it takes before it is up, so
+it can load its counts several times in one bring-up. Until it is up it sends
+no flit and takes no credit, and the held counts that a training or answering
+peer sends do not change, so every load of one bring-up gives the same counts.
+
+A port restart empties the input buffer, and so does the flush before it that
+a pointer or free-list double error causes. No credit is returned for the
+flits removed, and credits that the buffer had not yet handed to the
+transmitter are dropped with them. The transmitter also drops any credit
+offered to it while the port is in restart. Credits already pending at the
+transmitter stay pending. The held[v] of the port's next INIT is then its
+pending credits only, and the peer's load from it makes the sum exact again.
 
 Heartbeat and link death
 ------------------------

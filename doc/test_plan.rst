@@ -363,10 +363,15 @@ its CRC-8 (the context of an unaltered word is unique), is the next number of
 its stream. Any other data word is a resend and must lie within 128 numbers
 behind it. A count load (mirror.load) starts a new stream and restarts the
 sender's terms, and the receiver's credits in flight restart at the
-receiver's own load. After a core reset, or after one side loads, a
-direction is not checked until both sides have loaded, and both sides up for
-300 cycles without the second load stops the test. A port restart, a death
-or a retrain that keeps state changes no term and is checked through.
+receiver's own load. A core reset, a port restart, or a load by a side that
+has been up since its last load starts a lost state. A direction is then not
+checked until both sides have loaded, and both sides up for 300 cycles
+without the second load stops the test. A further load by a side that has
+not been up since its last load starts no lost state. A port restart empties
+the router's buffer term, and a credit offered to a link in restart is left
+out of its pending term. A death or a retrain that keeps state changes no
+term and is checked through. Every load and the start of every restart are
+printed as notes.
 
 The monitor also checks, in every cycle:
 
