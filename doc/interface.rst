@@ -417,8 +417,10 @@ a pointer or free-list double error causes. No credit is returned for the
 flits removed, and credits that the buffer had not yet handed to the
 transmitter are dropped with them. The transmitter also drops any credit
 offered to it while the port is in restart. Credits already pending at the
-transmitter stay pending. The held[v] of the port's next INIT is then its
-pending credits only, and the peer's load from it makes the sum exact again.
+transmitter stay pending. A credit already placed in a data word belongs to
+the replay buffer and is discarded with it, even when the restart keeps that
+word off the pins. The held[v] of the port's next INIT is then its pending
+credits only, and the peer's load from it makes the sum exact again.
 
 Heartbeat and link death
 ------------------------

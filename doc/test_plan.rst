@@ -369,9 +369,11 @@ checked until both sides have loaded, and both sides up for 300 cycles
 without the second load stops the test. A further load by a side that has
 not been up since its last load starts no lost state. A port restart empties
 the router's buffer term, and a credit offered to a link in restart is left
-out of its pending term. A death or a retrain that keeps state changes no
-term and is checked through. Every load and the start of every restart are
-printed as notes.
+out of its pending term. The word formed in the cycle before a restart stays
+in the transmit register and never reaches the pins, so a new data word found
+there at the start of the restart takes its credit out of the pending term.
+A death or a retrain that keeps state changes no term and is checked
+through. Every load and the start of every restart are printed as notes.
 
 The monitor also checks, in every cycle:
 

@@ -105,6 +105,7 @@ module hmk_credit_monitor
   // ---------------------------------------------------------------------------
 
   // Transmit stream of each side, decoded from its pins
+  link_word_t      last_word     [2];
   int              next_seq      [2];
   bit              sent_data     [2];
   int              token         [2];
@@ -292,6 +293,7 @@ module hmk_credit_monitor
     int unsigned seq;
     int unsigned behind;
 
+    last_word[side] = word;
     if (word.kind == KIND_CONTROL) begin
       init = word.payload;
       if (init.ctype != CTRL_INIT && init.ctype != CTRL_INIT_ACK) return;
@@ -389,12 +391,34 @@ module hmk_credit_monitor
     for (int s = 0; s < 2; s++) if (!load_wanted[s][0] && !load_wanted[s][1]) suspended[s] = 0;
   endfunction
 
+  // The transmit register keeps the word formed in the cycle before a
+  // restart, and the restart keeps it off the pins. A new data word there
+  // took its credit from the pending ones into the replay buffer, which the
+  // bring-up discards, so the credit leaves the pending term unsent.
+  function automatic void hold_back(input int unsigned side);
+    link_word_t word;
+    word = tx_word[side];
+    if (word == last_word[side] || word.kind == KIND_CONTROL || word.kind == KIND_RESERVED ||
+        !word.credit_valid)
+      return;
+    if (next_seq[side] != NO_SEQ && context_of(word) != next_seq[side]) return;
+    $display("NOTE  %0d: credit monitor: %s holds back data word %0d with a vc %0d credit", cycle,
+             side_name(side), context_of(word), word.credit_vc);
+    pending[side][word.credit_vc]--;
+    if (pending[side][word.credit_vc] < 0)
+      stop($sformatf("%s held back a vc %0d credit that its buffer never returned",
+                     side_name(side), word.credit_vc));
+    void'(pending_since[side].pop_front());
+  endfunction
+
   // A restart loses the side's state. Its link drops the credits its buffer
   // offers meanwhile, and a side that flushes on restart holds nothing after
   // it.
   function automatic void restarting(input int unsigned side);
-    if (!restarted[side])
+    if (!restarted[side]) begin
       $display("NOTE  %0d: credit monitor: %s restarts", cycle, side_name(side));
+      if (tapped[side]) hold_back(side);
+    end
     if (!suspended[0]) suspend(0);
     if (!suspended[1]) suspend(1);
     if (FLUSHES[side]) for (int v = 0; v < NUM_VCS; v++) buffer_events[side][v] = 0;
