@@ -66,7 +66,6 @@ module hmk_link_train
     logic             have_peer;
     logic             have_ack;
     logic             peer_accepted;
-    logic             peer_seen;
     logic             apply_pending;
     logic             discard_pending;
     logic             death_discard;
@@ -88,7 +87,6 @@ module hmk_link_train
       have_peer: 1'b0,
       have_ack: 1'b0,
       peer_accepted: 1'b0,
-      peer_seen: 1'b0,
       apply_pending: 1'b0,
       discard_pending: 1'b0,
       death_discard: 1'b0,
@@ -153,11 +151,13 @@ module hmk_link_train
   assign death_now = link_death && !restart;
   assign death_walk_done = state_q.discard_pending && state_q.death_discard && walk_idle;
 
-  // While up, a new INIT or INIT_ACK retrains at once. A repeat of the one the
-  // link came up on is a retry, unless it is an INIT arriving after the peer
-  // has already sent a good word, which means the peer restarted.
+  // While up, an INIT or a new INIT_ACK retrains at once, and a repeat of the
+  // INIT_ACK the link came up on is a retry. The peer sends INIT only before
+  // it holds this side's INIT, so an INIT while up means the peer trains
+  // again. An INIT equal to the one the link came up on must still retrain,
+  // because a peer core reset before its first word here sends exactly that.
   assign retrain_now = state_q.up && (fault_lost || link_death || (peer_init_valid && (!repeated
-      || (!peer_init_is_ack && state_q.peer_seen))));
+      || !peer_init_is_ack)));
 
   assign take_info = peer_init_valid && !restart && (!state_q.up || retrain_now);
 
@@ -246,7 +246,6 @@ module hmk_link_train
       if (go_up) begin
         state_d.up            = 1'b1;
         state_d.peer_accepted = 1'b0;
-        state_d.peer_seen     = 1'b0;
       end
 
       if (state_q.up && seq_accepted) begin
@@ -255,8 +254,7 @@ module hmk_link_train
       // Lost state is reported until the peer is seen up, because a drop
       // before that would otherwise let the peer resume with stale credits.
       if (state_q.up && peer_seen && !fault_lost && !death_now) begin
-        state_d.peer_seen = 1'b1;
-        state_d.lost      = 1'b0;
+        state_d.lost = 1'b0;
       end
 
       if ((state_q.up && state_q.peer_accepted) || (state_q.init_timer == '0) || go_up) begin

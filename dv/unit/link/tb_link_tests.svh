@@ -663,6 +663,33 @@ task automatic test_core_reset_restart();
   drain_and_check();
 endtask
 
+// Side 0 is core reset while side 1 has heard nothing from it since the
+// link came up, so its new INIT equals the one the link came up on. Side 1
+// must retrain on it. Were it ignored, side 0 would go up on side 1's
+// answers and take side 1's unacknowledged words a second time.
+task automatic test_core_reset_unseen();
+  wait_up();
+  `SET(0, u_serializer.cut, 1)
+  `SET(1, u_source.vc_enable, 4'b0001)
+  `SET(1, u_source.min_length, 4)
+  `SET(1, u_source.max_length, 4)
+  `SET(1, u_source.budget, 8)
+  `SET(1, u_source.enable, 1)
+  while (delivered[1][VC_CONTROL] < 8) @(negedge clk);
+  state_lost(0);
+  state_lost(1);
+  rst_n[0] = 0;
+  wait_cycles(20);
+  rst_n[0] = 1;
+  `SET(0, u_serializer.cut, 0)
+  wait_up(6000);
+  wait_cycles(1000);
+  if (event_count[1][3] == 0) fail("side 1 never retrained after the core reset of side 0");
+  traffic(1, 60);
+  wait_cycles(2000);
+  drain_and_check();
+endtask
+
 // ---------------------------------------------------------------------------
 // Upsets in voted state
 // ---------------------------------------------------------------------------
@@ -781,6 +808,7 @@ task automatic run_test(string name);
     "restart_then_drop":  test_restart_then_drop();
     "core_reset":         test_core_reset();
     "core_reset_restart": test_core_reset_restart();
+    "core_reset_unseen":  test_core_reset_unseen();
     "random_ber6":        random_run(1.0e-6, 0.0, 100000);
     "random_ber6_long": begin
       for (int s = 0; s < SIDES; s++) `SET(s, u_serializer.latency, 12)
