@@ -234,8 +234,9 @@ buffer are left out of that count, because they are dropped with the buffer
 whenever the peer restarts its mirror. Each side also sends a 2-bit training
 token, advanced at each entry into training, and an INIT_ACK echoes the token
 of the INIT it answers. A training side goes up only on an INIT_ACK that
-echoes its current token, so a stale answer to an earlier attempt, still in
-flight across a port restart, cannot bring the link up with old counts. A side
+echoes its current token, so a stale answer to an earlier attempt of its own
+cannot bring it up. An answer the peer sent before a restart of the peer can,
+and the side then runs on old counts until the peer's next INIT retrains it. A side
 that kept its state resumes from the peer's expected number, so a retrain
 between two such sides loses, repeats or miscounts nothing. A link declared
 dead walks its replay window at once and holds its packets as unknown, and it

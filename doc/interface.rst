@@ -206,11 +206,13 @@ Bits     Field        Meaning
 ======== ============ ==============================================================
 
 held[v] is the number of VC v credits the sender still owes its peer. It is
-the VC v flits received into its input buffer and not yet released, plus the
-VC v credits waiting at its transmitter that have not yet been sent. Credits
-carried by words in its replay buffer are not included. It is the value to
-which the peer sets its credit count for VC v when state was lost (section
-`Bring-up and retrain`_).
+the VC v flits in its input buffer and the buffer's staging registers, plus
+the VC v credits on their way from the buffer to the transmitter, plus the VC
+v credits pending at the transmitter. All three are taken in one cycle, so
+the release of a flit does not change the sum. Credits carried by words in
+its replay buffer are not included. It is the value from which the peer sets
+its credit count for VC v when state was lost (section `Bring-up and
+retrain`_).
 
 CRC-16
 ------
@@ -391,9 +393,14 @@ credit is returned for it. If it belongs to an open packet, that packet is
 closed with an error end mark and its remaining flits are dropped.
 
 Every other flit the router accepts from a link returns exactly one credit for
-its VC, unless a port restart removes it (below). The credit is queued at the
-transmitter of the same port when the flit leaves the input buffer or is
-dropped, whether it was forwarded or not. Pending credits leave one per data
+its VC, unless a bring-up that loses state comes first. Such a bring-up cancels
+every credit that the peer has not accepted, whether a restart or flush removed
+it, the transmitter dropped it during a restart or it was carried in a
+discarded replay buffer, and the peer's load accounts for all of them (below).
+The credit is queued at the transmitter of the same port when the flit leaves
+the input buffer or is dropped, whether it was forwarded or not. An error end
+mark that the router makes at an input is not a received flit, so it returns
+no credit and is not counted in held[v]. Pending credits leave one per data
 word on the next data word sent, which is a null word when no flit is waiting.
 The order in which pending credits of different VCs leave is free. Control
 words carry no credit.
@@ -402,15 +409,26 @@ Credits travel in sequenced words, so a replayed word carries its credit
 again. The receiver takes a credit only from an accepted word and accepts each
 sequence number once, so each credit is counted once.
 
-For each VC of each direction, count[v] of the sender equals the flits in
-flight to the peer, plus the peer's held[v], plus the credits in flight back
-to the sender. The sum holds in every cycle, across retrains that keep state,
-and is set anew only by a bring-up that loses state, in which each side sets
-count[v] to the held[v] of the peer's INIT (section `Bring-up and retrain`_).
-Each side does this for every INIT and INIT_ACK it takes before it is up, so
-it can load its counts several times in one bring-up. Until it is up it sends
-no flit and takes no credit, and the held counts that a training or answering
-peer sends do not change, so every load of one bring-up gives the same counts.
+For each VC of each direction, count[v] of the sender equals G[v] (section
+`Bring-up and retrain`_), plus the flits handed to its link and not yet
+accepted by the peer, plus the peer's held[v], plus the credits sent back and
+not yet accepted by the sender. A word that the receiver ignored, or that
+will be replayed, counts as in flight. The sum holds in every cycle, across
+deaths and retrains that keep state, except from the first cycle of a flush,
+port restart or core reset of either side until both sides have loaded their
+counts in the bring-up that follows.
+
+In a bring-up that loses state each side loads its counts from the held[v] of
+the peer's INIT. It does this for every INIT and INIT_ACK it takes before it
+is up, so it can load several times in one bring-up. Until it is up it sends
+no flit on the link and takes no credit, so the last load before it goes up
+decides, and earlier loads can differ. A peer sends the same held counts in
+every INIT and INIT_ACK of one training attempt, but a side can go up on an
+INIT_ACK of an earlier attempt of the peer, for example one sent before a
+restart of the peer. It then sends flits on the old counts until the peer's
+next INIT retrains it with lost state, and packets that started to leave
+meanwhile are cut and counted as given in section `Replay window after a
+lost state`_.
 
 A port restart empties the input buffer, and so does the flush before it that
 a pointer or free-list double error causes. No credit is returned for the
@@ -514,7 +532,12 @@ When either side has lost_state set, both sides act as follows:
 * Every packet open in the input buffer is closed with an error end mark and
   counted (IN_LINK_CLOSE).
 * The rest of every packet open on an output VC is dropped.
-* count[v] is set to the peer's held[v] for each VC.
+* count[v] is set to the peer's held[v] plus G[v] for each VC. G[v] is the
+  number of VC v flits granted on a credit of this port and not yet handed to
+  the link or discarded at the output, in the switch pipeline and the output
+  queue, and in the large build also the credits drawn by the credit assigner
+  and not yet spent or given back. A grant or refund in the load cycle is
+  applied after the load.
 * Pending credits stay pending and are sent after the link is up.
 
 From going up until it accepts the first data word of the peer, a side is
@@ -523,12 +546,14 @@ period, with the contents it came up with, so a lost INIT_ACK cannot hang the
 bring-up. While up or discarding, a good INIT or INIT_ACK is handled as
 follows:
 
-* Contents equal to the peer INIT the link came up on are ignored. The
-  exception is an INIT received after a good data word or a good ACK, NAK or
-  REPLAY from the peer has been seen since going up, which retrains the link,
-  because the peer has restarted.
-* Other contents retrain the link at once, and the word is recorded as the
-  peer's INIT.
+* An INIT_ACK whose contents equal the peer INIT the link came up on is
+  ignored.
+* An INIT, and an INIT_ACK with other contents, retrain the link at once, and
+  the word is recorded as the peer's INIT. A peer sends INIT only before it
+  holds this side's INIT, so an INIT after going up means that the peer is
+  training again. This holds even when its contents equal those the link came
+  up on, as they do after a core reset of the peer that comes before its
+  first word on the link.
 
 Replay window after a lost state
 --------------------------------
@@ -881,11 +906,8 @@ The reference model can rely on the rules below.
   in a fabric across a table update made with the VC0 hold.
 * The order of bulk packets (VC1 to VC3) is free.
 * The order between packets from different input ports is free.
-* For each VC of each link direction, the sender's count[v] equals the VC v
-  flits sent and not yet accepted, plus the receiver's held[v], plus the VC v
-  credits sent back and not yet accepted by the sender. This holds at all
-  times between two bring-ups that lose state, while both sides obey the
-  credit rule.
+* The credit sum of section `Credits`_ holds for each VC of each link
+  direction, in the cycles given there.
 
 Dead and retraining outputs
 ---------------------------
@@ -901,8 +923,9 @@ A port that is not live and not dead keeps every packet committed to it. This
 covers a link that is down, retrains or restarts, a port masked after a death
 whose link is up again, and a port cleared in PORT_ENABLE. Its flits are sent
 on credits once the link is up, and none is dropped at the output while the
-port waits. A packet has started to leave once one of its words has been
-sent on the link, and only such a packet is open on its output VC. After a
+port waits. A packet has started to leave once the link has taken one of its
+words into its replay buffer, even if a restart then keeps that word off the
+pins, and only such a packet is open on its output VC. After a
 bring-up that kept state it continues unchanged. After one that lost state
 the rest of it is dropped at the output as given in section `Bring-up and
 retrain`_, and a committed packet that had not started to leave is sent

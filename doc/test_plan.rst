@@ -56,6 +56,14 @@ exercise them today.
 | 6. Link errors retried           | top_bit_errors, link_random_ber6,             |
 |                                  | link_crc_credit, link_alias, link_both_lose   |
 +----------------------------------+-----------------------------------------------+
+| Credits across bring-ups,        | Every top-level test under the credit         |
+| restarts and flushes             | monitor, in particular top_port_restart,      |
+|                                  | top_peer_restart, top_retrain_held,           |
+|                                  | top_core_reset, top_upset_next_double and     |
+|                                  | top_upset_flush_close. outq_credit (load plus |
+|                                  | flits granted and not yet sent),              |
+|                                  | link_restart_held, link_core_reset_unseen     |
++----------------------------------+-----------------------------------------------+
 | Table and path addressing        | top_table, top_path, route_*, table_*         |
 +----------------------------------+-----------------------------------------------+
 | Switch core and output VC        | switch_*, vcalloc_*, outq_*; switch_handoff   |
