@@ -414,9 +414,10 @@ For each VC of each direction, count[v] of the sender equals G[v] (section
 accepted by the peer, plus the peer's held[v], plus the credits sent back and
 not yet accepted by the sender. A word that the receiver ignored, or that
 will be replayed, counts as in flight. The sum holds in every cycle, across
-deaths and retrains that keep state, except from the first cycle of a flush,
-port restart or core reset of either side until both sides have loaded their
-counts in the bring-up that follows.
+deaths and retrains that keep state. It does not hold from the first cycle of
+a flush, port restart or core reset of either side, or from the first count
+load of a bring-up that loses state, until both sides have loaded their counts
+in that bring-up.
 
 In a bring-up that loses state each side loads its counts from the held[v] of
 the peer's INIT. It does this for every INIT and INIT_ACK it takes before it
