@@ -416,8 +416,8 @@ not yet accepted by the sender. A word that the receiver ignored, or that
 will be replayed, counts as in flight. The sum holds in every cycle, across
 deaths and retrains that keep state. It does not hold from the first cycle of
 a flush, port restart or core reset of either side, or from the first count
-load of a bring-up that loses state, until both sides have loaded their counts
-in that bring-up.
+load of a bring-up that loses state, until each side has loaded its counts
+from an INIT or INIT_ACK of the peer's current training attempt.
 
 In a bring-up that loses state each side loads its counts from the held[v] of
 the peer's INIT. It does this for every INIT and INIT_ACK it takes before it

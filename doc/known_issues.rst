@@ -250,12 +250,11 @@ without failing.
 | K22  | Dead-port tests                              | top_death_escape_return passes (make test): the  |
 |      |                                              | link returns before the packet timer and the     |
 |      |                                              | committed packet goes on, with the port masked   |
-|      |                                              | 272 cycles after the cut. top_death_escape stops |
-|      |                                              | on the credit monitor (K33) before its           |
-|      |                                              | truncation checks, so the timer path of the      |
-|      |                                              | dead-output rule has no passing top-level test   |
-|      |                                              | yet. The unit tests outq_dead and                |
-|      |                                              | outq_retrain_hold pass.                          |
+|      |                                              | 272 cycles after the cut. top_death_escape       |
+|      |                                              | passes as well (make test): the committed packet |
+|      |                                              | waits at the dead port and its packet timer cuts |
+|      |                                              | it 2,062 cycles after its last flit. The unit    |
+|      |                                              | tests outq_dead and outq_retrain_hold pass.      |
 +------+----------------------------------------------+--------------------------------------------------+
 | K23  | Open findings of the containment review      | H4 (large-build groups not forced) and the write |
 |      |                                              | of review F3 are open in doc/design_review.rst.  |
@@ -325,32 +324,50 @@ without failing.
 |      |                                              | hmk_switch_large, and no large-build test runs   |
 |      |                                              | a link group.                                    |
 +------+----------------------------------------------+--------------------------------------------------+
-| K33  | Credit monitor after a lost-state bring-up   | The credit monitor of the top-level bench stops  |
-|      | or a flush                                   | top_death_escape, top_peer_restart,              |
+| K33  | Lost-state bring-ups, flushes and restarts   | The credit monitor stopped nine top-level tests, |
+|      |                                              | and in each case the design was right and the    |
+|      |                                              | monitor misread it. A side loads its count again |
+|      |                                              | for every INIT it takes before it is up, and the |
+|      |                                              | monitor took each such load as a new lost state. |
+|      |                                              | A flush empties the input buffer without credits |
+|      |                                              | and the link drops a credit offered during a     |
+|      |                                              | restart, and the monitor kept both in the        |
+|      |                                              | router's held terms. A restart keeps the word    |
+|      |                                              | formed just before it off the pins while its     |
+|      |                                              | credit stays in the replay buffer, and the       |
+|      |                                              | monitor kept that credit pending. The monitor    |
+|      |                                              | follows all three now, and section Credits of    |
+|      |                                              | doc/interface.rst states them. top_death_escape, |
 |      |                                              | top_retrain_held, top_group_oneway,              |
-|      |                                              | top_group_vc0_order and top_group_far_death      |
-|      |                                              | (make test). In each, both sides of a port are   |
-|      |                                              | up 300 cycles after a bring-up that lost state,  |
-|      |                                              | and the monitor has seen no reload of the        |
-|      |                                              | sender's count on one side (the router or the    |
-|      |                                              | endpoint link). The link loads its mirror when   |
-|      |                                              | its own or its peer's state was lost, so either  |
-|      |                                              | the design misses a reload in these cases or the |
-|      |                                              | monitor misreads which side lost state. It also  |
-|      |                                              | stops top_upset_next_double,                     |
-|      |                                              | top_upset_free_double and top_upset_flush_close  |
-|      |                                              | at the flush, where the held count in the        |
-|      |                                              | router's INIT falls below the buffer and         |
-|      |                                              | pending-credit terms it keeps. None of this is   |
-|      |                                              | settled yet, and the other checks of these tests |
-|      |                                              | do not run while they stop there.                |
-|      |                                              | top_retrain_held, top_group_oneway and the three |
-|      |                                              | upset tests passed before the monitor was added. |
+|      |                                              | top_group_vc0_order, top_group_far_death,        |
+|      |                                              | top_upset_next_double, top_upset_flush_close,    |
 |      |                                              | top_link_death, top_port_restart and             |
-|      |                                              | top_core_reset have the same kind of bring-up    |
-|      |                                              | and were not run on the final tree before        |
-|      |                                              | landing, so they are listed in                   |
-|      |                                              | dv/known_issues.txt until they have run.         |
+|      |                                              | top_core_reset pass (make test). Two tests now   |
+|      |                                              | fail on their packet ledgers instead, which the  |
+|      |                                              | monitor stop had hidden. In top_peer_restart the |
+|      |                                              | test expects the restarted endpoint to count 26  |
+|      |                                              | packets of its replay window as truncated, the   |
+|      |                                              | endpoint counts none, and 23 of the 26 were      |
+|      |                                              | delivered whole, so the test's expected number   |
+|      |                                              | looks stale. In top_upset_free_double the flush  |
+|      |                                              | and the endpoint count 21 and 6 of the 27 lost   |
+|      |                                              | packets, and the test splits them 9 and 18.      |
+|      |                                              | Neither is traced yet. The review of the rule    |
+|      |                                              | found a design fault, now fixed: an INIT equal   |
+|      |                                              | to the one the link came up on was ignored, so a |
+|      |                                              | core reset before the side's first word let the  |
+|      |                                              | peer replay old words and VC0 flits were         |
+|      |                                              | delivered twice. link_core_reset_unseen, which   |
+|      |                                              | fails on the old logic, passes. Open: a side can |
+|      |                                              | go up on an INIT_ACK that the peer sent before a |
+|      |                                              | restart of the peer and start packets on the old |
+|      |                                              | counts. The peer's next INIT retrains it, and    |
+|      |                                              | those packets are cut and counted, not lost.     |
+|      |                                              | Holding back flits until the peer's first data   |
+|      |                                              | word is accepted would avoid the cut and is not  |
+|      |                                              | built. The credit monitor checks again once both |
+|      |                                              | sides have loaded, so it would stop a test that  |
+|      |                                              | reaches this case. No test forces it.            |
 +------+----------------------------------------------+--------------------------------------------------+
 | K34  | Group move bound against the group rule      | top_group_move fails (make test): a VC0 tail     |
 |      |                                              | after the mask took 2,226 cycles, and the test   |

@@ -9,17 +9,17 @@ with an external serializer.
 
 The 8-port build is integrated and tested end to end. A short cut of both
 directions of a link is recovered by replay, a dead output keeps its
-committed packets for the packet timer (shown at unit level and, for a link
-that returns in time, at the top level), and VC0 moves between the links of a
-group under one close-and-settle rule. Several top-level tests fail for
-reasons listed in dv/known_issues.txt and doc/known_issues.rst. The largest
-group stops on the new per-cycle credit monitor after a bring-up that lost
-state (K33), which is not yet settled as a design or a bench fault. The
-32-port build has its hierarchical crossbar of sixteen 8x8 subswitches. Its
-latency, VC0 load, hot-spot, pool-credit and escape tests passed at the top
-level before the last merges, but uniform throughput and single-VC streaming
-miss their targets (K16), and it does not yet follow the dead-output rule
-(K31), so it is not offered as a product yet. The allocation stage of the
+committed packets for the packet timer (shown at unit level and at the top
+level), and VC0 moves between the links of a group under one close-and-settle
+rule. Several top-level tests fail for reasons listed in dv/known_issues.txt
+and doc/known_issues.rst. The per-cycle credit monitor no longer stops tests
+after a bring-up that lost state or a flush, and two of the tests it stopped
+fail on their packet ledgers instead (K33). The 32-port build has its
+hierarchical crossbar of sixteen 8x8 subswitches. Its latency, VC0 load,
+hot-spot, pool-credit and escape tests passed at the top level before the
+last merges, but uniform throughput and single-VC streaming miss their
+targets (K16), and it does not yet follow the dead-output rule (K31), so it
+is not offered as a product yet. The allocation stage of the
 switch core misses 600 MHz (K3).
 
 ## Block diagram
@@ -89,7 +89,7 @@ merges before this release, so their rows give the earlier figures.
 | Seven inputs sending VC0 to one output at 85% load | p99 60, max 72 cycles; output busy 90.3% when saturated | | top_hotspot |
 | Word error rate 1e-3 on every link | nothing lost or duplicated, every CRC failure counted | | top_ber_stress |
 | Bit error rate 1e-4 on every link (word error rate 0.008) | 1,050 packets, none lost or duplicated, 147 of 147 check failures counted, 100 of them on words carrying credits | | top_ber_stress_1e4 |
-| Forced single and double upsets under traffic in input buffer, pointers, free list, table rows, crossbar words, voted registers, output-queue state and output staging words | singles corrected and counted, doubles contained and counted | | top_upset_inbuf, top_upset_table, top_upset_xbar, top_upset_voted, top_upset_outq, outq_stage_upset (the free-list and pointer double-error tests stop on the credit monitor, K33) |
+| Forced single and double upsets under traffic in input buffer, pointers, free list, table rows, crossbar words, voted registers, output-queue state and output staging words | singles corrected and counted, doubles contained and counted | | top_upset_inbuf, top_upset_table, top_upset_xbar, top_upset_voted, top_upset_outq, outq_stage_upset, top_upset_next_double, top_upset_flush_close (top_upset_free_double fails on its packet ledger, K33) |
 | Link death declared to port masked, dead-port test | 272 cycles after the cut | four missed heartbeats + 16 | top_death_escape_return |
 | Link efficiency, both directions saturated, serializer latency 4, 20 and 40 | 97.0% each | | link_efficiency, link_efficiency_20, link_efficiency_40 |
 | Replay round trip, serializer latency 4, 20 and 40 | 19, 51 and 91 cycles | | link_replay_rtt, link_replay_rtt_20, link_replay_rtt_40 |
