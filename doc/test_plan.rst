@@ -62,6 +62,14 @@ exercise them today.
 | 6. Link errors retried           | top_bit_errors, link_random_ber6,             |
 |                                  | link_crc_credit, link_alias, link_both_lose   |
 +----------------------------------+-----------------------------------------------+
+| Credits across bring-ups,        | Every top-level test under the credit         |
+| restarts and flushes             | monitor, in particular top_port_restart,      |
+|                                  | top_peer_restart, top_retrain_held,           |
+|                                  | top_core_reset, top_upset_next_double and     |
+|                                  | top_upset_flush_close. outq_credit (load plus |
+|                                  | flits granted and not yet sent),              |
+|                                  | link_restart_held, link_core_reset_unseen     |
++----------------------------------+-----------------------------------------------+
 | Table and path addressing        | top_table, top_path, route_*, table_*         |
 +----------------------------------+-----------------------------------------------+
 | Switch core and output VC        | switch_*, vcalloc_*, outq_*; switch_handoff   |
@@ -449,10 +457,17 @@ its CRC-8 (the context of an unaltered word is unique), is the next number of
 its stream. Any other data word is a resend and must lie within 128 numbers
 behind it. A count load (mirror.load) starts a new stream and restarts the
 sender's terms, and the receiver's credits in flight restart at the
-receiver's own load. After a core reset, or after one side loads, a
-direction is not checked until both sides have loaded, and both sides up for
-300 cycles without the second load stops the test. A port restart, a death
-or a retrain that keeps state changes no term and is checked through.
+receiver's own load. A core reset, a port restart, or a load by a side that
+has been up since its last load starts a lost state. A direction is then not
+checked until both sides have loaded, and both sides up for 300 cycles
+without the second load stops the test. A further load by a side that has
+not been up since its last load starts no lost state. A port restart empties
+the router's buffer term, and a credit offered to a link in restart is left
+out of its pending term. The word formed in the cycle before a restart stays
+in the transmit register and never reaches the pins, so a new data word found
+there at the start of the restart takes its credit out of the pending term.
+A death or a retrain that keeps state changes no term and is checked
+through. Every load and the start of every restart are printed as notes.
 
 The monitor also checks, in every cycle:
 

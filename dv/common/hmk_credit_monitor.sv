@@ -6,13 +6,16 @@
 module hmk_credit_monitor
   import hmk_pkg::*;
 #(
-    parameter string SIDE0 = "router",
-    parameter string SIDE1 = "endpoint"
+    parameter string    SIDE0   = "router",
+    parameter string    SIDE1   = "endpoint",
+    // Sides whose input buffer a port restart empties
+    parameter bit [1:0] FLUSHES = 2'b01
 ) (
     input logic                                 clk,
     input longint unsigned                      cycle,
     input logic                                 enable,
     input logic [1:0]                           in_reset,
+    input logic [1:0]                           restart,
     input logic [1:0]                           tapped,
     input logic [1:0]                           counted,
     input logic [1:0]                           link_up,
@@ -102,6 +105,7 @@ module hmk_credit_monitor
   // ---------------------------------------------------------------------------
 
   // Transmit stream of each side, decoded from its pins
+  link_word_t      last_word     [2];
   int              next_seq      [2];
   bit              sent_data     [2];
   int              token         [2];
@@ -128,6 +132,8 @@ module hmk_credit_monitor
   int              credits_taken [2][NUM_VCS];
   bit              suspended     [2];
   bit              load_wanted   [2][2];
+  bit              up_since_load [2];
+  bit              restarted     [2];
   int unsigned     both_up       [2];
   bit              blind         [2];
 
@@ -160,6 +166,8 @@ module hmk_credit_monitor
   endfunction
 
   function automatic void clear_side(input int unsigned side);
+    up_since_load[side] = 0;
+    restarted[side] = 0;
     next_seq[side] = NO_SEQ;
     sent_data[side] = 0;
     token[side] = -1;
@@ -285,6 +293,7 @@ module hmk_credit_monitor
     int unsigned seq;
     int unsigned behind;
 
+    last_word[side] = word;
     if (word.kind == KIND_CONTROL) begin
       init = word.payload;
       if (init.ctype != CTRL_INIT && init.ctype != CTRL_INIT_ACK) return;
@@ -350,10 +359,20 @@ module hmk_credit_monitor
     if (word.credit_valid) take_credit(side, word.credit_vc);
   endfunction
 
+  // A side loads again for every peer INIT it takes before it is up. Until
+  // it is up it sends and takes nothing, so such a load restarts no term and
+  // asks nothing of the peer. A load after the side was up starts a new
+  // lost state, which both sides must load for.
   function automatic void load(input int unsigned side);
     int unsigned peer;
+    string       repeated;
     peer = 1 - side;
     loads[side]++;
+    repeated = "";
+    if (!up_since_load[side]) repeated = ", again before it is up";
+    $display("NOTE  %0d: credit monitor: %s loads its count with %0d %0d %0d %0d%s", cycle,
+             side_name(side), mirror_count[side][0], mirror_count[side][1], mirror_count[side][2],
+             mirror_count[side][3], repeated);
     for (int v = 0; v < NUM_VCS; v++) begin
       count_model[side][v] = int'(mirror_count[side][v]);
       flits_sent[side][v] = 0;
@@ -362,11 +381,47 @@ module hmk_credit_monitor
       credits_sent[peer][v] = 0;
     end
     next_seq[side] = NO_SEQ;
-    if (!suspended[side]) suspend(side);
-    if (!suspended[peer]) suspend(peer);
+    if (up_since_load[side]) begin
+      if (!suspended[side]) suspend(side);
+      if (!suspended[peer]) suspend(peer);
+    end
+    up_since_load[side] = 0;
     load_wanted[side][side] = 0;
     load_wanted[peer][side] = 0;
     for (int s = 0; s < 2; s++) if (!load_wanted[s][0] && !load_wanted[s][1]) suspended[s] = 0;
+  endfunction
+
+  // The transmit register keeps the word formed in the cycle before a
+  // restart, and the restart keeps it off the pins. A new data word there
+  // took its credit from the pending ones into the replay buffer, which the
+  // bring-up discards, so the credit leaves the pending term unsent.
+  function automatic void hold_back(input int unsigned side);
+    link_word_t word;
+    word = tx_word[side];
+    if (word == last_word[side] || word.kind == KIND_CONTROL || word.kind == KIND_RESERVED ||
+        !word.credit_valid)
+      return;
+    if (next_seq[side] != NO_SEQ && context_of(word) != next_seq[side]) return;
+    $display("NOTE  %0d: credit monitor: %s holds back data word %0d with a vc %0d credit", cycle,
+             side_name(side), context_of(word), word.credit_vc);
+    pending[side][word.credit_vc]--;
+    if (pending[side][word.credit_vc] < 0)
+      stop($sformatf("%s held back a vc %0d credit that its buffer never returned",
+                     side_name(side), word.credit_vc));
+    void'(pending_since[side].pop_front());
+  endfunction
+
+  // A restart loses the side's state. Its link drops the credits its buffer
+  // offers meanwhile, and a side that flushes on restart holds nothing after
+  // it.
+  function automatic void restarting(input int unsigned side);
+    if (!restarted[side]) begin
+      $display("NOTE  %0d: credit monitor: %s restarts", cycle, side_name(side));
+      if (tapped[side]) hold_back(side);
+    end
+    if (!suspended[0]) suspend(0);
+    if (!suspended[1]) suspend(1);
+    if (FLUSHES[side]) for (int v = 0; v < NUM_VCS; v++) buffer_events[side][v] = 0;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -465,14 +520,19 @@ module hmk_credit_monitor
           if (flit_received[side]) accept_flit(side, flit_received_vc[side]);
           if (credit_received[side]) take_credit(side, credit_received_vc[side]);
           if (credit_returned[side]) begin
-            pending[side][credit_returned_vc[side]]++;
             buffer_events[side][credit_returned_vc[side]]--;
-            pending_since[side].push_back(cycle);
-            if (pending_since[side].size() > worst_pending[side])
-              worst_pending[side] = pending_since[side].size();
+            if (!restart[side]) begin
+              pending[side][credit_returned_vc[side]]++;
+              pending_since[side].push_back(cycle);
+              if (pending_since[side].size() > worst_pending[side])
+                worst_pending[side] = pending_since[side].size();
+            end
           end
           if (mirror_load[side]) load(side);
         end
+        if (restart[side]) restarting(side);
+        restarted[side] = restart[side];
+        if (link_up[side]) up_since_load[side] = 1;
       end
 
       for (int side = 0; side < 2; side++) begin
