@@ -9,7 +9,9 @@ module hmk_fabric_tb;
   import hmk_top_regs_pkg::*;
   import hmk_fabric_tb_pkg::*;
 
-  localparam int unsigned RESET_CYCLES = 10;
+  // The core reset length counter has no reset of its own, so at power-up the
+  // pin must stay low for at least 160 cycles
+  localparam int unsigned RESET_CYCLES = 200;
   localparam int unsigned DRAIN_LIMIT = 60000;
   localparam int unsigned QUIET_CYCLES = 400;
   localparam int unsigned TARGET_RATIO_PERCENT = 150;
@@ -419,6 +421,13 @@ module hmk_fabric_tb;
     hmk_top_model                 model;
 
     model = fabric.router_model[router];
+
+    // A path packet to a port that is not live is dropped, so the requests
+    // to a remote router wait until the link toward it is live at router 0
+    if (router != FC_ROUTER) begin
+      ports_toward(FC_ROUTER, router, ports);
+      host.wait_live(FC_ROUTER, ports[0]);
+    end
     host.read_expect(router, ID, ID_VALUE, "ID");
     host.read_expect(router, BUILD, BUILD_SMALL, "BUILD");
 
