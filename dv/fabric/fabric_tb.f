@@ -8,6 +8,7 @@ dv/fabric/hmk_fabric_tb.vlt
 -f rtl/hmk_small.f
 -f rtl/hmk_assert.f
 dv/fabric/hmk_fabric_preset.sv
+dv/fabric/hmk_fabric_head_upset.sv
 dv/top/hmk_top_regs_pkg.sv
 dv/top/hmk_top_tb_pkg.sv
 dv/top/hmk_top_apb_if.sv

@@ -29,7 +29,10 @@ module hmk_fabric_tb;
   int unsigned seed;
   int unsigned watchdog_cycles;
   int unsigned window_cycles;
+  int unsigned wait_bound;
   logic [31:0] epoch_preset;
+  logic [31:0] upset_id;
+  bit          upset_planned;
 
   initial begin
     clk = 1'b0;
@@ -461,13 +464,17 @@ module hmk_fabric_tb;
   endtask
 
   task automatic bring_up(input bit nonminimal, input int unsigned packet_timeout);
-    int unsigned finished;
+    int unsigned     finished;
+    longint unsigned router_cycles[ROUTERS];
+    longint unsigned serial_bound;
+    longint unsigned largest_bound;
     finished = 0;
     for (int r = 0; r < ROUTERS; r++) begin
       fork
         automatic int unsigned router = r;
         begin
           configure_router(router, nonminimal, packet_timeout);
+          router_cycles[router] = cycle - reset_end_cycle;
           finished++;
         end
       join_none
@@ -477,6 +484,28 @@ module hmk_fabric_tb;
     $display("FIGURE %s_bring_up_cycles %0d", test_name, bring_up_cycles);
     note($sformatf("fabric up %0d cycles after reset, %0d requests sent", bring_up_cycles, host.next_tag
          ));
+
+    // Requests times round trip, summed for one router after another and
+    // largest for the routers in parallel, against the cycles measured
+    serial_bound = 0;
+    largest_bound = 0;
+    for (int r = 0; r < ROUTERS; r++) begin
+      longint unsigned product;
+      product = longint'(host.requests[r]) * host.fastest[r];
+      serial_bound += product;
+      if (product > largest_bound) largest_bound = product;
+      $display("SUMMARY %s: router %0d up after %0d cycles, %0d requests, round trip %0d, product %0d",
+               test_name, r, router_cycles[r], host.requests[r], host.fastest[r], product);
+    end
+    $display("FIGURE %s_bring_up_serial_bound_cycles %0d", test_name, serial_bound);
+    $display("FIGURE %s_bring_up_largest_router_bound_cycles %0d", test_name, largest_bound);
+    $display("FIGURE %s_bring_up_response_spacing_cycles %0d", test_name, host.closest);
+    if (bring_up_cycles > serial_bound)
+      fail($sformatf(
+           "bring-up took %0d cycles, above the sum of requests times round trip, %0d",
+           bring_up_cycles,
+           serial_bound
+           ));
     links_settled = 1;
   endtask
 
@@ -792,6 +821,80 @@ module hmk_fabric_tb;
 
   int unsigned clones;
 
+  // Double-bit upset in the head of one VC0 packet during an update. The
+  // packet goes from the flight computer to router 1 and is stamped with the
+  // old epoch at router 0. Its head is hit in the input buffer of router 1
+  // (hmk_fabric_head_upset.sv), where it must be discarded and counted.
+  hmk_top_packet   upset_packet;
+  int unsigned     upset_router;
+  int unsigned     upset_port;
+  longint unsigned upset_sent;
+
+  task automatic send_upset_packet(input logic old_epoch);
+    int unsigned dest;
+    int unsigned waited;
+    int unsigned  exit_port;
+    route_entry_t entry;
+    dest = slot_of(1, 2);
+    entry = fabric_entry(FC_ROUTER, dest, 1);
+    exit_port = entry.vc0_port;
+    upset_router = router_of(peer_slot[slot_of(FC_ROUTER, exit_port)]);
+    upset_port = port_of(peer_slot[slot_of(FC_ROUTER, exit_port)]);
+
+    // The epoch bit is sent set, so only the copy stamped with epoch 0 is hit
+    if (old_epoch != 1'b0) fail("head upset: the marked head must be stamped with epoch 0");
+    upset_packet = make_packet(FC_SLOT, VC_CONTROL, logical_header(1'b1, 1'b0, 12'(dest), 16'h0),
+                               4);
+    upset_packet.id = upset_id;
+    upset_packet.data[0] = {upset_packet.data[0][63:32], upset_id};
+    upset_packet.queued_cycle = cycle;
+    upset_packet.at_risk = 1;
+    fabric.add_data_packet(upset_packet, dest);
+    tx_queue[FC_SLOT][VC_CONTROL].push_back(upset_packet);
+    upset_sent = cycle;
+
+    // Stamped before the hold is set
+    waited = 0;
+    while (upset_packet.tx_head_cycle == NO_CYCLE && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (upset_packet.tx_head_cycle == NO_CYCLE)
+      fail("head upset: the marked packet did not leave router 0");
+    wait_cycles(200);
+  endtask
+
+  // The upset packet must end where it was hit, and no other old-epoch VC0
+  // packet may still be inside the fabric when the hold is cleared
+  function automatic void check_upset_release(input logic old_epoch);
+    int unsigned remaining;
+    remaining = 0;
+    foreach (fabric.sent[i]) begin
+      hmk_top_packet   packet;
+      hmk_fabric_track state;
+      packet = fabric.sent[i];
+      if (packet.vc != VC_CONTROL || packet == upset_packet || !fabric.track.exists(packet.id))
+        continue;
+      state = fabric.track[packet.id];
+      if (state.stamped && state.epoch == old_epoch && state.exit_slot < 0) remaining++;
+    end
+    if (remaining != 0)
+      fail($sformatf("head upset: %0d old-epoch VC0 packets still inside at the release", remaining));
+    if (upset_packet.delivered != 0 || upset_packet.truncated)
+      fail($sformatf("head upset: %s delivered %0d times, cut %0d", upset_packet.describe(),
+                     upset_packet.delivered, upset_packet.truncated));
+    if (!fabric.track[upset_id].stamped || fabric.track[upset_id].epoch != old_epoch ||
+        fabric.track[upset_id].router != upset_router || fabric.track[upset_id].exit_slot >= 0)
+      fail($sformatf(
+           "head upset: %s stamped %0d with epoch %0d, last entered router %0d, expected router %0d",
+           upset_packet.describe(),
+           fabric.track[upset_id].stamped,
+           fabric.track[upset_id].epoch,
+           fabric.track[upset_id].router,
+           upset_router
+           ));
+  endfunction
+
   task automatic table_update(input int unsigned wait_limit, input int unsigned hold_extra);
     logic            old_epoch;
     logic            new_epoch;
@@ -805,6 +908,8 @@ module hmk_fabric_tb;
     int unsigned     reads;
     int unsigned     faults_before;
     int unsigned     faults_after;
+    int unsigned     expected_loss;
+    logic     [31:0] discards;
     logic     [31:0] shortfall;
     logic     [31:0] excess;
     longint unsigned retired;
@@ -828,6 +933,12 @@ module hmk_fabric_tb;
     for (int dest = 1; dest <= 3; dest++)
       host.write_row(FC_ROUTER, slot_of(2, dest), new_epoch, detour_entry(slot_of(2, dest)));
     read_fault_counters(faults_before, 0);
+    expected_loss = 0;
+    if (upset_planned) begin
+      send_upset_packet(old_epoch);
+      upset_planned = 0;
+      expected_loss = 1;
+    end
 
     // Hold, flip, wait for the old epoch's VC0 packets, release. Even routers
     // get their requests on VC1 and odd ones on VC0, both path-addressed.
@@ -857,7 +968,20 @@ module hmk_fabric_tb;
       reads++;
       if (32'(stamped - left) == retired_vc0[old_epoch]) balanced = cycle;
     end while (balanced == 0 && cycle - hold_set < wait_limit);
-    if (balanced == 0) begin
+
+    // A packet lost before it left keeps the VC0 sums apart until the bound
+    if (expected_loss != 0) begin
+      if (balanced != 0)
+        fail("head upset: old epoch VC0 sums met although the marked packet was lost");
+      else if (32'(stamped - left) - retired_vc0[old_epoch] != expected_loss)
+        fail($sformatf(
+             "head upset: old epoch VC0 shortfall %0d at the bound, %0d kept, expected %0d more",
+             32'(stamped - left),
+             retired_vc0[old_epoch],
+             expected_loss
+             ));
+      check_upset_release(old_epoch);
+    end else if (balanced == 0) begin
       fail($sformatf(
            "update: old epoch VC0 stamped %0d, left %0d after %0d cycles, shortfall %0d at the last retirement",
            32'(stamped),
@@ -901,6 +1025,21 @@ module hmk_fabric_tb;
            retired_all[old_epoch],
            faults_after - faults_before
            ));
+    if (expected_loss != 0) begin
+      if (excess != expected_loss || faults_after - faults_before != expected_loss)
+        fail($sformatf(
+             "head upset: shortfall grew by %0d and the fault sum by %0d, expected %0d each",
+             excess,
+             faults_after - faults_before,
+             expected_loss
+             ));
+      local_read(upset_router, port_reg(upset_port, IN_HEAD_DISCARD), discards);
+      if (discards != 1)
+        fail($sformatf("head upset: router %0d IN_HEAD_DISCARD[%0d] %0d, expected 1", upset_router,
+                       upset_port, discards));
+      $display("SUMMARY %s: head of %s hit at router %0d port %0d, discarded and counted",
+               test_name, upset_packet.describe(), upset_router, upset_port);
+    end
     retired_all[old_epoch] = shortfall;
     fabric_sum(old_epoch, stamped, left, VC_CONTROL);
     retired_vc0[old_epoch] = 32'(stamped - left);
@@ -977,7 +1116,7 @@ module hmk_fabric_tb;
     start_traffic(1, 16, 32);
     wait_cycles(window_cycles / 2);
     for (int u = 0; u < updates; u++) begin
-      table_update(20000, 2 * HELD_TIMEOUT + 200);
+      table_update(wait_bound, 2 * HELD_TIMEOUT + 200);
       wait_cycles(window_cycles / 4);
       rewrite_row(fabric.router_model[1].active_epoch);
       wait_cycles(window_cycles / 4);
@@ -986,6 +1125,8 @@ module hmk_fabric_tb;
     check_rest("update");
     check_epoch_counters();
     check_held();
+    $display("SUMMARY %s: lookups of a row rewritten under them: %0d old row only, %0d new row only, %0d either",
+             test_name, fabric.rewrite_old_only, fabric.rewrite_new_only, fabric.rewrite_either);
   endtask
 
   // Some held VC0 heads must have outlasted the packet timeout at ingress
@@ -1014,6 +1155,8 @@ module hmk_fabric_tb;
     if (!$value$plusargs("window=%d", window_cycles)) window_cycles = 4000;
     if (!$value$plusargs("updates=%d", updates)) updates = 1;
     if (!$value$plusargs("epoch_preset=%h", epoch_preset)) epoch_preset = 0;
+    if (!$value$plusargs("wait_bound=%d", wait_bound)) wait_bound = 20000;
+    upset_planned = $value$plusargs("head_upset=%h", upset_id);
     void'($urandom(seed));
     reset_bench();
     fabric = new();
@@ -1040,7 +1183,8 @@ module hmk_fabric_tb;
     case (test_name)
       "fab_uc2_pairs", "fab_uc2_pairs_full": test_permutation(TOPOLOGY_PAIRS);
       "fab_uc2_mixed", "fab_uc2_mixed_full": test_permutation(TOPOLOGY_MIXED);
-      "fab_update", "fab_update_full", "fab_update_wrap": test_update(updates);
+      "fab_update", "fab_update_full", "fab_update_wrap", "fab_update_head_double":
+      test_update(updates);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

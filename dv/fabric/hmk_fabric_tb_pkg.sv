@@ -249,6 +249,9 @@ package hmk_fabric_tb_pkg;
     int unsigned        stamped_expected       [    ROUTERS] [      2] [         2];
     int unsigned        left_expected          [    ROUTERS] [      2] [         2];
     int unsigned        hop_checks;
+    int unsigned        rewrite_old_only;
+    int unsigned        rewrite_new_only;
+    int unsigned        rewrite_either;
 
     function new();
       super.new();
@@ -275,6 +278,9 @@ package hmk_fabric_tb_pkg;
       bulk_escaped = 0;
       bulk_misrouted = 0;
       hop_checks = 0;
+      rewrite_old_only = 0;
+      rewrite_new_only = 0;
+      rewrite_either = 0;
     endfunction
 
     function void add_data_packet(hmk_top_packet packet, input int unsigned dest_slot);
@@ -350,19 +356,25 @@ package hmk_fabric_tb_pkg;
       if (stamping) epochs_seen = epochs[state.router].active_between(state.arrival_cycle, cycle);
       else epochs_seen = 2'b01 << state.header[H_EPOCH];
 
+      if (row >= TABLE_ROWS) return 0;
       for (int e = 0; e < 2; e++) begin
         logic row_epoch;
+        bit   rewritten;
+        bit   new_legal;
+        bit   old_legal;
         if (!epochs_seen[e]) continue;
         row_epoch = stamping ? e[0] : state.header[H_EPOCH];
-        if (row < TABLE_ROWS && legal_on(
-                state.router, state, e[0], model.half[row_epoch][row], port, vc, header
-            ))
-          return 1;
-        if (row < TABLE_ROWS && old_half_until[state.router][row_epoch][row] >= state.arrival_cycle
-            && legal_on(
-                state.router, state, e[0], old_half[state.router][row_epoch][row], port, vc, header
-            ))
-          return 1;
+        rewritten = old_half_until[state.router][row_epoch][row] >= state.arrival_cycle;
+        new_legal = legal_on(state.router, state, e[0], model.half[row_epoch][row], port, vc,
+                             header);
+        old_legal = rewritten && legal_on(
+            state.router, state, e[0], old_half[state.router][row_epoch][row], port, vc, header);
+
+        // Lookups that met a write of their row, by the row that allows the hop
+        if (rewritten && new_legal && old_legal) rewrite_either++;
+        else if (rewritten && new_legal) rewrite_new_only++;
+        else if (old_legal) rewrite_old_only++;
+        if (new_legal || old_legal) return 1;
       end
       return 0;
     endfunction
@@ -750,11 +762,22 @@ package hmk_fabric_tb_pkg;
     int unsigned           next_tag;
     longint unsigned       slowest;
 
+    // Requests and fastest round trip per router, and the closest spacing of
+    // two responses to requests posted back to back
+    int unsigned           requests      [ROUTERS];
+    longint unsigned       fastest       [ROUTERS];
+    longint unsigned       closest;
+
     function new(virtual hmk_top_apb_if clock, hmk_fabric_scoreboard fabric);
       this.clock = clock;
       this.fabric = fabric;
       next_tag = 0;
       slowest  = 0;
+      closest  = 64'hFFFF_FFFF_FFFF_FFFF;
+      for (int r = 0; r < ROUTERS; r++) begin
+        requests[r] = 0;
+        fastest[r]  = 64'hFFFF_FFFF_FFFF_FFFF;
+      end
     endfunction
 
     function logic [31:0] route_to(input int unsigned router);
@@ -817,6 +840,7 @@ package hmk_fabric_tb_pkg;
       response.sent_cycle = cycle;
       fabric.pending[tag] = response;
       tx_queue[FC_SLOT][vc].push_back(packet);
+      requests[router]++;
       return response;
     endfunction
 
@@ -830,6 +854,8 @@ package hmk_fabric_tb_pkg;
       data = response.tail[31:0];
       if (response.done && response.done_cycle - response.sent_cycle > slowest)
         slowest = response.done_cycle - response.sent_cycle;
+      if (response.done && response.done_cycle - response.sent_cycle < fastest[response.router])
+        fastest[response.router] = response.done_cycle - response.sent_cycle;
       if (!response.done)
         fail($sformatf(
              "router %0d: no response to request %0d (offset %04h) in %0d cycles",
@@ -926,6 +952,10 @@ package hmk_fabric_tb_pkg;
       fabric.old_half_until[router][epoch][row] = 64'hFFFF_FFFF_FFFF_FFFF;
       model.half[epoch][row] = entry;
       foreach (responses[i]) wait_response(responses[i], ignored);
+      for (int i = 1; i < responses.size(); i++)
+      if (responses[i].done && responses[i-1].done &&
+          responses[i].done_cycle - responses[i-1].done_cycle < closest)
+        closest = responses[i].done_cycle - responses[i-1].done_cycle;
       table_wait(router, $sformatf("row %0d epoch %0d", row, epoch), vc);
       if (model.programmed[epoch][row]) fabric.old_half_until[router][epoch][row] = cycle;
       else fabric.old_half_until[router][epoch][row] = 0;
