@@ -1000,7 +1000,8 @@ module hmk_fabric_tb;
 
     $display("FIGURE %s_update_cycles %0d", test_name, cycle - start);
     $display("FIGURE %s_hold_cycles %0d", test_name, cycle - hold_set);
-    $display("FIGURE %s_vc0_balance_cycles %0d", test_name, balanced - hold_set);
+    if (balanced != 0) $display("FIGURE %s_vc0_balance_cycles %0d", test_name, balanced - hold_set);
+    else $display("SUMMARY %s: old epoch VC0 sums apart at the wait bound", test_name);
     $display("FIGURE %s_hold_slowest_response_cycles %0d", test_name, host.slowest);
     $display("SUMMARY %s: old epoch VC0 sums at the release, stamped %08h, left %08h", test_name,
              32'(stamped), 32'(left));
