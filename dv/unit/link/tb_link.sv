@@ -232,11 +232,13 @@ module tb_link;
     logic            load;
     link_events_t    link_events;
     logic            up;
+    logic            dead;
     logic            sending;
   } port_sample_t;
 
   bit debug = 0;
   logic last_up[SIDES];
+  logic last_dead[SIDES];
   function automatic void observe(int s, port_sample_t port);
     if (debug && (port.offer_taken || port.load || port.up != last_up[s] || port.restarting))
       $display(
@@ -322,6 +324,11 @@ module tb_link;
 
     if (port.reset_n && port.credit) credited[s][port.credit_vc]++;
 
+    // link_dead rises only in the cycle that reports the link death
+    if (port.reset_n && port.dead && !last_dead[s] && !port.link_events.link_death)
+      fail($sformatf("side %0d raised link_dead without a link death", s));
+    last_dead[s] = port.reset_n && port.dead;
+
     // Nothing crosses a port held in restart or reset
     if (!port.reset_n || port.restarting) begin
       if (port.ready) fail($sformatf("side %0d accepted a flit during reset or restart", s));
@@ -370,6 +377,7 @@ module tb_link;
       port.load = mirror[s].load;
       port.link_events = events[s];
       port.up = ctrl[s].link_up;
+      port.dead = ctrl[s].link_dead;
       port.sending = tx_valid[s];
       observe(s, port);
     end
