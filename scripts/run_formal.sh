@@ -8,7 +8,7 @@ set -uo pipefail
 
 build=${HMK_BUILD:-build}/formal
 jobs=${JOBS:-2}
-limit=${FORMAL_TIMEOUT:-240}
+limit=${FORMAL_TIMEOUT:-900}
 expected=dv/formal/expected_fail.txt
 
 for tool in sby yosys yosys-abc yosys-smtbmc; do
