@@ -1600,7 +1600,6 @@
     credit_probe(1, 4, "upset_groups");
   endtask
 
-`ifdef HMK_FAULT_OUTQ
   // One copy flipped in the voted groups of the output queue and the switch
   // core, under traffic. Each cycle with a wrong copy adds exactly one to
   // VOTE_CORRECTED.
@@ -1679,7 +1678,6 @@
     credit_probe(1, 4, "upset_outq");
     credit_probe(3, 2, "upset_outq second");
   endtask
-`endif
 
   `undef HMK_FLIP_COPY
   `undef HMK_FLIP_CODED
@@ -2010,38 +2008,24 @@
   // Dispatch
   // ---------------------------------------------------------------------------
 
-  task automatic run_fault_test(input string name, output bit found);
-    found = 1;
-    case (name)
-`ifdef HMK_FAULT_DEATH
-      "top_death_escape":      death_escape("death_escape", 0);
-      "top_death_escape_return": death_escape("death_escape_return", 1);
-      "top_group_death":       group_death("group_death", 0);
-      "top_group_vc0_order":   group_death("group_vc0_order", 1);
-      "top_peer_restart":      test_peer_restart();
-`endif
-`ifdef HMK_FAULT_UPSET
-      "top_upset_inbuf":       test_upset_inbuf();
-      "top_upset_next_double": upset_pointer_double("upset_next_double", 0);
-      "top_upset_free_double": upset_pointer_double("upset_free_double", 1);
-      "top_upset_table":       test_upset_table();
-      "top_upset_xbar":        test_upset_xbar();
-      "top_upset_voted":       test_upset_voted("upset_voted", 0, 5);
-      "top_upset_voted_other": test_upset_voted("upset_voted_other", 6, 14);
-      "top_upset_groups":      test_upset_groups();
-`endif
-`ifdef HMK_FAULT_OUTQ
-      "top_upset_outq":        test_upset_outq();
-`endif
-`ifdef HMK_FAULT_LINK
-      "top_ber_stress":        ber_stress("ber_stress", 12500, 400);
-      "top_ber_stress_1e4":    ber_stress("ber_stress_1e4", 100000, 150);
-      "top_ber_vc0_bound":     test_ber_vc0_bound();
-      "top_crc_credit":        test_crc_credit();
-      "top_retrain_held":      test_retrain_held();
-      "top_drop_exactly_once": drop_exactly_once("drop_exactly_once", 200);
-      "top_drop_short":        drop_exactly_once("drop_short", 100);
-`endif
-      default:                 found = 0;
-    endcase
-  endtask
+  `HMK_TOP_TEST("top_death_escape", death_escape("death_escape", 0))
+  `HMK_TOP_TEST("top_death_escape_return", death_escape("death_escape_return", 1))
+  `HMK_TOP_TEST("top_group_death", group_death("group_death", 0))
+  `HMK_TOP_TEST("top_group_vc0_order", group_death("group_vc0_order", 1))
+  `HMK_TOP_TEST("top_peer_restart", test_peer_restart())
+  `HMK_TOP_TEST("top_upset_inbuf", test_upset_inbuf())
+  `HMK_TOP_TEST("top_upset_next_double", upset_pointer_double("upset_next_double", 0))
+  `HMK_TOP_TEST("top_upset_free_double", upset_pointer_double("upset_free_double", 1))
+  `HMK_TOP_TEST("top_upset_table", test_upset_table())
+  `HMK_TOP_TEST("top_upset_xbar", test_upset_xbar())
+  `HMK_TOP_TEST("top_upset_voted", test_upset_voted("upset_voted", 0, 5))
+  `HMK_TOP_TEST("top_upset_voted_other", test_upset_voted("upset_voted_other", 6, 14))
+  `HMK_TOP_TEST("top_upset_groups", test_upset_groups())
+  `HMK_TOP_TEST("top_upset_outq", test_upset_outq())
+  `HMK_TOP_TEST("top_ber_stress", ber_stress("ber_stress", 12500, 400))
+  `HMK_TOP_TEST("top_ber_stress_1e4", ber_stress("ber_stress_1e4", 100000, 150))
+  `HMK_TOP_TEST("top_ber_vc0_bound", test_ber_vc0_bound())
+  `HMK_TOP_TEST("top_crc_credit", test_crc_credit())
+  `HMK_TOP_TEST("top_retrain_held", test_retrain_held())
+  `HMK_TOP_TEST("top_drop_exactly_once", drop_exactly_once("drop_exactly_once", 200))
+  `HMK_TOP_TEST("top_drop_short", drop_exactly_once("drop_short", 100))

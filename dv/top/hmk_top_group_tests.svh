@@ -3,8 +3,6 @@
 // VC0 order and losses across a link group
 // =============================================================================
 
-`ifdef HMK_GROUP_TESTS
-
   localparam int unsigned DEST_PORT = 2;
   localparam int unsigned DEST_ROW = 102;
 
@@ -488,17 +486,7 @@
            early, last_old));
   endtask
 
-`endif
-
-  task automatic run_group_test(input string name, output bit found);
-    found = 1;
-    case (name)
-`ifdef HMK_GROUP_TESTS
-      "top_group_move":   test_group_move();
-      "top_group_enable": test_group_enable();
-      "top_group_oneway": test_group_oneway();
-      "top_group_far_death": test_group_far_death();
-`endif
-      default:            found = 0;
-    endcase
-  endtask
+  `HMK_TOP_TEST("top_group_move", test_group_move())
+  `HMK_TOP_TEST("top_group_enable", test_group_enable())
+  `HMK_TOP_TEST("top_group_oneway", test_group_oneway())
+  `HMK_TOP_TEST("top_group_far_death", test_group_far_death())

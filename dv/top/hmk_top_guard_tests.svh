@@ -182,13 +182,5 @@
   // Dispatch
   // ---------------------------------------------------------------------------
 
-  task automatic run_guard_test(input string name, output bit found);
-    found = 1;
-    case (name)
-`ifdef HMK_FAULT_UPSET
-      "top_upset_reset_sync":  test_reset_upset();
-      "top_upset_flush_close": test_flush_close();
-`endif
-      default:                 found = 0;
-    endcase
-  endtask
+  `HMK_TOP_TEST("top_upset_reset_sync", test_reset_upset())
+  `HMK_TOP_TEST("top_upset_flush_close", test_flush_close())

@@ -837,21 +837,15 @@
   // Dispatch
   // ---------------------------------------------------------------------------
 
-  task automatic run_large_test(input string name);
-    full_length = $test$plusargs("full");
-    if (NUM_PORTS != 32 && name.substr(0, 5) == "large_") begin
-      fail($sformatf("%s needs the large build", name));
-      return;
-    end
-    case (name)
-      "large_latency":        test_large_latency();
-      "large_vc0_load":       test_large_vc0_load();
-      "large_uniform":        test_large_uniform();
-      "large_hotspot":        test_large_hotspot();
-      "large_stream":         test_large_stream();
-      "large_vc0_past_bulk":  test_large_vc0_past_bulk();
-      "large_pool_credits":   test_large_pool_credits();
-      "large_escape_hold":    test_large_escape_hold();
-      default:                fail($sformatf("unknown test %s", name));
-    endcase
-  endtask
+  initial full_length = $test$plusargs("full");
+
+`ifdef HMK_LARGE
+  `HMK_TOP_TEST("large_latency", test_large_latency())
+  `HMK_TOP_TEST("large_vc0_load", test_large_vc0_load())
+  `HMK_TOP_TEST("large_uniform", test_large_uniform())
+  `HMK_TOP_TEST("large_hotspot", test_large_hotspot())
+  `HMK_TOP_TEST("large_stream", test_large_stream())
+  `HMK_TOP_TEST("large_vc0_past_bulk", test_large_vc0_past_bulk())
+  `HMK_TOP_TEST("large_pool_credits", test_large_pool_credits())
+  `HMK_TOP_TEST("large_escape_hold", test_large_escape_hold())
+`endif

@@ -1513,12 +1513,48 @@ module hmk_top_tb;
       fail($sformatf("link death: %0d packets lost but only %0d counted", lost_total, counted));
   endtask
 
-`ifdef HMK_TOP_FAULT_TESTS
-`include "dv/top/hmk_top_fault_tests.svh"
-`include "dv/top/hmk_top_group_tests.svh"
-`include "dv/top/hmk_top_guard_tests.svh"
+  // ---------------------------------------------------------------------------
+  // Test processes
+  // ---------------------------------------------------------------------------
+
+  // Each test has an initial process of its own, because every task that a
+  // process calls is inlined into one coroutine, and one coroutine holding all
+  // tests took gcc most of the build. The test reseeds its process
+  // from +seed, so its stimulus does not depend on the other tests compiled in.
+  bit bench_up;
+  bit test_found;
+
+  `define HMK_TOP_TEST(NAME, CALL) \
+    initial begin \
+      wait (bench_up); \
+      if (test_name == NAME) begin \
+        process::self().srandom(seed); \
+        test_found = 1'b1; \
+        CALL; \
+        finish_test(); \
+      end \
+    end
+
+  `HMK_TOP_TEST("top_loopback", test_loopback())
+  `HMK_TOP_TEST("top_table", test_table())
+  `HMK_TOP_TEST("top_path", test_path())
+  `HMK_TOP_TEST("top_latency", test_latency())
+  `HMK_TOP_TEST("top_vc0_load", test_vc0_load())
+  `HMK_TOP_TEST("top_hotspot", test_hotspot())
+  `HMK_TOP_TEST("top_bit_errors", test_bit_errors())
+  `HMK_TOP_TEST("top_core_reset", test_core_reset())
+  `HMK_TOP_TEST("top_apb_reset", test_apb_reset())
+  `HMK_TOP_TEST("top_port_restart", test_port_restart())
+  `HMK_TOP_TEST("top_link_death", test_link_death())
+
+`ifndef HMK_LARGE
+`include "hmk_top_fault_tests.svh"
+`include "hmk_top_group_tests.svh"
+`include "hmk_top_guard_tests.svh"
 `endif
 `include "hmk_top_large_tests.svh"
+
+  `undef HMK_TOP_TEST
 
   // ---------------------------------------------------------------------------
   // Main
@@ -1528,7 +1564,11 @@ module hmk_top_tb;
     if (!$value$plusargs("test=%s", test_name)) test_name = "top_table";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("watchdog=%d", watchdog_cycles)) watchdog_cycles = 400000;
+    // In the first step of an initial block, $urandom draws from the stream of
+    // the process started before it, so this process is reseeded as well as
+    // the thread stream of the endpoint and serializer models.
     void'($urandom(seed));
+    process::self().srandom(seed);
     reset_bench();
     for (int p = 1; p < NUM_PORTS; p++)
     for (int d = 0; d < 2; d++) serdes_latency[d][p] = 2 + $urandom % 5;
@@ -1557,33 +1597,12 @@ module hmk_top_tb;
     apb.read_expect(BUILD, NUM_PORTS == 32 ? BUILD_LARGE : BUILD_SMALL, "BUILD");
     wait_links_up("bring-up");
 
-    // The fault tests build separately, because every test task is inlined
-    // into this process and one build of all of them compiles too slowly
-`ifdef HMK_TOP_FAULT_TESTS
-    begin
-      bit found;
-      run_fault_test(test_name, found);
-      if (!found) run_group_test(test_name, found);
-      if (!found) run_guard_test(test_name, found);
-      if (!found) fail($sformatf("unknown test %s", test_name));
+    bench_up = 1'b1;
+    wait_cycles(1);
+    if (!test_found) begin
+      fail($sformatf("unknown test %s", test_name));
+      finish_test();
     end
-`else
-    case (test_name)
-      "top_loopback":     test_loopback();
-      "top_table":        test_table();
-      "top_path":         test_path();
-      "top_latency":      test_latency();
-      "top_vc0_load":     test_vc0_load();
-      "top_hotspot":      test_hotspot();
-      "top_bit_errors":   test_bit_errors();
-      "top_core_reset":   test_core_reset();
-      "top_apb_reset":    test_apb_reset();
-      "top_port_restart": test_port_restart();
-      "top_link_death":   test_link_death();
-      default:            run_large_test(test_name);
-    endcase
-`endif
-    finish_test();
   end
 
   initial begin

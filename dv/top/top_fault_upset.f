@@ -1,3 +1,0 @@
-+define+HMK_TOP_FAULT_TESTS
-+define+HMK_FAULT_UPSET
--f dv/top/top_tb.f
