@@ -15,7 +15,37 @@ export TERM      ?= dumb
 
 .PHONY: ci lint elab test coverage mutants formal model fabric large clean
 
-ci: lint elab test coverage mutants formal
+CI_TARGETS := lint elab test coverage mutants formal
+CI_MARKS   := $(addprefix $(BUILD)/ci/,lint elab test.done coverage mutants formal)
+
+# Every target runs even when another fails. Each one that passes leaves a
+# mark, and the closing lines count the marks.
+ci:
+	@rm -rf $(BUILD)/ci && mkdir -p $(BUILD)/ci
+	-@$(MAKE) --no-print-directory -k $(CI_MARKS)
+	@passed=0; failed=0; \
+	for target in $(CI_TARGETS); do \
+	  if [ -e $(BUILD)/ci/$$target ]; then \
+	    passed=$$((passed + 1)); echo "ci: $$target passed"; \
+	  else \
+	    failed=$$((failed + 1)); echo "ci: $$target FAILED"; \
+	  fi; \
+	done; \
+	echo "$$passed passed, $$failed failed" | tee $(BUILD)/ci/result; \
+	[ $$failed -eq 0 ]
+
+$(BUILD)/ci/%:
+	@$(MAKE) --no-print-directory $*
+	@touch $@
+
+# The coverage check reads the data of the CI test run, whatever its verdict
+$(BUILD)/ci/test.done:
+	-@$(MAKE) --no-print-directory test && touch $(BUILD)/ci/test
+	@touch $@
+
+$(BUILD)/ci/coverage: $(BUILD)/ci/test.done
+	$(CHECK_COVERAGE)
+	@touch $@
 
 # -----------------------------------------------------------------------------
 # Static checks
@@ -31,18 +61,19 @@ elab:
 # Simulation
 # -----------------------------------------------------------------------------
 
+# Unit benches are built with coverage, so one run gives their verdicts and
+# the coverage data. The top-level bench is built without it, because its
+# coverage build does not fit the CI budget.
+UNIT_MANIFESTS = $(foreach manifest,$(wildcard dv/unit/*/tests.txt),--coverage-manifest $(manifest))
+CHECK_COVERAGE = $(PYTHON) scripts/coverage.py
+
 test:
-	$(PYTHON) scripts/run_tests.py -j $(JOBS) $(if $(TESTS),-k '$(TESTS)')
-
-# Coverage is measured on the unit testbenches, because the coverage builds of
-# the top-level benches do not fit the CI budget. Verdicts come from make test,
-# so a failing test here only shows as missing coverage.
-UNIT_MANIFESTS = $(foreach manifest,$(wildcard dv/unit/*/tests.txt),--manifest $(manifest))
-
-coverage:
 	rm -rf $(BUILD)/coverage/data
-	-$(PYTHON) scripts/run_tests.py -j $(JOBS) --coverage $(UNIT_MANIFESTS)
-	$(PYTHON) scripts/coverage.py
+	$(PYTHON) scripts/run_tests.py -j $(JOBS) --manifest dv/top/tests.txt $(UNIT_MANIFESTS) \
+	    $(if $(TESTS),-k '$(TESTS)')
+
+coverage: test
+	$(CHECK_COVERAGE)
 
 mutants:
 	$(PYTHON) scripts/mutants.py run -j $(JOBS)

@@ -16,6 +16,9 @@ Tests are self-checking Verilator simulations listed in the manifests
 dv/unit/<unit>/tests.txt and dv/top/tests.txt, and ``make test`` runs all of
 them. Each test starts from random initial state with the bound checkers of
 rtl/assert active, runs on a fixed seed and ends with a single verdict line.
+Every 8-port top-level test runs on one build of dv/top/top_tb.f and is chosen
+with +test=. It runs in an initial process of its own, reseeded from +seed, so
+its stimulus does not change when tests are added to the bench.
 Expected values come from models in the testbenches, written from
 doc/interface.rst. The hardest units (hmk_link and hmk_inbuf) have their own
 random testbenches. The top-level testbench drives the 8-port router through
@@ -888,9 +891,12 @@ wrapper, because the proof flow reads no SVA sequences. The properties are
 written from the port lists, the architecture document and the interface
 specification, not from the unit bodies.
 
-Every task has a limit of 240 s (FORMAL_TIMEOUT). A task that ends in an
-error, an undecided result or the limit fails the target, and so does a
-failed assertion, unless the task is named in dv/formal/expected_fail.txt.
+Every task has a limit of 900 s (FORMAL_TIMEOUT). The longest task took 92 s
+(hmk_inbuf_alloc) and all eleven took 134 s in ``make formal`` on two cores
+of a loaded host, so the limit leaves room for the other CI targets running
+beside it. A task that ends in an error, an undecided result or the limit
+fails the target, and so does a failed assertion, unless the task is named in
+dv/formal/expected_fail.txt.
 That list is empty. A listed task that passes also fails the target, so that
 the list is kept current.
 
@@ -985,7 +991,8 @@ credits, a recall and a credit of the next packet at one holder, an abort of
 a next owner whose holder has credits, and the tail of a next owner passing
 the subswitch. It reaches all four by cycle 6, so the 15-cycle bound follows
 each of them for at least 9 more cycles. The bounded task runs abc bmc3,
-which decides the 15 cycles in about 15 s, where smtbmc took over 240 s.
+which decided the 15 cycles in 55 s on two loaded cores, where smtbmc took
+over 240 s.
 The hmk_inbuf_alloc, hmk_vcalloc and
 hmk_credit_assign proofs must be rerun after any change of the files they
 read.
@@ -1118,9 +1125,10 @@ hit it. Files and functions left out are listed, each with its reason, in
 dv/coverage/exclusions.txt: the checkers, the SRAM macro models, interfaces
 and packages, functions evaluated only at elaboration, and the two tops
 (hmk_router and hmk_link) that only the top-level benches reach. A design file
-with no data and no exclusion fails the target. Test verdicts come from
-``make test``. A test that fails in the coverage build only lowers the
-figure.
+with no data and no exclusion fails the target. ``make test`` builds the unit
+testbenches with coverage, so their verdicts and the coverage data come from
+one run. ``make coverage`` runs ``make test`` before the check, and in CI the
+check reads the data of the CI test run.
 
 The coverage builds of the top-level benches take longer to compile than the
 CI budget allows, so the top-level tests are not measured. The cover points

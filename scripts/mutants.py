@@ -201,8 +201,9 @@ def run_one(row, timeout):
     tests = [test for test in run_tests.read_manifests(output) if test.name == row["test"]]
     if not tests:
         return "no test", f"test '{row['test']}' not in any manifest"
+    # A mutant runs one test, so its bench is built at -O0 to save compile time
     run_tests.run_tests(output, tests, jobs=1, timeout=timeout,
-                        output=os.path.join(output, "build"))
+                        output=os.path.join(output, "build"), fast="-O0")
     test = tests[0]
     outcome = {"FAIL": "killed", "PASS": "survived", "BUILD ERROR": "build error",
                "TIMEOUT": "timeout", "CRASH": "crash"}.get(test.status, test.status.lower())

@@ -22,8 +22,11 @@ VERILATOR_FLAGS = [
 ]
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 DEFAULT_SEED = 1
-DEFAULT_TIMEOUT = 300
-BUILD_TIMEOUT = 3600
+# The 8-port top bench took 2,640 s to build on two loaded cores, and the
+# longest test about 50 s at -O1
+DEFAULT_TIMEOUT = 900
+BUILD_TIMEOUT = 5400
+BUILD_JOBS = 2
 
 
 # -----------------------------------------------------------------------------
@@ -31,28 +34,32 @@ BUILD_TIMEOUT = 3600
 # -----------------------------------------------------------------------------
 
 class Test:
-    def __init__(self, name, top, filelist, plusargs, source):
+    def __init__(self, name, top, filelist, plusargs, source, coverage=False):
         self.name = name
         self.top = top
         self.filelist = filelist
         self.plusargs = plusargs
         self.source = source
+        self.coverage = coverage
         self.status = "NOT RUN"
+        self.build_seconds = 0.0
         self.seconds = 0.0
         self.detail = ""
         self.figures = []
 
 
-def read_manifests(root, manifests=None):
-    if manifests:
-        paths = [os.path.join(root, path) for path in manifests]
+def read_manifests(root, manifests=None, coverage_manifests=()):
+    if manifests or coverage_manifests:
+        paths = [(os.path.join(root, path), False) for path in manifests or []]
+        paths += [(os.path.join(root, path), True) for path in coverage_manifests]
     else:
-        paths = sorted(glob.glob(os.path.join(root, "dv", "unit", "*", "tests.txt")))
+        paths = [(path, False) for path in
+                 sorted(glob.glob(os.path.join(root, "dv", "unit", "*", "tests.txt")))]
         top = os.path.join(root, "dv", "top", "tests.txt")
         if os.path.exists(top):
-            paths.append(top)
+            paths.append((top, False))
     tests = []
-    for path in paths:
+    for path, coverage in paths:
         with open(path) as handle:
             for number, line in enumerate(handle, 1):
                 fields = line.split("#", 1)[0].split()
@@ -61,7 +68,7 @@ def read_manifests(root, manifests=None):
                 source = f"{os.path.relpath(path, root)}:{number}"
                 if len(fields) < 3:
                     sys.exit(f"{source}: expected <name> <top> <filelist> [plusargs]")
-                tests.append(Test(fields[0], fields[1], fields[2], fields[3:], source))
+                tests.append(Test(fields[0], fields[1], fields[2], fields[3:], source, coverage))
     names = [test.name for test in tests]
     duplicates = sorted({name for name in names if names.count(name) > 1})
     if duplicates:
@@ -90,7 +97,10 @@ def clean_environment():
     env = dict(os.environ)
     for key in ("CFLAGS", "CXXFLAGS", "CPPFLAGS"):
         flags = [flag for flag in env.get(key, "").split() if not flag.startswith("-march")]
-        env[key] = " ".join(flags) if flags else "-O1"
+        if flags:
+            env[key] = " ".join(flags)
+        else:
+            env.pop(key, None)
     return env
 
 
@@ -107,14 +117,18 @@ def coverage_file(output, test):
     return os.path.join(output, "coverage", "data", test.name + ".dat")
 
 
-def build(root, output, top, filelist, make_jobs, timeout=BUILD_TIMEOUT, coverage=False):
+# Cold code (construction and the first settle) is always compiled at -O0
+def build(root, output, top, filelist, make_jobs, timeout=BUILD_TIMEOUT, coverage=False,
+          fast="-O1"):
     directory = build_dir(output, top, filelist, coverage)
     os.makedirs(directory, exist_ok=True)
     command = ["verilator"] + VERILATOR_FLAGS + (COVERAGE_FLAGS if coverage else []) + [
+        "-MAKEFLAGS", "OPT_FAST=" + fast, "-MAKEFLAGS", "OPT_SLOW=-O0",
         "-j", str(make_jobs), "-f", filelist, "--top-module", top,
         "-Mdir", directory, "-o", "sim",
     ]
     log = os.path.join(directory, "build.log")
+    start = time.time()
     with open(log, "w") as handle:
         handle.write(" ".join(shlex.quote(part) for part in command) + "\n")
         handle.flush()
@@ -124,7 +138,7 @@ def build(root, output, top, filelist, make_jobs, timeout=BUILD_TIMEOUT, coverag
             ok = result.returncode == 0
         except subprocess.TimeoutExpired:
             ok = False
-    return ok, log
+    return ok, log, time.time() - start
 
 
 def seed_of(test):
@@ -134,7 +148,8 @@ def seed_of(test):
     return DEFAULT_SEED
 
 
-def run(root, output, test, timeout, coverage=False):
+def run(root, output, test, timeout):
+    coverage = test.coverage
     directory = build_dir(output, test.top, test.filelist, coverage)
     log_dir = os.path.join(output, "coverage" if coverage else "tests", "logs")
     os.makedirs(log_dir, exist_ok=True)
@@ -187,29 +202,37 @@ def run(root, output, test, timeout, coverage=False):
 
 
 def run_tests(root, tests, jobs=1, timeout=DEFAULT_TIMEOUT, output=None,
-              build_timeout=BUILD_TIMEOUT, coverage=False):
+              build_timeout=BUILD_TIMEOUT, coverage=False, fast="-O1"):
     output = output or build_root(root)
-    targets = sorted({(test.top, test.filelist) for test in tests})
-    make_jobs = max(1, 2 // min(jobs, len(targets)))
-    built = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = {pool.submit(build, root, output, top, filelist, make_jobs, build_timeout,
-                               coverage):
-                   (top, filelist)
-                   for top, filelist in targets}
-        for future in concurrent.futures.as_completed(futures):
-            built[futures[future]] = future.result()
+    if coverage:
+        for test in tests:
+            test.coverage = True
 
-    runnable = []
-    for test in tests:
-        ok, log = built[(test.top, test.filelist)]
-        if ok:
-            runnable.append(test)
-        else:
-            test.status = "BUILD ERROR"
-            test.detail = log
+    # Builds start in manifest order, and the tests of a build are queued as
+    # soon as it is done, so runs overlap the builds still going
+    targets = list(dict.fromkeys((test.top, test.filelist, test.coverage) for test in tests))
+    runs = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        list(pool.map(lambda test: run(root, output, test, timeout, coverage), runnable))
+
+        def build_and_queue(target):
+            top, filelist, target_coverage = target
+            ok, log, seconds = build(root, output, top, filelist, BUILD_JOBS, build_timeout,
+                                     target_coverage, fast)
+            for test in tests:
+                if (test.top, test.filelist, test.coverage) != target:
+                    continue
+                test.build_seconds = seconds
+                if ok:
+                    runs.append(pool.submit(run, root, output, test, timeout))
+                else:
+                    test.status = "BUILD ERROR"
+                    test.detail = log
+
+        builds = [pool.submit(build_and_queue, target) for target in targets]
+        for future in builds:
+            future.result()
+        for future in runs:
+            future.result()
     return tests
 
 
@@ -228,9 +251,12 @@ def main():
                         help="build with line, branch and cover-point coverage and keep the data")
     parser.add_argument("--manifest", action="append", default=[],
                         help="read this manifest instead of the CI ones (repeatable)")
+    parser.add_argument("--coverage-manifest", action="append", default=[],
+                        help="read this manifest and build its tests with coverage (repeatable)")
     args = parser.parse_args()
 
-    tests = [test for test in read_manifests(ROOT, args.manifest) if re.search(args.filter, test.name)]
+    tests = [test for test in read_manifests(ROOT, args.manifest, args.coverage_manifest)
+             if re.search(args.filter, test.name)]
     if not tests:
         print("no tests selected")
         return 1
@@ -238,12 +264,24 @@ def main():
     run_tests(ROOT, tests, max(1, args.jobs), args.timeout, build_timeout=args.build_timeout,
               coverage=args.coverage)
 
+    builds = {}
+    for test in tests:
+        label = f"{test.top} {test.filelist}{' (coverage)' if test.coverage else ''}"
+        builds.setdefault(label, test.build_seconds)
+    width = max(len(label) for label in builds)
+    print(f"{'build':<{width}}  {'seconds':>7}")
+    for label, seconds in builds.items():
+        print(f"{label:<{width}}  {seconds:7.1f}")
+    print()
+
     width = max(len(test.name) for test in tests)
     print(f"{'test':<{width}}  {'result':<12}  {'seconds':>7}  detail")
     passed, failed, known_failed, known_passed = [], [], [], []
     for test in tests:
         result = test.status
-        if test.name in known:
+        # A listed test that could not be built or ran out of time still fails
+        listed = test.name in known and test.status not in ("BUILD ERROR", "TIMEOUT")
+        if listed:
             if test.status == "PASS":
                 known_passed.append(test)
                 result = "PASS (known)"
@@ -252,7 +290,7 @@ def main():
                 result = "KNOWN FAIL"
         if test.status == "PASS":
             passed.append(test)
-        elif test.name not in known:
+        elif not listed:
             failed.append(test)
         print(f"{test.name:<{width}}  {result:<12}  {test.seconds:7.1f}  {test.detail}")
 
