@@ -225,18 +225,16 @@ without failing.
 +------+----------------------------------------------+--------------------------------------------------+
 | K17  | Build time of the top-level benches          | The 32-port top bench builds in about 26 minutes |
 |      |                                              | and the fabric bench in 6 to 12, so both stay    |
-|      |                                              | outside CI (make large, make fabric). The 8-port |
-|      |                                              | top bench is still built once for each of its    |
-|      |                                              | six file lists, and one build took 1,292 s with  |
-|      |                                              | six builds side by side, past the old limit of   |
-|      |                                              | 1,200 s, because Verilator puts every test body  |
-|      |                                              | into one coroutine file that gcc compiles on one |
-|      |                                              | core. The build limit of scripts/run_tests.py is |
-|      |                                              | now 3,600 s. A single shared build was tried and |
-|      |                                              | taken back, because with one process per test    |
-|      |                                              | some tests hung and their random streams         |
-|      |                                              | changed. CI is far from the ten-minute aim on    |
-|      |                                              | two cores.                                       |
+|      |                                              | outside CI (make large, make fabric). Every      |
+|      |                                              | 8-port top-level test now runs on one build of   |
+|      |                                              | dv/top/top_tb.f instead of six, but that build   |
+|      |                                              | still took 2,620 s on two cores of the loaded    |
+|      |                                              | host, against 2,150 s for the old top_tb.f list  |
+|      |                                              | alone, because the C++ of the flattened router   |
+|      |                                              | (about 950,000 lines of model code) dominates,   |
+|      |                                              | not the test coroutines. Building without module |
+|      |                                              | inlining cut the C++ by only 21%. CI is far from |
+|      |                                              | the ten-minute aim on two cores.                 |
 +------+----------------------------------------------+--------------------------------------------------+
 | K19  | Spurious credit refund in the small build    | The large build carries a paid bit on            |
 |      |                                              | hmk_xbar_if, and hmk_outq refunds only flits     |
@@ -247,14 +245,18 @@ without failing.
 |      |                                              | not drive the paid bit yet. No top-level test    |
 |      |                                              | forces either race.                              |
 +------+----------------------------------------------+--------------------------------------------------+
-| K22  | Dead-port tests                              | top_death_escape_return passes (make test): the  |
-|      |                                              | link returns before the packet timer and the     |
-|      |                                              | committed packet goes on, with the port masked   |
-|      |                                              | 272 cycles after the cut. top_death_escape stops |
-|      |                                              | on the credit monitor (K33) before its           |
-|      |                                              | truncation checks, so the timer path of the      |
-|      |                                              | dead-output rule has no passing top-level test   |
-|      |                                              | yet. The unit tests outq_dead and                |
+| K22  | Dead-port tests                              | top_death_escape and top_death_escape_return     |
+|      |                                              | stop on their own set-up check on the streams of |
+|      |                                              | the shared 8-port build (make test): the VC1     |
+|      |                                              | packet meant to be held open at the endpoint at  |
+|      |                                              | the death is already closed (cycles 8714 and     |
+|      |                                              | 8673). top_death_escape_return then stops on the |
+|      |                                              | credit monitor (K33). Before the shared build,   |
+|      |                                              | top_death_escape_return passed, with the port    |
+|      |                                              | masked 272 cycles after the cut. The set-up      |
+|      |                                              | depends on the random stream, so the timer path  |
+|      |                                              | of the dead-output rule has no passing top-level |
+|      |                                              | test. The unit tests outq_dead and               |
 |      |                                              | outq_retrain_hold pass.                          |
 +------+----------------------------------------------+--------------------------------------------------+
 | K23  | Open findings of the containment review      | H4 (large-build groups not forced) and the write |
@@ -326,31 +328,32 @@ without failing.
 |      |                                              | a link group.                                    |
 +------+----------------------------------------------+--------------------------------------------------+
 | K33  | Credit monitor after a lost-state bring-up   | The credit monitor of the top-level bench stops  |
-|      | or a flush                                   | top_death_escape, top_peer_restart,              |
-|      |                                              | top_retrain_held, top_group_oneway,              |
-|      |                                              | top_group_vc0_order and top_group_far_death      |
-|      |                                              | (make test). In each, both sides of a port are   |
-|      |                                              | up 300 cycles after a bring-up that lost state,  |
-|      |                                              | and the monitor has seen no reload of the        |
-|      |                                              | sender's count on one side (the router or the    |
-|      |                                              | endpoint link). The link loads its mirror when   |
-|      |                                              | its own or its peer's state was lost, so either  |
-|      |                                              | the design misses a reload in these cases or the |
-|      |                                              | monitor misreads which side lost state. It also  |
-|      |                                              | stops top_upset_next_double,                     |
-|      |                                              | top_upset_free_double and top_upset_flush_close  |
-|      |                                              | at the flush, where the held count in the        |
-|      |                                              | router's INIT falls below the buffer and         |
-|      |                                              | pending-credit terms it keeps. None of this is   |
-|      |                                              | settled yet, and the other checks of these tests |
-|      |                                              | do not run while they stop there.                |
-|      |                                              | top_retrain_held, top_group_oneway and the three |
-|      |                                              | upset tests passed before the monitor was added. |
-|      |                                              | top_link_death, top_port_restart and             |
-|      |                                              | top_core_reset have the same kind of bring-up    |
-|      |                                              | and were not run on the final tree before        |
-|      |                                              | landing, so they are listed in                   |
-|      |                                              | dv/known_issues.txt until they have run.         |
+|      | or a flush                                   | top_peer_restart, top_retrain_held,              |
+|      |                                              | top_group_oneway, top_group_far_death,           |
+|      |                                              | top_core_reset, top_link_death and               |
+|      |                                              | top_death_escape_return (make test). In each,    |
+|      |                                              | both sides of a port are up 300 cycles after a   |
+|      |                                              | bring-up that lost state, and the monitor has    |
+|      |                                              | seen no reload of the sender's count on one side |
+|      |                                              | (the router or the endpoint link). The link      |
+|      |                                              | loads its mirror when its own or its peer's      |
+|      |                                              | state was lost, so either the design misses a    |
+|      |                                              | reload in these cases or the monitor misreads    |
+|      |                                              | which side lost state. It also stops             |
+|      |                                              | top_upset_next_double, top_upset_free_double,    |
+|      |                                              | top_upset_flush_close and top_port_restart at    |
+|      |                                              | the flush, where the held count in the router's  |
+|      |                                              | INIT falls below the buffer and pending-credit   |
+|      |                                              | terms it keeps. None of this is settled yet, and |
+|      |                                              | the other checks of these tests do not run while |
+|      |                                              | they stop there. top_retrain_held,               |
+|      |                                              | top_group_oneway and the three upset tests       |
+|      |                                              | passed before the monitor was added. The stop    |
+|      |                                              | depends on the stream: on top_link_death the old |
+|      |                                              | build of dv/top/top_tb.f reached it with 1 of 18 |
+|      |                                              | seeds, and the shared build reaches it with its  |
+|      |                                              | own seed. top_group_vc0_order now fails first on |
+|      |                                              | its VC0 tail bound (3,258 cycles).               |
 +------+----------------------------------------------+--------------------------------------------------+
 | K34  | Group move bound against the group rule      | top_group_move fails (make test): a VC0 tail     |
 |      |                                              | after the mask took 2,226 cycles, and the test   |
@@ -361,4 +364,13 @@ without failing.
 |      |                                              | doc/interface.rst states this wait. The bound of |
 |      |                                              | the test predates the rule and has not been      |
 |      |                                              | rewritten from it.                               |
++------+----------------------------------------------+--------------------------------------------------+
+| K36  | Crossbar upset count                         | top_upset_xbar fails on the stream of the shared |
+|      |                                              | 8-port build (make test): after two single-bit   |
+|      |                                              | and two double-bit upsets written into the       |
+|      |                                              | crossbar output register, OUT_ECC_CORRECTED      |
+|      |                                              | reads 3 where the test expects 2. Whether a      |
+|      |                                              | corrupted word held at a stalled output is       |
+|      |                                              | counted once per cycle, and which count the      |
+|      |                                              | interface calls for, is not settled.             |
 +------+----------------------------------------------+--------------------------------------------------+

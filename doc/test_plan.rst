@@ -1137,6 +1137,72 @@ input buffer, route and output queue, and four on the fault unit) are in the
 top-level benches only, and are therefore not counted yet. The cover points
 counted are the cover properties of the primitive checkers.
 
+Continuous integration
+======================
+
+CI runs .ci/run on a clean clone with an empty HOME. The script installs the
+Debian packages that the build uses and runs ``make -j4 -O ci`` with a limit
+of 6,600 s, so that every run ends with a verdict inside 120 minutes. The six
+targets (lint, elab, test, coverage, mutants and formal) run side by side.
+Each one runs even when another fails, and the run ends with one line per
+target and a count of the targets passed and failed. A target fails on any
+failing test, proof or mutant that is not listed as known, and on a build
+error or a time-out, listed or not.
+
+Work is shared where it can be. The 8-port top-level tests run on one build
+of the top-level bench, and each unit testbench is built once, with
+coverage, for both the verdicts of ``make test`` and the data of the coverage
+check. Fast model code is compiled at -O1 and cold code (construction and the
+first settle) at -O0. Each mutant builds its own copy of the bench that its
+test needs, with fast code at -O0, because it runs one test. M037 is checked
+by the unit test link_death_drop, which fails on it. No unit test fails on
+M054 (the 37 link tests pass with it applied), so it keeps top_core_reset and
+builds the top-level bench once more.
+
+The limits below hold every step of a run. They are set well above the times
+measured on two cores of the shared host.
+
++--------------------------------------+----------+------------------------------------+
+| Step                                 | Limit    | Set in                             |
++======================================+==========+====================================+
+| Verilator build of one bench         | 5,400 s  | scripts/run_tests.py               |
++--------------------------------------+----------+------------------------------------+
+| One test                             | 900 s    | scripts/run_tests.py               |
++--------------------------------------+----------+------------------------------------+
+| One lint or elaboration tool call    | 900 s    | scripts/check_rtl.sh               |
++--------------------------------------+----------+------------------------------------+
+| One proof task                       | 900 s    | scripts/run_formal.sh              |
++--------------------------------------+----------+------------------------------------+
+| Whole run                            | 6,600 s  | .ci/run                            |
++--------------------------------------+----------+------------------------------------+
+
+The times below were measured with ``taskset -c 0,1`` on the shared host,
+whose load average stood between 8 and 19 on its eight cores, so they are
+well above what an idle two-core machine takes.
+
++-----------------------------------------------------+-----------+--------------------------------------------+
+| Measurement                                         | Time      | Measured by                                |
++=====================================================+===========+============================================+
+| 8-port top bench, old dv/top/top_tb.f (one of six)  | 2,150 s   | make test at 6006803, one test             |
++-----------------------------------------------------+-----------+--------------------------------------------+
+| 8-port top bench, shared build of every 8-port test | 2,620 s   | scripts/run_tests.py --manifest            |
+|                                                     |           | dv/top/tests.txt                           |
++-----------------------------------------------------+-----------+--------------------------------------------+
+| Unit benches without coverage, builds and tests     | 2,281 s   | scripts/run_tests.py, unit manifests       |
++-----------------------------------------------------+-----------+--------------------------------------------+
+| Unit benches with coverage, builds and tests        | UNITCOV   | scripts/run_tests.py, unit manifests as    |
+|                                                     |           | --coverage-manifest                        |
++-----------------------------------------------------+-----------+--------------------------------------------+
+| Every proof task                                    | 134 s     | make formal                                |
++-----------------------------------------------------+-----------+--------------------------------------------+
+| Whole CI run                                        | CIRUN     | .ci/run                                    |
++-----------------------------------------------------+-----------+--------------------------------------------+
+
+The shared build replaces six builds, but it is not shorter than the old
+single one, because the C++ of the flattened router makes up most of the
+model. The test coroutines shrank from one of about 97,000 lines to one per
+test of at most about 12,000 lines.
+
 Planned tests
 =============
 

@@ -22,7 +22,7 @@ VERILATOR_FLAGS = [
 ]
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 DEFAULT_SEED = 1
-# The 8-port top bench took 2,640 s to build on two loaded cores, and the
+# The 8-port top bench took 2,620 s to build on two loaded cores, and the
 # longest test about 50 s at -O1
 DEFAULT_TIMEOUT = 900
 BUILD_TIMEOUT = 5400

@@ -77,20 +77,20 @@ The register map is in doc/interface.rst and include/hmk_regs.h.
 
 Each figure below is printed by `make test` (the test name is given) on the
 8-port build, except where the 32-port crossbar unit or another make target
-is named. The tests of the plain 8-port top bench (top_latency, top_vc0_load,
-top_bit_errors, top_hotspot and the reset tests) were not rerun on the last
-merges before this release, so their rows give the earlier figures.
+is named. The rows of top_latency, top_vc0_load, top_bit_errors, top_hotspot
+and top_link_death come from the shared 8-port top bench, on which every test
+has a random stream of its own. The other top-level rows give earlier figures.
 
 | Figure | Result | Limit | Test |
 |---|---|---|---|
 | Idle VC0 head latency, receive pin to transmit pin | 9 cycles | 9 | top_latency |
-| VC0 8-flit tail, 100% bulk load and 10% VC0 per port | mean 16.5, p99 25, max 30 cycles | 60 | top_vc0_load |
-| Same, bit error rate 1e-6 on every link | p99 25, max 38 cycles | 60 plus one replay round trip | top_bit_errors |
-| Seven inputs sending VC0 to one output at 85% load | p99 60, max 72 cycles; output busy 90.3% when saturated | | top_hotspot |
+| VC0 8-flit tail, 100% bulk load and 10% VC0 per port | mean 16.5, p99 24, max 32 cycles | 60 | top_vc0_load |
+| Same, bit error rate 1e-6 on every link | p99 25, max 47 cycles | 60 plus one replay round trip | top_bit_errors |
+| Seven inputs sending VC0 to one output at 85% load | p99 64, max 76 cycles; output busy 90.6% when saturated | | top_hotspot |
 | Word error rate 1e-3 on every link | nothing lost or duplicated, every CRC failure counted | | top_ber_stress |
 | Bit error rate 1e-4 on every link (word error rate 0.008) | 1,050 packets, none lost or duplicated, 147 of 147 check failures counted, 100 of them on words carrying credits | | top_ber_stress_1e4 |
-| Forced single and double upsets under traffic in input buffer, pointers, free list, table rows, crossbar words, voted registers, output-queue state and output staging words | singles corrected and counted, doubles contained and counted | | top_upset_inbuf, top_upset_table, top_upset_xbar, top_upset_voted, top_upset_outq, outq_stage_upset (the free-list and pointer double-error tests stop on the credit monitor, K33) |
-| Link death declared to port masked, dead-port test | 272 cycles after the cut | four missed heartbeats + 16 | top_death_escape_return |
+| Forced single and double upsets under traffic in input buffer, pointers, free list, table rows, crossbar words, voted registers, output-queue state and output staging words | singles corrected and counted, doubles contained and counted | | top_upset_inbuf, top_upset_table, top_upset_xbar, top_upset_voted, top_upset_outq, outq_stage_upset (the free-list and pointer double-error tests stop on the credit monitor, K33, and top_upset_xbar counts 3 corrections for its 2 single upsets, K36) |
+| Link death declared to port masked | 274 cycles after the cut (the test then stops on the credit monitor, K33) | four missed heartbeats + 16 | top_link_death |
 | Link efficiency, both directions saturated, serializer latency 4, 20 and 40 | 97.0% each | | link_efficiency, link_efficiency_20, link_efficiency_40 |
 | Replay round trip, serializer latency 4, 20 and 40 | 19, 51 and 91 cycles | | link_replay_rtt, link_replay_rtt_20, link_replay_rtt_40 |
 | Back-to-back packets on one output VC | 1.000 flit per cycle | | switch_rate |
@@ -112,14 +112,18 @@ paths are listed in doc/known_issues.rst.
 
 ## Use
 
-The test command is `make -j4 -O ci`, which runs the six targets below side by side:
+CI runs `.ci/run` on a clean clone, which runs `make -j4 -O ci`. The six
+targets below run side by side, each one runs even when another fails, and
+the run ends with one line per target and a count of the targets passed and
+failed. The run is cut at 6,600 s, and a build error or a time-out fails its
+target. The measured CI times are in doc/test_plan.rst.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator -Wall and slang on both builds |
 | `make elab` | Yosys with read_slang on both builds, failing on latches, loops, undriven or multiply driven nets |
-| `make test` | Unit and top-level tests, then a plain `N passed, N failed` line |
-| `make coverage` | The unit tests built with line, branch and cover-point coverage, checked against 90% of lines and branches |
+| `make test` | Unit tests, built with line, branch and cover-point coverage, and the 8-port top-level tests on one build of the top-level bench, then a plain `N passed, N failed` line |
+| `make coverage` | `make test`, then the unit-test coverage data checked against 90% of lines and branches (in CI it reads the data of the CI test run) |
 | `make formal` | SymbiYosys proofs of the FIFO, arbiters, SEC-DED code, slot allocator, VC allocator and credit assigner |
 | `make mutants` | The deliberate one-line RTL faults of dv/mutants, each against its test |
 
