@@ -374,3 +374,13 @@ without failing.
 |      |                                              | counted once per cycle, and which count the      |
 |      |                                              | interface calls for, is not settled.             |
 +------+----------------------------------------------+--------------------------------------------------+
+| K37  | CRC error count at a bit error rate of 1e-4  | top_ber_stress_1e4 fails on the stream of the    |
+|      |                                              | shared 8-port build (make test): after the run   |
+|      |                                              | at a bit error rate of 1e-4, LINK_CRC_ERROR of   |
+|      |                                              | ports 6 and 7 reads 19 and 16, where the receive |
+|      |                                              | model of the bench found 2 (plus 1 while         |
+|      |                                              | discarding) and 2 (plus 2). Nothing is lost or   |
+|      |                                              | duplicated. Whether the model loses step with    |
+|      |                                              | the link words or the router counts too many is  |
+|      |                                              | not settled.                                     |
++------+----------------------------------------------+--------------------------------------------------+

@@ -1190,17 +1190,22 @@ well above what an idle two-core machine takes.
 +-----------------------------------------------------+-----------+--------------------------------------------+
 | Unit benches without coverage, builds and tests     | 2,281 s   | scripts/run_tests.py, unit manifests       |
 +-----------------------------------------------------+-----------+--------------------------------------------+
-| Unit benches with coverage, builds and tests        | UNITCOV   | scripts/run_tests.py, unit manifests as    |
-|                                                     |           | --coverage-manifest                        |
+| Builds of 18 unit benches without coverage, summed  | 2,966 s   | scripts/run_tests.py, unit manifests       |
++-----------------------------------------------------+-----------+--------------------------------------------+
+| Builds of the same 18 unit benches with coverage,   | 4,966 s   | scripts/run_tests.py, unit manifests as    |
+| summed                                              |           | --coverage-manifest                        |
 +-----------------------------------------------------+-----------+--------------------------------------------+
 | Every proof task                                    | 134 s     | make formal                                |
 +-----------------------------------------------------+-----------+--------------------------------------------+
 | Whole CI run                                        | CIRUN     | .ci/run                                    |
 +-----------------------------------------------------+-----------+--------------------------------------------+
 
-The shared build replaces six builds, but it is not shorter than the old
-single one, because the C++ of the flattened router makes up most of the
-model. The test coroutines shrank from one of about 97,000 lines to one per
+A coverage build took about 1.7 times as long as a plain one (the load was
+higher during the coverage builds), so one coverage build per unit bench costs
+less than the plain and coverage builds that ``make test`` and ``make
+coverage`` used to make. The shared top-level build replaces six builds, but
+it is not shorter than the old single one, because the C++ of the flattened
+router makes up most of the model. The test coroutines shrank from one of about 97,000 lines to one per
 test of at most about 12,000 lines.
 
 Planned tests

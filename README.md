@@ -88,7 +88,7 @@ has a random stream of its own. The other top-level rows give earlier figures.
 | Same, bit error rate 1e-6 on every link | p99 25, max 47 cycles | 60 plus one replay round trip | top_bit_errors |
 | Seven inputs sending VC0 to one output at 85% load | p99 64, max 76 cycles; output busy 90.6% when saturated | | top_hotspot |
 | Word error rate 1e-3 on every link | nothing lost or duplicated, every CRC failure counted | | top_ber_stress |
-| Bit error rate 1e-4 on every link (word error rate 0.008) | 1,050 packets, none lost or duplicated, 147 of 147 check failures counted, 100 of them on words carrying credits | | top_ber_stress_1e4 |
+| Bit error rate 1e-4 on every link (word error rate 0.008) | 1,050 packets, none lost or duplicated, 147 of 147 check failures counted, 100 of them on words carrying credits (earlier stream; on the shared build ports 6 and 7 count more failures than the bench model, K37) | | top_ber_stress_1e4 |
 | Forced single and double upsets under traffic in input buffer, pointers, free list, table rows, crossbar words, voted registers, output-queue state and output staging words | singles corrected and counted, doubles contained and counted | | top_upset_inbuf, top_upset_table, top_upset_xbar, top_upset_voted, top_upset_outq, outq_stage_upset (the free-list and pointer double-error tests stop on the credit monitor, K33, and top_upset_xbar counts 3 corrections for its 2 single upsets, K36) |
 | Link death declared to port masked | 274 cycles after the cut (the test then stops on the credit monitor, K33) | four missed heartbeats + 16 | top_link_death |
 | Link efficiency, both directions saturated, serializer latency 4, 20 and 40 | 97.0% each | | link_efficiency, link_efficiency_20, link_efficiency_40 |
