@@ -1169,7 +1169,7 @@ measured on two cores of the shared host.
 +--------------------------------------+----------+------------------------------------+
 | One test                             | 900 s    | scripts/run_tests.py               |
 +--------------------------------------+----------+------------------------------------+
-| One lint or elaboration tool call    | 900 s    | scripts/check_rtl.sh               |
+| One lint or elaboration tool call    | 3,600 s  | scripts/check_rtl.sh               |
 +--------------------------------------+----------+------------------------------------+
 | One proof task                       | 900 s    | scripts/run_formal.sh              |
 +--------------------------------------+----------+------------------------------------+

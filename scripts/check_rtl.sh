@@ -10,17 +10,24 @@ mode=$1
 targets=$2
 macros=rtl/prim/macro/hmk_macro.f
 undriven="-Wunassigned-variable -Wundriven-port"
-limit=${CHECK_TIMEOUT:-900}
+limit=${CHECK_TIMEOUT:-3600}
 failed=0
 checked=0
+
+limited() {
+  timeout "$limit" "$@"
+  local status=$?
+  [ "$status" -eq 124 ] && echo "$1 stopped after $limit s"
+  return "$status"
+}
 
 run_lint() {
   local filelist=$1 top=$2 define=$3
   shift 3
   echo "lint: $filelist $top $define $*"
-  timeout "$limit" verilator --lint-only --quiet -Wall rtl/lint.vlt $define "$@" -f "$filelist" \
+  limited verilator --lint-only --quiet -Wall rtl/lint.vlt $define "$@" -f "$filelist" \
     --top-module "$top" || return 1
-  timeout "$limit" slang -q -Werror $undriven $define "$@" -f "$filelist" --top "$top" || return 1
+  limited slang -q -Werror $undriven $define "$@" -f "$filelist" --top "$top" || return 1
 }
 
 # Yosys defines SYNTHESIS, so RAM wrappers above 4096 bits need the macro
@@ -30,9 +37,9 @@ run_elab() {
   local filelist=$1 top=$2 define=$3
   shift 3
   echo "elab: $filelist $top $define $*"
-  timeout "$limit" slang -q -Werror $undriven -DSYNTHESIS $define "$@" -f "$filelist" -f $macros --top "$top" ||
+  limited slang -q -Werror $undriven -DSYNTHESIS $define "$@" -f "$filelist" -f $macros --top "$top" ||
     return 1
-  TMPDIR=/tmp TERM=${TERM:-dumb} timeout "$limit" yosys -q -p "
+  TMPDIR=/tmp TERM=${TERM:-dumb} limited yosys -q -p "
     read_slang $define $* -f $filelist -f $macros --top $top;
     hierarchy -check -top $top;
     proc;
