@@ -1197,8 +1197,21 @@ well above what an idle two-core machine takes.
 +-----------------------------------------------------+-----------+--------------------------------------------+
 | Every proof task                                    | 134 s     | make formal                                |
 +-----------------------------------------------------+-----------+--------------------------------------------+
-| Whole CI run                                        | CIRUN     | .ci/run                                    |
+| Top-level bench build inside the CI run             | 3,107 s   | .ci/run at 8cb937c (make test)             |
 +-----------------------------------------------------+-----------+--------------------------------------------+
+| Every proof task inside the CI run                  | 159 s     | .ci/run at 8cb937c (make formal)           |
++-----------------------------------------------------+-----------+--------------------------------------------+
+| Whole CI run, stopped without a verdict             | 3,726 s   | .ci/run at 8cb937c                         |
++-----------------------------------------------------+-----------+--------------------------------------------+
+
+The CI run at 8cb937c was stopped after 3,726 s, before make test, make
+coverage and make mutants had ended. make formal passed. make lint and make
+elab failed, because the limit of 900 s per tool call in force then stopped
+the lint and the elaboration of the large build, which shared the two cores
+with the builds of the other targets. The limit is now 3,600 s. By the stop,
+the top-level bench had been built, and 18 of the 23 unit benches and 29 of
+the 30 mutants had been started. CI therefore does not reach the ten-minute
+aim on two cores, and it is not shown to end within 120 minutes on this host.
 
 A coverage build took about 1.7 times as long as a plain one (the load was
 higher during the coverage builds), so one coverage build per unit bench costs
