@@ -213,26 +213,18 @@ without failing.
 |      |                                              | measured at the top level in time, so it was     |
 |      |                                              | taken out, and no fix is in this release.        |
 +------+----------------------------------------------+--------------------------------------------------+
-| K17  | Build time of the top-level benches          | The 32-port top bench builds in 30 to 34 minutes |
-|      |                                              | with two make jobs and a load average of 15 to   |
-|      |                                              | 20 (make large), and the fabric bench in 6 to    |
-|      |                                              | 12, so both stay outside CI (make large, make    |
-|      |                                              | fabric). Hierarchical blocks for hmk_subswitch,  |
-|      |                                              | hmk_column and hmk_credit_assign made the        |
-|      |                                              | crossbar unit bench take 229 s to build against  |
-|      |                                              | 135 s without them, so they were not tried on    |
-|      |                                              | the 32-port bench. The 8-port top bench is still |
-|      |                                              | built once for each of its six file lists, and   |
-|      |                                              | one build took 1,292 s with six builds side by   |
-|      |                                              | side, past the old limit of 1,200 s, because     |
-|      |                                              | Verilator puts every test body into one          |
-|      |                                              | coroutine file that gcc compiles on one core.    |
-|      |                                              | The build limit of scripts/run_tests.py is now   |
-|      |                                              | 3,600 s. A single shared build was tried and     |
-|      |                                              | taken back, because with one process per test    |
-|      |                                              | some tests hung and their random streams         |
-|      |                                              | changed. CI is far from the ten-minute aim on    |
-|      |                                              | two cores.                                       |
+| K17  | Build time of the top-level benches          | The 32-port top bench builds in about 26 minutes |
+|      |                                              | and the fabric bench in 6 to 12, so both stay    |
+|      |                                              | outside CI (make large, make fabric). Every      |
+|      |                                              | 8-port top-level test now runs on one build of   |
+|      |                                              | dv/top/top_tb.f instead of six, but that build   |
+|      |                                              | still took 2,620 s on two cores of the loaded    |
+|      |                                              | host, against 2,150 s for the old top_tb.f list  |
+|      |                                              | alone, because the C++ of the flattened router   |
+|      |                                              | (about 950,000 lines of model code) dominates,   |
+|      |                                              | not the test coroutines. Building without module |
+|      |                                              | inlining cut the C++ by only 21%. CI is far from |
+|      |                                              | the ten-minute aim on two cores.                 |
 +------+----------------------------------------------+--------------------------------------------------+
 | K19  | Spurious credit refund in the small build    | The large build carries a paid bit on            |
 |      |                                              | hmk_xbar_if, and hmk_outq refunds only flits     |
@@ -371,4 +363,23 @@ without failing.
 |      |                                              | LINK_REPLAY_UNKNOWN checks take from the tracker |
 |      |                                              | can be wrong on a port that dies before it has   |
 |      |                                              | retrained once.                                  |
++------+----------------------------------------------+--------------------------------------------------+
+| K36  | Crossbar upset count                         | top_upset_xbar fails on the stream of the shared |
+|      |                                              | 8-port build (make test): after two single-bit   |
+|      |                                              | and two double-bit upsets written into the       |
+|      |                                              | crossbar output register, OUT_ECC_CORRECTED      |
+|      |                                              | reads 3 where the test expects 2. Whether a      |
+|      |                                              | corrupted word held at a stalled output is       |
+|      |                                              | counted once per cycle, and which count the      |
+|      |                                              | interface calls for, is not settled.             |
++------+----------------------------------------------+--------------------------------------------------+
+| K37  | CRC error count at a bit error rate of 1e-4  | top_ber_stress_1e4 fails on the stream of the    |
+|      |                                              | shared 8-port build (make test): after the run   |
+|      |                                              | at a bit error rate of 1e-4, LINK_CRC_ERROR of   |
+|      |                                              | ports 6 and 7 reads 19 and 16, where the receive |
+|      |                                              | model of the bench found 2 (plus 1 while         |
+|      |                                              | discarding) and 2 (plus 2). Nothing is lost or   |
+|      |                                              | duplicated. Whether the model loses step with    |
+|      |                                              | the link words or the router counts too many is  |
+|      |                                              | not settled.                                     |
 +------+----------------------------------------------+--------------------------------------------------+

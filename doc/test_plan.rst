@@ -16,6 +16,9 @@ Tests are self-checking Verilator simulations listed in the manifests
 dv/unit/<unit>/tests.txt and dv/top/tests.txt, and ``make test`` runs all of
 them. Each test starts from random initial state with the bound checkers of
 rtl/assert active, runs on a fixed seed and ends with a single verdict line.
+Every 8-port top-level test runs on one build of dv/top/top_tb.f and is chosen
+with +test=. It runs in an initial process of its own, reseeded from +seed, so
+its stimulus does not change when tests are added to the bench.
 Expected values come from models in the testbenches, written from
 doc/interface.rst. The hardest units (hmk_link and hmk_inbuf) have their own
 random testbenches. The top-level testbench drives the 8-port router through
@@ -1037,9 +1040,12 @@ wrapper, because the proof flow reads no SVA sequences. The properties are
 written from the port lists, the architecture document and the interface
 specification, not from the unit bodies.
 
-Every task has a limit of 240 s (FORMAL_TIMEOUT). A task that ends in an
-error, an undecided result or the limit fails the target, and so does a
-failed assertion, unless the task is named in dv/formal/expected_fail.txt.
+Every task has a limit of 900 s (FORMAL_TIMEOUT). The longest task took 92 s
+(hmk_inbuf_alloc) and all eleven took 134 s in ``make formal`` on two cores
+of a loaded host, so the limit leaves room for the other CI targets running
+beside it. A task that ends in an error, an undecided result or the limit
+fails the target, and so does a failed assertion, unless the task is named in
+dv/formal/expected_fail.txt.
 That list is empty. A listed task that passes also fails the target, so that
 the list is kept current.
 
@@ -1134,7 +1140,8 @@ credits, a recall and a credit of the next packet at one holder, an abort of
 a next owner whose holder has credits, and the tail of a next owner passing
 the subswitch. It reaches all four by cycle 6, so the 15-cycle bound follows
 each of them for at least 9 more cycles. The bounded task runs abc bmc3,
-which decides the 15 cycles in about 15 s, where smtbmc took over 240 s.
+which decided the 15 cycles in 55 s on two loaded cores, where smtbmc took
+over 240 s.
 The hmk_inbuf_alloc, hmk_vcalloc and
 hmk_credit_assign proofs must be rerun after any change of the files they
 read.
@@ -1267,9 +1274,10 @@ hit it. Files and functions left out are listed, each with its reason, in
 dv/coverage/exclusions.txt: the checkers, the SRAM macro models, interfaces
 and packages, functions evaluated only at elaboration, and the two tops
 (hmk_router and hmk_link) that only the top-level benches reach. A design file
-with no data and no exclusion fails the target. Test verdicts come from
-``make test``. A test that fails in the coverage build only lowers the
-figure.
+with no data and no exclusion fails the target. ``make test`` builds the unit
+testbenches with coverage, so their verdicts and the coverage data come from
+one run. ``make coverage`` runs ``make test`` before the check, and in CI the
+check reads the data of the CI test run.
 
 The coverage builds of the top-level benches take longer to compile than the
 CI budget allows, so the top-level tests are not measured. The cover points
@@ -1277,6 +1285,90 @@ bound by rtl/assert/hmk_cover_bind.sv (one per event output of the link,
 input buffer, route and output queue, and four on the fault unit) are in the
 top-level benches only, and are therefore not counted yet. The cover points
 counted are the cover properties of the primitive checkers.
+
+Continuous integration
+======================
+
+CI runs .ci/run on a clean clone with an empty HOME. The script installs the
+Debian packages that the build uses and runs ``make -j4 -O ci`` with a limit
+of 6,600 s, so that every run ends with a verdict inside 120 minutes. The six
+targets (lint, elab, test, coverage, mutants and formal) run side by side.
+Each one runs even when another fails, and the run ends with one line per
+target and a count of the targets passed and failed. A target fails on any
+failing test, proof or mutant that is not listed as known, and on a build
+error or a time-out, listed or not.
+
+Work is shared where it can be. The 8-port top-level tests run on one build
+of the top-level bench, and each unit testbench is built once, with
+coverage, for both the verdicts of ``make test`` and the data of the coverage
+check. Fast model code is compiled at -O1 and cold code (construction and the
+first settle) at -O0. Each mutant builds its own copy of the bench that its
+test needs, with fast code at -O0, because it runs one test. M037 is checked
+by the unit test link_death_drop, which fails on it. No unit test fails on
+M054 (the 37 link tests pass with it applied), so it keeps top_core_reset and
+builds the top-level bench once more.
+
+The limits below hold every step of a run. They are set well above the times
+measured on two cores of the shared host.
+
++--------------------------------------+----------+------------------------------------+
+| Step                                 | Limit    | Set in                             |
++======================================+==========+====================================+
+| Verilator build of one bench         | 5,400 s  | scripts/run_tests.py               |
++--------------------------------------+----------+------------------------------------+
+| One test                             | 900 s    | scripts/run_tests.py               |
++--------------------------------------+----------+------------------------------------+
+| One lint or elaboration tool call    | 3,600 s  | scripts/check_rtl.sh               |
++--------------------------------------+----------+------------------------------------+
+| One proof task                       | 900 s    | scripts/run_formal.sh              |
++--------------------------------------+----------+------------------------------------+
+| Whole run                            | 6,600 s  | .ci/run                            |
++--------------------------------------+----------+------------------------------------+
+
+The times below were measured with ``taskset -c 0,1`` on the shared host,
+whose load average stood between 8 and 19 on its eight cores, so they are
+well above what an idle two-core machine takes.
+
++-----------------------------------------------------+-----------+--------------------------------------------+
+| Measurement                                         | Time      | Measured by                                |
++=====================================================+===========+============================================+
+| 8-port top bench, old dv/top/top_tb.f (one of six)  | 2,150 s   | make test at 6006803, one test             |
++-----------------------------------------------------+-----------+--------------------------------------------+
+| 8-port top bench, shared build of every 8-port test | 2,620 s   | scripts/run_tests.py --manifest            |
+|                                                     |           | dv/top/tests.txt                           |
++-----------------------------------------------------+-----------+--------------------------------------------+
+| Unit benches without coverage, builds and tests     | 2,281 s   | scripts/run_tests.py, unit manifests       |
++-----------------------------------------------------+-----------+--------------------------------------------+
+| Builds of 18 unit benches without coverage, summed  | 2,966 s   | scripts/run_tests.py, unit manifests       |
++-----------------------------------------------------+-----------+--------------------------------------------+
+| Builds of the same 18 unit benches with coverage,   | 4,966 s   | scripts/run_tests.py, unit manifests as    |
+| summed                                              |           | --coverage-manifest                        |
++-----------------------------------------------------+-----------+--------------------------------------------+
+| Every proof task                                    | 134 s     | make formal                                |
++-----------------------------------------------------+-----------+--------------------------------------------+
+| Top-level bench build inside the CI run             | 3,107 s   | .ci/run at 8cb937c (make test)             |
++-----------------------------------------------------+-----------+--------------------------------------------+
+| Every proof task inside the CI run                  | 159 s     | .ci/run at 8cb937c (make formal)           |
++-----------------------------------------------------+-----------+--------------------------------------------+
+| Whole CI run, stopped without a verdict             | 3,726 s   | .ci/run at 8cb937c                         |
++-----------------------------------------------------+-----------+--------------------------------------------+
+
+The CI run at 8cb937c was stopped after 3,726 s, before make test, make
+coverage and make mutants had ended. make formal passed. make lint and make
+elab failed, because the limit of 900 s per tool call in force then stopped
+the lint and the elaboration of the large build, which shared the two cores
+with the builds of the other targets. The limit is now 3,600 s. By the stop,
+the top-level bench had been built, and 18 of the 23 unit benches and 29 of
+the 30 mutants had been started. CI therefore does not reach the ten-minute
+aim on two cores, and it is not shown to end within 120 minutes on this host.
+
+A coverage build took about 1.7 times as long as a plain one (the load was
+higher during the coverage builds), so one coverage build per unit bench costs
+less than the plain and coverage builds that ``make test`` and ``make
+coverage`` used to make. The shared top-level build replaces six builds, but
+it is not shorter than the old single one, because the C++ of the flattened
+router makes up most of the model. The test coroutines shrank from one of about 97,000 lines to one per
+test of at most about 12,000 lines.
 
 Planned tests
 =============

@@ -178,8 +178,6 @@
     if (lost_total > 1) fail($sformatf("flush_close: %0d packets lost", lost_total));
   endtask
 
-`ifdef HMK_GROUP_TESTS
-
   // ---------------------------------------------------------------------------
   // VC0 hold at an edge port
   // ---------------------------------------------------------------------------
@@ -535,25 +533,13 @@
     rx_model_on = 0;
   endtask
 
-`endif
-
   // ---------------------------------------------------------------------------
   // Dispatch
   // ---------------------------------------------------------------------------
 
-  task automatic run_guard_test(input string name, output bit found);
-    found = 1;
-    case (name)
-`ifdef HMK_FAULT_UPSET
-      "top_upset_reset_sync":  test_reset_upset();
-      "top_upset_flush_close": test_flush_close();
-`endif
-`ifdef HMK_GROUP_TESTS
-      "top_hold_timer":        test_hold_timer();
-      "top_epoch_balance":     test_epoch_balance();
-      "top_heartbeat_gap":     test_heartbeat_gap();
-      "top_replay_expected":   test_replay_expected();
-`endif
-      default:                 found = 0;
-    endcase
-  endtask
+  `HMK_TOP_TEST("top_upset_reset_sync", test_reset_upset())
+  `HMK_TOP_TEST("top_upset_flush_close", test_flush_close())
+  `HMK_TOP_TEST("top_hold_timer", test_hold_timer())
+  `HMK_TOP_TEST("top_epoch_balance", test_epoch_balance())
+  `HMK_TOP_TEST("top_heartbeat_gap", test_heartbeat_gap())
+  `HMK_TOP_TEST("top_replay_expected", test_replay_expected())
