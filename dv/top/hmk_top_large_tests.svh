@@ -24,7 +24,7 @@
   localparam int unsigned TIMER_SLACK_CYCLES = 62;
   localparam int unsigned POLL_SLACK_CYCLES = 40;
   localparam int unsigned RETURN_TIMEOUT = 4096;
-  localparam int unsigned SETTLE_CYCLES = 8000;
+  localparam int unsigned BULK_SETTLE_CYCLES = 8000;
 
   // Full-length runs are selected with +full; CI runs the short lengths
   bit full_length;
@@ -775,7 +775,7 @@
     end
     traffic_on = 0;
     for (int v = VC_ESCAPE; v < NUM_VCS; v++) credit_hold_percent[TARGET][v] = 0;
-    settle("large_vc0_past_bulk", SETTLE_CYCLES, settled, cuts);
+    settle("large_vc0_past_bulk", BULK_SETTLE_CYCLES, settled, cuts);
     if (!settled) return;
     drain("large_vc0_past_bulk");
     check_delivery("large_vc0_past_bulk", lost_total);
