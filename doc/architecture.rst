@@ -88,6 +88,20 @@ bits.
 Pipeline
 ========
 
+Every stage must fit 1.667 ns at the slow corner, including clock-to-output,
+setup and wire, which leaves about one 32-bit add of logic (1.1 ns). A stage
+therefore starts from register outputs only, and no stage holds both a choice
+among requesters and the state update that depends on it. The update is made
+in the next cycle from a registered grant, and until it is made the stages
+read the grant in place of the state it will write. SEC-DED correction is
+kept off the common path. The table and the output queue use data as read and
+compute the syndrome in parallel. A non-zero syndrome cancels that cycle's
+result, and the step is repeated with the corrected data. The input buffer
+presents a staging head as valid only when its syndrome is zero.
+
+Small-build stages
+------------------
+
 The stage budget of a VC0 head in an idle small build is given below. Cycle 0
 is the cycle in which the word is on the receive pins.
 
@@ -95,75 +109,190 @@ is the cycle in which the word is on the receive pins.
 Cycle Work                                                                      Unit
 ===== ========================================================================= ============================
 0     Receive register                                                          hmk_link
-1     CRC check, flit into the buffer and, by the bypass, into staging          hmk_link, hmk_inbuf
-2     Staging head valid, lookup issued, bank arbitration, RAM address          hmk_route, hmk_table
+1     CRC check, flit into the buffer and, by the bypass, into staging. Lookup  hmk_link, hmk_inbuf,
+      requested from the receive register, bank arbitration, RAM address        hmk_route, hmk_table
       registered
-3     Table RAM read, row registered                                            hmk_table
-4     Row used as read with the syndrome in parallel, port and class selection  hmk_route
+2     Table RAM read, row registered. The lookup is confirmed by the head in    hmk_table, hmk_route
+      staging or cancelled
+3     Row used as read with the syndrome in parallel, port and class selection  hmk_route
       registered
-5     VC allocation, and in parallel the switch input stage, which picks one    hmk_vcalloc, hmk_swalloc
-      VC per input into the pick register
-6     Switch output stage, credit spent, staging popped, crossbar traversal     hmk_swalloc, hmk_xbar
-      from the staging registers into the output register
+4     VC allocation, grant registered. In parallel the switch input stage picks hmk_vcalloc, hmk_swalloc
+      one VC per input into the pick register
+5     Switch output stage, credit spent, staging popped, select and launch word hmk_swalloc, hmk_vcalloc,
+      registered. Owner state, allocation record and route acknowledgement      hmk_xbar
+      written from the grant of cycle 4
+6     Crossbar traversal from the launch registers into the output register     hmk_xbar
 7     Output check, head rewrite, word select, CRC, replay write, transmit      hmk_outq, hmk_link
       register
 8     Word on the transmit pins
 ===== ========================================================================= ============================
 
-The total is 8 cycles against the limit of 9. Allocation takes two stages, and
-the cycle for the second one comes from the crossbar, which has no input
-register. The output stage steers the staging register of the winning input
-VC straight into the crossbar output register, and the pick register of cycle
-5 says which VC that is.
+The total is 8 cycles against the limit of 9. The cycle spent on the
+registered grant of the output stage is won back by starting the lookup one
+cycle earlier, and the spare cycle absorbs a control word of the transmitter
+(section `Coming flits`_). A head that arrives behind other flits of its VC,
+or whose early lookup the table does not grant, is looked up from staging as
+before and takes one cycle more.
 
-A head takes 9 cycles when the transmitter loads a control word in cycle 6,
-because a loaded control word goes out before a flit. The word is an
-acknowledgement or heartbeat due by its timer, or the acknowledgement that
-closes a burst of data words. This is the ninth cycle that top_latency
-measures on some heads (2 of 21 on seed 104). To remove it, every output
-announces a flit one cycle ahead (coming on hmk_xbar_if and hmk_txq_if), taken
-from the registered picks of cycle 6. The transmitter must not load a control
-word that is due only by its timer or the burst rule in a cycle in which a
-flit is coming and none is offered. Such a word is then delayed by at most
-one cycle. NAK, REPLAY and the training words are never held back.
-
-The work of the two allocation stages and the registers they start from are
-listed below. Every input of cycle 5 and every steering input of cycle 6 is a
-register output.
+The work of each stage from the lookup on and the registers it starts from
+are listed below.
 
 ===== ================================================== ========================================
 Cycle Logic                                              Starts from
 ===== ================================================== ========================================
-5     VC allocation: candidate mask, one round robin per Route result, allocation records, free
-      output VC, lower VC kept on a double win, owner    and open VC masks, owner state, credit
-      update                                             flags
-5     Input stage: tier by class, 4-entry age order,     Staging valid and kind, records, credit
-      pick register written                              flags, age matrix
-6     Output stage: one request per input, VC0 first,    Pick registers, records, owner state,
-      32-entry age order, grant, pop, spend, release     credit flags, staging
-6     Crossbar: check bits of the upper fields formed in Staging registers, records, pick
-      parallel with the output stage, 8:1 AND-OR into    registers
-      the output register
-7     Credit flag for the next cycle                     Mirror counts, registered spend, spend of
+1     Head decode of the receive register, empty VC      Receive register, buffer VC state, route
+      test, lookup request, bank arbitration, RAM        records, bank arbiter
+      address
+2     Confirmation of the early lookup                   Staging valid and kind, route records
+3     Row check and port selection                       Row register, cost-order matrix, live
+                                                         ports, route records
+4     VC allocation: candidate mask, one round robin per Route result, records, grant registers,
+      output VC, lower VC kept on a double win, grant    free and open VC masks, release
+      register written                                   register, credit flags
+4     Input stage: tier by class, 4-entry age order,     Staging valid and kind, records, grant
+      pick register written                              registers, owner state, credit flags,
+                                                         age matrix
+5     Output stage: one request per input, VC0 first,    Pick and grant registers, records, owner
+      32-entry age order, grant, pop, spend, select and  state, release register, credit flags,
+      end marks registered                               staging
+5     Launch word: check bits of the upper fields, word  Pick and grant registers, staging,
+      of the picked VC into the launch register          records
+5     Owner state and records from the grant and         Grant and release registers, owner
+      release registers, free and open masks             state, abort
+      registered
+5     Credit flag for the next cycle                     Mirror counts, registered spend, spend of
                                                          this cycle (late select)
+6     Crossbar: 8:1 AND-OR of the launch registers into  Launch and select registers
+      the output register
 ===== ================================================== ========================================
 
-The large build shares cycles 0 to 4 with the small build and then passes the
+Early lookup
+~~~~~~~~~~~~
+
+A table-addressed head in the receive register starts its lookup in cycle 1,
+in parallel with its CRC check, when its VC at the input is empty and its
+route record is idle. The VC is empty when the buffer holds, stages and reads
+no flit of it, which the buffer decides from its registered state (front
+empty on hmk_front_if), so an accepted head lands at the front. The receive
+register marks such a word as unchecked on hmk_flit_if. The management input
+on port 0 marks the word in its response register the same way.
+
+In cycle 2 the lookup is confirmed when the head is valid at the front of its
+VC, and it is cancelled otherwise. A word that fails its CRC, a word the
+buffer drops, a head aborted by a flush and a staging register with a
+non-zero syndrome all cancel it. A cancelled lookup counts no event, its
+response is discarded, and a head that reaches the front later is looked up
+from staging. Only one lookup per port is requested in a cycle, lowest VC
+first across both kinds of request, and the table's rule of no grant in the
+cycle after a grant still holds.
+
+Switch allocation in three stages
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+VC allocation and the switch input stage run in parallel in cycle 4, as
+before. The input stage may pick a head that requests its VC in that cycle
+and is eligible for a free VC with a credit, which it decides from registers
+without waiting for the choice. The output stage in cycle 5 then grants the
+pick only if the VC allocation succeeded. The rules below keep the state
+updates out of the cycles that choose.
+
+1. The VC allocator of an output registers its grant per output VC (the
+   requester, and whether the VC was free) and writes the owner state from it
+   in the next cycle. A requester that aborts in that cycle loses the grant,
+   and the VC stays free or its slot stays empty.
+2. The switch allocator registers the same grant per input VC with the port
+   and rewrite of the request that was granted. The allocation record is
+   written from this grant register in the next cycle, and the route unit is
+   acknowledged in that cycle. Until the record is written, the stages read
+   the grant register in its place, and the VC allocator takes no request
+   from that input VC.
+3. A VC granted in cycle t is not offered in cycle t+1, because the free and
+   open masks registered in cycle t do not show the grant.
+4. A tail, single flit or error end mark that wins the output stage in cycle
+   t releases its output VC in cycle t+1, from the release register, and its
+   allocation record is freed in the same cycle. The stages treat the record
+   as free from cycle t+1 on.
+5. A VC released in cycle t+1 is already offered in cycle t+1, as a free VC
+   when it has no next owner, else with an empty next-owner slot.
+6. In the cycle in which a grant or a release is applied, the requester that
+   owns the VC after the update counts as its owner for the input and output
+   stages. These are a grant into a free VC, a grant into the slot of a VC
+   released in that cycle, and the next owner of a VC released in that
+   cycle. Its flits may win the output stage in that cycle.
+
+An abort raised while a head waits for its VC withdraws the request in that
+cycle, and an abort in the cycle after the grant drops the grant (rule 1).
+Once the record is written, an abort releases the VC or empties the slot as
+before. A port whose live bit falls is no longer offered from the next cycle
+on. A grant registered before that is still applied, and the packet drains
+through the dropping output (section `Dead output`_).
+
+The output stage writes the select of every output and the end marks of the
+granted flits into voted registers. Each input also registers the codeword of
+its picked VC in a launch register, whether it wins or not, so the crossbar of
+cycle 6 is an AND-OR of registers steered by a registered grant. The pop and
+the spend leave the output stage in the grant cycle, as before.
+
+Handoff of an output VC
+~~~~~~~~~~~~~~~~~~~~~~~
+
+An output VC passes from one packet to the next with no idle cycle. The
+handoff between an owner A, a next owner B and a head C of a third input, all
+of single flits on VC0 of one output, is shown below.
+
+======= ================================================================================
+Cycle   Event
+======= ================================================================================
+t-1     A's flit is picked, and B holds the next-owner slot
+t       A's flit wins the output stage. A's flit is in a pick register and closes the
+        VC, so B's head is picked
+t+1     Release of A applied, B promoted (rule 6), B's flit wins. B's flit closes the
+        VC, so C's head is picked, and C is granted the slot, which is offered
+        because of the release (rule 5)
+t+2     Release of B and grant of C applied together, C owns the VC (rule 6) and its
+        flit wins from the grant register (rule 2)
+======= ================================================================================
+
+A free VC released in cycle t+1 can be granted to an adaptive head in the
+same cycle, and that head's first flit can win in cycle t+2, two cycles after
+the tail, against one cycle before. Other VCs of the output can use the idle
+cycle.
+
+Coming flits
+~~~~~~~~~~~~
+
+Every output announces a flit one cycle ahead (coming on hmk_xbar_if and
+hmk_txq_if). In the small build coming is the OR of the registered select of
+the output, so it is set exactly in the cycle before the flit reaches the
+output queue. The transmitter does not load an ACK or heartbeat in a cycle in
+which a flit is coming and none is offered, because a loaded control word
+goes out before a flit and would cost the head a cycle. It holds such a word
+for one cycle at most and never twice in a row, so the heartbeat and ACK
+cadence is kept whatever coming does. NAK, REPLAY and the training words are
+never held back.
+
+Large-build stages
+------------------
+
+The large build shares cycles 0 to 3 with the small build and then passes the
 hierarchical crossbar, as below. VC allocation gets a cycle of its own,
 because the allocator of an output port chooses among 128 input VCs, and the
-switch is not requested speculatively.
+switch is not requested speculatively. The owner state is written in the next
+cycle, as in the small build.
 
 ===== ========================================================================= ============================
 Cycle Work                                                                      Unit
 ===== ========================================================================= ============================
-0-4   As in the small build
-5     Route result decoded into a request per output port and registered with   hmk_switch_large
+0-3   As in the small build
+4     Route result decoded into a request per output port and registered with   hmk_switch_large
       its port, VC mask and rewrite
-6     VC allocation among 128 input VCs, grant written into the allocation      hmk_vcalloc
-      record
+5     VC allocation among 128 input VCs, grant registered                       hmk_vcalloc
+6     Owner state, allocation record and buffer claim written from the grant    hmk_vcalloc,
+      register                                                                  hmk_switch_large
 7     Input stage, subswitch credit spent, staging popped, codeword and         hmk_switch_large
-      sideband into the launch register
-8     Row bus wire into the row-bus register of the subswitch                   hmk_subswitch
+      sideband into the launch register. The assigner draws the first credit
+8     Row bus wire into the row-bus register of the subswitch. The credit       hmk_subswitch
+      assignment into the assignment register of the subswitch
 9     Subswitch output stage from the row-bus register or a buffer head,        hmk_subswitch
       downstream credit spent, buffer popped, grant registered
 10    Flit read from its slot by the registered grant into the VC0 or bulk      hmk_subswitch
@@ -177,23 +306,19 @@ Cycle Work                                                                      
 
 The total is 13 cycles against the limit of 14. The data move of cycle 10 is
 kept out of the output stage, because one cycle cannot hold the credit and
-room checks, the 32-requester age arbiter and a 32:1 word select. The spare
-cycle is kept for a wire stage on the columns or for splitting VC allocation.
-A wire stage on a row bus also lengthens the subswitch credit loop, and it
-needs a fifth buffer slot per VC (section `Large build`_). The table is a plan
-until the large build is measured at the top level.
+room checks, the 32-requester age arbiter and a 32:1 word select. The credit
+assignment enters the subswitch through a register, so the holders are
+updated from local registers only, and the first credit of an idle VC reaches
+its holder in cycle 9 together with the head. The spare cycle is kept for a
+wire stage on the columns. A wire stage on a row bus also lengthens the
+subswitch credit loop, and it needs a fifth buffer slot per VC (section
+`Large build`_). The table is a plan until the large build is measured at the
+top level.
 
 The large build announces a flit on coming while any of the eight output
 registers that feed the column stage of the port holds a flit for it, because
 that flit can be in the column register in the next cycle. The transmitter
 treats it as in the small build.
-
-A stage must fit 1.667 ns at the slow corner, including clock-to-output, setup
-and wire, which leaves about one 32-bit add of logic. SEC-DED correction is
-therefore kept off the common path. The table and the output queue use data as
-read and compute the syndrome in parallel. A non-zero syndrome cancels that
-cycle's result, and the step is repeated with the corrected data. The input
-buffer presents a staging head as valid only when its syndrome is zero.
 
 Link layer
 ==========
@@ -322,6 +447,14 @@ voted tag of its entry, because its kind is not known. Corrections count in
 OUT_ECC_CORRECTED and double errors in OUT_XBAR_ERROR, as at the output
 check. These counters take one event per cycle, and up to three more wait in
 a voted backlog.
+
+The credit flag also stands for room in the FIFO or the lane, which the count
+shows only a few cycles after the grant. In the small build a grant reaches
+the queue two cycles after the output stage, so the flag computed in cycle t
+misses the grants of cycles t-2 to t+1. A flag is therefore set only while
+the FIFO or lane holds at most its depth minus 4 flits (IN_FLIGHT), and the
+VC0 lane is 5 flits deep. The large build keeps 3 and 4, because its column
+register feeds the queue.
 
 Routing
 =======
@@ -583,13 +716,15 @@ releases its VC.
 Each output VC has an owner and one next-owner slot. A head whose class names
 exactly one VC (VC0, and VC1 after an escape) can be granted the next-owner
 slot while the VC is busy. When the tail of the owner wins the output stage in
-cycle t, the next owner owns the VC from cycle t+1 and its head can win the
-output stage in that cycle, so packets from different inputs follow each other
-on one output VC with no idle cycle. A next owner may be picked by its input
-stage in the cycle in which the tail of the owner is in a pick register. A
-head that asks for that VC in the same cycle may be picked too, and it owns
-the VC at once if it gets the slot while the end flit wins, which keeps the
-handoff after a single-flit packet free of idle cycles. Adaptive
+cycle t, the small build applies the release in cycle t+1, and the next owner
+counts as the owner in that cycle, so its head can win the output stage in
+cycle t+1 and packets from different inputs follow each other on one output
+VC with no idle cycle. A next owner may be picked by its input stage in the
+cycle in which the tail of the owner is in a pick register. A head that asks
+for that VC in the same cycle may be picked too. It is granted the slot,
+which the release offers at once, and owns the VC in the next cycle if the
+end flit of the new owner wins meanwhile, which keeps the handoff after a
+single-flit packet free of idle cycles. Adaptive
 heads (VC2 and VC3) are granted only a free VC, so that they can still fall to
 the escape VC while they wait. An abort of the owner passes the VC to the next
 owner, and an abort of the next owner empties the slot. When the owner's end
@@ -599,19 +734,21 @@ and the VC becomes free.
 Within one output, every output VC arbitrates its candidates by round robin in
 parallel, and a requester that wins two VCs keeps the lower one. A free VC is
 handed out only while its credit flag is set. The grant and its VC are taken
-from the lowest VC a requester wins, so they do not wait for the resolution
-of double wins, which only steers the owner update.
+from the lowest VC a requester wins and registered. The owner update of the
+next cycle applies only the lowest win, and a VC won second stays free.
 
 The masks of free VCs and of busy VCs with an empty next-owner slot are voted
-registers, written each cycle from the owner update and the live port mask.
-The live mask and the vote of the owner state are therefore off the grant
-path, and a dead port stops receiving heads one cycle after its live bit
-falls, which stays within the 16 cycles allowed for masking. The allocation
-record of an input VC is written in the grant cycle from the request that was
-granted: the output port and rewrite of that cycle's route result and the VC
-of the grant. The route unit re-selects a waiting bulk head every cycle, so a
-port kept from an earlier cycle could name a VC of another output, and a later
-abort of the head would free a VC that another packet owns. In the large build each output
+registers, written each cycle from the owner update and the live port mask,
+together with a copy of the live bit. The live mask and the vote of the owner
+state are therefore off the grant path. A dead port stops receiving heads one
+cycle after its live bit falls, and a grant registered in that cycle is still
+applied, which stays within the 16 cycles allowed for masking. The
+allocation record of an input VC is written from the request that was
+granted: the output port and rewrite of the route result of the grant cycle,
+which the grant register keeps, and the VC of the grant. The route unit
+re-selects a waiting bulk head every cycle, so a port taken from another
+cycle could name a VC of another output, and a later abort of the head would
+free a VC that another packet owns. In the large build each output
 has 128 requesters. They are arbitrated in four groups of 32, one per group of
 eight inputs, each with its own round robin, and a four-way round robin picks
 among the group winners in the same cycle. Each round robin finds its winner
@@ -620,21 +757,23 @@ arbiters and a 4:1 select, within one cycle. A group pointer moves only when
 its group wins.
 
 Switch allocation is separable and speculative. The input stage picks one VC
-per input port in cycle 5 and writes the pick (input VC and output port) into
-a voted pick register. A head may be picked in the cycle
-it requests its VC, and the output stage in cycle 6 grants it only if VC
-allocation succeeded, which the record then shows. The output stage picks one
-input per output among the registered picks. A pick is granted only when its
-record owns the output VC, the flit is still at the front of its VC, and the
-credit flag of that output VC is set. VC0 requests win at each stage. Within a
+per input port in cycle 4 and writes the pick (input VC and output port) into
+a voted pick register. A head may be picked in the cycle it requests its VC,
+and the output stage in cycle 5 grants it only if VC allocation succeeded,
+which the grant register then shows. The output stage picks one input per
+output among the registered picks. A pick is granted only when its record, or
+the grant register in its place, owns the output VC by the rules of section
+`Switch allocation in three stages`_, the flit is still at the front of its
+VC, and the credit flag of that output VC is set. VC0 requests win at each stage. Within a
 class the oldest packet wins. Age is kept as order matrices, updated when a
 packet reaches the front of its VC, one matrix for each group of eight ports,
 so no stage compares timestamps.
 
-The grant pops the staging register, spends the downstream credit and selects
-the crossbar input. Whether the flit ends its packet, and so releases the
-output VC, is read from the staging register in the grant cycle and never
-carried in the pick, because a pick can be made before its flit has arrived. Because the pick for cycle t+1 is made before the grant of
+The grant pops the staging register, spends the downstream credit and is
+registered as the select of the crossbar. Whether the flit ends its packet,
+and so releases the output VC in the next cycle, is read from the staging
+register in the grant cycle and never carried in the pick, because a pick can
+be made before its flit has arrived. Because the pick for cycle t+1 is made before the grant of
 cycle t is known, the VC already in the pick register may be picked again only
 when its current flit does not end the packet. The front in cycle t+1 is then
 that flit or its successor, so every input and output can move one flit per
@@ -691,10 +830,11 @@ Allocation and input stage
 
 The route result of each input VC is decoded into a request for one output
 port and registered together with its port, VC mask and rewrite. hmk_vcalloc
-of each output port grants one VC per cycle among the 128 input VCs, and the
-grant is written into the voted allocation record of the input VC. The
-registered request is masked by that record from the next cycle on, so a head
-is never granted twice. A free VC is granted only while hmk_outq shows a
+of each output port grants one VC per cycle among the 128 input VCs and
+registers the grant. In the next cycle the grant is written into the owner
+state and into the voted allocation record of the input VC, and the buffer
+claim is taken. The registered request is masked by the grant register and
+then by the record, so a head is never granted twice. A free VC is granted only while hmk_outq shows a
 credit for it or the credit assigner of the output holds a returned credit
 for it. As in the small build, a VC0 or escape head can also be granted the
 next-owner slot of a busy VC (see Output VC handoff below).
@@ -852,9 +992,15 @@ t+3     Sees the spend of f1, draws c3     c2 arrives, f2 wins on it            
 
 The last column counts the credits assigned and not yet seen spent at the end
 of each cycle. A credit can be used in the cycle it arrives, and the spend is
-registered on its way back, so the loop closes in two cycles. With up to 4
-credits per holder, one VC keeps one flit per cycle, and two credits are
-spare for a wire stage each way on the column.
+registered on its way back, so the loop closes in two cycles.
+
+The table shows the loop before the assignment register. The assignment and
+the recall enter the subswitch through a voted register, so that the holders
+are written from local registers only. A credit drawn in cycle t then reaches
+its holder in cycle t+2, and the loop closes in three cycles with up to 3
+credits assigned. With up to 4 credits per holder, one VC keeps one flit per
+cycle, and one credit is spare for a wire stage on the column. The subswitch
+buffer loop of section `Subswitch buffers`_ is not changed by the register.
 
 A free VC is given to a new owner while hmk_outq shows a credit for it or the
 assigner holds a returned credit for it, because either can pay for the first
@@ -902,8 +1048,12 @@ t+4     The head of B wins the column stage
 ======= ================================================================================
 
 The output VC therefore carries no flit in one cycle per handoff, against
-five cycles when the VC is freed before it is granted again. Other VCs of the
-output can use that cycle.
+five cycles when the VC is freed before it is granted again. With the
+assignment register the first credit of B reaches its holder in cycle t+3,
+the head of B wins the column stage in cycle t+5, and the output carries no
+flit in two cycles per handoff. The large build does not meet the aim of no
+idle cycle at a handoff, which the small build meets. Other VCs of the
+output can use those cycles.
 
 A VC that serves no packet gives its banked credits back to hmk_outq, one per
 cycle on the give_back port, and hmk_outq retires and refunds each of them.
@@ -1085,7 +1235,7 @@ of their port. "Counted" in the table below refers to these two counters.
 +===========================================+===============+===================+==========================================+
 | Route record per input VC: state, table   | hmk_route     | Voted             | None, counted in VOTE_CORRECTED          |
 | entry, port, VC mask, rewrite, escape     |               |                   |                                          |
-| timer                                     |               |                   |                                          |
+| timer, early lookup mark                  |               |                   |                                          |
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
 | Route leave backlog and event pulses      | hmk_route     | Voted             | None, counted                            |
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
@@ -1157,15 +1307,18 @@ of their port. "Counted" in the table below refers to these two counters.
 | Staging FIFO and VC0 lane words           | hmk_outq      | SEC-DED codeword, | Corrected at the transmit side, counted  |
 |                                           |               | checked when sent | in OUT_ECC_CORRECTED                     |
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
-| VC allocator owners, switch allocator     | hmk_switch    | Voted             | None, counted                            |
-| records, crossbar steering and valid      |               |                   |                                          |
+| VC allocator owners and registered        | hmk_switch    | Voted             | None, counted                            |
+| grants, switch allocator records, grant,  |               |                   |                                          |
+| pick and end registers, crossbar select   |               |                   |                                          |
+| and valid                                 |               |                   |                                          |
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
-| Free and open VC masks of each output,    | hmk_vcalloc   | Voted             | None, counted                            |
-| registered a cycle ahead of the grant     |               |                   |                                          |
+| Free and open VC masks of each output and | hmk_vcalloc   | Voted             | None, counted                            |
+| the live bit, registered a cycle ahead of |               |                   |                                          |
+| the grant                                 |               |                   |                                          |
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
 | Switch allocator arrival register         | hmk_swalloc   | Not protected     | Age order of one packet changed          |
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
-| Crossbar input and output words           | hmk_xbar      | SEC-DED codeword, | Corrected at the output, counted         |
+| Crossbar launch and output words          | hmk_xbar      | SEC-DED codeword, | Corrected at the output, counted         |
 |                                           |               | index and port    |                                          |
 |                                           |               | check             |                                          |
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
@@ -1198,8 +1351,9 @@ them.
 | Output register control (VC, last and     | hmk_subswitch     | Voted             | None, not counted                        |
 | paid marks, pointers, counts)             |                   |                   |                                          |
 +-------------------------------------------+-------------------+-------------------+------------------------------------------+
-| Assigner state, assign, tag and recall    | hmk_credit_assign | Voted             | None, not counted                        |
-| wires                                     |                   |                   |                                          |
+| Assigner state, assign, tag and recall    | hmk_credit_assign,| Voted             | None, not counted                        |
+| wires, assignment register of the         | hmk_subswitch     |                   |                                          |
+| subswitch                                 |                   |                   |                                          |
 +-------------------------------------------+-------------------+-------------------+------------------------------------------+
 | Column register valid and paid bits       | hmk_column        | Voted             | None, not counted                        |
 +-------------------------------------------+-------------------+-------------------+------------------------------------------+
