@@ -434,9 +434,15 @@ heartbeats in a row and then ends in a death. Whether it does depends on where
 the heartbeats fall and on control words sent in between.
 
 HEARTBEAT_PERIOD must lie between 16 and 255 cycles. The transmitter loads a
-control word one cycle before the period runs out, so a period of 0 or 1
-leaves no cycle for data words, and short periods spend a growing share of
-the link on control words. Only the reset value of 64 is tested.
+heartbeat two cycles before the period runs out, so a period of 0 or 1 leaves
+no cycle for data words, and short periods spend a growing share of the link
+on control words. Only the reset value of 64 is tested.
+
+An ACK or heartbeat that becomes due in a cycle in which the output queue
+announces a flit for the next cycle and offers none is loaded one cycle
+later, so the flit is not delayed behind it. It is never held in two cycles
+in a row, and the gap between control words stays within HEARTBEAT_PERIOD.
+NAK, REPLAY, INIT and INIT_ACK are never held.
 
 Bring-up and retrain
 --------------------

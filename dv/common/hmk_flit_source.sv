@@ -26,6 +26,8 @@ module hmk_flit_source #(
   int unsigned               max_length = 8;
   int                        budget = -1;
   bit                        offer_in_reset = 0;
+  // Share of cycles that announce a coming flit whether or not one follows
+  int unsigned               coming_percent = 0;
 
   // ---------------------------------------------------------------------------
   // State
@@ -41,12 +43,21 @@ module hmk_flit_source #(
   string                     first_error = "";
 
   logic                      hold_valid;
+  logic                      coming_q;
   logic        [   VC_W-1:0] hold_vc;
   flit_t                     hold_flit;
 
   assign tx.valid = hold_valid;
   assign tx.vc    = hold_vc;
   assign tx.flit  = hold_flit;
+
+  // Coming is driven at random and promises nothing, which is the worst case
+  // for the transmitter's control words
+  assign tx.coming = coming_q;
+
+  always @(posedge clk) begin
+    coming_q <= rst_n && ($urandom_range(99, 0) < coming_percent);
+  end
 
   function automatic int shared_used();
     int total = 0;
@@ -73,6 +84,7 @@ module hmk_flit_source #(
       position[v] = 0;
     end
     hold_valid = 0;
+    coming_q = 0;
     hold_vc = '0;
     hold_flit = '0;
   end

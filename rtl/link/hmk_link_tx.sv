@@ -16,6 +16,7 @@ module hmk_link_tx
     input  logic       [            7:0]             heartbeat_period,
     input  logic       [     HINT_W-1:0]             hint_tx,
     input  logic                                     flit_valid,
+    input  logic                                     flit_coming,
     input  logic       [       VC_W-1:0]             flit_vc,
     input  flit_t                                    flit,
     output logic                                     flit_ready,
@@ -91,6 +92,7 @@ module hmk_link_tx
     logic                           loop_valid;
     logic [LOOP_W-1:0]              loop_cycles;
     logic [BATCH_W-1:0]             ack_batch;
+    logic                           ack_held;
   } tx_state_t;
 
   localparam int unsigned STATE_W = $bits(tx_state_t);
@@ -278,6 +280,7 @@ module hmk_link_tx
   logic                        heartbeat_due;
   logic                        ack_due;
   logic                        tail_due;
+  logic                        ack_hold;
   /* verilator lint_off UNUSEDSIGNAL */
   // The CRC-16 field is computed from the chosen body below
   ctrl_msg_t                   link_msg;
@@ -288,7 +291,9 @@ module hmk_link_tx
 
   assign slot_free = !state_q.slot_valid || slot_send;
   assign ack_lag = rx_expected - state_q.last_ack_sent;
-  assign heartbeat_due = (state_q.since_control + HEARTBEAT_W'(1) >= {1'b0, heartbeat_period});
+  // Due two cycles before the period runs out, so that a word held for one
+  // cycle still keeps the period
+  assign heartbeat_due = (state_q.since_control + HEARTBEAT_W'(2) >= {1'b0, heartbeat_period});
   assign ack_due       = (ack_lag != '0) && ((ack_lag >= SEQ_W'(state_q.ack_batch))
       || (state_q.since_control >= HEARTBEAT_W'(state_q.ack_batch)));
 
@@ -296,6 +301,11 @@ module hmk_link_tx
   // context reveals a lost last word without waiting for the heartbeat.
   assign tail_due = state_q.data_since_control && !flit_valid && !replay_active
       && !(|credit_request);
+
+  // An ACK or heartbeat loaded in the cycle before a flit arrives would go out
+  // ahead of it and cost the flit a cycle, so it waits one cycle. It never
+  // waits twice in a row, which keeps the heartbeat and ACK cadence.
+  assign ack_hold = flit_coming && !flit_valid && !state_q.ack_held;
 
   always_comb begin
     load_nak    = 1'b0;
@@ -311,7 +321,7 @@ module hmk_link_tx
           load_replay = 1'b1;
         end else if (state_q.answer_pending) begin
           load_answer = 1'b1;
-        end else if (ack_due || heartbeat_due || tail_due) begin
+        end else if ((ack_due || heartbeat_due || tail_due) && !ack_hold) begin
           load_ack = 1'b1;
         end
       end else if (state_q.answer_pending) begin
@@ -495,6 +505,9 @@ module hmk_link_tx
     if (load_nak || load_replay || load_ack) begin
       state_d.last_ack_sent = rx_expected;
     end
+
+    state_d.ack_held = slot_free && !restart && link_up && !load_any && ack_hold
+        && (ack_due || heartbeat_due || tail_due);
 
     if (load_any) begin
       state_d.data_since_control = 1'b0;

@@ -22,6 +22,7 @@ module hmk_link_lint
     output logic                                   mirror_load,
     output logic         [NUM_VCS-1:0][HELD_W-1:0] mirror_count,
     input  logic                                   txq_valid,
+    input  logic                                   txq_coming,
     input  logic         [   VC_W-1:0]             txq_vc,
     input  flit_t                                  txq_flit,
     output logic                                   txq_ready,
@@ -59,6 +60,7 @@ module hmk_link_lint
   assign mirror_load         = mirror.load;
   assign mirror_count        = mirror.count;
   assign tx_flit.valid       = txq_valid;
+  assign tx_flit.coming      = txq_coming;
   assign tx_flit.vc          = txq_vc;
   assign tx_flit.flit        = txq_flit;
   assign txq_ready           = tx_flit.ready;

@@ -64,6 +64,45 @@ task automatic expect_no_replay(int cycles);
   end
 endtask
 
+// An idle link whose source announces a flit in every cycle and never sends
+// one. Every ACK and heartbeat is held once, and the gap between control
+// words must still stay within the heartbeat period.
+task automatic test_heartbeat_hold();
+  int unsigned last_control[SIDES];
+  int unsigned longest[SIDES];
+  int unsigned cycle_count;
+  int unsigned held;
+  wait_up();
+  `SET(0, u_source.coming_percent, 100)
+  cycle_count = 0;
+  held = 0;
+  for (int s = 0; s < SIDES; s++) begin
+    last_control[s] = 0;
+    longest[s] = 0;
+  end
+  repeat (5000) begin
+    @(negedge clk);
+    cycle_count++;
+    held += `PICK(0, u_link.u_tx.state_q.ack_held);
+    for (int s = 0; s < SIDES; s++) begin
+      if (tx_valid[s] && tx_word[s].kind == KIND_CONTROL) begin
+        if (last_control[s] != 0 && cycle_count - last_control[s] > longest[s])
+          longest[s] = cycle_count - last_control[s];
+        last_control[s] = cycle_count;
+      end
+    end
+  end
+  `SET(0, u_source.coming_percent, 0)
+  $display("FIGURE link_heartbeat_hold longest control gap %0d cycles with every ACK held, %0d without, %0d holds (period %0d)",
+           longest[0], longest[1], held, DEFAULT_HEARTBEAT_PERIOD);
+  if (held == 0) fail("no control word was held for a coming flit");
+  for (int s = 0; s < SIDES; s++) begin
+    if (longest[s] > DEFAULT_HEARTBEAT_PERIOD)
+      fail($sformatf("side %0d control gap %0d over the heartbeat period", s, longest[s]));
+  end
+  drain_and_check();
+endtask
+
 task automatic test_basic();
   wait_up();
   traffic(1, 60);
@@ -748,6 +787,7 @@ endtask
 task automatic run_test(string name);
   case (name)
     "basic":              test_basic();
+    "heartbeat_hold":     test_heartbeat_hold();
     "efficiency":         measure_efficiency(4, 1);
     "efficiency_20":      measure_efficiency(20, 1);
     "efficiency_40":      measure_efficiency(40, 1);
