@@ -12,6 +12,10 @@ interface hmk_front_if;
   flit_word_t [NUM_VCS-1:0]              word;
   logic       [NUM_VCS-1:0][INDEX_W-1:0] index;
 
+  // No flit is held, staged or landing, so an arriving head goes straight
+  // to the front
+  logic       [NUM_VCS-1:0]              empty;
+
   // Switch grant, one flit per cycle
   logic                                  pop;
   logic       [   VC_W-1:0]              pop_vc;
@@ -34,6 +38,7 @@ interface hmk_front_if;
       output word,
       output index,
       output abort,
+      output empty,
       input pop,
       input pop_vc,
       input granted,
@@ -54,6 +59,7 @@ interface hmk_front_if;
       input valid,
       input word,
       input abort,
+      input empty,
       input pop,
       input pop_vc,
       output discard,
@@ -65,6 +71,7 @@ interface hmk_front_if;
       input word,
       input index,
       input abort,
+      input empty,
       input pop,
       input pop_vc,
       input granted,

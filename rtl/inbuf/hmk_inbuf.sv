@@ -384,6 +384,7 @@ module hmk_inbuf #(
         .front_word      (front_word[v]),
         .front_index     (front_index[v]),
         .front_abort     (front.abort[v]),
+        .front_empty     (front.empty[v]),
         .truncate        (timeout.truncate[v]),
         .link_down       (link_down),
         .service_request (service_request[v]),

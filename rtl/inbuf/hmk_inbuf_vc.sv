@@ -48,6 +48,7 @@ module hmk_inbuf_vc #(
     output hmk_pkg::flit_word_t                        front_word,
     output logic                [hmk_pkg::INDEX_W-1:0] front_index,
     output logic                                       front_abort,
+    output logic                                       front_empty,
     input  logic                                       truncate,
     input  logic                                       link_down,
     output logic                                       service_request,
@@ -268,6 +269,8 @@ module hmk_inbuf_vc #(
   assign front_word = stage_q[0];
   assign front_index = current.index;
   assign front_abort = current.aborting;
+  assign front_empty = (state_q.stage_valid == '0) && (state_q.fetchable == '0)
+      && !state_q.front_mark && !state_q.draining && !land;
   assign forward = current.forward;
   assign held_flits = current.held;
   assign flush_request = (current.flush_owed != '0);

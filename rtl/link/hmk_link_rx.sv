@@ -16,6 +16,7 @@ module hmk_link_rx
     input  link_word_t              rx_word,
     input  logic       [       7:0] heartbeat_period,
     output logic                    flit_valid,
+    output logic                    flit_unchecked,
     output logic       [  VC_W-1:0] flit_vc,
     output flit_t                   flit,
     output logic                    credit_valid,
@@ -262,6 +263,7 @@ module hmk_link_rx
   // ---------------------------------------------------------------------------
 
   assign flit_valid    = data_accept && (word_q.kind != KIND_NULL);
+  assign flit_unchecked = up_active && is_data && (word_q.kind != KIND_NULL);
   assign flit_vc       = word_q.vc;
   assign flit.data     = word_q.payload;
   assign flit.kind     = word_q.kind;

@@ -164,6 +164,7 @@ module hmk_mgmt_inband
   // ---------------------------------------------------------------------------
 
   assign response.valid = out_valid_q;
+  assign response.unchecked = out_valid_q;
   assign response.vc = out_vc_q;
   assign response.flit = out_flit_q;
 

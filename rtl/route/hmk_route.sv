@@ -4,11 +4,13 @@
 // =============================================================================
 
 module hmk_route #(
-    parameter int unsigned PORT = 0
+    parameter int unsigned PORT         = 0,
+    parameter bit          EARLY_LOOKUP = 1'b1
 ) (
     input  logic                                                                    clk,
     input  logic                                                                    rst_n,
            hmk_front_if.route_side                                                  front,
+           hmk_flit_if.lookahead                                                    arrival,
            hmk_lookup_if.route                                                      lookup,
            hmk_route_if.route                                                       route,
            hmk_timeout_if.route                                                     timeout,
@@ -124,6 +126,16 @@ module hmk_route #(
     end
   end
 
+  // Arriving head. Only the fields of the lookup are read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  head_logical_t arrival_logical;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic          arrival_table;
+
+  assign arrival_logical = head_logical_t'(arrival.flit.data);
+  assign arrival_table = EARLY_LOOKUP && arrival.unchecked && !arrival_logical.path_mode
+      && (arrival.flit.kind == KIND_HEAD || arrival.flit.kind == KIND_SINGLE);
+
   // ---------------------------------------------------------------------------
   // Per-VC state
   // ---------------------------------------------------------------------------
@@ -138,6 +150,7 @@ module hmk_route #(
     logic                 path;
     logic                 escape;
     logic                 misroute;
+    logic                 unconfirmed;
     logic [TIMEOUT_W-1:0] wait_count;
     logic                 valid;
     logic [PORT_W-1:0]    port;
@@ -161,6 +174,7 @@ module hmk_route #(
   /* verilator lint_off UNUSEDSIGNAL */
   logic         [NUM_VCS-1:0]                misroute_q;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic         [NUM_VCS-1:0]                unconfirmed_q;
   logic         [NUM_VCS-1:0][TIMEOUT_W-1:0] wait_q;
   logic         [NUM_VCS-1:0]                valid_q;
   logic         [NUM_VCS-1:0][   PORT_W-1:0] port_q;
@@ -191,6 +205,7 @@ module hmk_route #(
     assign path_q[v]     = vc_q[v].path;
     assign escape_q[v]   = vc_q[v].escape;
     assign misroute_q[v] = vc_q[v].misroute;
+    assign unconfirmed_q[v] = vc_q[v].unconfirmed;
     assign wait_q[v]     = vc_q[v].wait_count;
     assign valid_q[v]    = vc_q[v].valid;
     assign port_q[v]     = vc_q[v].port;
@@ -202,37 +217,54 @@ module hmk_route #(
   // Lookup request
   // ---------------------------------------------------------------------------
 
-  logic [NUM_VCS-1:0] want;
-  logic [NUM_VCS-1:0] request;
-  logic [   VC_W-1:0] request_vc;
-  logic [NUM_VCS-1:0] issued;
-  logic [NUM_VCS-1:0] response;
-  logic [NUM_VCS-1:0] final_response;
+  logic          [NUM_VCS-1:0] want;
+  logic          [NUM_VCS-1:0] early;
+  logic          [NUM_VCS-1:0] request;
+  logic          [   VC_W-1:0] request_vc;
+  logic                        request_early;
+  logic          [ DEST_W-1:0] request_dest;
+  logic                        request_epoch;
+  logic                        request_misroute;
+  logic          [NUM_VCS-1:0] issued;
+  logic          [NUM_VCS-1:0] confirmed;
+  logic          [NUM_VCS-1:0] response;
+  logic          [NUM_VCS-1:0] final_response;
 
+  // A head arriving at an empty VC asks for its lookup while its CRC is
+  // still being checked. The next cycle confirms the lookup when the head
+  // is at the front, and cancels it otherwise.
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
       want[v] = state_q[v] == STATE_IDLE && is_head[v] && !is_path[v] && !held[v]
           && !front.abort[v];
+      early[v] = state_q[v] == STATE_IDLE && arrival_table && (arrival.vc == VC_W'(v))
+          && front.empty[v] && !front.abort[v]
+          && !(v == VC_CONTROL && cfg.cfg.vc0_hold && stamping);
     end
-    request    = want & (~want + 1'b1);
+    request    = (want | early) & (~(want | early) + 1'b1);
     request_vc = '0;
     for (int v = 0; v < NUM_VCS; v++) begin
       if (request[v]) begin
         request_vc = VC_W'(v);
       end
     end
+    request_early    = |(request & early);
+    request_dest     = request_early ? arrival_logical.dest : logical[request_vc].dest;
+    request_epoch    = request_early ? arrival_logical.epoch : logical[request_vc].epoch;
+    request_misroute = request_early ? arrival_logical.misroute : logical[request_vc].misroute;
   end
 
   // The edge epoch is sampled in every request cycle. The table uses the
   // value of the granted cycle, and the same value is stored for stamping.
-  assign lookup.req   = |want;
+  assign lookup.req   = |(want | early);
   assign lookup.vc    = request_vc;
-  assign lookup.dest  = logical[request_vc].dest;
-  assign lookup.epoch = stamping ? cfg.cfg.active_epoch : logical[request_vc].epoch;
+  assign lookup.dest  = request_dest;
+  assign lookup.epoch = stamping ? cfg.cfg.active_epoch : request_epoch;
 
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
       issued[v]         = request[v] && lookup.gnt;
+      confirmed[v]      = is_head[v] && !is_path[v] && !front.abort[v];
       response[v]       = lookup.rsp_valid && lookup.rsp_vc == VC_W'(v);
       final_response[v] = response[v] && !lookup.rsp_cancel;
     end
@@ -413,16 +445,27 @@ module hmk_route #(
           end else if (issued[v]) begin
             vc_d[v].state = STATE_LOOKUP;
             vc_d[v].path = 1'b0;
-            vc_d[v].by_table = 1'b1;
+            vc_d[v].by_table = !early[v];
+            vc_d[v].unconfirmed = early[v];
             vc_d[v].stamped = stamping;
             vc_d[v].epoch = lookup.epoch;
             vc_d[v].escape = 1'b0;
-            vc_d[v].misroute = logical[v].misroute;
+            vc_d[v].misroute = request_misroute;
             vc_d[v].wait_count = '0;
           end
         end
 
-        STATE_LOOKUP: begin
+        // The response comes two cycles after the issue, so it is never
+        // seen here. A cancelled lookup counts nothing.
+        STATE_LOOKUP: if (unconfirmed_q[v]) begin
+          vc_d[v].unconfirmed = 1'b0;
+          if (confirmed[v]) begin
+            vc_d[v].by_table = 1'b1;
+          end else begin
+            vc_d[v].state = STATE_FLUSH;
+          end
+        end else begin
+
           if (front.abort[v]) begin
             vc_d[v].state = final_response[v] ? STATE_IDLE : STATE_FLUSH;
           end else if (final_response[v]) begin

@@ -50,6 +50,7 @@ module hmk_route_lint
 
   hmk_cfg_if cfg_bus ();
   hmk_front_if front[NUM_PORTS] ();
+  hmk_flit_if arrival[NUM_PORTS] ();
   hmk_lookup_if lookup[NUM_PORTS] ();
   hmk_route_if route[NUM_PORTS] ();
   hmk_timeout_if timeout[NUM_PORTS] ();
@@ -112,6 +113,11 @@ module hmk_route_lint
     assign front[p].word       = front_word[p];
     assign front[p].index      = '0;
     assign index_echo[p]       = front[p].index;
+    assign front[p].empty      = '0;
+    assign arrival[p].unchecked = 1'b0;
+    assign arrival[p].valid    = 1'b0;
+    assign arrival[p].vc       = '0;
+    assign arrival[p].flit     = '0;
     assign front[p].abort      = front_abort[p];
     assign front[p].pop        = pop[p];
     assign front[p].pop_vc     = pop_vc[p];
@@ -134,6 +140,7 @@ module hmk_route_lint
         .clk            (clk),
         .rst_n          (rst_n),
         .front          (front[p]),
+        .arrival        (arrival[p]),
         .lookup         (lookup[p]),
         .route          (route[p]),
         .timeout        (timeout[p]),

@@ -1,5 +1,6 @@
 rtl/hmk_pkg.sv
 rtl/if/hmk_cfg_if.sv
+rtl/if/hmk_flit_if.sv
 rtl/if/hmk_front_if.sv
 rtl/if/hmk_lookup_if.sv
 rtl/if/hmk_route_if.sv

@@ -71,6 +71,7 @@ module route_tb;
 
   hmk_cfg_if cfg_bus ();
   hmk_front_if front[TP] ();
+  hmk_flit_if arrival[TP] ();
   hmk_lookup_if lookup[TP] ();
   hmk_route_if route[TP] ();
   hmk_timeout_if timeout[TP] ();
@@ -154,6 +155,11 @@ module route_tb;
     assign front[p].next_valid = '0;
     assign front[p].word       = f_word[p];
     assign front[p].index      = '0;
+    assign front[p].empty      = '0;
+    assign arrival[p].unchecked = 1'b0;
+    assign arrival[p].valid    = 1'b0;
+    assign arrival[p].vc       = '0;
+    assign arrival[p].flit     = '0;
     assign front[p].abort      = f_abort[p];
     assign front[p].pop        = f_pop[p];
     assign front[p].pop_vc     = f_pop_vc[p];
@@ -185,6 +191,7 @@ module route_tb;
         .clk            (clk),
         .rst_n          (rst_n),
         .front          (front[p]),
+        .arrival        (arrival[p]),
         .lookup         (lookup[p]),
         .route          (route[p]),
         .timeout        (timeout[p]),
