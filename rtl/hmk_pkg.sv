@@ -17,6 +17,16 @@ package hmk_pkg;
   localparam int unsigned TABLE_ROWS = 256;
 `endif
 
+  // Grants that can reach an output queue before its count shows them, and
+  // the VC0 lane depth that leaves room for them
+`ifdef HMK_LARGE
+  localparam int unsigned OUTQ_IN_FLIGHT = 3;
+  localparam int unsigned OUTQ_LANE_DEPTH = 4;
+`else
+  localparam int unsigned OUTQ_IN_FLIGHT = 4;
+  localparam int unsigned OUTQ_LANE_DEPTH = 5;
+`endif
+
   localparam int unsigned PORT_W = $clog2(NUM_PORTS);
   localparam int unsigned GROUP_SIZE = 8;
   localparam int unsigned NUM_GROUPS = NUM_PORTS / GROUP_SIZE;

@@ -186,12 +186,16 @@ module hmk_router
     for (genvar member = 0; member < GROUP_SIZE; member++) begin : g_member
       localparam int unsigned PORT = group * GROUP_SIZE + member;
 
+      // The large build starts every lookup from staging until its early
+      // lookup is measured at the top level
       hmk_route #(
-          .PORT(PORT)
+          .PORT        (PORT),
+          .EARLY_LOOKUP(NUM_PORTS <= GROUP_SIZE)
       ) u_route (
           .clk            (clk),
           .rst_n          (rst_n),
           .front          (front[PORT]),
+          .arrival        (rx_flit[PORT]),
           .lookup         (lookup[member]),
           .route          (route[PORT]),
           .timeout        (timeout[PORT]),
@@ -247,7 +251,9 @@ module hmk_router
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_output
     hmk_outq #(
-        .PORT(port)
+        .PORT      (port),
+        .LANE_DEPTH(OUTQ_LANE_DEPTH),
+        .IN_FLIGHT (OUTQ_IN_FLIGHT)
     ) u_outq (
         .clk           (clk),
         .rst_n         (rst_n),

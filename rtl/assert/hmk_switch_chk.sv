@@ -76,17 +76,29 @@ module hmk_switch_chk #(
       else $error("hmk_switch_chk: output %0d VC %0d next owner without an owner", o, v);
     end
 
-    // Only the owner of an output VC sends on it
+    // Only the owner of an output VC sends on it. A sender may win on a grant
+    // or a handoff that the owner state shows from the next cycle on.
     for (genvar p = 0; p < NUM_PORTS; p++) begin : g_sender
+      logic             sent_q;
+      logic [VC_W-1:0]  sent_vc_q;
+      logic [VC_W-1:0]  sent_input_vc_q;
+
+      always_ff @(posedge clk) begin
+        sent_q          <= checking && select[o][p];
+        sent_vc_q       <= grant_vc[o];
+        sent_input_vc_q <= pop_vc[p];
+      end
+
       assert property (@(posedge clk) disable iff (!checking)
-          select[o][p] |-> va_busy[o][grant_vc[o]]
-                        && (va_owner[o][grant_vc[o]] == REQUESTER_W'(p * NUM_VCS + int'(pop_vc[p]))))
+          sent_q |-> va_busy[o][sent_vc_q]
+                  && (va_owner[o][sent_vc_q] == REQUESTER_W'(p * NUM_VCS + int'(sent_input_vc_q))))
       else $error("hmk_switch_chk: input %0d sent on output %0d without owning its VC", p, o);
     end
 
-    // A VC is released exactly when the flit that wins the output ends its
-    // packet, as the staging register shows it in that cycle
+    // A VC is released in the cycle after the flit that wins the output ends
+    // its packet, as the staging register shows it in the grant cycle
     logic end_granted;
+    logic end_granted_q;
     always_comb begin
       end_granted = 1'b0;
       for (int p = 0; p < NUM_PORTS; p++) begin
@@ -97,10 +109,14 @@ module hmk_switch_chk #(
       end
     end
 
-    assert property (@(posedge clk) disable iff (!checking) release_valid[o] |-> end_granted)
+    always_ff @(posedge clk) begin
+      end_granted_q <= checking && end_granted;
+    end
+
+    assert property (@(posedge clk) disable iff (!checking) release_valid[o] |-> end_granted_q)
     else $error("hmk_switch_chk: output %0d released its VC without an end flit", o);
 
-    assert property (@(posedge clk) disable iff (!checking) end_granted |-> release_valid[o])
+    assert property (@(posedge clk) disable iff (!checking) end_granted_q |-> release_valid[o])
     else $error("hmk_switch_chk: output %0d sent an end flit without a release", o);
 
     // One grant per output, and a spend only with a credit

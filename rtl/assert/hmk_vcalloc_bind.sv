@@ -5,7 +5,8 @@
 
 bind hmk_vcalloc hmk_vcalloc_chk #(
     .REQUESTERS (REQUESTERS),
-    .ABORT_BY_VC(ABORT_BY_VC)
+    .ABORT_BY_VC(ABORT_BY_VC),
+    .STAGED     (STAGED)
 ) u_chk (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -18,6 +19,8 @@ bind hmk_vcalloc hmk_vcalloc_chk #(
     .release_vc   (release_vc),
     .grant        (grant),
     .grant_vc     (grant_vc),
+    .pending_valid(pending_valid),
+    .pending_free (pending_free),
     .busy         (busy),
     .owner        (owner),
     .next_valid   (next_valid),

@@ -6,6 +6,7 @@
 module hmk_vcalloc_chk #(
     parameter  int unsigned REQUESTERS  = hmk_pkg::NUM_PORTS * hmk_pkg::NUM_VCS,
     parameter  bit          ABORT_BY_VC = 1'b0,
+    parameter  bit          STAGED      = 1'b0,
     localparam int unsigned REQUESTER_W = $clog2(REQUESTERS)
 ) (
     input logic                                              clk,
@@ -19,6 +20,8 @@ module hmk_vcalloc_chk #(
     input logic [   hmk_pkg::VC_W-1:0]                       release_vc,
     input logic [      REQUESTERS-1:0]                       grant,
     input logic [      REQUESTERS-1:0][   hmk_pkg::VC_W-1:0] grant_vc,
+    input logic [hmk_pkg::NUM_VCS-1:0]                       pending_valid,
+    input logic [hmk_pkg::NUM_VCS-1:0]                       pending_free,
     input logic [hmk_pkg::NUM_VCS-1:0]                       busy,
     input logic [hmk_pkg::NUM_VCS-1:0][     REQUESTER_W-1:0] owner,
     input logic [hmk_pkg::NUM_VCS-1:0]                       next_valid,
@@ -44,6 +47,22 @@ module hmk_vcalloc_chk #(
   // Grants
   // ---------------------------------------------------------------------------
 
+  // The staged allocator grants against the state after this cycle's
+  // release and grant, so a VC released now counts as free or with an empty
+  // slot, and a VC granted as free counts as busy with an empty slot
+  logic [NUM_VCS-1:0] released_now;
+  logic [NUM_VCS-1:0] busy_after;
+  logic [NUM_VCS-1:0] next_after;
+
+  always_comb begin
+    for (int v = 0; v < NUM_VCS; v++) begin
+      released_now[v] = STAGED && release_valid && (release_vc == VC_W'(v));
+      busy_after[v]   = (busy[v] && !(released_now[v] && !next_valid[v]))
+          || (STAGED && pending_valid[v] && (pending_free[v] || released_now[v]));
+      next_after[v]   = next_valid[v] && !released_now[v];
+    end
+  end
+
   for (genvar r = 0; r < REQUESTERS; r++) begin : g_requester
     grant_in_mask :
     assert property (@(posedge clk) disable iff (!checking)
@@ -53,12 +72,12 @@ module hmk_vcalloc_chk #(
     adaptive_gets_free :
     assert property (@(posedge clk) disable iff (!checking) grant[r] && !$onehot(
         vc_mask[r]
-    ) |-> !busy[grant_vc[r]])
+    ) |-> !busy_after[grant_vc[r]])
     else $error("hmk_vcalloc: adaptive requester %0d granted busy VC %0d", r, grant_vc[r]);
 
     busy_into_open_slot :
     assert property (@(posedge clk) disable iff (!checking)
-        grant[r] && busy[grant_vc[r]] |-> !next_valid[grant_vc[r]])
+        grant[r] && busy_after[grant_vc[r]] |-> !next_after[grant_vc[r]])
     else
       $error(
           "hmk_vcalloc: requester %0d granted VC %0d with a full next-owner slot", r, grant_vc[r]
@@ -66,7 +85,7 @@ module hmk_vcalloc_chk #(
 
     free_needs_credit :
     assert property (@(posedge clk) disable iff (!checking)
-        grant[r] && !busy[grant_vc[r]] |-> available[grant_vc[r]])
+        grant[r] && !busy_after[grant_vc[r]] |-> available[grant_vc[r]])
     else $error("hmk_vcalloc: requester %0d granted VC %0d without a credit", r, grant_vc[r]);
   end
 
@@ -97,8 +116,11 @@ module hmk_vcalloc_chk #(
     return abort[requester] && (!ABORT_BY_VC || (abort_vc[requester] == vc));
   endfunction
 
-  // Previous cycle
+  // Previous cycle, and the grant that the state shows now, which is two
+  // cycles old in the staged allocator
   logic [NUM_VCS-1:0][ REQUESTERS-1:0] granted_q;
+  logic [NUM_VCS-1:0][ REQUESTERS-1:0] granted_qq;
+  logic [NUM_VCS-1:0][ REQUESTERS-1:0] granted_shown;
   logic [NUM_VCS-1:0]                  busy_q;
   logic [NUM_VCS-1:0][REQUESTER_W-1:0] owner_q;
   logic [NUM_VCS-1:0]                  next_valid_q;
@@ -111,6 +133,7 @@ module hmk_vcalloc_chk #(
   always_ff @(posedge clk) begin
     past_q       <= checking;
     granted_q    <= granted;
+    granted_qq   <= granted_q;
     busy_q       <= busy;
     owner_q      <= owner;
     next_valid_q <= next_valid;
@@ -124,6 +147,8 @@ module hmk_vcalloc_chk #(
           && aborted_at(next_owner[v], VC_W'(v));
     end
   end
+
+  assign granted_shown = STAGED ? granted_qq : granted_q;
 
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
     one_grant :
@@ -165,13 +190,13 @@ module hmk_vcalloc_chk #(
     assert property (@(posedge clk) disable iff (!checking || !past_q)
         busy[v] && !(busy_q[v] && owner[v] == owner_q[v])
             && !(next_valid_q[v] && owner[v] == next_owner_q[v])
-        |-> granted_q[v][owner[v]])
+        |-> granted_shown[v][owner[v]])
     else $error("hmk_vcalloc: VC %0d owned by %0d without a grant", v, owner[v]);
 
     next_from_grant :
     assert property (@(posedge clk) disable iff (!checking || !past_q)
         next_valid[v] && !(next_valid_q[v] && next_owner[v] == next_owner_q[v])
-        |-> granted_q[v][next_owner[v]])
+        |-> granted_shown[v][next_owner[v]])
     else $error("hmk_vcalloc: VC %0d next owner %0d without a grant", v, next_owner[v]);
   end
 

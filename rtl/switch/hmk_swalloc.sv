@@ -32,6 +32,11 @@ module hmk_swalloc #(
     // Output credit flags
     input logic [NUM_OUTPUTS-1:0][hmk_pkg::NUM_VCS-1:0] available,
     input logic [NUM_OUTPUTS-1:0] dead,
+    // VC allocation of the previous cycle, written into the records now
+    output logic [REQUESTERS-1:0] granted,
+    output logic [REQUESTERS-1:0] acknowledge,
+    // End flits of the previous cycle's grants, whose records clear now
+    output logic [REQUESTERS-1:0] ended,
     // Allocation records
     output logic [REQUESTERS-1:0] allocated,
     output logic [REQUESTERS-1:0][OUTPUT_W-1:0] allocated_port,
@@ -41,10 +46,11 @@ module hmk_swalloc #(
     output logic [NUM_INPUTS-1:0][hmk_pkg::VC_W-1:0] pop_vc,
     // Output grants
     output logic [NUM_OUTPUTS-1:0] spend,
-    output logic [NUM_OUTPUTS-1:0] release_valid,
     output logic [NUM_OUTPUTS-1:0][hmk_pkg::VC_W-1:0] grant_vc,
     output logic [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0] select,
-    output logic [NUM_OUTPUTS-1:0] coming,
+    // Releases of the previous cycle's grants
+    output logic [NUM_OUTPUTS-1:0] release_valid,
+    output logic [NUM_OUTPUTS-1:0][hmk_pkg::VC_W-1:0] release_vc,
     // Crossbar input words
     output hmk_pkg::xbar_word_t [NUM_INPUTS-1:0] launch_word,
     // A voted copy was repaired in this cycle
@@ -66,6 +72,13 @@ module hmk_swalloc #(
     logic [OUTPUT_W-1:0] port;
   } pick_t;
 
+  // Results of the output stage that change state only in the next cycle
+  typedef struct packed {
+    logic [NUM_INPUTS-1:0][NUM_VCS-1:0] ended;
+    logic [NUM_OUTPUTS-1:0]             release_valid;
+    logic [NUM_OUTPUTS-1:0][VC_W-1:0]   release_vc;
+  } after_t;
+
   localparam int unsigned RECORD_W = $bits(record_t);
   localparam int unsigned PICK_W = $bits(pick_t);
   localparam int unsigned GROUPS = (NUM_INPUTS > GROUP_SIZE) ? NUM_INPUTS / GROUP_SIZE : 1;
@@ -86,6 +99,15 @@ module hmk_swalloc #(
 
   record_t [ NUM_INPUTS-1:0][   NUM_VCS-1:0] record_q;
   record_t [ NUM_INPUTS-1:0][   NUM_VCS-1:0] record_next;
+  record_t [ NUM_INPUTS-1:0][   NUM_VCS-1:0] grant_q;
+  record_t [ NUM_INPUTS-1:0][   NUM_VCS-1:0] grant_next;
+  logic    [ NUM_INPUTS-1:0]                 grant_mismatch;
+  record_t [ NUM_INPUTS-1:0][   NUM_VCS-1:0] record_now;
+  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] allocated_now;
+  after_t                                    after_q;
+  after_t                                    after_next;
+  logic                                      after_mismatch;
+  logic    [NUM_OUTPUTS-1:0]                 release_now;
   pick_t   [ NUM_INPUTS-1:0]                 pick_q;
   pick_t   [ NUM_INPUTS-1:0]                 pick_next;
   logic                                      pick_mismatch;
@@ -150,8 +172,8 @@ module hmk_swalloc #(
         is_start[p][v] = (kind[p][v] == KIND_HEAD) || (kind[p][v] == KIND_SINGLE);
         is_end[p][v]   = (kind[p][v] == KIND_TAIL) || (kind[p][v] == KIND_SINGLE)
             || (kind[p][v] == KIND_ERROR);
-        owned[p][v] = record_q[p][v].allocated && va_active[p*NUM_VCS+v];
-        held[p][v] = escape_hold[p][v] && (record_q[p][v].vc == VC_W'(VC_ESCAPE))
+        owned[p][v] = allocated_now[p][v] && va_active[p*NUM_VCS+v];
+        held[p][v] = escape_hold[p][v] && (record_now[p][v].vc == VC_W'(VC_ESCAPE))
             && (v >= VC_ADAPTIVE_A);
       end
     end
@@ -170,7 +192,7 @@ module hmk_swalloc #(
       for (int v = 0; v < NUM_VCS; v++) begin
         if (pick_q[q].valid && (pick_q[q].vc == VC_W'(v)) && front_valid[q][v]
             && is_end[q][v] && owned[q][v]) begin
-          closing[record_q[q][v].port][record_q[q][v].vc] = 1'b1;
+          closing[record_now[q][v].port][record_now[q][v].vc] = 1'b1;
         end
       end
     end
@@ -199,16 +221,16 @@ module hmk_swalloc #(
       for (int v = 0; v < NUM_VCS; v++) begin
         in_pick[p][v] = pick_q[p].valid && (pick_q[p].vc == VC_W'(v));
         repick_ok[p][v] = !in_pick[p][v] || !owned[p][v] || !is_end[p][v];
-        credit_hint[p][v] = available[record_q[p][v].port][record_q[p][v].vc]
-            || (dead[record_q[p][v].port] && (kind[p][v] == KIND_ERROR));
+        credit_hint[p][v] = available[record_now[p][v].port][record_now[p][v].vc]
+            || (dead[record_now[p][v].port] && (kind[p][v] == KIND_ERROR));
 
         refill[p][v] = stream_q[p][v] && !front_valid[p][v];
         request_sure[p][v] = ((front_valid[p][v] && repick_ok[p][v]) || refill[p][v])
             && !front_abort[p][v] && owned[p][v] && credit_hint[p][v] && !held[p][v];
 
         request_next[p][v] = front_valid[p][v] && !front_abort[p][v]
-            && record_q[p][v].allocated && !va_active[p*NUM_VCS+v] && is_start[p][v]
-            && closing[record_q[p][v].port][record_q[p][v].vc];
+            && allocated_now[p][v] && !va_active[p*NUM_VCS+v] && is_start[p][v]
+            && closing[record_now[p][v].port][record_now[p][v].vc];
 
         // A head asking for a VC that is handed over in this cycle can take
         // it now and follow the end flit directly, which matters after a
@@ -220,7 +242,7 @@ module hmk_swalloc #(
                 && closing[route_port[p][v]][VC_ESCAPE]);
 
         request_spec[p][v] = front_valid[p][v] && !front_abort[p][v]
-            && !record_q[p][v].allocated && route_valid[p][v] && is_start[p][v]
+            && !allocated_now[p][v] && route_valid[p][v] && is_start[p][v]
             && (va_eligible[p*NUM_VCS+v] || route_closing[p][v]);
       end
     end
@@ -269,7 +291,7 @@ module hmk_swalloc #(
         if (input_pick[p][v]) begin
           pick_next[p].valid = 1'b1;
           pick_next[p].vc    = VC_W'(v);
-          pick_next[p].port  = record_q[p][v].allocated ? record_q[p][v].port : route_port[p][v];
+          pick_next[p].port  = allocated_now[p][v] ? record_now[p][v].port : route_port[p][v];
         end
       end
     end
@@ -297,7 +319,7 @@ module hmk_swalloc #(
   always_comb begin
     for (int p = 0; p < NUM_INPUTS; p++) begin
       picked_vc[p] = pick_q[p].vc;
-      picked_record[p] = record_q[p][picked_vc[p]];
+      picked_record[p] = record_now[p][picked_vc[p]];
       picked_kind[p] = kind[p][picked_vc[p]];
       picked_control[p] = picked_vc[p] == VC_W'(VC_CONTROL);
       picked_live[p]    = pick_q[p].valid && front_valid[p][picked_vc[p]]
@@ -395,29 +417,42 @@ module hmk_swalloc #(
   // queue refunds no credit when it discards one.
   always_comb begin
     for (int o = 0; o < NUM_OUTPUTS; o++) begin
-      spend[o]         = 1'b0;
-      release_valid[o] = 1'b0;
-      grant_vc[o]      = '0;
-      select[o]        = final_grant[o];
+      spend[o]       = 1'b0;
+      release_now[o] = 1'b0;
+      grant_vc[o]    = '0;
+      select[o]      = final_grant[o];
       for (int p = 0; p < NUM_INPUTS; p++) begin
-        if (final_grant[o][p]) begin
-          grant_vc[o]      = picked_record[p].vc;
-          spend[o]         = !(dead[o] && (picked_kind[p] == KIND_ERROR));
-          release_valid[o] = is_end[p][picked_vc[p]];
-        end
+        grant_vc[o] |= picked_record[p].vc & {VC_W{final_grant[o][p]}};
+        spend[o] |= final_grant[o][p] && !(dead[o] && (picked_kind[p] == KIND_ERROR));
+        release_now[o] |= final_grant[o][p] && is_end[p][picked_vc[p]];
       end
     end
   end
 
-  // The transmitter is told a cycle ahead that a flit may arrive
+  // The end of a packet releases its output VC and frees its record in the
+  // next cycle, so no state that the allocators read hangs on this stage.
+  // The records and the owners are read through the registered ends until
+  // then.
   always_comb begin
-    coming = '0;
-    for (int p = 0; p < NUM_INPUTS; p++) begin
-      if (pick_q[p].valid) begin
-        coming[pick_q[p].port] = 1'b1;
-      end
-    end
+    after_next.ended         = popped & is_end;
+    after_next.release_valid = release_now;
+    after_next.release_vc    = grant_vc;
   end
+
+  hmk_tmr_reg #(
+      .WIDTH      ($bits(after_t)),
+      .RESET_VALUE('0)
+  ) u_after (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .d       (after_next),
+      .q       (after_q),
+      .mismatch(after_mismatch)
+  );
+
+  assign release_valid = after_q.release_valid;
+  assign release_vc    = after_q.release_vc;
 
   // ---------------------------------------------------------------------------
   // Crossbar input words
@@ -455,26 +490,54 @@ module hmk_swalloc #(
   // Allocation records
   // ===========================================================================
 
-  // A free record is rewritten from the route result every cycle, so in the
-  // grant cycle it holds the port and rewrite of the request that was
-  // granted. The route unit re-selects waiting heads, and a port kept from an
-  // earlier cycle would let an abort free a VC of another output.
+  // The grant register holds the VC allocation of the previous cycle with
+  // the port and rewrite of the request that was granted. The route unit
+  // re-selects waiting heads, and a port taken from a later cycle would let
+  // an abort free a VC of another output. Until the record is written, the
+  // stages read the grant in its place.
+  always_comb begin
+    for (int p = 0; p < NUM_INPUTS; p++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        grant_next[p][v].allocated = va_grant[p*NUM_VCS+v];
+        grant_next[p][v].port      = route_port[p][v];
+        grant_next[p][v].vc        = va_grant_vc[p*NUM_VCS+v];
+        grant_next[p][v].rewrite   = route_rewrite[p][v];
+
+        acknowledge[p*NUM_VCS+v] = grant_q[p][v].allocated && !front_abort[p][v];
+        allocated_now[p][v] = (record_q[p][v].allocated && !after_q.ended[p][v])
+            || acknowledge[p*NUM_VCS+v];
+        record_now[p][v] = record_q[p][v].allocated ? record_q[p][v] : grant_q[p][v];
+      end
+    end
+  end
+
   always_comb begin
     for (int p = 0; p < NUM_INPUTS; p++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
         popped[p][v]      = pop[p] && (picked_vc[p] == VC_W'(v));
         record_next[p][v] = record_q[p][v];
         if (!record_q[p][v].allocated) begin
-          record_next[p][v].allocated = va_grant[p*NUM_VCS+v];
-          record_next[p][v].port      = route_port[p][v];
-          record_next[p][v].vc        = va_grant_vc[p*NUM_VCS+v];
-          record_next[p][v].rewrite   = route_rewrite[p][v];
+          record_next[p][v] = grant_q[p][v];
         end
-        if ((popped[p][v] && is_end[p][v]) || front_abort[p][v]) begin
+        if (after_q.ended[p][v] || front_abort[p][v]) begin
           record_next[p][v].allocated = 1'b0;
         end
       end
     end
+  end
+
+  for (genvar p = 0; p < NUM_INPUTS; p++) begin : g_grant
+    hmk_tmr_reg #(
+        .WIDTH      (NUM_VCS * RECORD_W),
+        .RESET_VALUE('0)
+    ) u_grant (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .we      (1'b1),
+        .d       (grant_next[p]),
+        .q       (grant_q[p]),
+        .mismatch(grant_mismatch[p])
+    );
   end
 
   for (genvar p = 0; p < NUM_INPUTS; p++) begin : g_record
@@ -491,12 +554,14 @@ module hmk_swalloc #(
     );
   end
 
-  assign corrected = pick_mismatch || (|record_mismatch);
+  assign corrected = pick_mismatch || (|record_mismatch) || (|grant_mismatch) || after_mismatch;
 
   always_comb begin
     for (int p = 0; p < NUM_INPUTS; p++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
         allocated[p*NUM_VCS+v]      = record_q[p][v].allocated;
+        granted[p*NUM_VCS+v]        = grant_q[p][v].allocated;
+        ended[p*NUM_VCS+v]          = after_q.ended[p][v];
         allocated_port[p*NUM_VCS+v] = record_q[p][v].port;
         allocated_vc[p*NUM_VCS+v]   = record_q[p][v].vc;
       end

@@ -65,6 +65,10 @@ module hmk_switch (
   logic       [ NUM_PORTS-1:0][      VC_W-1:0]                  pop_vc;
   logic       [ NUM_PORTS-1:0]                                  spend;
   logic       [ NUM_PORTS-1:0]                                  release_valid;
+  logic       [ NUM_PORTS-1:0][      VC_W-1:0]                  release_vc;
+  logic       [REQUESTERS-1:0]                                  acknowledge;
+  logic       [REQUESTERS-1:0]                                  granted;
+  logic       [REQUESTERS-1:0]                                  ended;
   logic       [ NUM_PORTS-1:0][      VC_W-1:0]                  grant_vc;
   logic       [ NUM_PORTS-1:0][ NUM_PORTS-1:0]                  select;
   logic       [ NUM_PORTS-1:0]                                  coming;
@@ -90,7 +94,7 @@ module hmk_switch (
     assign route_port[p]       = route[p].port;
     assign route_mask[p]       = route[p].vc_mask;
     assign route_rewrite[p]    = route[p].rewrite;
-    assign route[p].ack        = va_grant[p*NUM_VCS+:NUM_VCS];
+    assign route[p].ack        = acknowledge[p*NUM_VCS+:NUM_VCS];
 
     assign available[p]           = credit[p].available;
     assign dead[p]                = credit[p].dead;
@@ -112,7 +116,7 @@ module hmk_switch (
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
         request_mask[p*NUM_VCS+v]  = route_mask[p][v];
-        request_abort[p*NUM_VCS+v] = front_abort[p][v];
+        request_abort[p*NUM_VCS+v] = front_abort[p][v] && !ended[p*NUM_VCS+v];
       end
     end
   end
@@ -122,7 +126,7 @@ module hmk_switch (
       for (int p = 0; p < NUM_PORTS; p++) begin
         for (int v = 0; v < NUM_VCS; v++) begin
           va_request[o][p*NUM_VCS+v] = route_valid[p][v] && !allocated[p*NUM_VCS+v]
-              && (route_port[p][v] == PORT_W'(o)) && !cfg.port_dead[o];
+              && !granted[p*NUM_VCS+v] && (route_port[p][v] == PORT_W'(o)) && !cfg.port_dead[o];
         end
       end
     end
@@ -131,7 +135,8 @@ module hmk_switch (
   for (genvar o = 0; o < NUM_PORTS; o++) begin : g_vcalloc
     hmk_vcalloc #(
         .PORT      (o),
-        .NUM_INPUTS(NUM_PORTS)
+        .NUM_INPUTS(NUM_PORTS),
+        .STAGED    (1'b1)
     ) u_vcalloc (
         .clk          (clk),
         .rst_n        (rst_n),
@@ -142,7 +147,7 @@ module hmk_switch (
         .available    (available[o]),
         .live         (cfg.port_live[o]),
         .release_valid(release_valid[o]),
-        .release_vc   (grant_vc[o]),
+        .release_vc   (release_vc[o]),
         .eligible     (va_eligible_port[o]),
         .grant        (va_grant_port[o]),
         .grant_vc     (va_grant_vc_port[o]),
@@ -203,16 +208,19 @@ module hmk_switch (
       .va_active       (va_active),
       .available       (available),
       .dead            (dead),
+      .granted         (granted),
+      .acknowledge     (acknowledge),
+      .ended           (ended),
       .allocated       (allocated),
       .allocated_port  (allocated_port),
       .allocated_vc    (allocated_vc),
       .pop             (pop),
       .pop_vc          (pop_vc),
       .spend           (spend),
-      .release_valid   (release_valid),
       .grant_vc        (grant_vc),
       .select          (select),
-      .coming          (coming),
+      .release_valid   (release_valid),
+      .release_vc      (release_vc),
       .launch_word     (launch_word),
       .corrected       (swalloc_corrected)
   );
@@ -229,6 +237,7 @@ module hmk_switch (
       .rst_n      (rst_n),
       .launch_word(launch_word),
       .select     (select),
+      .coming     (coming),
       .out_valid  (out_valid),
       .out_word   (out_word),
       .corrected  (xbar_corrected)

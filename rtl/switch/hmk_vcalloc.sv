@@ -8,6 +8,7 @@ module hmk_vcalloc #(
     parameter  int unsigned NUM_INPUTS  = hmk_pkg::NUM_PORTS,
     parameter  bit          NEXT_OWNER  = 1'b1,
     parameter  bit          ABORT_BY_VC = 1'b0,
+    parameter  bit          STAGED      = 1'b0,
     localparam int unsigned REQUESTERS  = NUM_INPUTS * hmk_pkg::NUM_VCS,
     localparam int unsigned REQUESTER_W = $clog2(REQUESTERS)
 ) (
@@ -50,7 +51,15 @@ module hmk_vcalloc #(
   typedef struct packed {
     logic [NUM_VCS-1:0] free;
     logic [NUM_VCS-1:0] open;
+    logic               live;
   } grantable_t;
+
+  // Grant of the previous cycle per output VC, applied in this cycle
+  typedef struct packed {
+    logic                   valid;
+    logic                   free;
+    logic [REQUESTER_W-1:0] requester;
+  } pending_t;
 
   if (PORT >= hmk_pkg::NUM_PORTS) begin : g_port_check
     $error("hmk_vcalloc: PORT out of range");
@@ -98,7 +107,11 @@ module hmk_vcalloc #(
   state_t                                      state_q;
   state_t                                      state_next;
   logic                                        state_mismatch;
+  // The live copy and the pending grants are read by the staged allocator only
+  /* verilator lint_off UNUSEDSIGNAL */
   grantable_t                                  grantable_q;
+  pending_t   [   NUM_VCS-1:0]                 pending_next;
+  /* verilator lint_on UNUSEDSIGNAL */
   grantable_t                                  grantable_next;
   logic                                        grantable_mismatch;
   logic       [   NUM_VCS-1:0]                 free;
@@ -112,6 +125,12 @@ module hmk_vcalloc #(
   logic       [   NUM_VCS-1:0]                 next_aborted;
   logic       [   NUM_VCS-1:0][REQUESTERS-1:0] owner_hot;
   logic       [   NUM_VCS-1:0][REQUESTERS-1:0] abort_here;
+  logic       [   NUM_VCS-1:0]                 release_now;
+  pending_t   [   NUM_VCS-1:0]                 pending_q;
+  logic                                        pending_mismatch;
+  logic       [   NUM_VCS-1:0][REQUESTERS-1:0] apply;
+  logic       [   NUM_VCS-1:0][REQUESTER_W-1:0] applied;
+  logic       [   NUM_VCS-1:0][REQUESTER_W-1:0] taken_index;
 
   // ---------------------------------------------------------------------------
   // Candidates per output VC
@@ -121,8 +140,45 @@ module hmk_vcalloc #(
   // at once. A head whose class names one VC may also take the next-owner
   // slot of that VC while it is busy. Nothing is granted in reset, because
   // the units around may still show stale fronts.
-  assign free       = grantable_q.free & available & {NUM_VCS{rst_n}};
-  assign queue_open = grantable_q.open & {NUM_VCS{rst_n}};
+  always_comb begin
+    for (int o = 0; o < NUM_VCS; o++) begin
+      release_now[o] = release_valid && (release_vc == VC_W'(o));
+    end
+  end
+
+  // In the staged allocator the release and the grant of the previous cycle
+  // are applied in this cycle, after the masks were registered. Each VC is
+  // offered as the update of this cycle leaves it: a grant into a free VC,
+  // or into the slot of a VC released now, leaves an empty slot, and a
+  // release with no next owner leaves the VC free.
+  // Read by the checker in every allocator
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_VCS-1:0] pending_valid;
+  logic [NUM_VCS-1:0] pending_free;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int o = 0; o < NUM_VCS; o++) begin
+      pending_valid[o] = pending_q[o].valid;
+      pending_free[o]  = pending_q[o].free;
+    end
+  end
+
+  if (STAGED) begin : g_staged_masks
+    always_comb begin
+      for (int o = 0; o < NUM_VCS; o++) begin
+        free[o] = (grantable_q.free[o]
+            || (release_now[o] && !state_q.next_valid[o] && grantable_q.live))
+            && !pending_valid[o] && available[o] && rst_n;
+        queue_open[o] = (pending_valid[o] ? (pending_free[o] || release_now[o])
+            : ((grantable_q.open[o] && !release_now[o]) || (release_now[o] && state_q.next_valid[o])))
+            && grantable_q.live && NEXT_OWNER && rst_n;
+      end
+    end
+  end else begin : g_masks
+    assign free       = grantable_q.free & available & {NUM_VCS{rst_n}};
+    assign queue_open = grantable_q.open & {NUM_VCS{rst_n}};
+  end
 
   // A requester never follows itself. In the large build an input VC can
   // still own a VC with the tail of one packet while its next head asks.
@@ -219,6 +275,16 @@ module hmk_vcalloc #(
     end
   end
 
+  // Picks are one-hot, so the index is an OR of the requester numbers
+  always_comb begin
+    for (int o = 0; o < NUM_VCS; o++) begin
+      taken_index[o] = '0;
+      for (int r = 0; r < REQUESTERS; r++) begin
+        taken_index[o] |= REQUESTER_W'(r) & {REQUESTER_W{taken[o][r]}};
+      end
+    end
+  end
+
   // The lowest VC a requester wins is the one it takes, so the grant and its
   // VC follow from the picks without waiting for the resolution above
   always_comb begin
@@ -248,8 +314,7 @@ module hmk_vcalloc #(
       for (int r = 0; r < REQUESTERS; r++) begin
         abort_here[o][r] = abort[r] && (!ABORT_BY_VC || (abort_vc[r] == VC_W'(o)));
       end
-      released[o] = (release_valid && (release_vc == VC_W'(o)))
-          || (state_q.busy[o] && abort_here[o][state_q.owner[o]]);
+      released[o] = release_now[o] || (state_q.busy[o] && abort_here[o][state_q.owner[o]]);
       next_aborted[o] = state_q.next_valid[o] && abort_here[o][state_q.next_owner[o]];
     end
   end
@@ -266,18 +331,52 @@ module hmk_vcalloc #(
       end
 
       // A grant into the slot of a VC released in the same cycle owns it
-      for (int r = 0; r < REQUESTERS; r++) begin
-        if (taken[o][r]) begin
-          if (state_next.busy[o]) begin
-            state_next.next_valid[o] = 1'b1;
-            state_next.next_owner[o] = REQUESTER_W'(r);
-          end else begin
-            state_next.busy[o]  = 1'b1;
-            state_next.owner[o] = REQUESTER_W'(r);
-          end
+      if (|apply[o]) begin
+        if (state_next.busy[o]) begin
+          state_next.next_valid[o] = 1'b1;
+          state_next.next_owner[o] = applied[o];
+        end else begin
+          state_next.busy[o]  = 1'b1;
+          state_next.owner[o] = applied[o];
         end
       end
     end
+  end
+
+  // The staged allocator registers its grant and writes the owner state
+  // from it in the next cycle. A requester that aborts in that cycle loses
+  // the grant.
+  if (STAGED) begin : g_pending
+    always_comb begin
+      for (int o = 0; o < NUM_VCS; o++) begin
+        pending_next[o].valid     = |taken[o];
+        pending_next[o].free      = free[o];
+        pending_next[o].requester = taken_index[o];
+        applied[o]                = pending_q[o].requester;
+        for (int r = 0; r < REQUESTERS; r++) begin
+          apply[o][r] = pending_q[o].valid && (pending_q[o].requester == REQUESTER_W'(r))
+              && !abort_here[o][r];
+        end
+      end
+    end
+
+    hmk_tmr_reg #(
+        .WIDTH      ($bits(pending_q)),
+        .RESET_VALUE('0)
+    ) u_pending (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .we      (1'b1),
+        .d       (pending_next),
+        .q       (pending_q),
+        .mismatch(pending_mismatch)
+    );
+  end else begin : g_direct
+    assign apply            = taken;
+    assign applied          = taken_index;
+    assign pending_next     = '0;
+    assign pending_q        = '0;
+    assign pending_mismatch = 1'b0;
   end
 
   hmk_tmr_reg #(
@@ -301,6 +400,7 @@ module hmk_vcalloc #(
       grantable_next.open[o] = state_next.busy[o] && !state_next.next_valid[o] && live
           && NEXT_OWNER;
     end
+    grantable_next.live = live;
   end
 
   hmk_tmr_reg #(
@@ -315,18 +415,28 @@ module hmk_vcalloc #(
       .mismatch(grantable_mismatch)
   );
 
-  assign corrected  = state_mismatch || grantable_mismatch;
+  assign corrected  = state_mismatch || grantable_mismatch || pending_mismatch;
 
   assign busy       = state_q.busy;
   assign owner      = state_q.owner;
   assign next_valid = state_q.next_valid;
   assign next_owner = state_q.next_owner;
 
+  // The staged allocator also names the requesters that own a VC from the
+  // update of this cycle on, so that their flits need not wait for it: a
+  // next owner whose VC is released now, and a grant of the previous cycle
+  // into a free VC or into the slot of a VC released now.
   always_comb begin
     for (int r = 0; r < REQUESTERS; r++) begin
       active[r] = 1'b0;
       for (int o = 0; o < NUM_VCS; o++) begin
         active[r] |= state_q.busy[o] && (state_q.owner[o] == REQUESTER_W'(r));
+        if (STAGED) begin
+          active[r] |= release_now[o] && state_q.next_valid[o]
+              && (state_q.next_owner[o] == REQUESTER_W'(r));
+          active[r] |= pending_q[o].valid && (pending_q[o].requester == REQUESTER_W'(r))
+              && (pending_q[o].free || release_now[o]);
+        end
       end
     end
   end

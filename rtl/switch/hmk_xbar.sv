@@ -11,6 +11,7 @@ module hmk_xbar #(
     input  logic                                                  rst_n,
     input  hmk_pkg::xbar_word_t [ NUM_INPUTS-1:0]                 launch_word,
     input  logic                [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0] select,
+    output logic                [NUM_OUTPUTS-1:0]                 coming,
     output logic                [NUM_OUTPUTS-1:0]                 out_valid,
     output hmk_pkg::xbar_word_t [NUM_OUTPUTS-1:0]                 out_word,
     output logic                                                  corrected
@@ -18,23 +19,54 @@ module hmk_xbar #(
 
   import hmk_pkg::*;
 
-  xbar_word_t [NUM_OUTPUTS-1:0] out_word_d;
-  xbar_word_t [NUM_OUTPUTS-1:0] out_word_q;
-  logic       [NUM_OUTPUTS-1:0] out_valid_d;
+  xbar_word_t [ NUM_INPUTS-1:0]                 launch_q;
+  logic       [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0] select_q;
+  logic                                         select_mismatch;
+  logic                                         valid_mismatch;
+  xbar_word_t [NUM_OUTPUTS-1:0]                 out_word_d;
+  xbar_word_t [NUM_OUTPUTS-1:0]                 out_word_q;
+  logic       [NUM_OUTPUTS-1:0]                 out_valid_d;
+
+  // ---------------------------------------------------------------------------
+  // Launch registers
+  // ---------------------------------------------------------------------------
+
+  // Every input registers the word of its picked VC whether or not it wins,
+  // and the grant of the output stage is registered beside it. The words are
+  // covered by their codeword and are not reset. The select is voted.
+  always_ff @(posedge clk) begin
+    launch_q <= launch_word;
+  end
+
+  hmk_tmr_reg #(
+      .WIDTH      (NUM_OUTPUTS * NUM_INPUTS),
+      .RESET_VALUE('0)
+  ) u_select (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .d       (select),
+      .q       (select_q),
+      .mismatch(select_mismatch)
+  );
+
+  // A registered grant lands in the output register in the next cycle
+  always_comb begin
+    for (int o = 0; o < NUM_OUTPUTS; o++) begin
+      coming[o] = |select_q[o];
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Traversal
   // ---------------------------------------------------------------------------
 
-  // The words come straight from the staging registers, and the select from
-  // the output stage of this cycle. Words are covered by their codeword and
-  // are not reset. The valid bits are voted.
   always_comb begin
     for (int o = 0; o < NUM_OUTPUTS; o++) begin
       out_word_d[o]  = '0;
-      out_valid_d[o] = |select[o];
+      out_valid_d[o] = |select_q[o];
       for (int p = 0; p < NUM_INPUTS; p++) begin
-        out_word_d[o] |= launch_word[p] & {$bits(xbar_word_t) {select[o][p]}};
+        out_word_d[o] |= launch_q[p] & {$bits(xbar_word_t) {select_q[o][p]}};
       end
     end
   end
@@ -60,9 +92,10 @@ module hmk_xbar #(
       .we      (1'b1),
       .d       (out_valid_d),
       .q       (out_valid),
-      .mismatch(corrected)
+      .mismatch(valid_mismatch)
   );
 
-  assign out_word = out_word_q;
+  assign out_word  = out_word_q;
+  assign corrected = select_mismatch || valid_mismatch;
 
 endmodule

@@ -62,7 +62,9 @@ module hmk_switch_tb;
 
   for (genvar p = 0; p < NP; p++) begin : g_outq
     hmk_outq #(
-        .PORT(p)
+        .PORT      (p),
+        .LANE_DEPTH(OUTQ_LANE_DEPTH),
+        .IN_FLIGHT (OUTQ_IN_FLIGHT)
     ) u_outq (
         .clk           (clk),
         .rst_n         (rst_n),
@@ -180,6 +182,10 @@ module hmk_switch_tb;
   bit                  refill_gap;
   bit                  reroute;
   bit                  rerouted_now      [         NP] [NUM_VCS];
+  // Route shown in the previous cycle, which an acknowledgement refers to
+  int                  shown_dest        [         NP] [NUM_VCS];
+  logic [NUM_VCS-1:0]  shown_mask        [         NP] [NUM_VCS];
+  bit                  shown_rerouted    [         NP] [NUM_VCS];
   bit                  packet_changed_grant[MAX_PACKETS];
   int                  changed_grants;
   longint              last_pop          [         NP] [NUM_VCS];
@@ -346,6 +352,35 @@ module hmk_switch_tb;
       xbar_error_events += events[o].xbar_error;
     end
 
+    // Acknowledged routes. The acknowledgement comes in the cycle after the
+    // grant and refers to the route shown in the grant cycle. A VC0 head
+    // acknowledged while the output VC is owned becomes its next owner.
+    for (int p = 0; p < NP; p++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        if (route_ack[p][v]) begin
+          if (route_phase[p][v] != ROUTE_VALID) fail($sformatf("ack without route %0d/%0d", p, v));
+          route_phase[p][v] = ROUTE_ACKED;
+          packet_dest[queue[p][v][0].packet] = shown_dest[p][v];
+          packet_mask[queue[p][v][0].packet] = shown_mask[p][v];
+          if (shown_rerouted[p][v]) begin
+            changed_grants++;
+            packet_changed_grant[queue[p][v][0].packet] = 1;
+          end
+          if (v == VC_CONTROL) begin
+            int o;
+            o = packet_dest[queue[p][v][0].packet];
+            if (control_owner[o] < 0) begin
+              control_owner[o] = queue[p][v][0].packet;
+            end else if (control_next[o] < 0) begin
+              control_next[o] = queue[p][v][0].packet;
+            end else begin
+              fail($sformatf("output %0d VC0 given to a third packet", o));
+            end
+          end
+        end
+      end
+    end
+
     // Grants
     for (int p = 0; p < NP; p++) begin
       if (pop[p]) begin
@@ -376,32 +411,6 @@ module hmk_switch_tb;
     end
     for (int o = 0; o < NP; o++) begin
       if (toward[o] > 1) fail($sformatf("output %0d granted %0d flits", o, toward[o]));
-    end
-
-    // Acknowledged routes. A VC0 head acknowledged while the output VC is
-    // owned becomes its next owner.
-    for (int p = 0; p < NP; p++) begin
-      for (int v = 0; v < NUM_VCS; v++) begin
-        if (route_ack[p][v]) begin
-          if (route_phase[p][v] != ROUTE_VALID) fail($sformatf("ack without route %0d/%0d", p, v));
-          route_phase[p][v] = ROUTE_ACKED;
-          if (rerouted_now[p][v]) begin
-            changed_grants++;
-            packet_changed_grant[queue[p][v][0].packet] = 1;
-          end
-          if (v == VC_CONTROL) begin
-            int o;
-            o = packet_dest[queue[p][v][0].packet];
-            if (control_owner[o] < 0) begin
-              control_owner[o] = queue[p][v][0].packet;
-            end else if (control_next[o] < 0) begin
-              control_next[o] = queue[p][v][0].packet;
-            end else begin
-              fail($sformatf("output %0d VC0 given to a third packet", o));
-            end
-          end
-        end
-      end
     end
 
     // VC0 strictly first: an owned VC0 flit with a credit leaves within two
@@ -469,6 +478,14 @@ module hmk_switch_tb;
           end
           default: ;
         endcase
+      end
+    end
+
+    for (int p = 0; p < NP; p++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        shown_dest[p][v]     = int'(route_port[p][v]);
+        shown_mask[p][v]     = route_mask[p][v];
+        shown_rerouted[p][v] = rerouted_now[p][v];
       end
     end
   endtask
@@ -788,7 +805,7 @@ module hmk_switch_tb;
       path.copy_q[copy_index][bit_index] = ~path.copy_q[copy_index][bit_index]; \
     end
 
-  localparam int unsigned UPSET_GROUPS = 5;
+  localparam int unsigned UPSET_GROUPS = 9;
 
   task automatic flip_group(input int unsigned group);
     int unsigned unit;
@@ -831,7 +848,33 @@ module hmk_switch_tb;
           default: `HMK_FLIP_COPY(u_switch.u_swalloc.g_record[7].u_record)
         endcase
       end
-      default: `HMK_FLIP_COPY(u_switch.u_xbar.u_valid)
+      4: `HMK_FLIP_COPY(u_switch.u_xbar.u_valid)
+      5: begin
+        case (unit)
+          0: `HMK_FLIP_COPY(u_switch.g_vcalloc[0].u_vcalloc.g_pending.u_pending)
+          1: `HMK_FLIP_COPY(u_switch.g_vcalloc[1].u_vcalloc.g_pending.u_pending)
+          2: `HMK_FLIP_COPY(u_switch.g_vcalloc[2].u_vcalloc.g_pending.u_pending)
+          3: `HMK_FLIP_COPY(u_switch.g_vcalloc[3].u_vcalloc.g_pending.u_pending)
+          4: `HMK_FLIP_COPY(u_switch.g_vcalloc[4].u_vcalloc.g_pending.u_pending)
+          5: `HMK_FLIP_COPY(u_switch.g_vcalloc[5].u_vcalloc.g_pending.u_pending)
+          6: `HMK_FLIP_COPY(u_switch.g_vcalloc[6].u_vcalloc.g_pending.u_pending)
+          default: `HMK_FLIP_COPY(u_switch.g_vcalloc[7].u_vcalloc.g_pending.u_pending)
+        endcase
+      end
+      6: begin
+        case (unit)
+          0: `HMK_FLIP_COPY(u_switch.u_swalloc.g_grant[0].u_grant)
+          1: `HMK_FLIP_COPY(u_switch.u_swalloc.g_grant[1].u_grant)
+          2: `HMK_FLIP_COPY(u_switch.u_swalloc.g_grant[2].u_grant)
+          3: `HMK_FLIP_COPY(u_switch.u_swalloc.g_grant[3].u_grant)
+          4: `HMK_FLIP_COPY(u_switch.u_swalloc.g_grant[4].u_grant)
+          5: `HMK_FLIP_COPY(u_switch.u_swalloc.g_grant[5].u_grant)
+          6: `HMK_FLIP_COPY(u_switch.u_swalloc.g_grant[6].u_grant)
+          default: `HMK_FLIP_COPY(u_switch.u_swalloc.g_grant[7].u_grant)
+        endcase
+      end
+      7: `HMK_FLIP_COPY(u_switch.u_swalloc.u_after)
+      default: `HMK_FLIP_COPY(u_switch.u_xbar.u_select)
     endcase
   endtask
 
@@ -955,6 +998,67 @@ module hmk_switch_tb;
     step();
     drain(cycle + 2000);
     if (!packet_done[second]) fail("abort did not release output VC0");
+  endtask
+
+  // Aborts in the cycle in which a registered grant or release is applied.
+  // (a) A VC0 head is aborted in the cycle after its VC grant, with its front
+  // still shown valid, so it must neither leave nor keep the VC. (b) The
+  // packet behind a tail is aborted in the cycle in which the tail's release
+  // is applied, while the next owner takes the VC, which the abort must not
+  // free.
+  task automatic test_abort_apply();
+    int head;
+    int late;
+    int first;
+    int behind;
+    int next;
+    int after;
+    int waited;
+
+    head = add_packet(2, VC_CONTROL, 6, 4'b0001, 4);
+    packet_may_cut[head] = 1;
+    waited = 0;
+    do begin
+      step();
+      waited++;
+    end while (!u_switch.granted[2*NUM_VCS+VC_CONTROL] && waited < 100);
+    if (waited >= 100) fail("head was never granted a VC");
+    front_abort[2][VC_CONTROL] = 1'b1;
+    step();
+    queue[2][VC_CONTROL].delete();
+    route_phase[2][VC_CONTROL] = ROUTE_NONE;
+    late = add_packet(5, VC_CONTROL, 6, 4'b0001, 4);
+    drain(cycle + 2000);
+    if (packet_received[head] != 0) fail("aborted head left on a dropped grant");
+    if (!packet_done[late]) fail("dropped grant kept output VC0");
+
+    first  = add_packet(3, VC_CONTROL, 5, 4'b0001, 6);
+    behind = add_packet(3, VC_CONTROL, 1, 4'b0001, 4);
+    packet_may_cut[behind] = 1;
+    waited = 0;
+    while (route_phase[3][VC_CONTROL] != ROUTE_ACKED && waited < 100) begin
+      step();
+      waited++;
+    end
+    next  = add_packet(4, VC_CONTROL, 5, 4'b0001, 6);
+    after = add_packet(6, VC_CONTROL, 5, 4'b0001, 3);
+    waited = 0;
+    do begin
+      step();
+      waited++;
+    end while (!u_switch.release_valid[5] && waited < 200);
+    if (waited >= 200) fail("first packet never released its VC");
+    front_abort[3][VC_CONTROL] = 1'b1;
+    if (queue[3][VC_CONTROL].size() > 0 && queue[3][VC_CONTROL][0].packet == behind) begin
+      queue[3][VC_CONTROL].delete();
+      route_phase[3][VC_CONTROL] = ROUTE_NONE;
+    end else begin
+      fail("packet behind the first one was not at the front");
+    end
+    drain(cycle + 2000);
+    if (!packet_done[first] || !packet_done[next] || !packet_done[after])
+      fail("a packet on output 5 VC0 was lost after the abort");
+    if (packet_received[behind] != 0) fail("aborted packet left");
   endtask
 
   // Bulk routes change every cycle until granted, under random traffic. A
@@ -1105,14 +1209,16 @@ module hmk_switch_tb;
     end
   endtask
 
-  // Route result to transmit queue output for a VC0 head in an idle core
+  // Route result to transmit queue output for a VC0 head in an idle core. VC
+  // allocation with the pick, the output stage and the crossbar take a cycle
+  // each.
   task automatic test_latency();
     int id;
     repeat (5) step();
     id = add_packet(4, VC_CONTROL, 6, 4'b0001, 1);
     drain(cycle + 500);
     $display("FIGURE switch_core_head_latency %0d cycles", head_latency);
-    if (head_latency != 2)
+    if (head_latency != 3)
       fail($sformatf("head took %0d cycles from route to transmit", head_latency));
   endtask
 
@@ -1181,6 +1287,7 @@ module hmk_switch_tb;
       "switch_dead":     test_dead();
       "switch_dead_grant": test_dead_grant();
       "switch_abort":    test_abort();
+      "switch_abort_apply": test_abort_apply();
       "switch_reroute":  test_reroute();
       "switch_waiting":  test_waiting_heads();
       "switch_reset":    test_reset();
