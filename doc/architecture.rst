@@ -93,7 +93,10 @@ setup and wire, which leaves about one 32-bit add of logic (1.1 ns). A stage
 therefore starts from register outputs only, and no stage holds both a choice
 among requesters and the state update that depends on it. The update is made
 in the next cycle from a registered grant, and until it is made the stages
-read the grant in place of the state it will write. SEC-DED correction is
+read the grant in place of the state it will write. The one exception is the
+switch output stage, which pops the staging register and spends the credit
+in its grant cycle, because the next flit of the input and the credit flag of
+the next cycle need them. SEC-DED correction is
 kept off the common path. The table and the output queue use data as read and
 compute the syndrome in parallel. A non-zero syndrome cancels that cycle's
 result, and the step is repeated with the corrected data. The input buffer
@@ -150,8 +153,8 @@ Cycle Logic                                              Starts from
       output VC, lower VC kept on a double win, grant    free and open VC masks, release
       register written                                   register, credit flags
 4     Input stage: tier by class, 4-entry age order,     Staging valid and kind, records, grant
-      pick register written                              registers, owner state, credit flags,
-                                                         age matrix
+      pick register written                              and release registers, owner state,
+                                                         credit flags, age matrix
 5     Output stage: one request per input, VC0 first,    Pick and grant registers, records, owner
       32-entry age order, grant, pop, spend, select and  state, release register, credit flags,
       end marks registered                               staging
@@ -191,29 +194,36 @@ Switch allocation in three stages
 
 VC allocation and the switch input stage run in parallel in cycle 4, as
 before. The input stage may pick a head that requests its VC in that cycle
-and is eligible for a free VC with a credit, which it decides from registers
-without waiting for the choice. The output stage in cycle 5 then grants the
+when the head is eligible for a free VC with a credit, or asks for a VC whose
+end flit is in a pick register. It decides both from registers, with the VCs
+offered as rule 5 gives, without waiting for the choice. The output stage in cycle 5 then grants the
 pick only if the VC allocation succeeded. The rules below keep the state
 updates out of the cycles that choose.
 
 1. The VC allocator of an output registers its grant per output VC (the
    requester, and whether the VC was free) and writes the owner state from it
    in the next cycle. A requester that aborts in that cycle loses the grant,
-   and the VC stays free or its slot stays empty.
+   and the VC stays free or its slot stays empty. The output stage grants no
+   flit of an input VC whose abort is high.
 2. The switch allocator registers the same grant per input VC with the port
    and rewrite of the request that was granted. The allocation record is
    written from this grant register in the next cycle, and the route unit is
    acknowledged in that cycle. Until the record is written, the stages read
    the grant register in its place, and the VC allocator takes no request
    from that input VC.
-3. A VC granted in cycle t is not offered in cycle t+1, because the free and
-   open masks registered in cycle t do not show the grant.
+3. The free and open masks registered in cycle t do not show the grant of
+   cycle t, so in cycle t+1 the grant registers mask them. A VC granted into
+   its slot is not offered, and a VC granted as free is offered only for its
+   empty slot.
 4. A tail, single flit or error end mark that wins the output stage in cycle
    t releases its output VC in cycle t+1, from the release register, and its
    allocation record is freed in the same cycle. The stages treat the record
    as free from cycle t+1 on.
-5. A VC released in cycle t+1 is already offered in cycle t+1, as a free VC
-   when it has no next owner, else with an empty next-owner slot.
+5. Every VC is offered as the update of the cycle leaves it. A VC released
+   in cycle t+1 is already offered in cycle t+1, as a free VC when it has no
+   next owner and no grant is applied to it, else with an empty next-owner
+   slot. A grant into the slot of a VC released in the same cycle also leaves
+   an empty slot.
 6. In the cycle in which a grant or a release is applied, the requester that
    owns the VC after the update counts as its owner for the input and output
    stages. These are a grant into a free VC, a grant into the slot of a VC
@@ -223,7 +233,10 @@ updates out of the cycles that choose.
 An abort raised while a head waits for its VC withdraws the request in that
 cycle, and an abort in the cycle after the grant drops the grant (rule 1).
 Once the record is written, an abort releases the VC or empties the slot as
-before. A port whose live bit falls is no longer offered from the next cycle
+before. An abort is not passed to the VC allocator for an input VC whose end
+flit is in the release register, because it belongs to the packet behind,
+which holds no VC, and it must not meet the release and a grant of the same
+VC in one update. A port whose live bit falls is no longer offered from the next cycle
 on. A grant registered before that is still applied, and the packet drains
 through the dropping output (section `Dead output`_).
 
@@ -267,9 +280,10 @@ the output, so it is set exactly in the cycle before the flit reaches the
 output queue. The transmitter does not load an ACK or heartbeat in a cycle in
 which a flit is coming and none is offered, because a loaded control word
 goes out before a flit and would cost the head a cycle. It holds such a word
-for one cycle at most and never twice in a row, so the heartbeat and ACK
-cadence is kept whatever coming does. NAK, REPLAY and the training words are
-never held back.
+for one cycle at most and never twice in a row. A heartbeat becomes due two
+cycles before the period runs out, so a held heartbeat still leaves within
+the period whatever coming does. NAK, REPLAY and the training words are never
+held back.
 
 Large-build stages
 ------------------
@@ -278,7 +292,18 @@ The large build shares cycles 0 to 3 with the small build and then passes the
 hierarchical crossbar, as below. VC allocation gets a cycle of its own,
 because the allocator of an output port chooses among 128 input VCs, and the
 switch is not requested speculatively. The owner state is written in the next
-cycle, as in the small build.
+cycle, as in the small build. The column stage registers its release, which
+is applied together with the grant registers, so a slot grant and a release
+of the same VC meet in one update as in the small build. After a request is
+registered, its input VC may change port, and its port may ask for a claim on
+the same subswitch buffer, only two cycles later, when the record and the
+claim of the first grant mask the second request.
+
+The coming hold of the transmitter is built in both builds. The rest of the
+large-build plan (the early lookup, the registered VA grant, the registered
+column release, the request spacing and the assignment register of the
+subswitch) is not built yet, and the large build keeps the stages and the
+figures of its previous release until it is.
 
 ===== ========================================================================= ============================
 Cycle Work                                                                      Unit

@@ -59,42 +59,31 @@ without failing.
 |      |                                              | and the whole hmk_xbar_hier were not             |
 |      |                                              | synthesized.                                     |
 +------+----------------------------------------------+--------------------------------------------------+
-| K3   | hmk_switch misses 600 MHz                    | Best measured slack -573.9 ps at the slow corner |
-|      |                                              | without placement (make synth UNIT=hmk_switch),  |
-|      |                                              | in cycle 5 from the live-port input through VC   |
-|      |                                              | allocation into the route acknowledgement and    |
-|      |                                              | the allocation records. A second attempt         |
-|      |                                              | registers the free and open VC masks a cycle     |
-|      |                                              | ahead and takes the grant from the lowest VC     |
-|      |                                              | won. Its slack gives -351.2 ps (make synth       |
-|      |                                              | UNIT=hmk_switch), with the worst paths now       |
-|      |                                              | running from the output queues' mirror load and  |
-|      |                                              | the front words into the VC allocator state.     |
-|      |                                              | This was the second attempt, so the miss is      |
-|      |                                              | listed with its best figure. Review finding W1   |
-|      |                                              | against it is open. A third design, allocation   |
-|      |                                              | in three stages with a registered crossbar       |
-|      |                                              | launch and the lookup started from the receive   |
-|      |                                              | register, was planned and reviewed (W2 to W7 of  |
-|      |                                              | doc/design_review.rst). Neither the plan nor its |
-|      |                                              | RTL is in this release, because the RTL had not  |
-|      |                                              | passed the top-level suite. The whole router was |
-|      |                                              | not timed: make synth UNIT=hmk_router did not    |
-|      |                                              | finish on the shared host, so no per-stage slack |
-|      |                                              | of the router is known.                          |
+| K3   | hmk_switch misses 600 MHz, router timing not | Two retimings left make synth UNIT=hmk_switch at |
+|      | measured                                     | -351.2 ps at the slow corner without placement,  |
+|      |                                              | with the worst paths through VC allocation into  |
+|      |                                              | its own state. The small build now runs the      |
+|      |                                              | staged pipeline of doc/architecture.rst (grant,  |
+|      |                                              | release and crossbar select registered, early    |
+|      |                                              | lookup), which has not been synthesized. A       |
+|      |                                              | hierarchical synthesis of the previous router    |
+|      |                                              | (make synth UNIT=hmk_router                      |
+|      |                                              | SYNTH_HIERARCHICAL=1) was stopped by a SIGTERM   |
+|      |                                              | after 1 h 55 min on the shared host, in ABC of   |
+|      |                                              | hmk_swalloc, and gave no timing, so the failing  |
+|      |                                              | stage of the whole router is not known.          |
 +------+----------------------------------------------+--------------------------------------------------+
 | K4   | hmk_inbuf at the margin                      | Slack -12 ps before placement (make synth        |
 |      |                                              | UNIT=hmk_inbuf), mostly one unbuffered RAM       |
 |      |                                              | address net. Not rerun since.                    |
 +------+----------------------------------------------+--------------------------------------------------+
-| K5   | Idle VC0 latency 9 cycles on some seeds      | top_latency measures 9 against 8 in the stage    |
-|      |                                              | plan (limit 9). The ninth cycle is a             |
-|      |                                              | timer-driven control word that hmk_link_tx loads |
-|      |                                              | the cycle before a head. hmk_outq now announces  |
-|      |                                              | a flit one cycle ahead on hmk_txq_if (coming),   |
-|      |                                              | and the transmitter does not use it yet. The     |
-|      |                                              | large build drives coming from the output        |
-|      |                                              | registers of the column.                         |
+| K5   | Idle VC0 latency on the new pipeline not     | The stage plan gives 8 cycles (limit 9). The     |
+|      | measured                                     | transmitter now holds a timed ACK or heartbeat   |
+|      |                                              | for one cycle when a flit is coming              |
+|      |                                              | (link_heartbeat_hold), which removes the ninth   |
+|      |                                              | cycle that top_latency saw before (9 cycles on   |
+|      |                                              | seed 104). top_latency has not run on the new    |
+|      |                                              | pipeline.                                        |
 +------+----------------------------------------------+--------------------------------------------------+
 | K6   | VC0 order behind a group link, two routers   | A router moves VC0 off a link only after the     |
 |      |                                              | link's VC0 flits were credited or the link has   |
@@ -361,4 +350,12 @@ without failing.
 |      |                                              | doc/interface.rst states this wait. The bound of |
 |      |                                              | the test predates the rule and has not been      |
 |      |                                              | rewritten from it.                               |
++------+----------------------------------------------+--------------------------------------------------+
+| K30  | Staged allocator and early lookup have no    | The staged VC allocator is run only inside the   |
+|      | test of their own                            | switch tests (switch_*), because vcalloc_random  |
+|      |                                              | and the formal VC allocator proof cover the      |
+|      |                                              | unstaged allocator of the large build. The route |
+|      |                                              | unit tests tie the early lookup off, so its      |
+|      |                                              | confirmation and its cancellation after a CRC    |
+|      |                                              | failure are reached only by the top-level tests. |
 +------+----------------------------------------------+--------------------------------------------------+

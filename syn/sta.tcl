@@ -59,6 +59,86 @@ foreach path_end $path_ends {
 }
 
 # -----------------------------------------------------------------------------
+# Paths by register group
+# -----------------------------------------------------------------------------
+
+# Start and end points are named by the register group they sit in, so that
+# the paths of one pipeline stage fall into one row. The first pattern that
+# matches wins, and ports match none.
+set register_groups {
+  rx_word     {u_rx[./].*word_q}
+  link_rx     {u_link[./]u_rx}
+  link_tx     {u_link[./]u_tx}
+  link        {u_link}
+  staging     {u_inbuf[./].*(stage_q|g_vc)}
+  inbuf       {u_inbuf}
+  table_ram   {u_table[./].*u_ram}
+  table_row   {u_table[./].*row_q}
+  table       {u_table}
+  route       {u_route}
+  costorder   {u_costorder}
+  vcalloc     {u_vcalloc}
+  pick        {u_swalloc[./].*u_pick}
+  swalloc     {u_swalloc}
+  launch      {u_xbar[./].*(launch_q|u_select)}
+  xbar_out    {u_xbar}
+  outq_flag   {u_outq[./].*(u_available|u_free)}
+  outq        {u_outq}
+  fault       {u_fault}
+  mgmt        {u_mgmt}
+}
+
+proc register_group { pin_name } {
+  global register_groups
+  foreach { group pattern } $register_groups {
+    if { [regexp $pattern $pin_name] } {
+      return $group
+    }
+  }
+  return other
+}
+
+proc point_group { point } {
+  if { [get_property $point is_port] } {
+    return port
+  }
+  return [register_group [get_full_name $point]]
+}
+
+# Every endpoint within 100 ps of failing, worst path each
+set near_ends [find_timing_paths -path_delay max -group_path_count 1000000 \
+                 -endpoint_path_count 1 -unique_paths_to_endpoint -slack_max 100]
+
+array unset group_slack
+array unset group_failing
+array unset group_example
+foreach path_end $near_ends {
+  set slack [get_property $path_end slack]
+  set start [get_property $path_end startpoint]
+  set end [get_property $path_end endpoint]
+  set key [format "%s -> %s" [point_group $start] [point_group $end]]
+  if { ![info exists group_slack($key)] || $slack < $group_slack($key) } {
+    set group_slack($key) $slack
+    set group_example($key) [format "%s -> %s" [get_full_name $start] [get_full_name $end]]
+  }
+  if { ![info exists group_failing($key)] } {
+    set group_failing($key) 0
+  }
+  if { $slack < 0 } {
+    incr group_failing($key)
+  }
+}
+
+set group_rows {}
+foreach key [array names group_slack] {
+  lappend group_rows [list $key $group_slack($key) $group_failing($key) $group_example($key)]
+}
+foreach row [lsort -real -index 1 $group_rows] {
+  puts [format "group %8.1f ps  failing %6d  %-26s %s" [lindex $row 1] [lindex $row 2] \
+          [lindex $row 0] [lindex $row 3]]
+}
+
+# -----------------------------------------------------------------------------
 # Summary lines
 # -----------------------------------------------------------------------------
 
