@@ -351,7 +351,7 @@ without failing.
 |      |                                              | the test predates the rule and has not been      |
 |      |                                              | rewritten from it.                               |
 +------+----------------------------------------------+--------------------------------------------------+
-| K30  | Staged allocator and early lookup have no    | The staged VC allocator is run only inside the   |
+| K35  | Staged allocator and early lookup have no    | The staged VC allocator is run only inside the   |
 |      | test of their own                            | switch tests (switch_*), because vcalloc_random  |
 |      |                                              | and the formal VC allocator proof cover the      |
 |      |                                              | unstaged allocator of the large build. The route |
