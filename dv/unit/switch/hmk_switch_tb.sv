@@ -1036,10 +1036,11 @@ module hmk_switch_tb;
     behind = add_packet(3, VC_CONTROL, 1, 4'b0001, 4);
     packet_may_cut[behind] = 1;
     waited = 0;
-    while (route_phase[3][VC_CONTROL] != ROUTE_ACKED && waited < 100) begin
+    while (control_owner[5] != first && waited < 100) begin
       step();
       waited++;
     end
+    if (waited >= 100) fail("first packet was never given output 5 VC0");
     next  = add_packet(4, VC_CONTROL, 5, 4'b0001, 6);
     after = add_packet(6, VC_CONTROL, 5, 4'b0001, 3);
     waited = 0;
