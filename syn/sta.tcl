@@ -139,6 +139,39 @@ foreach row [lsort -real -index 1 $group_rows] {
 }
 
 # -----------------------------------------------------------------------------
+# Worst slack by endpoint group
+# -----------------------------------------------------------------------------
+
+# Every endpoint is searched here, so that a stage with room shows its slack
+# as well. A pipeline stage ends in one register group.
+set all_ends [find_timing_paths -path_delay max -group_path_count 10000000 \
+                -endpoint_path_count 1 -unique_paths_to_endpoint -slack_max 1e9]
+
+array unset end_slack
+array unset end_count
+array unset end_example
+foreach path_end $all_ends {
+  set slack [get_property $path_end slack]
+  set key [point_group [get_property $path_end endpoint]]
+  if { ![info exists end_slack($key)] || $slack < $end_slack($key) } {
+    set end_slack($key) $slack
+    set end_example($key) [format "%s -> %s" \
+                             [get_full_name [get_property $path_end startpoint]] \
+                             [get_full_name [get_property $path_end endpoint]]]
+  }
+  incr end_count($key)
+}
+
+set end_rows {}
+foreach key [array names end_slack] {
+  lappend end_rows [list $key $end_slack($key) $end_count($key) $end_example($key)]
+}
+foreach row [lsort -real -index 1 $end_rows] {
+  puts [format "endgroup %8.1f ps  endpoints %7d  %-12s %s" [lindex $row 1] [lindex $row 2] \
+          [lindex $row 0] [lindex $row 3]]
+}
+
+# -----------------------------------------------------------------------------
 # Summary lines
 # -----------------------------------------------------------------------------
 
