@@ -22,6 +22,8 @@ bind hmk_route hmk_route_chk #(
     .hold(timeout.hold),
     .lookup_req(lookup.req),
     .lookup_vc(lookup.vc),
+    .lookup_early(request_early),
+    .front_empty(front.empty),
     .rsp_valid(lookup.rsp_valid),
     .rsp_vc(lookup.rsp_vc),
     .idle({

@@ -22,6 +22,8 @@ module hmk_route_chk #(
     input logic                [hmk_pkg::NUM_VCS-1:0]                       hold,
     input logic                                                             lookup_req,
     input logic                [   hmk_pkg::VC_W-1:0]                       lookup_vc,
+    input logic                                                             lookup_early,
+    input logic                [hmk_pkg::NUM_VCS-1:0]                       front_empty,
     input logic                                                             rsp_valid,
     input logic                [   hmk_pkg::VC_W-1:0]                       rsp_vc,
     input logic                [hmk_pkg::NUM_VCS-1:0]                       idle,
@@ -154,9 +156,17 @@ module hmk_route_chk #(
   // Lookup and discard
   // ---------------------------------------------------------------------------
 
+  // An early lookup starts from the receive register, before its head can
+  // be at the front, and only for a VC with nothing in the buffer
   request_needs_head :
-  assert property (@(posedge clk) disable iff (!checking) lookup_req |-> front_valid[lookup_vc])
+  assert property (@(posedge clk) disable iff (!checking)
+      lookup_req && !lookup_early |-> front_valid[lookup_vc])
   else $error("route %0d: lookup without a head at the front", PORT);
+
+  early_needs_empty_vc :
+  assert property (@(posedge clk) disable iff (!checking)
+      lookup_req && lookup_early |-> front_empty[lookup_vc])
+  else $error("route %0d: early lookup for a VC that holds flits", PORT);
 
   request_from_idle :
   assert property (@(posedge clk) disable iff (!checking) lookup_req |-> idle[lookup_vc])
