@@ -236,9 +236,10 @@ Once the record is written, an abort releases the VC or empties the slot as
 before. An abort is not passed to the VC allocator for an input VC whose end
 flit is in the release register, because it belongs to the packet behind,
 which holds no VC, and it must not meet the release and a grant of the same
-VC in one update. A port whose live bit falls is no longer offered from the next cycle
-on. A grant registered before that is still applied, and the packet drains
-through the dropping output (section `Dead output`_).
+VC in one update. No VC of a dead port is requested, and a port whose live
+bit falls is no longer offered from the next cycle on. A grant registered
+before that is still applied, and its packet then waits like any packet
+committed to a dead port (section `Dead output`_).
 
 The output stage writes the select of every output and the end marks of the
 granted flits into voted registers. Each input also registers the codeword of
