@@ -77,13 +77,17 @@ without failing.
 |      |                                              | UNIT=hmk_inbuf), mostly one unbuffered RAM       |
 |      |                                              | address net. Not rerun since.                    |
 +------+----------------------------------------------+--------------------------------------------------+
-| K5   | Idle VC0 latency on the new pipeline not     | The stage plan gives 8 cycles (limit 9). The     |
-|      | measured                                     | transmitter now holds a timed ACK or heartbeat   |
-|      |                                              | for one cycle when a flit is coming              |
-|      |                                              | (link_heartbeat_hold), which removes the ninth   |
-|      |                                              | cycle that top_latency saw before (9 cycles on   |
-|      |                                              | seed 104). top_latency has not run on the new    |
-|      |                                              | pipeline.                                        |
+| K5   | Large-build part of the switch pipeline not  | The small build runs the staged switch of        |
+|      | built                                        | doc/architecture.rst and its idle VC0 head takes |
+|      |                                              | 8 cycles pin to pin (top_latency, limit 9). The  |
+|      |                                              | large build keeps its previous stages. Its early |
+|      |                                              | lookup, registered VA grant, registered column   |
+|      |                                              | release (review W3), request spacing (W4) and    |
+|      |                                              | subswitch assignment register are planned and    |
+|      |                                              | not built, so the two idle cycles per VC0        |
+|      |                                              | handoff that the assignment register brings (W5) |
+|      |                                              | are neither stated in doc/interface.rst nor      |
+|      |                                              | measured.                                        |
 +------+----------------------------------------------+--------------------------------------------------+
 | K6   | VC0 order behind a group link, two routers   | A router moves VC0 off a link only after the     |
 |      |                                              | link's VC0 flits were credited or the link has   |

@@ -77,16 +77,14 @@ The register map is in doc/interface.rst and include/hmk_regs.h.
 
 Each figure below is printed by `make test` (the test name is given) on the
 8-port build, except where the 32-port crossbar unit or another make target
-is named. The tests of the plain 8-port top bench (top_latency, top_vc0_load,
-top_bit_errors, top_hotspot and the reset tests) were not rerun on the last
-merges before this release, so their rows give the earlier figures.
+is named.
 
 | Figure | Result | Limit | Test |
 |---|---|---|---|
-| Idle VC0 head latency, receive pin to transmit pin | 9 cycles | 9 | top_latency |
-| VC0 8-flit tail, 100% bulk load and 10% VC0 per port | mean 16.5, p99 25, max 30 cycles | 60 | top_vc0_load |
-| Same, bit error rate 1e-6 on every link | p99 25, max 38 cycles | 60 plus one replay round trip | top_bit_errors |
-| Seven inputs sending VC0 to one output at 85% load | p99 60, max 72 cycles; output busy 90.3% when saturated | | top_hotspot |
+| Idle VC0 head latency, receive pin to transmit pin | 8 cycles | 9 | top_latency |
+| VC0 8-flit tail, 100% bulk load and 10% VC0 per port | mean 15.9, p99 24, max 29 cycles | 60 | top_vc0_load |
+| Same, bit error rate 1e-6 on every link | p99 25, max 37 cycles | 60 plus one replay round trip | top_bit_errors |
+| Seven inputs sending VC0 to one output at 85% load | p99 53, max 67 cycles; output busy 90.3% when saturated | | top_hotspot |
 | Word error rate 1e-3 on every link | nothing lost or duplicated, every CRC failure counted | | top_ber_stress |
 | Bit error rate 1e-4 on every link (word error rate 0.008) | 1,050 packets, none lost or duplicated, 147 of 147 check failures counted, 100 of them on words carrying credits | | top_ber_stress_1e4 |
 | Forced single and double upsets under traffic in input buffer, pointers, free list, table rows, crossbar words, voted registers, output-queue state and output staging words | singles corrected and counted, doubles contained and counted | | top_upset_inbuf, top_upset_table, top_upset_xbar, top_upset_voted, top_upset_outq, outq_stage_upset (the free-list and pointer double-error tests stop on the credit monitor, K33) |
