@@ -169,6 +169,45 @@ Cycle Logic                                              Starts from
       the output register
 ===== ================================================== ========================================
 
+Measured timing
+~~~~~~~~~~~~~~~
+
+The worst setup slack in picoseconds of each stage is given below, at the
+slow corner before placement. A stage is named by the register group it ends
+in, as printed on the endgroup lines of make synth. The hmk_switch column is
+from make synth UNIT=hmk_switch, which times the switch core with its output
+queues between ports, and the hmk_router column is from make synth
+UNIT=hmk_router SYNTH_HIERARCHICAL=1, timed on the flattened netlist. Paths
+from the reset synchronizers and from the port restart counts of hmk_fault
+are left to the layout run, because their nets are not buffered before
+placement. A dash marks a group that the unit does not contain.
+
+===== ======================================== ========== ============ ============
+Cycle Stage                                    Group      hmk_switch   hmk_router
+===== ======================================== ========== ============ ============
+0     Receive register                         rx_word    --           1145.8
+1, 5  CRC check, buffer and staging write      staging    --           -963.6
+1, 5  Buffer pointers and free list            inbuf      --           -1164.8
+1     Lookup request and bank arbitration      table      --           -237.4
+2     Table RAM read into the row register     table_row  --           1316.0
+3     Row check and port selection             route      --           -734.2
+4     VC allocation                            vcalloc    724.3        41.3
+4     Switch input stage                       pick       201.5        -87.4
+5     Switch output stage, records and grants  swalloc    295.1        -412.7
+5     Select and launch registers              launch     382.7        -173.5
+5     Credit flag                              outq_flag  179.4        -605.4
+6     Crossbar traversal                       xbar_out   1202.2       1250.8
+7     Output queue                             outq       240.5        -431.7
+7     Transmit register                        link_tx    --           -273.2
+===== ======================================== ========== ============ ============
+
+The switch core meets 1.667 ns on its own with 71.2 ps to spare, with a
+fifth of the period left at each port. In the whole router the worst paths
+cross units within one cycle. The syndrome check that makes a staging word
+valid feeds the switch output stage, and the pop it grants goes on into the
+pointer RAM write of the input buffer (2.78 ns in all). The failing stages
+are listed in doc/known_issues.rst.
+
 Early lookup
 ~~~~~~~~~~~~
 

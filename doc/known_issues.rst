@@ -59,19 +59,24 @@ without failing.
 |      |                                              | and the whole hmk_xbar_hier were not             |
 |      |                                              | synthesized.                                     |
 +------+----------------------------------------------+--------------------------------------------------+
-| K3   | hmk_switch misses 600 MHz, router timing not | Two retimings left make synth UNIT=hmk_switch at |
-|      | measured                                     | -351.2 ps at the slow corner without placement,  |
-|      |                                              | with the worst paths through VC allocation into  |
-|      |                                              | its own state. The small build now runs the      |
-|      |                                              | staged pipeline of doc/architecture.rst (grant,  |
-|      |                                              | release and crossbar select registered, early    |
-|      |                                              | lookup), which has not been synthesized. A       |
-|      |                                              | hierarchical synthesis of the previous router    |
-|      |                                              | (make synth UNIT=hmk_router                      |
-|      |                                              | SYNTH_HIERARCHICAL=1) was stopped by a SIGTERM   |
-|      |                                              | after 1 h 55 min on the shared host, in ABC of   |
-|      |                                              | hmk_swalloc, and gave no timing, so the failing  |
-|      |                                              | stage of the whole router is not known.          |
+| K3   | 8-port router misses 600 MHz                 | The staged switch core meets the clock on its    |
+|      |                                              | own, +71.2 ps at the slow corner before          |
+|      |                                              | placement (make synth UNIT=hmk_switch, 63,407    |
+|      |                                              | cells). The whole 8-port router does not. make   |
+|      |                                              | synth UNIT=hmk_router SYNTH_HIERARCHICAL=1 gives |
+|      |                                              | -1164.8 ps worst slack and 28,939 failing        |
+|      |                                              | endpoints, with 713,690 cells and 86,529 flops   |
+|      |                                              | in the flattened netlist. The worst path runs in |
+|      |                                              | one cycle from a staging register of one input   |
+|      |                                              | buffer through its syndrome check, the switch    |
+|      |                                              | output stage and the pop into the pointer RAM    |
+|      |                                              | write of another input buffer. The unit runs     |
+|      |                                              | give each port a fifth of the period and do not  |
+|      |                                              | see such paths. This was the second attempt at   |
+|      |                                              | the switch pipeline, so the miss stands with     |
+|      |                                              | these best figures. The slack of every stage is  |
+|      |                                              | tabled in doc/architecture.rst. The 32-port      |
+|      |                                              | router was not synthesized.                      |
 +------+----------------------------------------------+--------------------------------------------------+
 | K4   | hmk_inbuf at the margin                      | Slack -12 ps before placement (make synth        |
 |      |                                              | UNIT=hmk_inbuf), mostly one unbuffered RAM       |

@@ -8,9 +8,27 @@ load_design 1_synth.odb 1_synth.sdc
 
 # The reset nets are not buffered until placement, so their fanout would
 # swamp the report. Reset paths are timed after resizing in the layout run.
-set reset_starts [concat [get_ports -quiet *rst*_n] [get_cells -quiet *rst_sync*stage_q*] [get_cells -quiet *rst_sync*filter_q*]]
+# The stretch counter of a voted synchronizer drives its reset output too.
+set reset_starts [concat [get_ports -quiet *rst*_n] [get_cells -quiet *rst_sync*stage_q*] \
+                    [get_cells -quiet *rst_sync*filter_q*] [get_cells -quiet *rst_sync*u_count*]]
 if { [llength $reset_starts] > 0 } {
   set_false_path -from $reset_starts
+}
+
+# A port restart is the synchronous reset of every unit of its port, decoded
+# from the restart count of hmk_fault (bits 17 to 13 of each 20-bit copy of
+# the voted link state). Its net has the fanout of a reset, so it is timed
+# after placement as well.
+set restart_starts {}
+foreach cell [get_cells -quiet -hierarchical *u_state*copy_q*] {
+  if { [regexp {u_fault[./]g_port\[\d+\][./]u_state[./]copy_q\[([135]3|[135]4|[135]5|[135]6|[135]7)\]} \
+          [get_full_name $cell]] } {
+    lappend restart_starts $cell
+  }
+}
+puts [format "restart start cells %d" [llength $restart_starts]]
+if { [llength $restart_starts] > 0 } {
+  set_false_path -from $restart_starts
 }
 
 # -----------------------------------------------------------------------------

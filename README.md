@@ -19,8 +19,8 @@ state (K33), which is not yet settled as a design or a bench fault. The
 latency, VC0 load, hot-spot, pool-credit and escape tests passed at the top
 level before the last merges, but uniform throughput and single-VC streaming
 miss their targets (K16), and it does not yet follow the dead-output rule
-(K31), so it is not offered as a product yet. The allocation stage of the
-switch core misses 600 MHz (K3).
+(K31), so it is not offered as a product yet. The switch core meets 600 MHz
+on its own before placement, and the whole 8-port router misses it (K3).
 
 ## Block diagram
 
@@ -105,8 +105,9 @@ is named.
 | RTL coverage, unit testbenches, exclusions in dv/coverage/exclusions.txt | 99.3% of lines, 97.7% of branches | 90% | make coverage |
 
 Synthesis without placement (`make synth UNIT=<unit>`, slow corner, outside
-CI) does not yet meet 600 MHz on every unit. The figures and the failing
-paths are listed in doc/known_issues.rst.
+CI) does not yet meet 600 MHz on the whole router. The slack of each pipeline
+stage is tabled in doc/architecture.rst, and the failing paths are listed in
+doc/known_issues.rst.
 
 ## Use
 
