@@ -59,42 +59,40 @@ without failing.
 |      |                                              | and the whole hmk_xbar_hier were not             |
 |      |                                              | synthesized.                                     |
 +------+----------------------------------------------+--------------------------------------------------+
-| K3   | hmk_switch misses 600 MHz                    | Best measured slack -573.9 ps at the slow corner |
-|      |                                              | without placement (make synth UNIT=hmk_switch),  |
-|      |                                              | in cycle 5 from the live-port input through VC   |
-|      |                                              | allocation into the route acknowledgement and    |
-|      |                                              | the allocation records. A second attempt         |
-|      |                                              | registers the free and open VC masks a cycle     |
-|      |                                              | ahead and takes the grant from the lowest VC     |
-|      |                                              | won. Its slack gives -351.2 ps (make synth       |
-|      |                                              | UNIT=hmk_switch), with the worst paths now       |
-|      |                                              | running from the output queues' mirror load and  |
-|      |                                              | the front words into the VC allocator state.     |
-|      |                                              | This was the second attempt, so the miss is      |
-|      |                                              | listed with its best figure. Review finding W1   |
-|      |                                              | against it is open. A third design, allocation   |
-|      |                                              | in three stages with a registered crossbar       |
-|      |                                              | launch and the lookup started from the receive   |
-|      |                                              | register, was planned and reviewed (W2 to W7 of  |
-|      |                                              | doc/design_review.rst). Neither the plan nor its |
-|      |                                              | RTL is in this release, because the RTL had not  |
-|      |                                              | passed the top-level suite. The whole router was |
-|      |                                              | not timed: make synth UNIT=hmk_router did not    |
-|      |                                              | finish on the shared host, so no per-stage slack |
-|      |                                              | of the router is known.                          |
+| K3   | 8-port router misses 600 MHz                 | The staged switch core meets the clock on its    |
+|      |                                              | own, +71.2 ps at the slow corner before          |
+|      |                                              | placement (make synth UNIT=hmk_switch, 63,407    |
+|      |                                              | cells). The whole 8-port router does not. make   |
+|      |                                              | synth UNIT=hmk_router SYNTH_HIERARCHICAL=1 gives |
+|      |                                              | -1164.8 ps worst slack and 28,939 failing        |
+|      |                                              | endpoints, with 713,690 cells and 86,529 flops   |
+|      |                                              | in the flattened netlist. The worst path runs in |
+|      |                                              | one cycle from a staging register of one input   |
+|      |                                              | buffer through its syndrome check, the switch    |
+|      |                                              | output stage and the pop into the pointer RAM    |
+|      |                                              | write of another input buffer. The unit runs     |
+|      |                                              | give each port a fifth of the period and do not  |
+|      |                                              | see such paths. This was the second attempt at   |
+|      |                                              | the switch pipeline, so the miss stands with     |
+|      |                                              | these best figures. The slack of every stage is  |
+|      |                                              | tabled in doc/architecture.rst. The 32-port      |
+|      |                                              | router was not synthesized.                      |
 +------+----------------------------------------------+--------------------------------------------------+
 | K4   | hmk_inbuf at the margin                      | Slack -12 ps before placement (make synth        |
 |      |                                              | UNIT=hmk_inbuf), mostly one unbuffered RAM       |
 |      |                                              | address net. Not rerun since.                    |
 +------+----------------------------------------------+--------------------------------------------------+
-| K5   | Idle VC0 latency 9 cycles on some seeds      | top_latency measures 9 against 8 in the stage    |
-|      |                                              | plan (limit 9). The ninth cycle is a             |
-|      |                                              | timer-driven control word that hmk_link_tx loads |
-|      |                                              | the cycle before a head. hmk_outq now announces  |
-|      |                                              | a flit one cycle ahead on hmk_txq_if (coming),   |
-|      |                                              | and the transmitter does not use it yet. The     |
-|      |                                              | large build drives coming from the output        |
-|      |                                              | registers of the column.                         |
+| K5   | Large-build part of the switch pipeline not  | The small build runs the staged switch of        |
+|      | built                                        | doc/architecture.rst and its idle VC0 head takes |
+|      |                                              | 8 cycles pin to pin (top_latency, limit 9). The  |
+|      |                                              | large build keeps its previous stages. Its early |
+|      |                                              | lookup, registered VA grant, registered column   |
+|      |                                              | release (review W3), request spacing (W4) and    |
+|      |                                              | subswitch assignment register are planned and    |
+|      |                                              | not built, so the two idle cycles per VC0        |
+|      |                                              | handoff that the assignment register brings (W5) |
+|      |                                              | are neither stated in doc/interface.rst nor      |
+|      |                                              | measured.                                        |
 +------+----------------------------------------------+--------------------------------------------------+
 | K6   | VC0 order behind a group link, two routers   | A router moves VC0 off a link only after the     |
 |      |                                              | link's VC0 flits were credited or the link has   |
@@ -382,4 +380,12 @@ without failing.
 |      |                                              | duplicated. Whether the model loses step with    |
 |      |                                              | the link words or the router counts too many is  |
 |      |                                              | not settled.                                     |
++------+----------------------------------------------+--------------------------------------------------+
+| K35  | Staged allocator and early lookup have no    | The staged VC allocator is run only inside the   |
+|      | test of their own                            | switch tests (switch_*), because vcalloc_random  |
+|      |                                              | and the formal VC allocator proof cover the      |
+|      |                                              | unstaged allocator of the large build. The route |
+|      |                                              | unit tests tie the early lookup off, so its      |
+|      |                                              | confirmation and its cancellation after a CRC    |
+|      |                                              | failure are reached only by the top-level tests. |
 +------+----------------------------------------------+--------------------------------------------------+

@@ -8,9 +8,27 @@ load_design 1_synth.odb 1_synth.sdc
 
 # The reset nets are not buffered until placement, so their fanout would
 # swamp the report. Reset paths are timed after resizing in the layout run.
-set reset_starts [concat [get_ports -quiet *rst*_n] [get_cells -quiet *rst_sync*stage_q*] [get_cells -quiet *rst_sync*filter_q*]]
+# The stretch counter of a voted synchronizer drives its reset output too.
+set reset_starts [concat [get_ports -quiet *rst*_n] [get_cells -quiet *rst_sync*stage_q*] \
+                    [get_cells -quiet *rst_sync*filter_q*] [get_cells -quiet *rst_sync*u_count*]]
 if { [llength $reset_starts] > 0 } {
   set_false_path -from $reset_starts
+}
+
+# A port restart is the synchronous reset of every unit of its port, decoded
+# from the restart count of hmk_fault (bits 17 to 13 of each 20-bit copy of
+# the voted link state). Its net has the fanout of a reset, so it is timed
+# after placement as well.
+set restart_starts {}
+foreach cell [get_cells -quiet -hierarchical *u_state*copy_q*] {
+  if { [regexp {u_fault[./]g_port\[\d+\][./]u_state[./]copy_q\[([135]3|[135]4|[135]5|[135]6|[135]7)\]} \
+          [get_full_name $cell]] } {
+    lappend restart_starts $cell
+  }
+}
+puts [format "restart start cells %d" [llength $restart_starts]]
+if { [llength $restart_starts] > 0 } {
+  set_false_path -from $restart_starts
 }
 
 # -----------------------------------------------------------------------------
@@ -56,6 +74,119 @@ foreach path_end $path_ends {
           [get_property $path_end slack] [path_depth $path_end] \
           [get_full_name [get_property $path_end startpoint]] \
           [get_full_name [get_property $path_end endpoint]]]
+}
+
+# -----------------------------------------------------------------------------
+# Paths by register group
+# -----------------------------------------------------------------------------
+
+# Start and end points are named by the register group they sit in, so that
+# the paths of one pipeline stage fall into one row. The first pattern that
+# matches wins, and ports match none.
+set register_groups {
+  rx_word     {u_rx[./].*word_q}
+  link_rx     {u_link[./]u_rx}
+  link_tx     {u_link[./]u_tx}
+  link        {u_link}
+  staging     {u_inbuf[./].*(stage_q|g_vc)}
+  inbuf       {u_inbuf}
+  table_ram   {u_table[./].*u_ram}
+  table_row   {u_table[./].*row_q}
+  table       {u_table}
+  route       {u_route}
+  costorder   {u_costorder}
+  vcalloc     {u_vcalloc}
+  pick        {u_swalloc[./].*u_pick}
+  swalloc     {u_swalloc}
+  launch      {u_xbar[./].*(launch_q|u_select)}
+  xbar_out    {u_xbar}
+  outq_flag   {u_outq[./].*(u_available|u_free)}
+  outq        {u_outq}
+  fault       {u_fault}
+  mgmt        {u_mgmt}
+}
+
+proc register_group { pin_name } {
+  global register_groups
+  foreach { group pattern } $register_groups {
+    if { [regexp $pattern $pin_name] } {
+      return $group
+    }
+  }
+  return other
+}
+
+proc point_group { point } {
+  if { [get_property $point is_port] } {
+    return port
+  }
+  return [register_group [get_full_name $point]]
+}
+
+# Every endpoint within 100 ps of failing, worst path each
+set near_ends [find_timing_paths -path_delay max -group_path_count 1000000 \
+                 -endpoint_path_count 1 -unique_paths_to_endpoint -slack_max 100]
+
+array unset group_slack
+array unset group_failing
+array unset group_example
+foreach path_end $near_ends {
+  set slack [get_property $path_end slack]
+  set start [get_property $path_end startpoint]
+  set end [get_property $path_end endpoint]
+  set key [format "%s -> %s" [point_group $start] [point_group $end]]
+  if { ![info exists group_slack($key)] || $slack < $group_slack($key) } {
+    set group_slack($key) $slack
+    set group_example($key) [format "%s -> %s" [get_full_name $start] [get_full_name $end]]
+  }
+  if { ![info exists group_failing($key)] } {
+    set group_failing($key) 0
+  }
+  if { $slack < 0 } {
+    incr group_failing($key)
+  }
+}
+
+set group_rows {}
+foreach key [array names group_slack] {
+  lappend group_rows [list $key $group_slack($key) $group_failing($key) $group_example($key)]
+}
+foreach row [lsort -real -index 1 $group_rows] {
+  puts [format "group %8.1f ps  failing %6d  %-26s %s" [lindex $row 1] [lindex $row 2] \
+          [lindex $row 0] [lindex $row 3]]
+}
+
+# -----------------------------------------------------------------------------
+# Worst slack by endpoint group
+# -----------------------------------------------------------------------------
+
+# Every endpoint is searched here, so that a stage with room shows its slack
+# as well. A pipeline stage ends in one register group.
+set all_ends [find_timing_paths -path_delay max -group_path_count 10000000 \
+                -endpoint_path_count 1 -unique_paths_to_endpoint -slack_max 1e9]
+
+array unset end_slack
+array unset end_count
+array unset end_example
+foreach path_end $all_ends {
+  set slack [get_property $path_end slack]
+  set key [point_group [get_property $path_end endpoint]]
+  if { ![info exists end_slack($key)] || $slack < $end_slack($key) } {
+    set end_slack($key) $slack
+    set end_example($key) [format "%s -> %s" \
+                             [get_full_name [get_property $path_end startpoint]] \
+                             [get_full_name [get_property $path_end endpoint]]]
+  }
+  incr end_count($key)
+}
+
+set end_rows {}
+foreach key [array names end_slack] {
+  lappend end_rows [list $key $end_slack($key) $end_count($key) $end_example($key)]
+}
+foreach row [lsort -real -index 1 $end_rows] {
+  puts [format "endgroup %8.1f ps  endpoints %7d  %-12s %s" [lindex $row 1] [lindex $row 2] \
+          [lindex $row 0] [lindex $row 3]]
 }
 
 # -----------------------------------------------------------------------------
