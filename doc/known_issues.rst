@@ -115,15 +115,19 @@ without failing.
 |      |                                              | to the port waits for its packet timer.          |
 +------+----------------------------------------------+--------------------------------------------------+
 | K7   | Epoch accounting after head loss             | A packet destroyed without a readable head is    |
-|      |                                              | not attributed to an epoch. The table-update     |
-|      |                                              | procedure in doc/interface.rst now bounds its    |
-|      |                                              | wait and names the fault counters it reads when  |
-|      |                                              | the wait runs out. No fabric run has tested the  |
-|      |                                              | rule. A double-bit head error during an update   |
-|      |                                              | needs a force inside the compiled router model,  |
-|      |                                              | which a bound bench module can reach (as the     |
-|      |                                              | epoch preset of fab_update_wrap does), but no    |
-|      |                                              | such test is written.                            |
+|      |                                              | not attributed to an epoch, and the table-update |
+|      |                                              | procedure of doc/interface.rst bounds its wait   |
+|      |                                              | for that case. fab_update_head_double (make      |
+|      |                                              | fabric FABRIC_MANIFEST=dv/fabric/ci_tests.txt)   |
+|      |                                              | runs it with the bound cut to 8,000 cycles. A    |
+|      |                                              | double-bit error in the head of an old-epoch VC0 |
+|      |                                              | packet at router 1 kept the VC0 sums one apart   |
+|      |                                              | until the bound, the packet was discarded and    |
+|      |                                              | counted in IN_HEAD_DISCARD, and the update on    |
+|      |                                              | the same epoch two updates later balanced on the |
+|      |                                              | kept shortfall. The full bound W of the          |
+|      |                                              | specification (716,352 cycles with three routers |
+|      |                                              | and PACKET_TIMEOUT 512) was not run.             |
 +------+----------------------------------------------+--------------------------------------------------+
 | K8   | Replay window of a link that never returns   | The replay-window rule of doc/interface.rst is   |
 |      |                                              | built. The packets of a window whose link stays  |
@@ -138,15 +142,30 @@ without failing.
 |      |                                              | and X8, not fixed). top_peer_restart no longer   |
 |      |                                              | fails on this item.                              |
 +------+----------------------------------------------+--------------------------------------------------+
-| K9   | Use cases 2 and 5 at full length             | The fabric bench runs as one compiled router     |
-|      |                                              | model. In its cut runs (make fabric              |
-|      |                                              | FABRIC_MANIFEST=dv/fabric/ci_tests.txt) the      |
-|      |                                              | mixed fabric gives 1.67 times the minimal        |
-|      |                                              | throughput (fab_uc2_mixed), and fab_update and   |
-|      |                                              | fab_update_wrap pass. The requirement fabric     |
-|      |                                              | gives 1.00 (fab_uc2_pairs, expected, two minimal |
-|      |                                              | links carry the whole load). No full-length run  |
-|      |                                              | (dv/fabric/tests.txt) has a verdict yet.         |
+| K9   | Use cases 2 and 5 at full length             | make fabric ran both manifests on the current    |
+|      |                                              | RTL. The mixed fabric gives 1.66 times the       |
+|      |                                              | minimal throughput at full length                |
+|      |                                              | (fab_uc2_mixed_full, 0.320 and 0.531 flits per   |
+|      |                                              | cycle per endpoint) and 1.68 in the cut run.     |
+|      |                                              | fab_update_full, fab_update_wrap and             |
+|      |                                              | fab_update_head_double pass on the final bench.  |
+|      |                                              | The requirement fabric gives 1.00                |
+|      |                                              | (fab_uc2_pairs, fab_uc2_pairs_full, expected,    |
+|      |                                              | two minimal links carry the whole load). The cut |
+|      |                                              | fab_update (seed 203) has no verdict on the      |
+|      |                                              | final bench. It retired the old epoch with a     |
+|      |                                              | shortfall of 0 while the fault sum rose from 0   |
+|      |                                              | to 1, then printed nothing more for over 15      |
+|      |                                              | minutes and was stopped. A packet dropped at     |
+|      |                                              | routing after its ingress router would give      |
+|      |                                              | both, and the drain would then wait its 60,000   |
+|      |                                              | cycles, but the cause is not traced. On the      |
+|      |                                              | bench before the bring-up fix the same seed      |
+|      |                                              | passed every update check (fault sum 2 to 2, the |
+|      |                                              | two dropped bring-up requests). The lookups that |
+|      |                                              | meet a row rewrite are counted, and no test      |
+|      |                                              | requires one that tells the old row from the     |
+|      |                                              | new.                                             |
 +------+----------------------------------------------+--------------------------------------------------+
 | K10  | Coverage of the top level, formal gaps       | make coverage measures the unit testbenches only |
 |      |                                              | (99.3% of lines and 97.7% of branches), because  |
@@ -173,12 +192,21 @@ without failing.
 |      |                                              | are not voted, and an upset in them loses or     |
 |      |                                              | repeats one word, which the peer's check finds.  |
 +------+----------------------------------------------+--------------------------------------------------+
-| K13  | In-band engine serves one request at a time  | The bring-up time this gives is stated in        |
-|      |                                              | doc/interface.rst as a sum over the routers of   |
-|      |                                              | requests times round trip. The cut mixed-fabric  |
-|      |                                              | run brought up four routers with 632 requests in |
-|      |                                              | 4,618 cycles (fab_uc2_mixed). The engine         |
-|      |                                              | interval alone is not measured.                  |
+| K13  | In-band engine serves one request at a time  | The register map states the bring-up time as     |
+|      |                                              | requests times round trip, summed over the       |
+|      |                                              | routers. Every fabric test prints it beside the  |
+|      |                                              | measured time. On the mixed fabric 639 requests  |
+|      |                                              | took 4,572 cycles against a sum of 25,521 and a  |
+|      |                                              | largest product of one router of 7,155 (159      |
+|      |                                              | requests at a 45-cycle round trip), and on the   |
+|      |                                              | pairs fabric 259 requests took 2,164 cycles      |
+|      |                                              | against 10,897 (fab_update_head_double and       |
+|      |                                              | fab_uc2_pairs, make fabric                       |
+|      |                                              | FABRIC_MANIFEST=dv/fabric/ci_tests.txt). The     |
+|      |                                              | five requests of a row write are posted back to  |
+|      |                                              | back, so their round trips overlap, and two      |
+|      |                                              | responses of one router left 6 cycles apart. The |
+|      |                                              | engine still holds one request at a time.        |
 +------+----------------------------------------------+--------------------------------------------------+
 | K14  | Place and route not run                      | No layout has been run. A routing run of         |
 |      |                                              | hmk_link in the OpenROAD flow was started and    |

@@ -424,11 +424,23 @@ toward the destination.
 Bring-up and checks
 -------------------
 
-Every test starts from reset with empty tables. The flight computer brings up
-each router with path-addressed in-band requests only: identification, link
-groups, edge ports, both epochs of every row in use, and a read of
-PORT_STATUS until every link port is live. The requests to one router are
-issued in order, and the four routers are brought up in parallel.
+Every test starts from reset with empty tables, with rst_core_n held low for
+200 cycles because the core reset length counter has no reset of its own. The
+flight computer brings up each router with path-addressed in-band requests
+only: identification, link groups, edge ports, both epochs of every row in
+use, and a read of PORT_STATUS until every link port is live. Before its first
+request to another router it reads PORT_STATUS of the router 0 port toward
+that router until the port is live, because a path packet to a port that is
+not live is dropped. The requests to one router are issued in order, and the
+four routers are brought up in parallel.
+
+The bring-up time is compared with the bound of the in-band requests section
+of the register map. For each router the testbench counts the requests N and
+takes the fastest round trip R of its responses. The sum of N x R over the
+routers is the time of a bring-up that waits for each response and serves the
+routers one after another, and the test fails when the parallel bring-up takes
+longer. The largest product of one router and the closest spacing of two
+responses to requests posted back to back are printed beside it.
 
 A monitor on the transmit pins of every router checks each flit as follows.
 
@@ -489,8 +501,10 @@ has not been confirmed by a run, and the build does not fit the CI budget on
 the shared host.
 
 The testbench cannot reach inside the routers, because the simulator does not
-allow references into a hierarchical block. Forced upsets therefore stay in
-the top-level testbench.
+allow references into a hierarchical block. Where a fabric test needs a value
+inside a router, a bench module is bound into the router's units and compiled
+with it, and it takes its orders from plusargs (see fab_update_wrap and
+fab_update_head_double below).
 
 Tests
 -----
@@ -548,6 +562,21 @@ update, are listed in dv/fabric/ci_tests.txt and run by
 |                    | read its preset plus the packets the monitor counted,  |
 |                    | and at least one counter must have wrapped.            |
 +--------------------+--------------------------------------------------------+
+| fab_update_head\   | fab_update with three updates and the wait bound cut   |
+| _double            | to 8,000 cycles. In the first update, after S0 is      |
+|                    | read, the flight computer sends one 4-flit VC0 packet  |
+|                    | to router 1, and a double-bit upset is made in its     |
+|                    | head once router 1 has stored it, after router 0       |
+|                    | stamped it with the old epoch. The old epoch's VC0     |
+|                    | sums must stay exactly one apart until the bound, no   |
+|                    | other old-epoch VC0 packet may be inside the fabric at |
+|                    | the release, and the packet must be neither delivered  |
+|                    | nor cut. IN_HEAD_DISCARD of the receiving port must    |
+|                    | read 1, and the shortfall and S1 - S0 must each grow   |
+|                    | by exactly one. The third update retires the same      |
+|                    | epoch and must balance on the kept shortfalls. Every   |
+|                    | other check of fab_update applies.                     |
++--------------------+--------------------------------------------------------+
 
 The lengths of both versions are given below.
 
@@ -564,88 +593,193 @@ The lengths of both versions are given below.
 | fab_update_wrap    | Cut version only          | Window 2,000 cycles,      |
 |                    |                           | one update                |
 +--------------------+---------------------------+---------------------------+
+| fab_update_head\   | Cut version only          | Window 2,000 cycles,      |
+| _double            |                           | three updates             |
++--------------------+---------------------------+---------------------------+
 
 The full-length runs carry the suffix _full in their names.
 
 Results
 -------
 
-The cut versions of fab_uc2_mixed, fab_update and fab_update_wrap ran on
-one binary built from this bench and the current RTL, three at a time under
-heavy shared load (about 28 cycles per wall-clock second each). fab_update
-also ran on a binary of the RTL before the waiting-head term of the selection
-was added. fab_uc2_pairs was not rerun, and its figures are from the earlier
-build. The figures are listed below.
+The fabric tests ran on three builds of the bench, all on the same RTL. The
+first build is the bench as it was before the bring-up fix (reset held for 10
+cycles and no wait for router 0's link ports). The second adds the fix and
+fab_update_head_double, and the final one only changes a printed figure.
+fab_uc2_pairs, fab_uc2_pairs_full and fab_uc2_mixed_full were not rerun on
+the final bench. The verdicts are listed below. Runs shared the host with other builds at a load
+of 15 to 35 on eight cores and simulated 27 to 35 cycles per second each.
+
++-------------------------+----------------+-------------+-----------------------------+
+| Test                    | Manifest       | Bench       | Verdict                     |
++=========================+================+=============+=============================+
+| fab_uc2_pairs           | ci_tests.txt   | Before fix  | Fail, ratio 1.01 (listed)   |
++-------------------------+----------------+-------------+-----------------------------+
+| fab_uc2_mixed           | ci_tests.txt   | Before fix  | Fail at bring-up, ratio     |
+|                         |                |             | 1.65                        |
++-------------------------+----------------+-------------+-----------------------------+
+| fab_update              | ci_tests.txt   | Before fix  | Fail at bring-up, update    |
+|                         |                |             | checks passed               |
++-------------------------+----------------+-------------+-----------------------------+
+| fab_update_wrap         | ci_tests.txt   | Before fix  | Pass                        |
++-------------------------+----------------+-------------+-----------------------------+
+| fab_uc2_pairs_full      | tests.txt      | Before fix  | Fail at bring-up, ratio     |
+|                         |                |             | 1.00 (listed)               |
++-------------------------+----------------+-------------+-----------------------------+
+| fab_uc2_mixed_full      | tests.txt      | Before fix  | Pass, ratio 1.66            |
++-------------------------+----------------+-------------+-----------------------------+
+| fab_update_full         | tests.txt      | Before fix  | Fail at bring-up, update    |
+|                         |                |             | checks passed               |
++-------------------------+----------------+-------------+-----------------------------+
+| fab_uc2_pairs           | ci_tests.txt   | Fixed       | Fail, ratio 1.00 (listed)   |
++-------------------------+----------------+-------------+-----------------------------+
+| fab_update_head_double  | ci_tests.txt   | Fixed       | Pass                        |
++-------------------------+----------------+-------------+-----------------------------+
+| fab_uc2_mixed           | ci_tests.txt   | Final       | Pass, ratio 1.68            |
++-------------------------+----------------+-------------+-----------------------------+
+| fab_update              | ci_tests.txt   | Final       | No verdict, stopped         |
++-------------------------+----------------+-------------+-----------------------------+
+| fab_update_wrap         | ci_tests.txt   | Final       | Pass                        |
++-------------------------+----------------+-------------+-----------------------------+
+| fab_update_head_double  | ci_tests.txt   | Final       | Pass                        |
++-------------------------+----------------+-------------+-----------------------------+
+| fab_update_full         | tests.txt      | Final       | Pass                        |
++-------------------------+----------------+-------------+-----------------------------+
+
+Each failure at bring-up had the same cause. The flight computer's endpoint
+link came up before router 0's links to the other routers, and the first
+request to two or three of the remote routers reached router 0 while its port
+toward them was not live. Router 0 dropped these path packets and counted them
+in DROP_NO_PORT, as doc/interface.rst states, and the testbench waited 20,000
+cycles for each missing response. The rest of those tests ran, and every check
+after the bring-up passed. The testbench now waits for the port to be live, as
+given in section Bring-up and checks.
+
+The figures are listed below. Rates are in flits per cycle per endpoint.
 
 +--------------------------------------------+-----------+--------------------+
-| Figure (make fabric, cut manifest)         | Value     | Target             |
+| Figure                                     | Value     | Target             |
 +============================================+===========+====================+
-| Bring-up of four routers from reset, in    | 4,618     |                    |
-| band, 632 requests (fab_uc2_mixed)         | cycles    |                    |
+| fab_uc2_mixed_full rate, minimal rows      | 0.320     |                    |
 +--------------------------------------------+-----------+--------------------+
-| Same, pairs topology, 256 requests         | 2,115     |                    |
-| (fab_uc2_pairs, earlier build)             | cycles    |                    |
+| Same, non-minimal ports added              | 0.531     |                    |
 +--------------------------------------------+-----------+--------------------+
-| fab_uc2_mixed rate per endpoint, minimal   | 0.319     |                    |
-| rows (flits per cycle)                     |           |                    |
+| fab_uc2_mixed_full ratio                   | 1.66      | At least 1.5       |
 +--------------------------------------------+-----------+--------------------+
-| Same, non-minimal ports added              | 0.532     |                    |
+| fab_uc2_mixed ratio (cut, before fix)      | 1.65      | At least 1.5       |
 +--------------------------------------------+-----------+--------------------+
-| fab_uc2_mixed ratio                        | 1.67      | At least 1.5       |
+| Bulk packets that fell to VC1, minimal and | 0.476 and |                    |
+| non-minimal rows (fab_uc2_mixed_full)      | 0.085     |                    |
 +--------------------------------------------+-----------+--------------------+
-| Bulk packets that fell to VC1, minimal and | 0.487 and |                    |
-| non-minimal rows                           | 0.070     |                    |
+| Bulk packets with a non-minimal hop        | 0.525     |                    |
+| (fab_uc2_mixed_full)                       |           |                    |
 +--------------------------------------------+-----------+--------------------+
-| Bulk packets with a non-minimal hop        | 0.518     |                    |
+| fab_uc2_pairs_full rate, minimal and       | 0.938 and |                    |
+| non-minimal rows                           | 0.934     |                    |
 +--------------------------------------------+-----------+--------------------+
-| fab_uc2_pairs rate, minimal and            | 0.901 and |                    |
-| non-minimal rows (earlier build)           | 0.901     |                    |
+| fab_uc2_pairs_full ratio                   | 1.00      | At least 1.5       |
 +--------------------------------------------+-----------+--------------------+
-| fab_update, update from clone to release   | 4,241     |                    |
+| fab_uc2_mixed ratio (cut, final bench)     | 1.68      | At least 1.5       |
++--------------------------------------------+-----------+--------------------+
+| fab_update_full, update from clone to      | 5,864 to  |                    |
+| release, three updates (final bench)       | 6,292     |                    |
 |                                            | cycles    |                    |
 +--------------------------------------------+-----------+--------------------+
-| fab_update, hold set to VC0 balance        | 849       |                    |
+| fab_update_full, hold set to VC0 balance   | 832 to    |                    |
+|                                            | 996       |                    |
 |                                            | cycles    |                    |
 +--------------------------------------------+-----------+--------------------+
-| fab_update, slowest response to a request  | 137       |                    |
-| sent during the hold                       | cycles    |                    |
+| fab_update_full, slowest response to a     | 219       |                    |
+| request sent during the hold               | cycles    |                    |
 +--------------------------------------------+-----------+--------------------+
-| fab_update_wrap, hold set to VC0 balance   | 709       |                    |
-|                                            | cycles    |                    |
+| fab_update_head_double, hold set to        | 8,632     |                    |
+| release with the lost packet (bound 8,000) | cycles    |                    |
++--------------------------------------------+-----------+--------------------+
+| fab_update_head_double, third update, hold | 754       |                    |
+| set to VC0 balance on the kept shortfall   | cycles    |                    |
 +--------------------------------------------+-----------+--------------------+
 
-Before the selection change, fab_uc2_mixed gave 1.46 on the same seed. Router
-0 then held 67.6 flits on its direct link to router 2 and 5.4 to 16.8 on its
-other links, and heard hints of 1.2 to 2.0. The cost of the direct link was
-therefore about 7 above the others, just under the default NONMINIMAL_BIAS of
-8, and the heads that queued at router 0 for the direct link were not part of
-any cost. They waited for an adaptive VC there until ESCAPE_WAIT ran out, and
-0.221 of the bulk packets fell to VC1 on that same saturated link. With the
-waiting-head term the direct link is left for a non-minimal port after a few
-cycles of waiting. Every link of the fabric then holds 250 to 396 flits, the
-hints heard are 9.4 to 12.3, and the share that falls to VC1 drops to 0.070.
-The measurement window was not changed.
+In fab_update_full on the final bench every one of 40,535 packets was
+delivered once over three updates, none was cut, 79,641 hops were legal
+under exactly one epoch, no VC0 packet was reordered, and the epoch counters
+of all four routers matched the packets the monitor saw. 1,933 VC0 packets
+waited at ingress longer than PACKET_TIMEOUT under the hold without being
+cut. The run on the bench before the fix passed the same update checks
+(37,850 packets, 1,840 held past the timeout). fab_update_wrap found every
+one of the 32 epoch counters wrapped and the old epoch balanced modulo 2^32.
+
+The cut fab_update (seed 203) did not finish on the final bench. It passed
+the update itself (VC0 balance after 735 cycles, 36 requests answered during
+the hold) and retired the old epoch with a shortfall of 0 while the fault sum
+rose from 0 to 1. It then printed nothing more for over 15 minutes and was
+stopped. A packet dropped at routing after its ingress router counts as
+having left its epoch and adds to DROP_NO_PORT, and the drain would then run
+to its limit of 60,000 cycles, but the cause has not been traced.
+
+In fab_update_head_double the marked head was stored in the RAM of router 1
+port 4 and hit there. Its packet was neither delivered nor cut, IN_HEAD_DISCARD
+of that port read 1, and the fault sum went from 0 to 1. The old epoch's VC0
+sums stayed one apart (stamped 0x35B, left 0x35A) for the 8,000-cycle bound,
+while 172 requests of the flight computer were answered during the hold. No
+other old-epoch VC0 packet was inside the fabric at the release. The epoch
+was retired with both kept shortfalls at 1. The second update balanced at 0,
+and the third, on the same epoch, balanced at 1 after 754 cycles. The other
+28,295 packets were delivered once and no VC0 packet was reordered.
 
 fab_uc2_pairs gives the same rate with both tables, because the two minimal
 links of every pair already carry the whole offered load. The requirement's
 fabric therefore cannot show the 1.5 ratio, and the test is listed as a known
 failure for that reason.
 
-In fab_update every one of 5,076 packets was delivered once, none was cut,
-every hop was legal under exactly one epoch (9,665 hops checked), no VC0
-packet was reordered, and the epoch counters of all four routers matched the
-packets the monitor saw. 574 VC0 packets waited at ingress longer than
-PACKET_TIMEOUT under the hold without being cut, and 44 requests of the flight
-computer on VC0 and VC1 were answered during the hold. The run on the RTL
-before the selection change passed the same checks (4,950 packets, 621 held
-past the timeout, 36 requests answered during the hold). In fab_update_wrap
-all 32 epoch counters passed through zero, the old epoch balanced modulo 2^32,
-and every counter read its preset plus the packets the monitor counted.
+The update tests rewrite a bulk row of router 1 under traffic, in the half
+that went inactive and then in the active half, and count the lookups that
+met a write of that row. Each such hop must be legal under the old or the
+new row taken whole. The counts are listed below. A lookup legal under both
+rows took a hop that the rewrite keeps (an escape or VC0 hop). The tests count
+these lookups but do not require any, and the counts are not split by half.
 
-The full-length runs of dv/fabric/tests.txt have no verdict yet.
-fab_uc2_mixed_full and fab_update_full were started on the current RTL, and
-the first start was stopped after about 40 minutes, before either finished,
-with the host at a load of about 40 on eight cores.
++-------------------------+----------------+----------------+-------------+
+| Test (final bench)      | Old row only   | New row only   | Either row  |
++=========================+================+================+=============+
+| fab_update_full         | 2              | 4              | 10          |
++-------------------------+----------------+----------------+-------------+
+| fab_update_wrap         | 1              | 2              | 4           |
++-------------------------+----------------+----------------+-------------+
+| fab_update_head_double  | 0              | 0              | 9           |
++-------------------------+----------------+----------------+-------------+
+
+Bring-up time
+-------------
+
+Every fabric test prints its bring-up time against the bound of the in-band
+requests section of the register map, as listed below for the fixed bench.
+Router 0 serves the flight computer's PORT_STATUS reads for the other routers
+as well, so it has the most requests.
+
++-----------------------------------------------+-----------+-----------+
+| Figure                                        | Pairs     | Mixed     |
++===============================================+===========+===========+
+| Requests, all routers                         | 259       | 635       |
++-----------------------------------------------+-----------+-----------+
+| Fastest round trip, router 0 and routers 1    | 27, 44 to | 26, 42 to |
+| to 3 (cycles)                                 | 50        | 50        |
++-----------------------------------------------+-----------+-----------+
+| Sum of requests times round trip (cycles)     | 10,897    | 25,832    |
++-----------------------------------------------+-----------+-----------+
+| Largest product of one router (cycles)        | 3,200     | 7,900     |
++-----------------------------------------------+-----------+-----------+
+| Bring-up measured (cycles)                    | 2,164     | 4,651     |
++-----------------------------------------------+-----------+-----------+
+| Closest spacing of two responses (cycles)     | 6         | 6         |
++-----------------------------------------------+-----------+-----------+
+
+The pairs column is from fab_uc2_pairs and the mixed column from
+fab_uc2_mixed, both from make fabric FABRIC_MANIFEST=dv/fabric/ci_tests.txt.
+The other mixed-fabric tests took 4,572 to 5,139 cycles against sums of
+25,521 to 31,740. The bring-up takes about a fifth of the sum and
+less than the largest product of one router, because the five requests of
+a row write are posted back to back and their round trips overlap. Two responses of one router then leave 6 cycles apart. The
+measured time includes the link training after reset.
 
 Not covered
 -----------
@@ -656,9 +790,13 @@ cannot reach inside the compiled router model. fab_update_wrap therefore
 binds a bench module into the counter block of every router
 (dv/fabric/hmk_fabric_preset.sv), which forces the next value of each epoch
 counter to the +epoch_preset value for two cycles after reset and then
-releases it. A double-bit error in a head flit during an update needs a
-forced upset inside a router. The same binding could reach it, but no such
-test is written. Link deaths and bit errors on fabric links are not run. The pin
+releases it. fab_update_head_double binds a bench module into every input
+buffer (dv/fabric/hmk_fabric_head_upset.sv). When +head_upset names a packet,
+it flips two data bits of that packet's head in the RAM word or staging
+register that stored it, in the falling half of the storing cycle. Only a head
+whose epoch bit reads 0 is hit, and the packet is sent with the bit set, so
+the copy at the ingress edge port is passed over and the copy stamped with
+epoch 0 is hit at the next router. Link deaths and bit errors on fabric links are not run. The pin
 monitor stops the test on a NAK, REPLAY or INIT after bring-up, because it
 counts each word once.
 

@@ -103,7 +103,8 @@ merges before this release, so their rows give the earlier figures.
 | VC0 8-flit tail, 32-port build, 100% bulk load and 10% VC0 per port | mean 23.4, p99 33, max 47 cycles | 60 | large_vc0_load (make large, before the last merges) |
 | Uniform random bulk, 32-port build | mean 0.719, lowest output 0.603 of link rate (fails) | 0.80 mean | large_uniform (make large, before the last merges) |
 | One input VC through one subswitch, 32-port build | 0.969 flit per cycle within packets (fails) | 0.99 | large_stream (make large, before the last merges) |
-| Non-minimal against minimal routing, mixed four-router fabric, cut run | 1.67 times | 1.5 | fab_uc2_mixed (make fabric FABRIC_MANIFEST=dv/fabric/ci_tests.txt) |
+| Non-minimal against minimal routing, mixed four-router fabric | 1.66 times | 1.5 | fab_uc2_mixed_full (make fabric, before the bring-up fix of the fabric bench) |
+| In-band bring-up of the mixed four-router fabric, 635 requests | 4,651 cycles, against 25,832 for requests times round trip | | fab_uc2_mixed (make fabric FABRIC_MANIFEST=dv/fabric/ci_tests.txt) |
 | RTL coverage, unit testbenches, exclusions in dv/coverage/exclusions.txt | 99.3% of lines, 97.7% of branches | 90% | make coverage |
 
 Synthesis without placement (`make synth UNIT=<unit>`, slow corner, outside
