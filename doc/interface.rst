@@ -813,17 +813,6 @@ cannot be given an epoch. LINK_REPLAY_UNKNOWN is a level that falls when a
 dead link returns, so it is left out of S0 and added to S1 only. The counters
 must not be cleared between steps 3 and 9.
 
-Loss                                                            Counter
-=============================================================== =======================
-Double-bit error in a head flit in an input buffer              IN_HEAD_DISCARD
-Packets removed by a flush or restart before their lookup       IN_FLUSH
-Packets in a replay buffer discarded after a lost state         LINK_REPLAY_TRUNCATED
-Packets in a replay buffer whose peer lost its receive state    LINK_REPLAY_UNRESOLVED
-Packets of a dead link whose delivery is not yet known          LINK_REPLAY_UNKNOWN
-Packets cut by their timer at an input                          IN_TRUNCATION
-Packets whose head was dropped at a dead output                 DROP_NO_PORT
-=============================================================== =======================
-=======
 =============================================================== ======================= ========
 Loss                                                            Counter                 In
 =============================================================== ======================= ========

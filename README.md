@@ -103,7 +103,8 @@ has a random stream of its own. The other top-level rows give earlier figures.
 | Uniform random bulk, 32-port build | mean 0.711, lowest output 0.584 of link rate (fails) | 0.80 mean | large_uniform (make large) |
 | One input VC through one subswitch, 32-port build | 1.000 flit per cycle within packets, 0.913 with handoffs | 0.99 | large_stream (make large) |
 | Packet committed to a dead port, 32-port build | held at its input, cut 2,002 cycles after the link cut | PACKET_TIMEOUT (2,048) after its last forwarded flit, plus 62 | large_death_hold (make large) |
-| Non-minimal against minimal routing, mixed four-router fabric, cut run | 1.67 times | 1.5 | fab_uc2_mixed (make fabric FABRIC_MANIFEST=dv/fabric/ci_tests.txt) |
+| Non-minimal against minimal routing, mixed four-router fabric | 1.66 times | 1.5 | fab_uc2_mixed_full (make fabric) |
+| In-band bring-up of the mixed four-router fabric, 635 requests | 4,651 cycles, against 25,832 for requests times round trip | | fab_uc2_mixed (make fabric FABRIC_MANIFEST=dv/fabric/ci_tests.txt) |
 | RTL coverage, unit testbenches, exclusions in dv/coverage/exclusions.txt | 99.3% of lines, 97.7% of branches | 90% | make coverage |
 
 Synthesis without placement (`make synth UNIT=<unit>`, slow corner, outside
