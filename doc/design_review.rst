@@ -665,38 +665,91 @@ A plan that splits allocation into a VC allocation stage, a switch input
 stage and an output stage with a registered crossbar launch, and starts the
 route lookup from the receive register, was reviewed from the requirements
 and the documents only. Its idle VC0 budgets came to 8 of 9 cycles on the
-small build and 13 of 14 on the large. The plan and its RTL are not part of
-this release, because the RTL had not passed the top-level suite (known issue
-K3). The findings below stand against the plan and must be closed with it.
+small build and 13 of 14 on the large. The small-build part of the plan is
+built in this release. The large-build part (W3 to W5) is not built and is
+listed in doc/known_issues.rst (K5).
 
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
 | No.  | Failing case                             | Severity | Fix                              | Status         | Test or run                |
 +======+==========================================+==========+==================================+================+============================+
-| W2   | A packet timer expires in the cycle a    | High     | The output stage masks an input  | Open           | None                       |
-|      | registered grant is applied, and the     |          | VC whose registered abort is     |                |                            |
-|      | head is launched on a VC it does not     |          | high, and no abort reaches the   |                |                            |
+| W2   | A packet timer expires in the cycle a    | High     | The output stage masks an input  | Fixed; case    | switch_abort_apply (case   |
+|      | registered grant is applied, and the     |          | VC whose registered abort is     | (b) guarded    | a)                         |
+|      | head is launched on a VC it does not     |          | high, and no abort reaches the   | only           |                            |
 |      | own. A restart abort after a release     |          | allocator for an input VC whose  |                |                            |
 |      | frees the VC of the next owner.          |          | end flit is in the release       |                |                            |
 |      |                                          |          | register.                        |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| W3   | Large build: a slot grant lands on a VC  | High     | Register the column release and  | Open           | None                       |
-|      | released by the column stage a cycle     |          | apply it with the grant          |                |                            |
-|      | earlier, and nothing promotes the next   |          | registers.                       |                |                            |
+| W3   | Large build: a slot grant lands on a VC  | High     | Register the column release and  | Open, large    | None                       |
+|      | released by the column stage a cycle     |          | apply it with the grant          | build not      |                            |
+|      | earlier, and nothing promotes the next   |          | registers.                       | built          |                            |
 |      | owner.                                   |          |                                  |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| W4   | Large build: for one cycle a grant is    | High     | A re-route, or a second claim on | Open           | None                       |
-|      | seen only by the allocator that made it, |          | the same buffer, only two cycles |                |                            |
-|      | so a re-routed head holds two VCs and    |          | after a registered request.      |                |                            |
+| W4   | Large build: for one cycle a grant is    | High     | A re-route, or a second claim on | Open, large    | None                       |
+|      | seen only by the allocator that made it, |          | the same buffer, only two cycles | build not      |                            |
+|      | so a re-routed head holds two VCs and    |          | after a registered request.      | built          |                            |
 |      | two escape packets share one subswitch   |          |                                  |                |                            |
 |      | buffer.                                  |          |                                  |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| W5   | Large build: a VC0 handoff leaves two    | Medium   | State the idle cycles for the    | Open           | None                       |
-|      | idle cycles, against the interface.      |          | large build and measure them.    |                |                            |
+| W5   | Large build: a VC0 handoff leaves two    | Medium   | State the idle cycles for the    | Open, large    | None                       |
+|      | idle cycles, against the interface.      |          | large build and measure them.    | build not      |                            |
+|      |                                          |          |                                  | built          |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| W6   | A heartbeat held for a coming flit       | Medium   | Load a timer-due control word    | Open           | None                       |
-|      | leaves a 65-cycle gap.                   |          | two cycles before the period     |                |                            |
+| W6   | A heartbeat held for a coming flit       | Medium   | Load a timer-due control word    | Fixed          | link_heartbeat_hold,       |
+|      | leaves a 65-cycle gap.                   |          | two cycles before the period     |                | top_heartbeat_gap          |
 |      |                                          |          | runs out.                        |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| W7   | Eligibility, rule 3 and the pipeline     | Low      | Text.                            | Open           | None                       |
+| W7   | Eligibility, rule 3 and the pipeline     | Low      | Text.                            | Text fixed     | Text                       |
 |      | principle contradicted the tables.       |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+
+Review of the credit rule
+=========================
+
+The credit rule of doc/interface.rst was restated per VC and direction, with
+the repeated count loads of one bring-up and the credits that a flush or port
+restart drops. The change was reviewed from the requirements and the
+documents only. Thirteen further cases, among them a restart with credits
+pending and flits in flight, a flush during the replay of credit words, a
+peer restart during a retrain that keeps state and a link death with credits
+in flight both ways, held under the rule. The findings are listed below.
+
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| No.  | Failing case                             | Severity | Fix                              | Status         | Test or run                |
++======+==========================================+==========+==================================+================+============================+
+| Q1   | A port restarts while four VC0 flits are | High     | None needed. hmk_outq already    | Stated, design | outq_credit, credit        |
+|      | granted and not yet sent. The count is   |          | loads the held count plus the    | unchanged      | monitor in every top-level |
+|      | loaded from the peer's held count and    |          | flits granted and not yet sent   |                | test                       |
+|      | forgets them, so it ends four low.       |          | or refunded. The rule now says   |                |                            |
+|      |                                          |          | so.                              |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| Q2   | The sum cannot hold in every cycle       | Medium   | State the cycles that the sum    | Text fixed     | Credit monitor             |
+|      | between a flush, restart or core reset   |          | leaves out.                      |                |                            |
+|      | and the next load, as the text claimed.  |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| Q3   | An INIT sampled while a credit is        | Medium   | Define held to include credits   | Text fixed     | Credit monitor             |
+|      | between the input buffer and the         |          | on their way to the transmitter. |                |                            |
+|      | transmitter reports one too few.         |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| Q4   | A core reset of one side in a one-cycle  | High     | A good INIT received while up    | Fixed          | link_core_reset_unseen     |
+|      | window sends an INIT equal to the one    |          | always retrains the link.        |                | (fails on the old logic)   |
+|      | the link came up on. The peer ignores    |          |                                  |                |                            |
+|      | it, replays old words, and VC0 flits are |          |                                  |                |                            |
+|      | delivered twice.                         |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| Q5   | A side goes up on an INIT_ACK that its   | Medium   | Send no flit until the peer's    | Text fixed,    | None, no test forces the   |
+|      | peer sent before a restart of the peer   |          | first data word is accepted.     | fix not built  | case                       |
+|      | and sends flits on the old counts until  |          |                                  | (K33)          |                            |
+|      | the next INIT retrains it.               |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| Q6   | No rule says whether an error end mark   | Medium   | End marks made at an input are   | Stated         | Credit monitor in the      |
+|      | made at an input returns a credit.       |          | flags on stored flits and return |                | truncation tests           |
+|      |                                          |          | no credit.                       |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| Q7   | A head word kept off the pins by a       | Medium   | A packet has started once the    | Stated         | None, no test forces the   |
+|      | restart belongs to no packet state.      |          | link takes one of its words,     |                | case                       |
+|      |                                          |          | which is when the output queue   |                |                            |
+|      |                                          |          | opens it.                        |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| Q8   | The credit rule named only a port        | Low      | Name every case in which a       | Text fixed     | Text                       |
+|      | restart as a way to lose a credit.       |          | credit is dropped.               |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
