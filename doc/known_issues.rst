@@ -261,14 +261,21 @@ without failing.
 |      |                                              | not drive the paid bit yet. No top-level test    |
 |      |                                              | forces either race.                              |
 +------+----------------------------------------------+--------------------------------------------------+
-| K22  | Dead-port tests                              | top_death_escape_return passes (make test): the  |
-|      |                                              | link returns before the packet timer and the     |
-|      |                                              | committed packet goes on, with the port masked   |
-|      |                                              | 272 cycles after the cut. top_death_escape       |
-|      |                                              | passes as well (make test): the committed packet |
-|      |                                              | waits at the dead port and its packet timer cuts |
-|      |                                              | it 2,062 cycles after its last flit. The unit    |
-|      |                                              | tests outq_dead and outq_retrain_hold pass.      |
+| K22  | Dead-port tests                              | top_death_escape and top_death_escape_return     |
+|      |                                              | (make test) stop on their own set-up check on    |
+|      |                                              | the streams of the shared 8-port build: the VC1  |
+|      |                                              | packet meant to be open at the endpoint when the |
+|      |                                              | link dies is not open there, so their dead-port  |
+|      |                                              | checks do not run. The set-up depends on the     |
+|      |                                              | random stream and is a bench weakness. Before    |
+|      |                                              | the shared build both passed, with the port      |
+|      |                                              | masked 272 cycles after the cut and the held     |
+|      |                                              | packet cut by its timer 2,062 cycles after its   |
+|      |                                              | last flit. The unit tests outq_dead and          |
+|      |                                              | outq_retrain_hold pass, and large_death_hold and |
+|      |                                              | large_death_return show the rule on the 32-port  |
+|      |                                              | build (make large, on the 32-port branch before  |
+|      |                                              | the merge).                                      |
 +------+----------------------------------------------+--------------------------------------------------+
 | K23  | Open findings of the containment review      | H4 (large-build groups not forced) and the write |
 |      |                                              | of review F3 are open in doc/design_review.rst.  |
@@ -329,48 +336,37 @@ without failing.
 +------+----------------------------------------------+--------------------------------------------------+
 | K33  | Lost-state bring-ups, flushes and restarts   | The credit monitor stopped nine top-level tests, |
 |      |                                              | and in each case the design was right and the    |
-|      |                                              | monitor misread it. A side loads its count again |
-|      |                                              | for every INIT it takes before it is up, and the |
-|      |                                              | monitor took each such load as a new lost state. |
-|      |                                              | A flush empties the input buffer without credits |
-|      |                                              | and the link drops a credit offered during a     |
-|      |                                              | restart, and the monitor kept both in the        |
-|      |                                              | router's held terms. A restart keeps the word    |
-|      |                                              | formed just before it off the pins while its     |
-|      |                                              | credit stays in the replay buffer, and the       |
-|      |                                              | monitor kept that credit pending. The monitor    |
-|      |                                              | follows all three now, and section Credits of    |
-|      |                                              | doc/interface.rst states them. top_death_escape, |
+|      |                                              | monitor misread it: a side loads its count again |
+|      |                                              | for every INIT it takes before it is up, a flush |
+|      |                                              | empties the input buffer without credits, the    |
+|      |                                              | link drops a credit offered during a restart,    |
+|      |                                              | and a restart keeps the word formed just before  |
+|      |                                              | it off the pins while its credit stays in the    |
+|      |                                              | replay buffer. The monitor follows all four, and |
+|      |                                              | section Credits of doc/interface.rst states      |
+|      |                                              | them. The review of the rule found a design      |
+|      |                                              | fault, now fixed: an INIT equal to the one the   |
+|      |                                              | link came up on was ignored, so a core reset     |
+|      |                                              | before the side's first word let the peer replay |
+|      |                                              | old words (link_core_reset_unseen). On the final |
+|      |                                              | tree (make test) top_core_reset, top_link_death, |
 |      |                                              | top_retrain_held, top_group_oneway,              |
-|      |                                              | top_group_vc0_order, top_group_far_death,        |
-|      |                                              | top_upset_next_double, top_upset_flush_close,    |
-|      |                                              | top_link_death, top_port_restart and             |
-|      |                                              | top_core_reset pass (make test). Two tests now   |
-|      |                                              | fail on their packet ledgers instead, which the  |
-|      |                                              | monitor stop had hidden. In top_peer_restart the |
-|      |                                              | test expects the restarted endpoint to count 26  |
-|      |                                              | packets of its replay window as truncated, the   |
-|      |                                              | endpoint counts none, and 23 of the 26 were      |
-|      |                                              | delivered whole, so the test's expected number   |
-|      |                                              | looks stale. In top_upset_free_double the flush  |
-|      |                                              | and the endpoint count 21 and 6 of the 27 lost   |
-|      |                                              | packets, and the test splits them 9 and 18.      |
-|      |                                              | Neither is traced yet. The review of the rule    |
-|      |                                              | found a design fault, now fixed: an INIT equal   |
-|      |                                              | to the one the link came up on was ignored, so a |
-|      |                                              | core reset before the side's first word let the  |
-|      |                                              | peer replay old words and VC0 flits were         |
-|      |                                              | delivered twice. link_core_reset_unseen, which   |
-|      |                                              | fails on the old logic, passes. Open: a side can |
-|      |                                              | go up on an INIT_ACK that the peer sent before a |
-|      |                                              | restart of the peer and start packets on the old |
-|      |                                              | counts. The peer's next INIT retrains it, and    |
-|      |                                              | those packets are cut and counted, not lost.     |
-|      |                                              | Holding back flits until the peer's first data   |
-|      |                                              | word is accepted would avoid the cut and is not  |
-|      |                                              | built. The credit monitor checks again once both |
-|      |                                              | sides have loaded, so it would stop a test that  |
-|      |                                              | reaches this case. No test forces it.            |
+|      |                                              | top_group_far_death, top_upset_next_double and   |
+|      |                                              | top_upset_flush_close pass. top_port_restart     |
+|      |                                              | stops on the monitor at cycle 7983 (router port  |
+|      |                                              | 3 VC3 count 0 against one credit in flight after |
+|      |                                              | the restart) and top_peer_restart at cycle 7579  |
+|      |                                              | (endpoint 6 VC2 count 200 against 201), both     |
+|      |                                              | on the final tree, with the new test streams and |
+|      |                                              | the staged switch. Neither is traced.            |
+|      |                                              | top_upset_free_double fails on its packet        |
+|      |                                              | ledger. Open: a side can go up on an INIT_ACK    |
+|      |                                              | that the peer sent before a restart and start    |
+|      |                                              | packets on the old counts until the peer's next  |
+|      |                                              | INIT retrains it, and those packets are cut and  |
+|      |                                              | counted. Holding back flits until the peer's     |
+|      |                                              | first data word is accepted would avoid the cut  |
+|      |                                              | and is not built, and no test forces the case.   |
 +------+----------------------------------------------+--------------------------------------------------+
 | K35  | Link word tracker after an answering         | The link word tracker of the top-level fault     |
 |      | INIT_ACK                                     | tests takes the peer's expected number as the    |
@@ -390,26 +386,42 @@ without failing.
 |      |                                              | can be wrong on a port that dies before it has   |
 |      |                                              | retrained once.                                  |
 +------+----------------------------------------------+--------------------------------------------------+
-| K36  | Crossbar upset count                         | top_upset_xbar fails on the stream of the shared |
-|      |                                              | 8-port build (make test): after two single-bit   |
-|      |                                              | and two double-bit upsets written into the       |
-|      |                                              | crossbar output register, OUT_ECC_CORRECTED      |
-|      |                                              | reads 3 where the test expects 2. Whether a      |
-|      |                                              | corrupted word held at a stalled output is       |
-|      |                                              | counted once per cycle, and which count the      |
-|      |                                              | interface calls for, is not settled.             |
+| K36  | Crossbar upset count                         | top_upset_xbar failed once on the shared 8-port  |
+|      |                                              | build before the staged switch was merged, with  |
+|      |                                              | OUT_ECC_CORRECTED at 3 for two single-bit upsets |
+|      |                                              | written into the crossbar output register. It    |
+|      |                                              | passes on the final tree (make test). Whether a  |
+|      |                                              | corrupted word held at a stalled output can be   |
+|      |                                              | counted twice is not settled.                    |
 +------+----------------------------------------------+--------------------------------------------------+
-| K37  | CRC error count at a bit error rate of 1e-4  | top_ber_stress_1e4 fails on the stream of the    |
-|      |                                              | shared 8-port build (make test): after the run   |
-|      |                                              | at a bit error rate of 1e-4, LINK_CRC_ERROR of   |
-|      |                                              | ports 6 and 7 reads 19 and 16, where the receive |
-|      |                                              | model of the bench found 2 (plus 1 while         |
-|      |                                              | discarding) and 2 (plus 2). Nothing is lost or   |
-|      |                                              | duplicated. Whether the model loses step with    |
-|      |                                              | the link words or the router counts too many is  |
-|      |                                              | not settled.                                     |
+| K37  | CRC error count at a bit error rate of 1e-4  | top_ber_stress_1e4 fails (make test):            |
+|      |                                              | LINK_CRC_ERROR of port 5 reads 16 where the      |
+|      |                                              | receive model of the bench found 2, plus 3 while |
+|      |                                              | discarding. Nothing is lost or duplicated.       |
+|      |                                              | Whether the model loses step with the link words |
+|      |                                              | or the router counts too many is not settled.    |
 +------+----------------------------------------------+--------------------------------------------------+
-| K35  | Staged allocator and early lookup have no    | The staged VC allocator is run only inside the   |
+| K38  | Group restart and VC0 order on the final     | top_group_restart (make test) fails: VC0 for the |
+|      | tree                                         | row does not go on on the restarted port (cycle  |
+|      |                                              | 10807). top_group_vc0_order fails: a VC0 tail    |
+|      |                                              | took 3,705 cycles on the second link and a VC0   |
+|      |                                              | packet waited 3,931 cycles after the mask, past  |
+|      |                                              | the test's bounds. Both stopped earlier on the   |
+|      |                                              | credit monitor, and neither is traced.           |
++------+----------------------------------------------+--------------------------------------------------+
+| K39  | Heartbeat spacing against the text           | top_heartbeat_gap fails (make test): with the    |
+|      |                                              | link idle, 667 gaps between control words differ |
+|      |                                              | from the 64-cycle period, although none is       |
+|      |                                              | longer. doc/interface.rst says a control word is |
+|      |                                              | sent exactly one period after the one before it  |
+|      |                                              | when nothing else is due, while the transmitter  |
+|      |                                              | now loads a heartbeat two cycles before the      |
+|      |                                              | period runs out so that a held heartbeat never   |
+|      |                                              | stretches the gap. The text or the design must   |
+|      |                                              | change. The link death time is not affected,     |
+|      |                                              | because no gap exceeds the period.               |
++------+----------------------------------------------+--------------------------------------------------+
+| K40  | Staged allocator and early lookup have no    | The staged VC allocator is run only inside the   |
 |      | test of their own                            | switch tests (switch_*), because vcalloc_random  |
 |      |                                              | and the formal VC allocator proof cover the      |
 |      |                                              | unstaged allocator of the large build. The route |

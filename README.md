@@ -9,17 +9,17 @@ with an external serializer.
 
 The 8-port build is integrated and tested end to end. A short cut of both
 directions of a link is recovered by replay, a dead output keeps its
-committed packets for the packet timer (shown at unit level and at the top
-level), and VC0 moves between the links of a group under one close-and-settle
-rule. Several top-level tests fail for reasons listed in dv/known_issues.txt
-and doc/known_issues.rst. The per-cycle credit monitor no longer stops tests
-after a bring-up that lost state or a flush, and two of the tests it stopped
-fail on their packet ledgers instead (K33). The 32-port build has its
-hierarchical crossbar of sixteen 8x8 subswitches. It follows the same
-dead-output rule, and its latency, VC0 load, hot-spot, streaming,
-pool-credit, escape and dead-port tests pass at the top level, but uniform
-throughput misses its target (K16), so it is not offered as a product yet.
-The allocation stage of the switch core misses 600 MHz (K3).
+committed packets for the packet timer, and VC0 moves between the links of a
+group under one close-and-settle rule. A per-cycle credit monitor checks the
+credit invariant on every link of the top-level benches. The switch core
+allocates in three registered stages and meets 600 MHz on its own before
+placement, but the whole router does not, because paths cross units within
+one cycle (K3). Nine 8-port top-level tests fail, each listed with its reason
+in dv/known_issues.txt and doc/known_issues.rst. The 32-port build has its
+hierarchical crossbar of sixteen 8x8 subswitches and follows the same
+dead-output rule. Its uniform throughput misses its target (K16), and its
+figures below were measured before the last merges, so it is not offered as
+a product yet.
 
 ## Block diagram
 
@@ -76,20 +76,21 @@ The register map is in doc/interface.rst and include/hmk_regs.h.
 
 Each figure below is printed by `make test` (the test name is given) on the
 8-port build, except where the 32-port crossbar unit or another make target
-is named. The rows of top_latency, top_vc0_load, top_bit_errors, top_hotspot
-and top_link_death come from the shared 8-port top bench, on which every test
-has a random stream of its own. The other top-level rows give earlier figures.
+is named. Every 8-port top-level test runs on one shared build of the
+top-level bench with a random stream of its own. The 32-port rows come from
+make large on the 32-port branch before its merge with the staged switch and
+the new test streams, and make large has not run on the final tree.
 
 | Figure | Result | Limit | Test |
 |---|---|---|---|
-| Idle VC0 head latency, receive pin to transmit pin | 9 cycles | 9 | top_latency |
-| VC0 8-flit tail, 100% bulk load and 10% VC0 per port | mean 16.5, p99 24, max 32 cycles | 60 | top_vc0_load |
-| Same, bit error rate 1e-6 on every link | p99 25, max 47 cycles | 60 plus one replay round trip | top_bit_errors |
-| Seven inputs sending VC0 to one output at 85% load | p99 64, max 76 cycles; output busy 90.6% when saturated | | top_hotspot |
+| Idle VC0 head latency, receive pin to transmit pin | 8 cycles | 9 | top_latency |
+| VC0 8-flit tail, 100% bulk load and 10% VC0 per port | mean 16.0, p99 24, max 31 cycles | 60 | top_vc0_load |
+| Same, bit error rate 1e-6 on every link | p99 24, max 36 cycles | 60 plus one replay round trip | top_bit_errors |
+| Seven inputs sending VC0 to one output at 85% load | p99 60, max 74 cycles; output busy 90.6% when saturated | | top_hotspot |
 | Word error rate 1e-3 on every link | nothing lost or duplicated, every CRC failure counted | | top_ber_stress |
-| Bit error rate 1e-4 on every link (word error rate 0.008) | 1,050 packets, none lost or duplicated, 147 of 147 check failures counted, 100 of them on words carrying credits (earlier stream; on the shared build ports 6 and 7 count more failures than the bench model, K37) | | top_ber_stress_1e4 |
-| Forced single and double upsets under traffic in input buffer, pointers, free list, table rows, crossbar words, voted registers, output-queue state and output staging words | singles corrected and counted, doubles contained and counted | | top_upset_inbuf, top_upset_table, top_upset_xbar, top_upset_voted, top_upset_outq, outq_stage_upset (the free-list and pointer double-error tests stop on the credit monitor, K33, and top_upset_xbar counts 3 corrections for its 2 single upsets, K36) |
-| Link death declared to port masked | 274 cycles after the cut (the test then stops on the credit monitor, K33) | four missed heartbeats + 16 | top_link_death |
+| Bit error rate 1e-4 on every link (word error rate 0.008) | nothing lost or duplicated; LINK_CRC_ERROR of port 5 counts more failures than the bench model sees (fails, K37) | | top_ber_stress_1e4 |
+| Forced single and double upsets under traffic in input buffer, pointers, free list, table rows, crossbar words, voted registers, output-queue state and output staging words | singles corrected and counted, doubles contained and counted (top_upset_free_double fails on its packet ledger, K33) | | top_upset_inbuf, top_upset_next_double, top_upset_table, top_upset_xbar, top_upset_voted, top_upset_outq, outq_stage_upset |
+| Link death declared to port masked | 258 cycles after the cut | four missed heartbeats + 16 after the last control word | top_link_death |
 | Link efficiency, both directions saturated, serializer latency 4, 20 and 40 | 97.0% each | | link_efficiency, link_efficiency_20, link_efficiency_40 |
 | Replay round trip, serializer latency 4, 20 and 40 | 19, 51 and 91 cycles | | link_replay_rtt, link_replay_rtt_20, link_replay_rtt_40 |
 | Back-to-back packets on one output VC | 1.000 flit per cycle | | switch_rate |
@@ -105,11 +106,17 @@ has a random stream of its own. The other top-level rows give earlier figures.
 | Packet committed to a dead port, 32-port build | held at its input, cut 2,002 cycles after the link cut | PACKET_TIMEOUT (2,048) after its last forwarded flit, plus 62 | large_death_hold (make large) |
 | Non-minimal against minimal routing, mixed four-router fabric | 1.66 times | 1.5 | fab_uc2_mixed_full (make fabric) |
 | In-band bring-up of the mixed four-router fabric, 635 requests | 4,651 cycles, against 25,832 for requests times round trip | | fab_uc2_mixed (make fabric FABRIC_MANIFEST=dv/fabric/ci_tests.txt) |
-| RTL coverage, unit testbenches, exclusions in dv/coverage/exclusions.txt | 99.3% of lines, 97.7% of branches | 90% | make coverage |
+| RTL coverage, unit testbenches, exclusions in dv/coverage/exclusions.txt | 99.5% of lines, 98.0% of branches | 90% | make coverage |
 
-Synthesis without placement (`make synth UNIT=<unit>`, slow corner, outside
-CI) does not yet meet 600 MHz on every unit. The figures and the failing
-paths are listed in doc/known_issues.rst.
+Synthesis without placement (slow corner, outside CI) gives the worst setup
+slack below. The slack of every pipeline stage is tabled in
+doc/architecture.rst, and the failing paths are listed in
+doc/known_issues.rst (K3). The 32-port router has not been synthesized.
+
+| Block | Worst slack | Cells | Make target |
+|---|---|---|---|
+| Switch core, 8-port build | +71.2 ps | 63,407 | `make synth UNIT=hmk_switch` |
+| Whole 8-port router, timed flat | -1,164.8 ps (buffer pointers in cycles 1 and 5) | 713,690 | `make synth UNIT=hmk_router SYNTH_HIERARCHICAL=1` |
 
 ## Use
 
