@@ -1490,6 +1490,9 @@ well above what an idle two-core machine takes.
 +-----------------------------------------------------+-----------+--------------------------------------------+
 | Whole CI run, stopped without a verdict             | 3,726 s   | .ci/run at 8cb937c                         |
 +-----------------------------------------------------+-----------+--------------------------------------------+
+| Whole CI run on eight cores of the shared host,     | 2,755 s   | .ci/run on the merged tree, JOBS=4         |
+| beside a 32-port build and two 8-port builds        |           |                                            |
++-----------------------------------------------------+-----------+--------------------------------------------+
 
 The CI run at 8cb937c was stopped after 3,726 s, before make test, make
 coverage and make mutants had ended. make formal passed. make lint and make
@@ -1505,8 +1508,14 @@ higher during the coverage builds), so one coverage build per unit bench costs
 less than the plain and coverage builds that ``make test`` and ``make
 coverage`` used to make. The shared top-level build replaces six builds, but
 it is not shorter than the old single one, because the C++ of the flattened
-router makes up most of the model. The test coroutines shrank from one of about 97,000 lines to one per
-test of at most about 12,000 lines.
+router makes up most of the model. The test coroutines shrank from one of about
+97,000 lines to one per test of at most about 12,000 lines.
+
+In the run on eight cores the shared top-level bench spent about 30 minutes
+in two compile units, Vhmk_top_tb_vm_classes_0.cpp and _1.cpp. Verilator
+gathers its output into as many units as the build has make jobs (-j 2), so
+the model's C++ is compiled on two cores whatever the machine has. Building
+with more output groups has not been measured.
 
 Planned tests
 =============
