@@ -48,6 +48,7 @@
   int unsigned     track_receive_open[SIDES] [NUM_PORTS] [NUM_VCS];
   int unsigned     track_peer_expected[SIDES][NUM_PORTS];
   bit              track_training    [SIDES] [NUM_PORTS];
+  link_word_t      track_init_sent   [SIDES] [NUM_PORTS];
   bit              track_armed       [SIDES] [NUM_PORTS];
   longint unsigned track_death_cycle [SIDES] [NUM_PORTS];
   longint unsigned track_last_word   [int unsigned];
@@ -66,6 +67,7 @@
         track_acked[s][p] = 0;
         track_peer_expected[s][p] = 0;
         track_training[s][p] = 1;
+        track_init_sent[s][p] = '0;
         track_armed[s][p] = 0;
         track_death_cycle[s][p] = NO_CYCLE;
         for (int v = 0; v < NUM_VCS; v++) begin
@@ -141,6 +143,18 @@
     end
   endfunction
 
+  // Same training attempt and the same contents: token, kept, expected,
+  // lost_state and held
+  function automatic bit same_init(input link_word_t first, input link_word_t second);
+    init_msg_t first_init;
+    init_msg_t second_init;
+    first_init = first.payload;
+    second_init = second.payload;
+    return first.vc == second.vc && first.credit_valid == second.credit_valid &&
+        first_init.expected == second_init.expected &&
+        first_init.lost_state == second_init.lost_state && first_init.held == second_init.held;
+  endfunction
+
   function automatic void track_send(input int unsigned side, input int unsigned port,
                                      input link_word_t word);
     ctrl_msg_t   message;
@@ -150,9 +164,17 @@
     if (word.kind == KIND_CONTROL) begin
       message = word.payload;
       if (message.ctype == CTRL_REPLAY) track_next_seq[side][port] = message.seq;
+
+      // A side that is up repeats its INIT_ACK while it answers, and its
+      // numbering runs on. Only an INIT, or an INIT_ACK with other contents,
+      // starts a new attempt.
       if (message.ctype == CTRL_INIT || message.ctype == CTRL_INIT_ACK) begin
-        if (track_armed[side][port]) track_snapshot(side, port);
-        track_training[side][port] = 1;
+        if (message.ctype == CTRL_INIT || track_training[side][port] ||
+            !same_init(word, track_init_sent[side][port])) begin
+          if (track_armed[side][port]) track_snapshot(side, port);
+          track_training[side][port] = 1;
+        end
+        track_init_sent[side][port] = word;
       end
       return;
     end
@@ -690,6 +712,8 @@
         stalled = 0;
       else stalled++;
     end while (!(stalled >= STALL_CYCLES && track_send_open[SIDE_ROUTER][PORT][VC_ESCAPE] != 0 &&
+                 track_receive_open[SIDE_ENDPOINT][PORT][VC_ESCAPE] ==
+                 track_send_open[SIDE_ROUTER][PORT][VC_ESCAPE] &&
                  track_receive_open[SIDE_ROUTER][PORT][VC_ESCAPE] != 0 &&
                  endpoint_buffered[PORT][VC_ESCAPE] == VC_RESERVED + SHARED_POOL) &&
                cycle < frozen + SETUP_LIMIT);
@@ -697,6 +721,7 @@
     $display("FIGURE small_%s_endpoint_vc1_held_flits %0d", label,
              endpoint_buffered[PORT][VC_ESCAPE]);
     if (stalled < STALL_CYCLES || victim == 0 || !scoreboard.packets.exists(victim) ||
+        track_receive_open[SIDE_ENDPOINT][PORT][VC_ESCAPE] != victim ||
         track_receive_open[SIDE_ROUTER][PORT][VC_ESCAPE] == 0 ||
         endpoint_buffered[PORT][VC_ESCAPE] != VC_RESERVED + SHARED_POOL) begin
       fail($sformatf("%s: no VC1 packet held on port %0d behind a full VC1 allowance within %0d cycles",
@@ -735,17 +760,27 @@
     wait_cycles(MASK_CYCLES);
     masked_port = PORT;
 
-    // The held VC1 packet is still open on the port at its death
-    while (track_death_cycle[SIDE_ROUTER][PORT] == NO_CYCLE && cycle < cut + 2 * DEATH_CYCLES)
+    // The held VC1 packet is still open on both sides at the death. The
+    // endpoint declares its own death some cycles before or after the router,
+    // and its receive state is taken only then, so wait for both sides.
+    while ((track_death_cycle[SIDE_ROUTER][PORT] == NO_CYCLE ||
+            track_death_cycle[SIDE_ENDPOINT][PORT] == NO_CYCLE) && cycle < cut + 2 * DEATH_CYCLES)
       @(posedge clk);
+    if (track_death_cycle[SIDE_ROUTER][PORT] == NO_CYCLE ||
+        track_death_cycle[SIDE_ENDPOINT][PORT] == NO_CYCLE) begin
+      fail($sformatf("%s: %s of port %0d not in training %0d cycles after the cut", label,
+                     track_death_cycle[SIDE_ROUTER][PORT] == NO_CYCLE ? "router" : "endpoint",
+                     PORT, 2 * DEATH_CYCLES));
+      return;
+    end
     if (death_send_open[SIDE_ROUTER][PORT][VC_ESCAPE] != victim) begin
       fail($sformatf("%s: VC1 packet open on port %0d at its death is %08h, expected %08h", label,
                      PORT, death_send_open[SIDE_ROUTER][PORT][VC_ESCAPE], victim));
       return;
     end
     if (!holds(open_set[SIDE_ENDPOINT][PORT], victim))
-      fail($sformatf("%s: %s not open at the endpoint at the death", label,
-                     scoreboard.packets[victim].describe()));
+      fail($sformatf("%s: %s not open at the endpoint at the death, open there %p", label,
+                     scoreboard.packets[victim].describe(), open_set[SIDE_ENDPOINT][PORT]));
     check_unknown(label, PORT);
 
     // The input timer restarts with each flit forwarded, which is a few
