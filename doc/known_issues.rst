@@ -261,14 +261,24 @@ without failing.
 |      |                                              | not drive the paid bit yet. No top-level test    |
 |      |                                              | forces either race.                              |
 +------+----------------------------------------------+--------------------------------------------------+
-| K22  | Dead-port tests                              | top_death_escape_return passes (make test): the  |
-|      |                                              | link returns before the packet timer and the     |
-|      |                                              | committed packet goes on, with the port masked   |
-|      |                                              | 272 cycles after the cut. top_death_escape       |
-|      |                                              | passes as well (make test): the committed packet |
-|      |                                              | waits at the dead port and its packet timer cuts |
-|      |                                              | it 2,062 cycles after its last flit. The unit    |
-|      |                                              | tests outq_dead and outq_retrain_hold pass.      |
+| K22  | Dead-port tests                              | top_death_escape (seeds 121, 8 and 9) and        |
+|      |                                              | top_death_escape_return (seeds 144, 31 and 12)   |
+|      |                                              | pass on the 8-port bench. The set-up now waits   |
+|      |                                              | until both the router port and the endpoint have |
+|      |                                              | entered training before it reads the packets     |
+|      |                                              | open at the endpoint, because the endpoint       |
+|      |                                              | declares its own death 2 to 32 cycles before or  |
+|      |                                              | after the router in these runs, and its receive  |
+|      |                                              | state is taken only then. It also waits until    |
+|      |                                              | the held VC1 packet is open at the endpoint      |
+|      |                                              | receiver before the cut. In top_death_escape the |
+|      |                                              | committed packet waits at the dead port and its  |
+|      |                                              | packet timer cuts it 2,073 cycles after its last |
+|      |                                              | flit. On seed 7, top_death_escape finds no VC1   |
+|      |                                              | packet held behind a full VC1 allowance within   |
+|      |                                              | 4,000 cycles and stops in its set-up. This is    |
+|      |                                              | not traced. The unit tests outq_dead and         |
+|      |                                              | outq_retrain_hold pass.                          |
 +------+----------------------------------------------+--------------------------------------------------+
 | K23  | Open findings of the containment review      | H4 (large-build groups not forced) and the write |
 |      |                                              | of review F3 are open in doc/design_review.rst.  |
@@ -345,50 +355,49 @@ without failing.
 |      |                                              | top_group_vc0_order, top_group_far_death,        |
 |      |                                              | top_upset_next_double, top_upset_flush_close,    |
 |      |                                              | top_link_death, top_port_restart and             |
-|      |                                              | top_core_reset pass (make test). Two tests now   |
-|      |                                              | fail on their packet ledgers instead, which the  |
-|      |                                              | monitor stop had hidden. In top_peer_restart the |
-|      |                                              | test expects the restarted endpoint to count 26  |
-|      |                                              | packets of its replay window as truncated, the   |
-|      |                                              | endpoint counts none, and 23 of the 26 were      |
-|      |                                              | delivered whole, so the test's expected number   |
-|      |                                              | looks stale. In top_upset_free_double the flush  |
-|      |                                              | and the endpoint count 21 and 6 of the 27 lost   |
-|      |                                              | packets, and the test splits them 9 and 18.      |
-|      |                                              | Neither is traced yet. The review of the rule    |
-|      |                                              | found a design fault, now fixed: an INIT equal   |
-|      |                                              | to the one the link came up on was ignored, so a |
-|      |                                              | core reset before the side's first word let the  |
-|      |                                              | peer replay old words and VC0 flits were         |
-|      |                                              | delivered twice. link_core_reset_unseen, which   |
-|      |                                              | fails on the old logic, passes. Open: a side can |
-|      |                                              | go up on an INIT_ACK that the peer sent before a |
-|      |                                              | restart of the peer and start packets on the old |
-|      |                                              | counts. The peer's next INIT retrains it, and    |
-|      |                                              | those packets are cut and counted, not lost.     |
-|      |                                              | Holding back flits until the peer's first data   |
-|      |                                              | word is accepted would avoid the cut and is not  |
-|      |                                              | built. The credit monitor checks again once both |
-|      |                                              | sides have loaded, so it would stop a test that  |
-|      |                                              | reaches this case. No test forces it.            |
+|      |                                              | top_core_reset pass (make test). The packet      |
+|      |                                              | ledgers of top_peer_restart and                  |
+|      |                                              | top_upset_free_double had split the replay       |
+|      |                                              | window by numbers that the link word tracker had |
+|      |                                              | let fall behind (K35). top_upset_free_double     |
+|      |                                              | passes with the tracker fixed, with 21 lost      |
+|      |                                              | packets counted by the flush and 5 by the        |
+|      |                                              | endpoint. top_peer_restart now stops on the      |
+|      |                                              | credit monitor after the endpoint restart, where |
+|      |                                              | the VC2 count of endpoint 6 is one above its     |
+|      |                                              | flits in flight, held flits and credits in       |
+|      |                                              | flight. This is not traced. The review of the    |
+|      |                                              | rule found a design fault, now fixed: an INIT    |
+|      |                                              | equal to the one the link came up on was         |
+|      |                                              | ignored, so a core reset before the side's first |
+|      |                                              | word let the peer replay old words and VC0 flits |
+|      |                                              | were delivered twice. link_core_reset_unseen,    |
+|      |                                              | which fails on the old logic, passes. Open: a    |
+|      |                                              | side can go up on an INIT_ACK that the peer sent |
+|      |                                              | before a restart of the peer and start packets   |
+|      |                                              | on the old counts. The peer's next INIT retrains |
+|      |                                              | it, and those packets are cut and counted, not   |
+|      |                                              | lost. Holding back flits until the peer's first  |
+|      |                                              | data word is accepted would avoid the cut and is |
+|      |                                              | not built. The credit monitor checks again once  |
+|      |                                              | both sides have loaded, so it would stop a test  |
+|      |                                              | that reaches this case. No test forces it.       |
 +------+----------------------------------------------+--------------------------------------------------+
 | K35  | Link word tracker after an answering         | The link word tracker of the top-level fault     |
-|      | INIT_ACK                                     | tests takes the peer's expected number as the    |
+|      | INIT_ACK                                     | tests took the peer's expected number as the     |
 |      |                                              | next number of a stream at the first data word   |
-|      |                                              | after any INIT or INIT_ACK the side sends. A     |
-|      |                                              | side that has gone up still sends INIT_ACK while |
-|      |                                              | it answers, so when it sends data words in that  |
-|      |                                              | time the tracker falls behind by their number    |
-|      |                                              | until the next entry into training. In           |
-|      |                                              | top_replay_expected the tracked endpoint streams |
-|      |                                              | of ports 2, 3 and 6 were 3 to 12 numbers behind  |
-|      |                                              | the router's expected number at rest, so that    |
-|      |                                              | test takes its reference from the CRC-8 context  |
-|      |                                              | of the words on the pins instead. The replay     |
-|      |                                              | windows that the death ledger and the            |
-|      |                                              | LINK_REPLAY_UNKNOWN checks take from the tracker |
-|      |                                              | can be wrong on a port that dies before it has   |
-|      |                                              | retrained once.                                  |
+|      |                                              | after any INIT or INIT_ACK the side sent. A side |
+|      |                                              | that has gone up still sends INIT_ACK while it   |
+|      |                                              | answers, with the contents it came up with, so   |
+|      |                                              | the tracker fell behind by the data words sent   |
+|      |                                              | in that time. The tracker now starts a new       |
+|      |                                              | attempt only at an INIT, or at an INIT_ACK whose |
+|      |                                              | token, kept flag, expected number, lost_state or |
+|      |                                              | held counts differ from the last INIT or         |
+|      |                                              | INIT_ACK of the side. top_upset_free_double      |
+|      |                                              | passes with it. top_replay_expected still takes  |
+|      |                                              | its reference from the CRC-8 context of the      |
+|      |                                              | words on the pins and was not run again.         |
 +------+----------------------------------------------+--------------------------------------------------+
 | K36  | Crossbar upset count                         | top_upset_xbar fails on the stream of the shared |
 |      |                                              | 8-port build (make test): after two single-bit   |
