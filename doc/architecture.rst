@@ -511,7 +511,9 @@ its packet is open on the link, or drops it when it is the head, and the rest
 of the packet is dropped. Whether the flit ended its packet is kept in the
 voted tag of its entry, because its kind is not known. Corrections count in
 OUT_ECC_CORRECTED and double errors in OUT_XBAR_ERROR, as at the output
-check. These counters take one event per cycle, and up to three more wait in
+check. A word whose single error the output check already counted carries a
+tag bit that keeps its second correction at the transmit side out of the
+count. These counters take one event per cycle, and up to three more wait in
 a voted backlog.
 
 The credit flag also stands for room in the FIFO or the lane, which the count

@@ -42,9 +42,9 @@ exercise them today.
 +----------------------------------+-----------------------------------------------+
 | 4. Upsets corrected or contained | prim_secded, prim_regs, inbuf_ecc_single,     |
 |                                  | inbuf_ecc_double, table_ecc, outq_check,      |
-|                                  | switch_flip, route_upset, fault_upset,        |
-|                                  | mgmt_upset, link_upset_voted (unit level      |
-|                                  | only)                                         |
+|                                  | outq_check_held, switch_flip, route_upset,    |
+|                                  | fault_upset, mgmt_upset, link_upset_voted     |
+|                                  | (unit level only)                             |
 +----------------------------------+-----------------------------------------------+
 | VC0 across a link group          | route_vc0_return, route_group_hold,           |
 |                                  | fault_vc0_return, fault_group_close,          |

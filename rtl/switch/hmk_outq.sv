@@ -54,6 +54,7 @@ module hmk_outq #(
     logic            drop;
     logic            spent;
     logic            last;
+    logic            counted;
     logic [VC_W-1:0] vc;
   } tag_t;
 
@@ -375,12 +376,14 @@ module hmk_outq #(
   assign in_entry.tag.drop                = !in_keep;
   assign in_entry.tag.spent               = in_spent;
   assign in_entry.tag.last                = in_end;
+  assign in_entry.tag.counted             = in_single;
   assign in_entry.tag.vc                  = in_vc;
 
   assign bypass_tag.convert               = in_convert_raw;
   assign bypass_tag.drop                  = 1'b0;
   assign bypass_tag.spent                 = in_spent_raw;
   assign bypass_tag.last                  = is_end_kind(raw_kind);
+  assign bypass_tag.counted               = 1'b0;
   assign bypass_tag.vc                    = raw_vc;
 
   // ===========================================================================
@@ -487,8 +490,10 @@ module hmk_outq #(
     assign source_discard[s] = dead || send_q[source_tag[s].vc].drop || source_tag[s].drop;
     assign fix_load[s] = source_valid[s] && !source_clean[s];
 
-    // Errors found in a queued word. The arriving word was already checked.
-    assign stage_corrected[s] = fix_load[s] && !queue_empty[s] && source_single[s];
+    // Errors found in a queued word. A single error that the input check
+    // already counted is repaired here again but not counted twice.
+    assign stage_corrected[s] = fix_load[s] && !queue_empty[s] && source_single[s]
+        && !queue_head[s].tag.counted;
     assign stage_failed[s] = fix_load[s] && !queue_empty[s] && source_double[s];
 
     // Fix register. A queued word with a double error becomes an error end

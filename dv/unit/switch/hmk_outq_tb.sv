@@ -511,6 +511,34 @@ module hmk_outq_tb;
     end
   endtask
 
+  // Damaged words queued behind a held transmitter, counted once each
+  task automatic test_check_held();
+    int id;
+    allow_stalls = 0;
+    hold_tx      = 1;
+    id = add_packet(VC_ADAPTIVE_A, 6);
+    stream[VC_ADAPTIVE_A][2].damage = FLIP_ONE;
+    stream[VC_ADAPTIVE_A][4].damage = FLIP_CHECK;
+    id = add_packet(VC_ESCAPE, 4);
+    stream[VC_ESCAPE][1].damage = FLIP_ONE;
+    stream[VC_ESCAPE][2].damage = FLIP_TWO;
+    packet_expect[id] = 2;
+    id = add_packet(VC_CONTROL, 4);
+    stream[VC_CONTROL][1].damage = FLIP_CHECK;
+    repeat (30) step();
+    if (dut.fifo_count < 4 || dut.lane_count < 1)
+      fail($sformatf("queues hold %0d and %0d words behind the held transmitter",
+                     dut.fifo_count, dut.lane_count));
+    if (corrected_events == 0) fail("no correction counted at the queue input");
+
+    hold_tx = 0;
+    settle(cycle + 20000);
+    if (corrected_events != 4)
+      fail($sformatf("%0d corrections counted, expected 4", corrected_events));
+    if (xbar_error_events != 1)
+      fail($sformatf("%0d crossbar errors counted, expected 1", xbar_error_events));
+  endtask
+
   // A VC0 flit never waits behind a full bulk FIFO
   task automatic test_lane();
     int control;
@@ -983,6 +1011,7 @@ module hmk_outq_tb;
     case (test_name)
       "outq_credit": test_credit();
       "outq_check": test_check();
+      "outq_check_held": test_check_held();
       "outq_lane": test_lane();
       "outq_dead": test_dead();
       "outq_retrain_hold": test_retrain_hold();
