@@ -229,7 +229,10 @@
       if (endpoint_sent_valid[p]) track_send(SIDE_ENDPOINT, p, endpoint_sent_word[p]);
       if (link_rx_valid[p]) track_receive(SIDE_ROUTER, p, link_word_t'(link_rx_word[p]));
       if (endpoint_received_valid[p]) track_receive(SIDE_ENDPOINT, p, endpoint_received_word[p]);
-      if (rx_model_on && link_rx_valid[p]) rx_model(p, link_word_t'(link_rx_word[p]));
+      if (link_rx_valid[p]) begin
+        if (rx_model_on) rx_model(p, link_word_t'(link_rx_word[p]));
+        else rx_note_init(p, link_word_t'(link_rx_word[p]));
+      end
     end
   end
 
@@ -269,6 +272,8 @@
   int unsigned     rx_discard_bad   [NUM_PORTS];
   longint unsigned rx_failure_cycle [NUM_PORTS];
   int unsigned     rx_round_trip_max[NUM_PORTS];
+  link_word_t      rx_init_word     [NUM_PORTS];
+  int unsigned     rx_init_repeats  [NUM_PORTS];
   bit              rx_model_on;
   int unsigned     context_of_crc   [SEQ_SPACE];
 
@@ -284,8 +289,23 @@
       rx_credit_failures[p] = 0;
       rx_discard_bad[p] = 0;
       rx_round_trip_max[p] = 0;
+      rx_init_word[p] = '0;
+      rx_init_repeats[p] = 0;
     end
   end
+
+  function automatic bit rx_init_good(input link_word_t word);
+    ctrl_msg_t message;
+    message = word.payload;
+    return word.kind == KIND_CONTROL && message.crc16 == crc16(word.payload[47:0]) &&
+        (message.ctype == CTRL_INIT || message.ctype == CTRL_INIT_ACK) &&
+        word.crc == crc8(8'h00, word[LINK_BODY_W-1:0]);
+  endfunction
+
+  // Last good INIT or INIT_ACK before the model starts
+  function automatic void rx_note_init(input int unsigned port, input link_word_t word);
+    if (rx_init_good(word)) rx_init_word[port] = word;
+  endfunction
 
   function automatic void rx_model(input int unsigned port, input link_word_t word);
     ctrl_msg_t message;
@@ -296,12 +316,20 @@
     message = word.payload;
     crc8_good = word.crc == crc8(8'(rx_expected[port]), word[LINK_BODY_W-1:0]);
     crc16_good = word.kind == KIND_CONTROL && message.crc16 == crc16(word.payload[47:0]);
-    init_good = word.kind == KIND_CONTROL && crc16_good &&
-        (message.ctype == CTRL_INIT || message.ctype == CTRL_INIT_ACK) &&
-        word.crc == crc8(8'h00, word[LINK_BODY_W-1:0]);
+    init_good = rx_init_good(word);
 
-    // Bring-up is not modelled: the model restarts at the first data word
+    // Bring-up is not modelled: the model restarts at the first data word.
+    // A side that has gone up repeats its INIT_ACK until it accepts a data
+    // word, and the router ignores the repeat, so the model must too. Taking
+    // it as a new bring-up while the router discards would resynchronize the
+    // model on a word that the router drops.
     if (init_good) begin
+      if (message.ctype == CTRL_INIT_ACK && rx_state[port] != RX_TRAINING &&
+          word == rx_init_word[port]) begin
+        rx_init_repeats[port]++;
+        return;
+      end
+      rx_init_word[port] = word;
       rx_state[port] = RX_TRAINING;
       return;
     end
@@ -1697,6 +1725,7 @@
     int unsigned expected;
     int unsigned slack;
     int unsigned round_trip;
+    int unsigned repeats;
     logic [31:0] value;
 
     program_tables();
@@ -1732,8 +1761,10 @@
     expected = 0;
     slack = 0;
     round_trip = 0;
+    repeats = 0;
     for (int p = 1; p < NUM_PORTS; p++) begin
       apb.read(port_reg(p, LINK_CRC_ERROR), value);
+      repeats += rx_init_repeats[p];
       crc_errors += value;
       flips += serdes_flips[0][p];
       credit_flips += serdes_credit_flips[0][p] + serdes_credit_flips[1][p];
@@ -1745,8 +1776,8 @@
         fail($sformatf("%s: LINK_CRC_ERROR[%0d] %0d, receive model found %0d (+%0d while discarding)",
                        label, p, value, rx_failures[p], rx_discard_bad[p]));
     end
-    $display("SUMMARY %s: %0d words corrupted toward the router, %0d failed checks in the model, %0d counted",
-             label, flips, expected, crc_errors);
+    $display("SUMMARY %s: %0d words corrupted toward the router, %0d failed checks in the model, %0d counted, %0d repeated INIT_ACKs passed over",
+             label, flips, expected, crc_errors, repeats);
     $display("FIGURE small_%s_failure_to_replay_max_cycles %0d", label, round_trip);
     $display("FIGURE small_%s_credit_words_corrupted %0d", label, credit_flips);
     $display("FIGURE small_%s_credit_word_check_failures %0d", label, credit_failures);
