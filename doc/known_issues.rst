@@ -390,24 +390,33 @@ without failing.
 |      |                                              | can be wrong on a port that dies before it has   |
 |      |                                              | retrained once.                                  |
 +------+----------------------------------------------+--------------------------------------------------+
-| K36  | Crossbar upset count                         | top_upset_xbar fails on the stream of the shared |
-|      |                                              | 8-port build (make test): after two single-bit   |
-|      |                                              | and two double-bit upsets written into the       |
-|      |                                              | crossbar output register, OUT_ECC_CORRECTED      |
-|      |                                              | reads 3 where the test expects 2. Whether a      |
-|      |                                              | corrupted word held at a stalled output is       |
-|      |                                              | counted once per cycle, and which count the      |
-|      |                                              | interface calls for, is not settled.             |
+| K36  | Crossbar upset count                         | top_upset_xbar passes (make test). The output    |
+|      |                                              | queue counted a single-bit error in a crossbar   |
+|      |                                              | word at the output check and again when the      |
+|      |                                              | transmit side corrected it, whenever the word    |
+|      |                                              | waited in the staging FIFO or the VC0 lane       |
+|      |                                              | instead of taking the bypass. The test expects   |
+|      |                                              | the right count, one per upset, and now reads    |
+|      |                                              | OUT_ECC_CORRECTED 2, OUT_XBAR_ERROR 2 and        |
+|      |                                              | OUT_ERROR_END 2. The entry tag marks a word the  |
+|      |                                              | input check already counted. outq_check_held,    |
+|      |                                              | which read 8 corrections for 4 damaged words     |
+|      |                                              | before the fix, passes with the other switch and |
+|      |                                              | outq unit tests.                                 |
 +------+----------------------------------------------+--------------------------------------------------+
-| K37  | CRC error count at a bit error rate of 1e-4  | top_ber_stress_1e4 fails on the stream of the    |
-|      |                                              | shared 8-port build (make test): after the run   |
-|      |                                              | at a bit error rate of 1e-4, LINK_CRC_ERROR of   |
-|      |                                              | ports 6 and 7 reads 19 and 16, where the receive |
-|      |                                              | model of the bench found 2 (plus 1 while         |
-|      |                                              | discarding) and 2 (plus 2). Nothing is lost or   |
-|      |                                              | duplicated. Whether the model loses step with    |
-|      |                                              | the link words or the router counts too many is  |
-|      |                                              | not settled.                                     |
+| K37  | CRC error count at a bit error rate of 1e-4  | top_ber_stress_1e4 passes (make test). The       |
+|      |                                              | router was right and the receive model of the    |
+|      |                                              | bench was wrong. A side that has gone up repeats |
+|      |                                              | its INIT_ACK until it accepts a data word, and   |
+|      |                                              | the router ignores the repeat. The model took it |
+|      |                                              | as a new bring-up, and when it came while the    |
+|      |                                              | router was discarding, the model resynchronized  |
+|      |                                              | on a dropped word and stayed discarding. The     |
+|      |                                              | model now passes over a repeat. The run found    |
+|      |                                              | 129 failed checks in the model and 129 in        |
+|      |                                              | LINK_CRC_ERROR over all ports, with 7 repeats    |
+|      |                                              | passed over, 159 words corrupted toward the      |
+|      |                                              | router and none lost or duplicated.              |
 +------+----------------------------------------------+--------------------------------------------------+
 | K35  | Staged allocator and early lookup have no    | The staged VC allocator is run only inside the   |
 |      | test of their own                            | switch tests (switch_*), because vcalloc_random  |
