@@ -262,20 +262,23 @@ without failing.
 |      |                                              | forces either race.                              |
 +------+----------------------------------------------+--------------------------------------------------+
 | K22  | Dead-port tests                              | top_death_escape and top_death_escape_return     |
-|      |                                              | (make test) stop on their own set-up check on    |
-|      |                                              | the streams of the shared 8-port build: the VC1  |
-|      |                                              | packet meant to be open at the endpoint when the |
-|      |                                              | link dies is not open there, so their dead-port  |
-|      |                                              | checks do not run. The set-up depends on the     |
-|      |                                              | random stream and is a bench weakness. Before    |
-|      |                                              | the shared build both passed, with the port      |
-|      |                                              | masked 272 cycles after the cut and the held     |
-|      |                                              | packet cut by its timer 2,062 cycles after its   |
-|      |                                              | last flit. The unit tests outq_dead and          |
-|      |                                              | outq_retrain_hold pass, and large_death_hold and |
-|      |                                              | large_death_return show the rule on the 32-port  |
-|      |                                              | build (make large, on the 32-port branch before  |
-|      |                                              | the merge).                                      |
+|      |                                              | pass (make test): the committed VC1 packet waits |
+|      |                                              | at the dead port and its packet timer cuts it    |
+|      |                                              | about 2,070 cycles after its last flit, or the   |
+|      |                                              | link returns first and the packet goes on. Their |
+|      |                                              | set-up now waits until the held packet is open   |
+|      |                                              | at the endpoint and until both sides have        |
+|      |                                              | entered training, because on the streams of the  |
+|      |                                              | shared build the check ran before the endpoint   |
+|      |                                              | had recorded its open packets. With seed 7       |
+|      |                                              | instead of the manifest seed, top_death_escape   |
+|      |                                              | fails to build its case (no VC1 packet held      |
+|      |                                              | behind a full allowance within 4,000 cycles), so |
+|      |                                              | the set-up still depends on the stream. The unit |
+|      |                                              | tests outq_dead and outq_retrain_hold pass, and  |
+|      |                                              | large_death_hold and large_death_return show the |
+|      |                                              | rule on the 32-port build (make large, on the    |
+|      |                                              | 32-port branch before the merge).                |
 +------+----------------------------------------------+--------------------------------------------------+
 | K23  | Open findings of the containment review      | H4 (large-build groups not forced) and the write |
 |      |                                              | of review F3 are open in doc/design_review.rst.  |
@@ -359,8 +362,8 @@ without failing.
 |      |                                              | (endpoint 6 VC2 count 200 against 201), both     |
 |      |                                              | on the final tree, with the new test streams and |
 |      |                                              | the staged switch. Neither is traced.            |
-|      |                                              | top_upset_free_double fails on its packet        |
-|      |                                              | ledger. Open: a side can go up on an INIT_ACK    |
+|      |                                              | top_upset_free_double passes with the tracker    |
+|      |                                              | fix (K35). Open: a side can go up on an INIT_ACK |
 |      |                                              | that the peer sent before a restart and start    |
 |      |                                              | packets on the old counts until the peer's next  |
 |      |                                              | INIT retrains it, and those packets are cut and  |
@@ -369,37 +372,48 @@ without failing.
 |      |                                              | and is not built, and no test forces the case.   |
 +------+----------------------------------------------+--------------------------------------------------+
 | K35  | Link word tracker after an answering         | The link word tracker of the top-level fault     |
-|      | INIT_ACK                                     | tests takes the peer's expected number as the    |
+|      | INIT_ACK                                     | tests took the peer's expected number as the     |
 |      |                                              | next number of a stream at the first data word   |
-|      |                                              | after any INIT or INIT_ACK the side sends. A     |
-|      |                                              | side that has gone up still sends INIT_ACK while |
-|      |                                              | it answers, so when it sends data words in that  |
-|      |                                              | time the tracker falls behind by their number    |
-|      |                                              | until the next entry into training. In           |
-|      |                                              | top_replay_expected the tracked endpoint streams |
-|      |                                              | of ports 2, 3 and 6 were 3 to 12 numbers behind  |
-|      |                                              | the router's expected number at rest, so that    |
-|      |                                              | test takes its reference from the CRC-8 context  |
-|      |                                              | of the words on the pins instead. The replay     |
-|      |                                              | windows that the death ledger and the            |
-|      |                                              | LINK_REPLAY_UNKNOWN checks take from the tracker |
-|      |                                              | can be wrong on a port that dies before it has   |
-|      |                                              | retrained once.                                  |
+|      |                                              | after any INIT or INIT_ACK the side sent. A side |
+|      |                                              | that has gone up still sends INIT_ACK while it   |
+|      |                                              | answers, with the contents it came up with, so   |
+|      |                                              | the tracker fell behind by the data words sent   |
+|      |                                              | in that time. The tracker now starts a new       |
+|      |                                              | attempt only at an INIT, or at an INIT_ACK whose |
+|      |                                              | token, kept flag, expected number, lost_state or |
+|      |                                              | held counts differ from the last INIT or         |
+|      |                                              | INIT_ACK of the side. top_upset_free_double      |
+|      |                                              | passes with it. top_replay_expected still takes  |
+|      |                                              | its reference from the CRC-8 context of the      |
+|      |                                              | words on the pins and was not run again.         |
 +------+----------------------------------------------+--------------------------------------------------+
-| K36  | Crossbar upset count                         | top_upset_xbar failed once on the shared 8-port  |
-|      |                                              | build before the staged switch was merged, with  |
-|      |                                              | OUT_ECC_CORRECTED at 3 for two single-bit upsets |
-|      |                                              | written into the crossbar output register. It    |
-|      |                                              | passes on the final tree (make test). Whether a  |
-|      |                                              | corrupted word held at a stalled output can be   |
-|      |                                              | counted twice is not settled.                    |
+| K36  | Crossbar upset count                         | top_upset_xbar passes (make test). The output    |
+|      |                                              | queue counted a single-bit error in a crossbar   |
+|      |                                              | word at the output check and again when the      |
+|      |                                              | transmit side corrected it, whenever the word    |
+|      |                                              | waited in the staging FIFO or the VC0 lane       |
+|      |                                              | instead of taking the bypass. The test expects   |
+|      |                                              | the right count, one per upset, and now reads    |
+|      |                                              | OUT_ECC_CORRECTED 2, OUT_XBAR_ERROR 2 and        |
+|      |                                              | OUT_ERROR_END 2. The entry tag marks a word the  |
+|      |                                              | input check already counted. outq_check_held,    |
+|      |                                              | which read 8 corrections for 4 damaged words     |
+|      |                                              | before the fix, passes with the other switch and |
+|      |                                              | outq unit tests.                                 |
 +------+----------------------------------------------+--------------------------------------------------+
-| K37  | CRC error count at a bit error rate of 1e-4  | top_ber_stress_1e4 fails (make test):            |
-|      |                                              | LINK_CRC_ERROR of port 5 reads 16 where the      |
-|      |                                              | receive model of the bench found 2, plus 3 while |
-|      |                                              | discarding. Nothing is lost or duplicated.       |
-|      |                                              | Whether the model loses step with the link words |
-|      |                                              | or the router counts too many is not settled.    |
+| K37  | CRC error count at a bit error rate of 1e-4  | top_ber_stress_1e4 passes (make test). The       |
+|      |                                              | router was right and the receive model of the    |
+|      |                                              | bench was wrong. A side that has gone up repeats |
+|      |                                              | its INIT_ACK until it accepts a data word, and   |
+|      |                                              | the router ignores the repeat. The model took it |
+|      |                                              | as a new bring-up, and when it came while the    |
+|      |                                              | router was discarding, the model resynchronized  |
+|      |                                              | on a dropped word and stayed discarding. The     |
+|      |                                              | model now passes over a repeat. The run found    |
+|      |                                              | 129 failed checks in the model and 129 in        |
+|      |                                              | LINK_CRC_ERROR over all ports, with 7 repeats    |
+|      |                                              | passed over, 159 words corrupted toward the      |
+|      |                                              | router and none lost or duplicated.              |
 +------+----------------------------------------------+--------------------------------------------------+
 | K38  | Group restart and VC0 order on the final     | top_group_restart (make test) fails: VC0 for the |
 |      | tree                                         | row does not go on on the restarted port (cycle  |

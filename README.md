@@ -14,7 +14,7 @@ group under one close-and-settle rule. A per-cycle credit monitor checks the
 credit invariant on every link of the top-level benches. The switch core
 allocates in three registered stages and meets 600 MHz on its own before
 placement, but the whole router does not, because paths cross units within
-one cycle (K3). Nine 8-port top-level tests fail, each listed with its reason
+one cycle (K3). Five 8-port top-level tests fail, each listed with its reason
 in dv/known_issues.txt and doc/known_issues.rst. The 32-port build has its
 hierarchical crossbar of sixteen 8x8 subswitches and follows the same
 dead-output rule. Its uniform throughput misses its target (K16), and its
@@ -88,9 +88,10 @@ the new test streams, and make large has not run on the final tree.
 | Same, bit error rate 1e-6 on every link | p99 24, max 36 cycles | 60 plus one replay round trip | top_bit_errors |
 | Seven inputs sending VC0 to one output at 85% load | p99 60, max 74 cycles; output busy 90.6% when saturated | | top_hotspot |
 | Word error rate 1e-3 on every link | nothing lost or duplicated, every CRC failure counted | | top_ber_stress |
-| Bit error rate 1e-4 on every link (word error rate 0.008) | nothing lost or duplicated; LINK_CRC_ERROR of port 5 counts more failures than the bench model sees (fails, K37) | | top_ber_stress_1e4 |
-| Forced single and double upsets under traffic in input buffer, pointers, free list, table rows, crossbar words, voted registers, output-queue state and output staging words | singles corrected and counted, doubles contained and counted (top_upset_free_double fails on its packet ledger, K33) | | top_upset_inbuf, top_upset_next_double, top_upset_table, top_upset_xbar, top_upset_voted, top_upset_outq, outq_stage_upset |
+| Bit error rate 1e-4 on every link (word error rate 0.008) | 1,050 packets, none lost or duplicated, 129 of 129 check failures counted, 82 of them on words carrying credits | | top_ber_stress_1e4 |
+| Forced single and double upsets under traffic in input buffer, pointers, free list, table rows, crossbar words, voted registers, output-queue state and output staging words | singles corrected and counted once, doubles contained and counted | | top_upset_inbuf, top_upset_next_double, top_upset_free_double, top_upset_table, top_upset_xbar, top_upset_voted, top_upset_outq, outq_stage_upset, outq_check_held |
 | Link death declared to port masked | 258 cycles after the cut | four missed heartbeats + 16 after the last control word | top_link_death |
+| Packet committed to a dead port, 8-port build | cut by its timer 2,073 cycles after its last flit, or goes on when the link returns first | PACKET_TIMEOUT (2,048) plus 62 | top_death_escape, top_death_escape_return |
 | Link efficiency, both directions saturated, serializer latency 4, 20 and 40 | 97.0% each | | link_efficiency, link_efficiency_20, link_efficiency_40 |
 | Replay round trip, serializer latency 4, 20 and 40 | 19, 51 and 91 cycles | | link_replay_rtt, link_replay_rtt_20, link_replay_rtt_40 |
 | Back-to-back packets on one output VC | 1.000 flit per cycle | | switch_rate |
