@@ -345,54 +345,77 @@
   // Control word spacing
   // ---------------------------------------------------------------------------
 
-  // Gaps between control words sent by the router, on links that stay up
-  longint unsigned heartbeat_last [NUM_PORTS];
-  int unsigned     heartbeat_worst[NUM_PORTS];
-  int unsigned     heartbeat_odd  [NUM_PORTS];
+  // Gaps between control words sent by the router, on links that stay up. A
+  // gap is quiet when no other word crossed the link either way during it.
+  // A data word received shortly before a gap opens still moves the expected
+  // number inside it, so such a gap is not counted as quiet.
+  localparam int unsigned HEARTBEAT_RX_MARGIN = 8;
+
+  longint unsigned heartbeat_last   [NUM_PORTS];
+  bit              heartbeat_busy   [NUM_PORTS];
+  longint unsigned heartbeat_rx     [NUM_PORTS];
+  int unsigned     heartbeat_worst  [NUM_PORTS];
+  int unsigned     heartbeat_quiet  [NUM_PORTS];
+  int unsigned     heartbeat_odd    [NUM_PORTS];
+  int unsigned     heartbeat_histo  [DEFAULT_HEARTBEAT_PERIOD + 2];
   bit              heartbeat_on;
-  bit              heartbeat_idle;
 
   initial heartbeat_on = 0;
 
   always @(posedge clk) begin
     if (heartbeat_on)
       for (int p = 1; p < NUM_PORTS; p++) begin
-        link_word_t word;
-        word = link_tx_word[p];
-        if (!link_tx_valid[p] || word.kind != KIND_CONTROL) continue;
+        link_word_t  tx_word;
+        link_word_t  rx_word;
+        int unsigned gap;
+        tx_word = link_tx_word[p];
+        rx_word = link_rx_word[p];
+        if (link_rx_valid[p] && rx_word.kind != KIND_CONTROL) heartbeat_rx[p] = cycle;
+        if (!link_tx_valid[p]) continue;
+        if (tx_word.kind != KIND_CONTROL) begin
+          heartbeat_busy[p] = 1;
+          continue;
+        end
         if (heartbeat_last[p] != NO_CYCLE) begin
-          if (cycle - heartbeat_last[p] > heartbeat_worst[p])
-            heartbeat_worst[p] = int'(cycle - heartbeat_last[p]);
-          if (heartbeat_idle && cycle - heartbeat_last[p] != DEFAULT_HEARTBEAT_PERIOD)
-            heartbeat_odd[p]++;
+          gap = int'(cycle - heartbeat_last[p]);
+          if (gap > heartbeat_worst[p]) heartbeat_worst[p] = gap;
+          if (!heartbeat_busy[p] &&
+              (heartbeat_rx[p] == NO_CYCLE || heartbeat_rx[p] + HEARTBEAT_RX_MARGIN < heartbeat_last[p])) begin
+            heartbeat_quiet[p]++;
+            heartbeat_histo[gap > DEFAULT_HEARTBEAT_PERIOD ? DEFAULT_HEARTBEAT_PERIOD + 1 : gap]++;
+            if (gap + 1 < DEFAULT_HEARTBEAT_PERIOD || gap > DEFAULT_HEARTBEAT_PERIOD)
+              heartbeat_odd[p]++;
+          end
         end
         heartbeat_last[p] = cycle;
+        heartbeat_busy[p] = 0;
       end
   end
 
   // Under traffic with backpressure a control word follows the one before it
-  // within one heartbeat period. On an idle link nothing else is due, so the
-  // gap is exactly one period.
+  // within one heartbeat period. On a quiet link the gap is one period less
+  // one cycle, or the full period for a word held for a coming flit.
   task automatic test_heartbeat_gap();
     localparam int unsigned IDLE_CYCLES = 3000;
-    logic [31:0] value;
     int unsigned worst;
+    int unsigned quiet;
     int unsigned odd;
 
     program_tables();
     for (int p = 0; p < NUM_PORTS; p++) begin
       heartbeat_last[p] = NO_CYCLE;
+      heartbeat_busy[p] = 0;
+      heartbeat_rx[p] = NO_CYCLE;
       heartbeat_worst[p] = 0;
+      heartbeat_quiet[p] = 0;
       heartbeat_odd[p] = 0;
     end
-    heartbeat_idle = 0;
+    foreach (heartbeat_histo[gap]) heartbeat_histo[gap] = 0;
     heartbeat_on = 1;
     for (int round = 0; round < 2; round++) begin
       random_traffic(MIX_BOTH, 120, 0, 60);
       drain($sformatf("heartbeat_gap round %0d", round));
-      heartbeat_idle = 1;
       wait_cycles(IDLE_CYCLES);
-      heartbeat_idle = 0;
     end
     heartbeat_on = 0;
     for (int p = 1; p < NUM_PORTS; p++)
@@ -400,21 +423,31 @@
         fail($sformatf("heartbeat_gap: port %0d silent for %0d cycles at the end", p,
                        cycle - heartbeat_last[p]));
 
+    // Both bounds of a quiet gap, and enough quiet gaps to judge them
     worst = 0;
+    quiet = 0;
     odd = 0;
     for (int p = 1; p < NUM_PORTS; p++) begin
       if (heartbeat_worst[p] > worst) worst = heartbeat_worst[p];
+      quiet += heartbeat_quiet[p];
       odd += heartbeat_odd[p];
       if (heartbeat_worst[p] > DEFAULT_HEARTBEAT_PERIOD)
         fail($sformatf("heartbeat_gap: port %0d sent no control word for %0d cycles", p,
                        heartbeat_worst[p]));
+      if (heartbeat_quiet[p] < IDLE_CYCLES / DEFAULT_HEARTBEAT_PERIOD)
+        fail($sformatf("heartbeat_gap: port %0d had only %0d quiet gaps", p, heartbeat_quiet[p]));
       if (heartbeat_odd[p] != 0)
-        fail($sformatf("heartbeat_gap: port %0d had %0d idle gaps other than %0d cycles", p,
-                       heartbeat_odd[p], DEFAULT_HEARTBEAT_PERIOD));
+        fail($sformatf("heartbeat_gap: port %0d had %0d quiet gaps outside %0d to %0d cycles", p,
+                       heartbeat_odd[p], DEFAULT_HEARTBEAT_PERIOD - 1, DEFAULT_HEARTBEAT_PERIOD));
       apb.read_expect(port_reg(p, LINK_RETRAIN), 0, $sformatf("heartbeat_gap LINK_RETRAIN[%0d]", p));
     end
+    foreach (heartbeat_histo[gap])
+      if (heartbeat_histo[gap] != 0)
+        $display("SUMMARY heartbeat_gap: %0d quiet gaps of %0d%s cycles", heartbeat_histo[gap], gap,
+                 gap > DEFAULT_HEARTBEAT_PERIOD ? " or more" : "");
     $display("FIGURE small_heartbeat_gap_max_cycles %0d", worst);
-    $display("FIGURE small_heartbeat_gap_idle_other_than_period %0d", odd);
+    $display("FIGURE small_heartbeat_gap_quiet_gaps %0d", quiet);
+    $display("FIGURE small_heartbeat_gap_quiet_outside_bounds %0d", odd);
     check_delivery("heartbeat_gap", lost_total);
     if (lost_total != 0) fail($sformatf("heartbeat_gap: %0d packets lost", lost_total));
     check_counters("heartbeat_gap", 1);
