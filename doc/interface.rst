@@ -463,26 +463,39 @@ flushed. The side never replays old words after the link recovers, because
 VC0 may have moved to another link of the group meanwhile. The port stays
 masked after the link is up again, until management re-enables it.
 
-A control word is sent exactly one heartbeat period after the one before it
-when nothing else is due, so a drop of the serializer link of at most
-3 x HEARTBEAT_PERIOD cycles (192 cycles at the reset period) loses at most
-three heartbeats in a row. The first control word after it arrives no later
-than four periods after the last one before it and keeps the link alive. Such
-a drop, in one direction or both, is recovered by retry alone, and nothing is
-lost or repeated. A drop of both directions longer than that can lose four
-heartbeats in a row and then ends in a death. Whether it does depends on where
-the heartbeats fall and on control words sent in between.
-
-HEARTBEAT_PERIOD must lie between 16 and 255 cycles. The transmitter loads a
-heartbeat two cycles before the period runs out, so a period of 0 or 1 leaves
-no cycle for data words, and short periods spend a growing share of the link
-on control words. Only the reset value of 64 is tested.
+While its link is up, the transmitter sends a control word at least once in
+every HEARTBEAT_PERIOD cycles. When no other control word is due, it loads an
+ACK as a heartbeat two cycles before the period runs out, and the heartbeat
+leaves the pins HEARTBEAT_PERIOD - 1 cycles after the control word before it
+(63 cycles at the reset period). An ACK due after a batch or a burst of data
+words, a NAK, a REPLAY, an INIT and an INIT_ACK can follow sooner, and each of
+them starts the count again.
 
 An ACK or heartbeat that becomes due in a cycle in which the output queue
 announces a flit for the next cycle and offers none is loaded one cycle
 later, so the flit is not delayed behind it. It is never held in two cycles
-in a row, and the gap between control words stays within HEARTBEAT_PERIOD.
-NAK, REPLAY, INIT and INIT_ACK are never held.
+in a row, and a held heartbeat leaves exactly HEARTBEAT_PERIOD cycles after
+the control word before it. NAK, REPLAY, INIT and INIT_ACK are never held.
+The gap between two control words is therefore never longer than
+HEARTBEAT_PERIOD. On a link that carries no other word in either direction,
+it is HEARTBEAT_PERIOD - 1 cycles, or HEARTBEAT_PERIOD cycles for a held
+heartbeat.
+
+A drop of the serializer link that loses every word for D cycles leaves the
+receiver at most D + 2 x HEARTBEAT_PERIOD - 1 cycles without a good control
+word, because the last control word before the drop and the first one after
+it each lie within one period of it. A drop of at most 2 x HEARTBEAT_PERIOD
+cycles (128 cycles at the reset period), in one direction or both, leaves at
+most 4 x HEARTBEAT_PERIOD - 1 silent cycles, 17 fewer than the death time.
+It is recovered by retry alone, and nothing is lost or repeated. A drop
+longer than 4 x HEARTBEAT_PERIOD + 16 cycles always ends in a death at the
+side that receives through it. Between the two, the outcome depends on where
+the control words fall.
+
+HEARTBEAT_PERIOD must lie between 16 and 255 cycles. Because the heartbeat is
+loaded two cycles early, a period of 0 or 1 leaves no cycle for data words,
+and short periods spend a growing share of the link on control words. Only
+the reset value of 64 is tested.
 
 Bring-up and retrain
 --------------------

@@ -656,6 +656,7 @@ module tb_link;
   // Tests
   // ---------------------------------------------------------------------------
 
+  `include "tb_link_drop_bound.svh"
   `include "tb_link_tests.svh"
 
   initial begin
