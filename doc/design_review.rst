@@ -695,8 +695,8 @@ listed in doc/known_issues.rst (K5).
 |      |                                          |          |                                  | built          |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
 | W6   | A heartbeat held for a coming flit       | Medium   | Load a timer-due control word    | Fixed          | link_heartbeat_hold,       |
-|      | leaves a 65-cycle gap.                   |          | two cycles before the period     |                | top_heartbeat_gap          |
-|      |                                          |          | runs out.                        |                |                            |
+|      | leaves a 65-cycle gap.                   |          | two cycles before the period     |                | link_heartbeat_gap,        |
+|      |                                          |          | runs out.                        |                | top_heartbeat_gap          |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
 | W7   | Eligibility, rule 3 and the pipeline     | Low      | Text.                            | Text fixed     | Text                       |
 |      | principle contradicted the tables.       |          |                                  |                |                            |

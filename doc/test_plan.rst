@@ -60,7 +60,10 @@ exercise them today.
 | Epochs and the VC0 hold          | route_hold, fault_timeout, mgmt_counters,     |
 |                                  | top_hold_timer, top_epoch_balance             |
 +----------------------------------+-----------------------------------------------+
-| Heartbeat and expected number    | top_heartbeat_gap, top_replay_expected        |
+| Heartbeat and expected number    | top_heartbeat_gap, top_replay_expected,       |
+|                                  | link_heartbeat_gap, link_heartbeat_hold,      |
+|                                  | link_drop_two_periods,                        |
+|                                  | link_drop_two_periods_idle                    |
 +----------------------------------+-----------------------------------------------+
 | 6. Link errors retried           | top_bit_errors, link_random_ber6,             |
 |                                  | link_crc_credit, link_alias, link_both_lose   |
@@ -81,6 +84,9 @@ exercise them today.
 |                                  | switch_reroute that a route changed in its    |
 |                                  | grant cycle and then aborted frees only its   |
 |                                  | own output VC                                 |
++----------------------------------+-----------------------------------------------+
+| Staged VC allocator and early    | vcalloc_staged, vcalloc_staged_s2,            |
+| lookup, unit level               | route_early                                   |
 +----------------------------------+-----------------------------------------------+
 | Resets                           | top_core_reset, top_apb_reset,                |
 |                                  | top_port_restart, link_core_reset,            |
@@ -105,6 +111,42 @@ exercise them today.
 
 The large-build crossbar tests are described in the large-build section
 below.
+
+Three unit tests check the control word spacing of the link. In
+link_heartbeat_gap the transmitter runs alone and its peer acknowledges every
+word at once. With nothing announced every gap is 63 cycles, with a flit
+announced in every cycle and none offered every gap is 64 cycles, and a flit
+announced in the cycle in which the heartbeat falls due stretches that gap to
+64 cycles while a flit announced in the six cycles around it does not.
+Under random announced flits no gap exceeds 64 cycles, a gap with no data
+word lies between 63 and 64 cycles, and a flit announced after an empty cycle
+always leaves in the cycle it is offered. link_drop_two_periods and
+link_drop_two_periods_idle cut both directions of a linked pair for 128
+cycles, starting at each offset from 0 to 64 cycles after a control word of
+one side, under traffic and idle. Neither side dies or retrains, and no
+receiver goes more than 255 cycles without a control word.
+
+vcalloc_staged runs the staged allocator of the small build (8 inputs, 32
+requesters) against a model written from the allocation rules of
+doc/architecture.rst, for 30,000 cycles with random requests, credits, live
+changes, releases and aborts. The model offers each VC as the release of the
+cycle leaves it, masked by the grant register, arbitrates each output VC by
+round robin, keeps the lowest VC a requester wins and applies the grant in
+the next cycle unless its requester aborts. Grants, granted VCs, eligible and
+active flags and the owner state must match it in every cycle, and no
+requester may own or follow two VCs. The run must reach a VC granted in its
+release cycle, a slot grant applied in a release cycle, a double win, an
+abort while a head waits and a grant dropped by an abort.
+
+route_early drives one route unit of an edge port with the early lookup on,
+against the table of its group. A head marked unchecked in the receive
+register is looked up from there and confirmed at the front, and its result
+comes one cycle before that of the same head looked up from staging. An
+early lookup is cancelled by a CRC failure, a flush and a word at the front
+that is not a head, for rows that would be dropped and counted. The cancelled
+lookup gives no route result and no event, and the next head of the VC,
+arriving 0, 2 or 4 cycles later, is looked up once from staging and routed on
+its own row. Only the heads that leave are stamped.
 
 Top-level fault tests
 =====================
@@ -237,8 +279,9 @@ The tests are listed below.
 | top_heartbeat_gap      | Random table and path traffic with backpressure, twice, each   |
 |                        | time followed by 3,000 idle cycles. On every port the router   |
 |                        | sends a control word within HEARTBEAT_PERIOD (64) cycles of    |
-|                        | the one before, and exactly 64 cycles after it while the link  |
-|                        | is idle. No link retrains and nothing is lost.                 |
+|                        | the one before. A gap in which no other word crossed the link  |
+|                        | either way lasts 63 or 64 cycles, and each port has at least   |
+|                        | 46 such gaps. No link retrains and nothing is lost.            |
 +------------------------+----------------------------------------------------------------+
 | top_replay_expected    | Table-addressed traffic on every port with the receive check   |
 |                        | model on. 120 reads of LINK_REPLAY_UNKNOWN on random ports     |
