@@ -272,7 +272,10 @@ module route_early_tb;
     if (route.vc_mask[v] != expected_mask(v))
       fail($sformatf("VC %0d row %0d: VC mask %b, expected %b", v, row, route.vc_mask[v],
                      expected_mask(v)));
-    if (!route.rewrite[v].stamp || route.rewrite[v].epoch != cfg_value.active_epoch)
+    if (route.rewrite[v].stamp != cfg_value.edge_port[PORT])
+      fail($sformatf("VC %0d row %0d: stamp %b on a port with edge %b", v, row,
+                     route.rewrite[v].stamp, cfg_value.edge_port[PORT]));
+    if (route.rewrite[v].stamp && route.rewrite[v].epoch != cfg_value.active_epoch)
       fail($sformatf("VC %0d row %0d: head not stamped with the active epoch", v, row));
     f_pop    = 1'b1;
     f_pop_vc = VC_W'(v);
@@ -392,9 +395,9 @@ module route_early_tb;
     if (grants - before_grants != 2)
       fail($sformatf("VC %0d: %0d lookups granted for a cancelled and a later head", v,
                      grants - before_grants));
-    if (event_pulses - before_events != 1)
-      fail($sformatf("VC %0d: %0d event pulses, expected only the stamp of the later head", v,
-                     event_pulses - before_events));
+    if (event_pulses - before_events != int'(cfg_value.edge_port[PORT]))
+      fail($sformatf("VC %0d: %0d event pulses, expected %0d for the later head", v,
+                     event_pulses - before_events, cfg_value.edge_port[PORT]));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -410,6 +413,7 @@ module route_early_tb;
     int staged_latency[NUM_VCS];
     int confirmed;
     int cancelled;
+    int stamped_heads;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "route_early";
     void'($urandom(seed));
@@ -444,38 +448,47 @@ module route_early_tb;
     table_write(INVALID_ROW, '0);
     repeat (8) @(negedge clk);
 
-    // Confirmed lookups take one cycle less than lookups from staging
-    for (int v = 0; v < NUM_VCS; v++) begin
-      for (int i = 0; i < 4; i++) begin
-        int row;
-        row = $urandom_range(15);
-        arrive_confirmed(v, row, 1, early_latency[v]);
-        arrive_confirmed(v, row, 0, staged_latency[v]);
-        confirmed++;
-        if (staged_latency[v] - early_latency[v] != 1)
-          fail($sformatf("VC %0d: result %0d cycles after arrival with the early lookup, %0d without",
-                         v, early_latency[v], staged_latency[v]));
-      end
-    end
+    // The port stamps in the first pass and not in the second, where a
+    // packet removed after its lookup counts as having left
+    for (int pass = 0; pass < 2; pass++) begin
+      cfg_value.edge_port = (pass == 0) ? NUM_PORTS'(1) << PORT : '0;
+      repeat (4) @(negedge clk);
 
-    // Cancelled lookups of rows that would be dropped and counted, with the
-    // next head right behind and later
-    for (int v = 0; v < NUM_VCS; v++) begin
-      for (int cause = CANCEL_CRC; cause <= CANCEL_BODY; cause++) begin
-        for (int gap = 0; gap <= 4; gap += 2) begin
-          arrive_cancelled(v, (gap == 2) ? FAR_ROW : INVALID_ROW, $urandom_range(15),
-                           cancel_e'(cause), gap);
-          cancelled++;
+      // Confirmed lookups take one cycle less than lookups from staging
+      for (int v = 0; v < NUM_VCS; v++) begin
+        for (int i = 0; i < 4; i++) begin
+          int row;
+          row = $urandom_range(15);
+          arrive_confirmed(v, row, 1, early_latency[v]);
+          arrive_confirmed(v, row, 0, staged_latency[v]);
+          confirmed++;
+          if (staged_latency[v] - early_latency[v] != 1)
+            fail($sformatf("VC %0d: result %0d cycles after arrival with the early lookup, %0d without",
+                           v, early_latency[v], staged_latency[v]));
         end
       end
+
+      // Cancelled lookups of rows that would be dropped and counted, with
+      // the next head right behind and later
+      for (int v = 0; v < NUM_VCS; v++) begin
+        for (int cause = CANCEL_CRC; cause <= CANCEL_BODY; cause++) begin
+          for (int gap = 0; gap <= 4; gap += 2) begin
+            arrive_cancelled(v, (gap == 2) ? FAR_ROW : INVALID_ROW, $urandom_range(15),
+                             cancel_e'(cause), gap);
+            cancelled++;
+          end
+        end
+      end
+      if (pass == 0) stamped_heads = stamps;
     end
 
     repeat (8) @(negedge clk);
     $display(
         "FIGURE route_early: %0d confirmed lookups, result %0d cycles after arrival against %0d from staging, %0d cancelled lookups, %0d lookups granted, %0d stamps",
         confirmed, early_latency[0], staged_latency[0], cancelled, grants, stamps);
-    if (stamps != 2 * confirmed + cancelled)
-      fail($sformatf("%0d stamps for %0d heads that left", stamps, 2 * confirmed + cancelled));
+    if (stamped_heads != confirmed + cancelled / 2 || stamps != stamped_heads)
+      fail($sformatf("%0d stamps, %0d on the edge pass, for %0d heads that left there", stamps,
+                     stamped_heads, confirmed + cancelled / 2));
     if (errors == 0) begin
       $display("TEST PASSED %s", test_name);
       $finish;
