@@ -423,23 +423,56 @@ without failing.
 |      |                                              | the test's bounds. Both stopped earlier on the   |
 |      |                                              | credit monitor, and neither is traced.           |
 +------+----------------------------------------------+--------------------------------------------------+
-| K39  | Heartbeat spacing against the text           | top_heartbeat_gap fails (make test): with the    |
-|      |                                              | link idle, 667 gaps between control words differ |
-|      |                                              | from the 64-cycle period, although none is       |
-|      |                                              | longer. doc/interface.rst says a control word is |
-|      |                                              | sent exactly one period after the one before it  |
-|      |                                              | when nothing else is due, while the transmitter  |
-|      |                                              | now loads a heartbeat two cycles before the      |
-|      |                                              | period runs out so that a held heartbeat never   |
-|      |                                              | stretches the gap. The text or the design must   |
-|      |                                              | change. The link death time is not affected,     |
-|      |                                              | because no gap exceeds the period.               |
+| K39  | Heartbeat spacing against the text           | top_heartbeat_gap passes (make test). The idle   |
+|      |                                              | gaps differed from the period because the        |
+|      |                                              | transmitter loads a heartbeat two cycles before  |
+|      |                                              | the period runs out, so with nothing else due it |
+|      |                                              | leaves the pins 63 cycles after the control word |
+|      |                                              | before it, and 64 cycles when it is held for a   |
+|      |                                              | coming flit. The design is kept, because an idle |
+|      |                                              | spacing of exactly 64 would cost a held          |
+|      |                                              | heartbeat's flit a cycle or stretch the gap past |
+|      |                                              | the period. doc/interface.rst now states that    |
+|      |                                              | rule and bases the drop tolerance on the         |
+|      |                                              | 64-cycle bound alone: a drop of at most 128      |
+|      |                                              | cycles is recovered by retry. top_heartbeat_gap  |
+|      |                                              | read 756 quiet gaps, all of 63 cycles, and no    |
+|      |                                              | gap over 64. link_heartbeat_gap,                 |
+|      |                                              | link_drop_two_periods and                        |
+|      |                                              | link_drop_two_periods_idle pass, and the idle    |
+|      |                                              | sweep of 128-cycle cuts left a receiver 255      |
+|      |                                              | cycles without a control word, the stated bound. |
+|      |                                              | top_latency still reads 8 cycles, and            |
+|      |                                              | top_drop_short and top_drop_exactly_once pass.   |
+|      |                                              | The 200-cycle cut of top_drop_exactly_once and   |
+|      |                                              | the 192-cycle cut of link_drop_three_beats lie   |
+|      |                                              | beyond the stated figure and pass because of     |
+|      |                                              | where their control words fall. The same idle    |
+|      |                                              | sweep with 192-cycle cuts found a 320-cycle      |
+|      |                                              | silence and a death.                             |
 +------+----------------------------------------------+--------------------------------------------------+
-| K40  | Staged allocator and early lookup have no    | The staged VC allocator is run only inside the   |
-|      | test of their own                            | switch tests (switch_*), because vcalloc_random  |
-|      |                                              | and the formal VC allocator proof cover the      |
-|      |                                              | unstaged allocator of the large build. The route |
-|      |                                              | unit tests tie the early lookup off, so its      |
-|      |                                              | confirmation and its cancellation after a CRC    |
-|      |                                              | failure are reached only by the top-level tests. |
+| K40  | Staged allocator and early lookup tests      | vcalloc_staged, vcalloc_staged_s2 and            |
+|      |                                              | route_early pass (make test). vcalloc_staged     |
+|      |                                              | runs the staged allocator of the small build     |
+|      |                                              | against a model of the allocation rules for      |
+|      |                                              | 30,000 cycles. With seed 11 it made 15,084       |
+|      |                                              | grants, 12,140 of them of a VC in its release    |
+|      |                                              | cycle, applied 877 slot grants in a release      |
+|      |                                              | cycle, resolved 74 double wins to the lower VC   |
+|      |                                              | and dropped 1,090 grants whose requester         |
+|      |                                              | aborted. route_early confirmed 32 early lookups, |
+|      |                                              | each routed 3 cycles after arrival against 4     |
+|      |                                              | from staging, and cancelled 72 by a CRC failure, |
+|      |                                              | a flush or a word that is not a head, on a       |
+|      |                                              | stamping and a non-stamping port, with no route  |
+|      |                                              | result and no event. Each test fails with a      |
+|      |                                              | one-line fault in a copy of the RTL: the staged  |
+|      |                                              | allocator offering a VC granted in the cycle     |
+|      |                                              | before as free, keeping a grant whose requester  |
+|      |                                              | aborts, keeping both VCs of a double win,        |
+|      |                                              | freezing a round robin pointer, or not offering  |
+|      |                                              | a VC released in the cycle, and the route unit   |
+|      |                                              | confirming every early lookup, not cancelling on |
+|      |                                              | a flush, or marking an early lookup as a table   |
+|      |                                              | lookup before it is confirmed.                   |
 +------+----------------------------------------------+--------------------------------------------------+
