@@ -21,8 +21,10 @@ always @(posedge clk) begin
 end
 
 // Both directions cut for two periods, starting at every offset from 0 to one
-// period after a control word of side 0. No side may die or retrain, and no receiver may go
-// longer than four periods less one cycle without a control word.
+// period after a control word of side 0. No side may die or retrain, and no
+// receiver may go longer than four periods less one cycle without a control
+// word. The cut also empties the serializer line, so it loses a few words
+// more than it lasts, and the bound still holds.
 task automatic test_drop_two_periods(bit loaded);
   localparam int PERIOD = int'(DEFAULT_HEARTBEAT_PERIOD);
   localparam int CUT = 2 * PERIOD;
