@@ -154,9 +154,10 @@ The tests are listed below.
 | top_group_death        | Ports 5 and 6 form one link group that carries VC0 and VC1 for |
 |                        | one row. Port 5 dies and recovers under VC0, VC1 and bulk      |
 |                        | traffic. VC0 for the row entering after the mask is delivered  |
-|                        | on port 6, and once the packet timeout has passed its tails    |
-|                        | stay far below the timeout. VC0 order per source and row holds |
-|                        | across the move and the move back, and the death ledger holds. |
+|                        | on port 6 within the tail bound of top_group_move, no VC0 head |
+|                        | leaves on the group sooner than S cycles after the death, VC0  |
+|                        | order per source and row holds across the move and the move    |
+|                        | back, and the death ledger holds.                              |
 +------------------------+----------------------------------------------------------------+
 | top_group_vc0_order    | As top_group_death with a VC0 backlog behind port 5 (its       |
 |                        | endpoint withholds 85% of VC0 credits), so VC0 packets are in  |
@@ -386,6 +387,14 @@ Packets that had left before the start, or that were never delivered whole,
 are not charged. Packets ahead on the same input VC toward outputs outside the
 group are charged their own length only, because VC0 toward those outputs is
 light in this test.
+
+The bound holds while the flow is on port 6. The re-enable of port 5 closes
+the group again, and a head routed after it returns to port 5, whose endpoint
+still withholds 85% of its VC0 credits, so no figure of the specification
+limits its tail. A packet that leaves on port 5 is therefore not held to the
+bound when its bound reaches the APB poll that first shows port 5 live. Every
+such packet must still be delivered once and in order, and at least one
+packet of the row must be checked on port 6.
 
 The death ledger applies the replay-window rule of doc/interface.rst, with
 the tracker's own record of the words on the pins. A side whose peer kept its

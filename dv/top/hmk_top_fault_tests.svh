@@ -886,6 +886,7 @@
     int unsigned            late_worst;
     int unsigned            early_worst;
     int unsigned            moved;
+    int unsigned            over;
 
     program_tables();
     apb.write(link_group(GROUP_SECOND), GROUP_FIRST);
@@ -968,13 +969,14 @@
     $display("FIGURE small_%s_vc0_tail_after_mask_max_cycles %0d", label, early_worst);
     $display("FIGURE small_%s_vc0_tail_after_timeout_max_cycles %0d", label, late_worst);
     if (moved == 0) fail($sformatf("%s: no VC0 packet for the row moved to the second link", label));
-    // The four sources put about 30% VC0 load on the second link, beyond the
-    // use case 1 load, so the check is only that VC0 is no longer held by
-    // the dead link
-    if (late_worst >= TIMEOUT_CYCLES)
-      fail($sformatf("%s: VC0 tail took %0d cycles on the second link", label, late_worst));
-    if (early_worst > TIMEOUT_CYCLES + TIMEOUT_RESOLUTION + 200)
-      fail($sformatf("%s: VC0 packet waited %0d cycles after the mask", label, early_worst));
+
+    // The four sources put about 30% VC0 load on the second link on top of
+    // the VC0 that queued while the group was closed, so each tail is held
+    // to the bound of the group rule rather than to a fixed figure
+    $display("FIGURE small_%s_vc0_heads_before_settle %0d", label,
+             group_early_heads(label, masked - MASK_CYCLES - APB_POLL_CYCLES,
+                               masked + APB_POLL_CYCLES));
+    group_tail_check(label, masked, group_open_by(masked), over);
     check_vc0_order(label);
     death_ledger(label, GROUP_FIRST, 1, 1);
     credit_probe(1, GROUP_FIRST, label);

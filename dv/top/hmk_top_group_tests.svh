@@ -10,6 +10,34 @@
   localparam int unsigned TIMER_CYCLES = TIMEOUT_CYCLES + TIMEOUT_RESOLUTION;
   localparam int unsigned CREDIT_LOOP_CYCLES = 2 * 6 + 8;
 
+  // Group state of ports 5 and 6 on every change, with +group_trace
+  bit group_trace = 0;
+  initial group_trace = $test$plusargs("group_trace");
+
+  always @(posedge clk) begin
+    static logic [127:0] last = '0;
+    logic [127:0] now;
+    if (group_trace) begin
+      now = {dut.u_fault.vc0_q.closing[GROUP_FIRST], dut.u_fault.settled[GROUP_SECOND:GROUP_FIRST],
+             dut.u_fault.vc0_q.claimed, dut.u_fault.vc0_q.owned, dut.u_fault.live_q,
+             dut.u_fault.link_up, dut.u_fault.gone[GROUP_SECOND:GROUP_FIRST],
+             dut.u_fault.vc0_q.outstanding[GROUP_FIRST], dut.u_fault.vc0_q.outstanding[GROUP_SECOND],
+             dut.u_fault.vc0_q.inflow[GROUP_FIRST], dut.u_fault.vc0_q.inflow[GROUP_SECOND],
+             dut.u_fault.port_masked, dut.u_fault.port_dead};
+      if (now != last)
+        $display("GROUP %0d closing %0b settled %b claimed %b owned %b live %b up %b gone %b out %0d %0d inflow %0d %0d masked %b dead %b",
+                 cycle, dut.u_fault.vc0_q.closing[GROUP_FIRST],
+                 dut.u_fault.settled[GROUP_SECOND:GROUP_FIRST], dut.u_fault.vc0_q.claimed,
+                 dut.u_fault.vc0_q.owned, dut.u_fault.live_q, dut.u_fault.link_up,
+                 dut.u_fault.gone[GROUP_SECOND:GROUP_FIRST],
+                 dut.u_fault.vc0_q.outstanding[GROUP_FIRST],
+                 dut.u_fault.vc0_q.outstanding[GROUP_SECOND], dut.u_fault.vc0_q.inflow[GROUP_FIRST],
+                 dut.u_fault.vc0_q.inflow[GROUP_SECOND], dut.u_fault.port_masked,
+                 dut.u_fault.port_dead);
+      last = now;
+    end
+  end
+
   // Rows 100 and 101 name the two links of the group, row 102 sends to port 2
   task automatic group_setup(input int unsigned first, input int unsigned second);
     route_entry_t entry;
@@ -170,6 +198,14 @@
     return early;
   endfunction
 
+  // Latest open of the group after a death seen by the mask poll in cycle
+  // masked. The death lies at most one APB poll before the poll that saw
+  // it, and the group opens by the later of S and the packet timer after it.
+  function automatic longint unsigned group_open_by(input longint unsigned masked);
+    return masked + APB_POLL_CYCLES + (SETTLE_CYCLES > TIMER_CYCLES ? SETTLE_CYCLES : TIMER_CYCLES) +
+        OPEN_CYCLES;
+  endfunction
+
   // Tail bound of a VC0 packet of the row that reaches the pins after the
   // mask. The death closes the group. The dead port is settled S cycles after
   // its link left up, or once the packet timer has cut every VC0 packet
@@ -218,12 +254,22 @@
     return start + (longint'(flits) * 64 + 60) / 61 + IDLE_LATENCY_LIMIT + CREDIT_LOOP_CYCLES;
   endfunction
 
+  // The bound holds on the second link only. Once the first link is live
+  // again the group closes, and a head routed after that returns to the
+  // first link, whose rate the endpoint sets by the credits it withholds.
+  // Such a packet is held to no bound if its own bound reaches the poll
+  // that saw the first link live, because the live change lies within that
+  // poll.
   task automatic group_tail_check(input string label, input longint unsigned masked,
                                   input longint unsigned open_by, output int unsigned over);
     longint unsigned bound;
     int unsigned     slack;
+    int unsigned     checked;
+    int unsigned     returned;
     over = 0;
     slack = NO_CYCLE;
+    checked = 0;
+    returned = 0;
     foreach (scoreboard.sent[i]) begin
       hmk_top_packet packet;
       packet = scoreboard.sent[i];
@@ -233,17 +279,26 @@
           packet.rx_pin_cycle >= recovered_cycle || packet.delivered != 1 || packet.truncated)
         continue;
       bound = group_tail_bound(packet, open_by);
+      if (packet.out_port == GROUP_FIRST && bound + APB_POLL_CYCLES >= recovered_cycle) begin
+        returned++;
+        continue;
+      end
+      checked++;
       if (packet.tx_tail_cycle > bound) begin
         over++;
         if (over <= 5)
-          fail($sformatf("%s: %s entered in cycle %0d, tail left in cycle %0d, bound %0d", label,
-                         packet.describe(), packet.rx_pin_cycle, packet.tx_tail_cycle, bound));
+          fail($sformatf("%s: %s entered in cycle %0d, left port %0d from cycle %0d to %0d, bound %0d",
+                         label, packet.describe(), packet.rx_pin_cycle, packet.out_port,
+                         packet.tx_head_cycle, packet.tx_tail_cycle, bound));
       end else if (bound - packet.tx_tail_cycle < slack) begin
         slack = int'(bound - packet.tx_tail_cycle);
       end
     end
+    $display("FIGURE small_%s_vc0_tail_checked_packets %0d", label, checked);
+    $display("FIGURE small_%s_vc0_tail_returned_packets %0d", label, returned);
     $display("FIGURE small_%s_vc0_tail_over_bound %0d", label, over);
     if (slack != NO_CYCLE) $display("FIGURE small_%s_vc0_tail_least_slack_cycles %0d", label, slack);
+    if (checked == 0) fail($sformatf("%s: no VC0 packet of the row left on the second link", label));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -260,7 +315,6 @@
     longint unsigned masked;
     longint unsigned death_low;
     longint unsigned death_high;
-    longint unsigned open_by;
     int unsigned     worst;
     int unsigned     moved;
     int unsigned     back;
@@ -306,11 +360,9 @@
 
     death_low = masked - MASK_CYCLES - APB_POLL_CYCLES;
     death_high = masked + APB_POLL_CYCLES;
-    open_by = death_high + (SETTLE_CYCLES > TIMER_CYCLES ? SETTLE_CYCLES : TIMER_CYCLES) +
-        OPEN_CYCLES;
     $display("FIGURE small_group_move_vc0_heads_before_settle %0d",
              group_early_heads("group_move", death_low, death_high));
-    group_tail_check("group_move", masked, open_by, over);
+    group_tail_check("group_move", masked, group_open_by(masked), over);
     check_vc0_order("group_move");
     group_loss_ledger("group_move", GROUP_FIRST);
   endtask
