@@ -776,6 +776,7 @@
 
     group_setup(GROUP_FIRST, GROUP_SECOND);
     model.flap_port = GROUP_FIRST;
+    traffic_on = 1;
     group_streams(150);
     wait_cycles(2000);
 
