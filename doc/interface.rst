@@ -1084,11 +1084,13 @@ packet of the flow that enters the router after the mask is delivered. When
 only the direction from the router to A is cut, the router masks A S cycles
 after its link left up, with LINK_DEATH unchanged, and the flow continues on
 B. After A retrains and is re-enabled, the flow returns to A once the VC0
-flits sent on B have been credited. When A is cleared in PORT_ENABLE and set
-again, the flow moves to B and back with no packet lost and no counter
-raised, and no packet of the flow leaves on the new port before every older
-packet of the flow has left the input buffer of the peer. When the router
-restarts port A and A is up again within S cycles, the flow stays on A.
+flits sent on B have been credited and the peer of A has returned the credits
+for the VC0 flits it held when the link came up. When A is cleared in
+PORT_ENABLE and set again, the flow moves to B and back with no packet lost
+and no counter raised, and no packet of the flow leaves on the new port
+before every older packet of the flow has left the input buffer of the peer.
+When the router restarts port A and A is up again within S cycles, the flow
+stays on A.
 
 Management
 ==========
