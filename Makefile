@@ -92,7 +92,8 @@ formal:
 FABRIC_MANIFEST ?= dv/fabric/tests.txt
 
 fabric:
-	$(PYTHON) scripts/run_tests.py -j $(JOBS) --manifest $(FABRIC_MANIFEST) --timeout 3600
+	$(PYTHON) scripts/run_tests.py -j $(JOBS) --manifest $(FABRIC_MANIFEST) --timeout 3600 \
+	    $(if $(TESTS),-k '$(TESTS)')
 
 large:
 	$(PYTHON) scripts/run_tests.py -j $(JOBS) --manifest dv/top/large_tests.txt --timeout 1800 \

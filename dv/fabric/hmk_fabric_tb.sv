@@ -12,10 +12,16 @@ module hmk_fabric_tb;
   // The core reset length counter has no reset of its own, so at power-up the
   // pin must stay low for at least 160 cycles
   localparam int unsigned RESET_CYCLES = 200;
-  localparam int unsigned DRAIN_LIMIT = 60000;
   localparam int unsigned QUIET_CYCLES = 400;
   localparam int unsigned TARGET_RATIO_PERCENT = 150;
   localparam int unsigned HELD_TIMEOUT = 512;
+  localparam int unsigned PROGRESS_CYCLES = 5000;
+
+  // Wait bound of the table update, W = H * Q * (PACKET_TIMEOUT + 62), with
+  // H = 3 routers on a route and Q flits of one VC ahead in each
+  localparam int unsigned ROUTE_ROUTERS = 3;
+  localparam int unsigned QUEUE_FLITS = VC_RESERVED + SHARED_POOL;
+  localparam int unsigned FORWARD_SLACK = 62;
 
   // ---------------------------------------------------------------------------
   // Clock, resets and routers
@@ -322,6 +328,8 @@ module hmk_fabric_tb;
   longint unsigned      sample_cycles;
   bit                   sampling;
   bit                   links_settled;
+  longint unsigned      last_pin_flit;
+  longint unsigned      sent_cycles    [BENCH_SLOTS] [NUM_VCS] [$];
 
   function automatic bit over_rule(input int unsigned slot);
     int unsigned excess;
@@ -342,6 +350,7 @@ module hmk_fabric_tb;
         // Credits back to the router on its receive pins
         if (router_rx_valid[s]) begin
           word = router_rx_word[s];
+          if (word.kind >= KIND_BODY && word.kind <= KIND_ERROR) last_pin_flit = cycle;
           if (word.kind <= KIND_ERROR && word.credit_valid) begin
             outstanding[s][word.credit_vc]--;
             if (outstanding[s][word.credit_vc] < 0)
@@ -353,6 +362,8 @@ module hmk_fabric_tb;
         if (!router_tx_valid[s]) continue;
         word = router_tx_word[s];
         if (word.kind >= KIND_BODY && word.kind <= KIND_ERROR) begin
+          last_pin_flit = cycle;
+          sent_cycles[s][word.vc].push_back(cycle);
           outstanding[s][word.vc]++;
           if (outstanding[s][word.vc] > VC_RESERVED && over_rule(s))
             fail($sformatf(
@@ -420,6 +431,7 @@ module hmk_fabric_tb;
 
   longint unsigned reset_end_cycle;
   longint unsigned bring_up_cycles;
+  int unsigned     packet_timeout_cycles;
 
   task automatic configure_router(input int unsigned router, input bit nonminimal,
                                   input int unsigned packet_timeout);
@@ -473,6 +485,7 @@ module hmk_fabric_tb;
     longint unsigned serial_bound;
     longint unsigned largest_bound;
     finished = 0;
+    packet_timeout_cycles = packet_timeout != 0 ? packet_timeout : DEFAULT_PACKET_TIMEOUT;
     for (int r = 0; r < ROUTERS; r++) begin
       fork
         automatic int unsigned router = r;
@@ -584,22 +597,132 @@ module hmk_fabric_tb;
     while (generators_done < endpoint_slots.size()) @(posedge clk);
   endtask
 
+  function automatic longint unsigned wait_bound_cycles();
+    return longint'(ROUTE_ROUTERS) * QUEUE_FLITS * (packet_timeout_cycles + FORWARD_SLACK);
+  endfunction
+
+  // Where an undelivered packet was last seen on the pins
+  function automatic string last_seen(hmk_top_packet packet);
+    hmk_fabric_track state;
+    if (!fabric.track.exists(packet.id)) return packet.describe();
+    state = fabric.track[packet.id];
+    return $sformatf(
+        "%s to slot %0d, last entered router %0d port %0d vc %0d at cycle %0d with header %08h, %0d hops, epoch %0d%s",
+        packet.describe(), state.dest_slot, state.router, state.arrival_port, state.arrival_vc,
+        state.arrival_cycle, state.header, state.hops, state.epoch, state.stamped ? "" : " (not stamped)");
+  endfunction
+
+  // Timer cuts at inputs, counted in IN_TRUNCATION of each port
+  int unsigned timer_cuts[ROUTERS][NUM_PORTS];
+  int unsigned timer_cut_total;
+
+  // Flits each output of a router sent per VC in a window of cycles
+  function automatic void report_outputs(input int unsigned router, input longint unsigned first,
+                                         input longint unsigned last);
+    for (int p = 1; p < NUM_PORTS; p++) begin
+      int unsigned counts[NUM_VCS];
+      int unsigned s;
+      s = slot_of(router, p);
+      for (int v = 0; v < NUM_VCS; v++) begin
+        counts[v] = 0;
+        foreach (sent_cycles[s][v][i])
+          if (sent_cycles[s][v][i] >= first && sent_cycles[s][v][i] <= last) counts[v]++;
+      end
+      $display("SUMMARY %s:   router %0d port %0d sent %0d, %0d, %0d and %0d flits on VC0 to VC3 in cycles %0d to %0d",
+               test_name, router, p, counts[0], counts[1], counts[2], counts[3], first, last);
+    end
+  endfunction
+
+  // A bulk head that waits out its packet timer at an input is discarded
+  // there, counted in IN_TRUNCATION of that port, and counted as left when
+  // the input is on a router after its ingress router. Packets outstanding
+  // in a quiet fabric are taken as such cuts only when they are bulk, never
+  // left the router they last entered, and match the counter of that port
+  // exactly, so that the epoch counters can still be checked. A VC0 packet
+  // is never taken, because a held VC0 head must not be cut.
+  task automatic account_timer_cuts();
+    hmk_top_packet   waiting[ROUTERS][NUM_PORTS][$];
+    logic     [31:0] count;
+    foreach (fabric.sent[i]) begin
+      hmk_top_packet   packet;
+      hmk_fabric_track state;
+      packet = fabric.sent[i];
+      if (packet.fate != FATE_DELIVER || packet.at_risk || packet.delivered != 0 ||
+          !fabric.track.exists(packet.id))
+        continue;
+      state = fabric.track[packet.id];
+      if (state.exit_slot >= 0) continue;
+      waiting[state.router][state.arrival_port].push_back(packet);
+    end
+    for (int r = 0; r < ROUTERS; r++)
+      for (int p = 1; p < NUM_PORTS; p++) begin
+        bit bulk;
+        if (waiting[r][p].size() == 0) continue;
+        local_read(r, port_reg(p, IN_TRUNCATION), count);
+        bulk = 1;
+        foreach (waiting[r][p][k]) if (waiting[r][p][k].vc == VC_CONTROL) bulk = 0;
+        if (!bulk || count != timer_cuts[r][p] + waiting[r][p].size()) begin
+          $display("SUMMARY %s: router %0d port %0d IN_TRUNCATION %0d, %0d cuts seen before, %0d packets last seen entering it",
+                   test_name, r, p, count, timer_cuts[r][p], waiting[r][p].size());
+          continue;
+        end
+        timer_cuts[r][p] += waiting[r][p].size();
+        foreach (waiting[r][p][k]) begin
+          hmk_top_packet   packet;
+          hmk_fabric_track state;
+          packet = waiting[r][p][k];
+          state = fabric.track[packet.id];
+          packet.at_risk = 1;
+          timer_cut_total++;
+          if (state.hops != 0 && state.stamped) fabric.left_expected[r][state.epoch][0]++;
+          $display("SUMMARY %s: cut by its timer and counted, %s", test_name, last_seen(packet));
+          report_outputs(r, state.arrival_cycle,
+                         state.arrival_cycle + packet_timeout_cycles + FORWARD_SLACK);
+        end
+      end
+  endtask
+
+  // The wait ends at the update bound W, or earlier once no flit has crossed
+  // a router pin for two hops of the packet timer. A packet still inside
+  // would have moved or been cut by then, so an outstanding one is lost.
   task automatic drain(input string label);
-    int unsigned waited;
-    bit          busy;
+    int unsigned     waited;
+    longint unsigned limit;
+    longint unsigned quiet_limit;
+    bit              busy;
+    bit              quiet;
+    int unsigned     cuts_before;
     stop_traffic();
+    limit = wait_bound_cycles();
+    quiet_limit = 2 * (packet_timeout_cycles + FORWARD_SLACK);
     waited = 0;
     do begin
       @(posedge clk);
       waited++;
       busy = fabric.outstanding() != 0 || cycle - fabric.last_flit_cycle < QUIET_CYCLES;
       foreach (endpoint_slots[i]) if (!endpoint_idle[endpoint_slots[i]]) busy = 1;
-    end while (busy && waited < DRAIN_LIMIT);
+      quiet = cycle - last_pin_flit > quiet_limit;
+      if (busy && waited % PROGRESS_CYCLES == 0)
+        note($sformatf("%s: draining for %0d cycles, %0d packets outstanding, last flit on a router pin at cycle %0d",
+                       label, waited, fabric.outstanding(), last_pin_flit));
+    end while (busy && !quiet && waited < limit);
+    // A counted cut is still a loss, which no fabric test allows
+    if (busy && quiet) begin
+      cuts_before = timer_cut_total;
+      account_timer_cuts();
+      busy = fabric.outstanding() != 0;
+      foreach (endpoint_slots[i]) if (!endpoint_idle[endpoint_slots[i]]) busy = 1;
+      if (timer_cut_total != cuts_before)
+        fail($sformatf("%s: %0d bulk packets cut by their timer and counted, where none may be lost",
+                       label, timer_cut_total - cuts_before));
+    end
     if (busy)
       fail($sformatf(
-           "%s: not drained in %0d cycles, %0d packets outstanding",
+           "%s: not drained after %0d cycles (bound %0d, no flit on a router pin for %0d), %0d packets outstanding",
            label,
-           DRAIN_LIMIT,
+           waited,
+           limit,
+           cycle - last_pin_flit,
            fabric.outstanding()
            ));
     else note($sformatf("%s: drained in %0d cycles", label, waited));
@@ -614,7 +737,7 @@ module hmk_fabric_tb;
       packet = fabric.sent[i];
       if (packet.fate != FATE_DELIVER || packet.delivered == 1 || packet.at_risk) continue;
       missing++;
-      if (missing <= 10) fail($sformatf("%s: %s never delivered", label, packet.describe()));
+      if (missing <= 10) fail($sformatf("%s: %s never delivered", label, last_seen(packet)));
     end
     if (missing > 10) error_count += missing - 10;
     wait_cycles(200);
@@ -799,24 +922,59 @@ module hmk_fabric_tb;
 
   // Fault sum of the table update, over every port of every router. The
   // unknown count is a level, so it is taken at the end of an update only.
+  localparam int unsigned FAULT_COUNTERS = 7;
+  localparam logic [15:0] FAULT_OFFSETS[FAULT_COUNTERS] = '{
+      IN_HEAD_DISCARD, IN_FLUSH, LINK_REPLAY_TRUNCATED, LINK_REPLAY_UNRESOLVED, IN_TRUNCATION,
+      DROP_NO_PORT, LINK_REPLAY_UNKNOWN};
+  localparam string FAULT_NAMES[FAULT_COUNTERS] = '{
+      "IN_HEAD_DISCARD", "IN_FLUSH", "LINK_REPLAY_TRUNCATED", "LINK_REPLAY_UNRESOLVED",
+      "IN_TRUNCATION", "DROP_NO_PORT", "LINK_REPLAY_UNKNOWN"};
+
+  logic [31:0] fault_start[ROUTERS][NUM_PORTS][FAULT_COUNTERS];
+  logic [31:0] fault_now  [ROUTERS][NUM_PORTS][FAULT_COUNTERS];
+
   task automatic read_fault_counters(output int unsigned total, input bit with_unknown);
-    logic [15:0] offsets[$];
     logic [31:0] value;
-    offsets = '{IN_HEAD_DISCARD, IN_FLUSH, LINK_REPLAY_TRUNCATED, LINK_REPLAY_UNRESOLVED,
-                IN_TRUNCATION, DROP_NO_PORT};
     total = 0;
     for (int r = 0; r < ROUTERS; r++)
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        foreach (offsets[k]) begin
-          local_read(r, port_reg(p, offsets[k]), value);
+      for (int p = 0; p < NUM_PORTS; p++)
+        for (int k = 0; k < FAULT_COUNTERS; k++) begin
+          value = 0;
+          if (FAULT_OFFSETS[k] != LINK_REPLAY_UNKNOWN) local_read(r, port_reg(p, FAULT_OFFSETS[k]), value);
+          else if (with_unknown) begin
+            local_read(r, port_reg(p, LINK_REPLAY_UNKNOWN), value);
+            value = 32'(value[7:0]);
+          end
+          fault_now[r][p][k] = value;
           total += value;
         end
-        if (with_unknown) begin
-          local_read(r, port_reg(p, LINK_REPLAY_UNKNOWN), value);
-          total += 32'(value[7:0]);
-        end
-      end
   endtask
+
+  // Each fault counter that rose during the update, with the undelivered
+  // packets last seen entering that port
+  function automatic void report_fault_changes();
+    int unsigned listed;
+    for (int r = 0; r < ROUTERS; r++)
+      for (int p = 0; p < NUM_PORTS; p++)
+        for (int k = 0; k < FAULT_COUNTERS; k++) begin
+          if (fault_now[r][p][k] == fault_start[r][p][k]) continue;
+          $display("SUMMARY %s: router %0d port %0d %s rose from %0d to %0d", test_name, r, p,
+                   FAULT_NAMES[k], fault_start[r][p][k], fault_now[r][p][k]);
+          listed = 0;
+          foreach (fabric.sent[i]) begin
+            hmk_top_packet packet;
+            packet = fabric.sent[i];
+            if (packet.fate != FATE_DELIVER || packet.delivered != 0 || packet.truncated ||
+                !fabric.track.exists(packet.id))
+              continue;
+            if (fabric.track[packet.id].router != r || fabric.track[packet.id].arrival_port != p ||
+                cycle - fabric.track[packet.id].arrival_cycle < 2 * (packet_timeout_cycles + FORWARD_SLACK))
+              continue;
+            if (listed < 5) $display("SUMMARY %s:   undelivered %s", test_name, last_seen(packet));
+            listed++;
+          end
+        end
+  endfunction
 
   // Shortfall of each epoch, stamped less left over the fabric, when it was
   // last retired. The counters start equal, so both are zero at first.
@@ -899,6 +1057,15 @@ module hmk_fabric_tb;
            ));
   endfunction
 
+  function automatic void report_wait(input string kind, input logic [31:0] shortfall,
+                                      input logic [31:0] kept, input longint unsigned hold_set,
+                                      inout longint unsigned reported);
+    if (cycle - reported < PROGRESS_CYCLES) return;
+    reported = cycle;
+    note($sformatf("update: %0d cycles after the hold, old epoch %s shortfall %0d, kept %0d",
+                   cycle - hold_set, kind, shortfall, kept));
+  endfunction
+
   task automatic table_update(input int unsigned wait_limit, input int unsigned hold_extra);
     logic            old_epoch;
     logic            new_epoch;
@@ -917,6 +1084,7 @@ module hmk_fabric_tb;
     logic     [31:0] shortfall;
     logic     [31:0] excess;
     longint unsigned retired;
+    longint unsigned reported;
     hmk_top_model    model;
 
     start = cycle;
@@ -937,6 +1105,7 @@ module hmk_fabric_tb;
     for (int dest = 1; dest <= 3; dest++)
       host.write_row(FC_ROUTER, slot_of(2, dest), new_epoch, detour_entry(slot_of(2, dest)));
     read_fault_counters(faults_before, 0);
+    fault_start = fault_now;
     expected_loss = 0;
     if (upset_planned) begin
       send_upset_packet(old_epoch);
@@ -967,10 +1136,12 @@ module hmk_fabric_tb;
     host.slowest = 0;
     reads = 0;
     balanced = 0;
+    reported = hold_set;
     do begin
       fabric_sum(old_epoch, stamped, left, VC_CONTROL);
       reads++;
       if (32'(stamped - left) == retired_vc0[old_epoch]) balanced = cycle;
+      else report_wait("VC0", 32'(stamped - left), retired_vc0[old_epoch], hold_set, reported);
     end while (balanced == 0 && cycle - hold_set < wait_limit);
 
     // A packet lost before it left keeps the VC0 sums apart until the bound
@@ -1016,11 +1187,14 @@ module hmk_fabric_tb;
     // out. Losses beyond the fault sum are a fabric fault. The shortfalls
     // then become the reference of the next update on this epoch.
     retired = 0;
+    reported = cycle;
     do begin
       fabric_sum(old_epoch, stamped, left, VC_CONTROL, 1);
       if (32'(stamped - left) == retired_all[old_epoch]) retired = cycle;
+      else report_wait("all-class", 32'(stamped - left), retired_all[old_epoch], hold_set, reported);
     end while (retired == 0 && cycle - hold_set < wait_limit);
     read_fault_counters(faults_after, 1);
+    report_fault_changes();
     shortfall = 32'(stamped - left);
     excess = shortfall - retired_all[old_epoch];
     if (excess > faults_after - faults_before)
@@ -1109,7 +1283,8 @@ module hmk_fabric_tb;
     end
     for (int r = 0; r < ROUTERS; r++)
       for (int p = 1; p < NUM_PORTS; p++)
-        host.read_expect(r, port_reg(p, IN_TRUNCATION), 0, $sformatf("IN_TRUNCATION port %0d", p));
+        host.read_expect(r, port_reg(p, IN_TRUNCATION), timer_cuts[r][p],
+                         $sformatf("IN_TRUNCATION port %0d", p));
   endtask
 
   task automatic test_update(input int unsigned updates);
@@ -1144,6 +1319,7 @@ module hmk_fabric_tb;
       held++;
     $display("SUMMARY %s: %0d VC0 packets waited past PACKET_TIMEOUT at ingress, %0d cut",
              test_name, held, fabric.truncated_count);
+    $display("FIGURE %s_timer_cuts %0d", test_name, timer_cut_total);
     if (held == 0)
       fail("update: no VC0 head was held past PACKET_TIMEOUT, so the hold is untested");
   endfunction
@@ -1174,6 +1350,9 @@ module hmk_fabric_tb;
     cycle = 0;
     error_count = 0;
     clones = 0;
+    last_pin_flit = 0;
+    timer_cut_total = 0;
+    for (int r = 0; r < ROUTERS; r++) for (int p = 0; p < NUM_PORTS; p++) timer_cuts[r][p] = 0;
     traffic_on = 0;
     sampling = 0;
     links_settled = 0;
