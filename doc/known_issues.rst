@@ -140,30 +140,34 @@ without failing.
 |      |                                              | and X8, not fixed). top_peer_restart no longer   |
 |      |                                              | fails on this item.                              |
 +------+----------------------------------------------+--------------------------------------------------+
-| K9   | Use cases 2 and 5 at full length             | make fabric ran both manifests on the current    |
-|      |                                              | RTL. The mixed fabric gives 1.66 times the       |
-|      |                                              | minimal throughput at full length                |
-|      |                                              | (fab_uc2_mixed_full, 0.320 and 0.531 flits per   |
-|      |                                              | cycle per endpoint) and 1.68 in the cut run.     |
-|      |                                              | fab_update_full, fab_update_wrap and             |
-|      |                                              | fab_update_head_double pass on the final bench.  |
-|      |                                              | The requirement fabric gives 1.00                |
-|      |                                              | (fab_uc2_pairs, fab_uc2_pairs_full, expected,    |
-|      |                                              | two minimal links carry the whole load). The cut |
-|      |                                              | fab_update (seed 203) has no verdict on the      |
-|      |                                              | final bench. It retired the old epoch with a     |
-|      |                                              | shortfall of 0 while the fault sum rose from 0   |
-|      |                                              | to 1, then printed nothing more for over 15      |
-|      |                                              | minutes and was stopped. A packet dropped at     |
-|      |                                              | routing after its ingress router would give      |
-|      |                                              | both, and the drain would then wait its 60,000   |
-|      |                                              | cycles, but the cause is not traced. On the      |
-|      |                                              | bench before the bring-up fix the same seed      |
-|      |                                              | passed every update check (fault sum 2 to 2, the |
-|      |                                              | two dropped bring-up requests). The lookups that |
-|      |                                              | meet a row rewrite are counted, and no test      |
-|      |                                              | requires one that tells the old row from the     |
-|      |                                              | new.                                             |
+| K9   | Use cases 2 and 5 at full length             | make fabric built the bench on the current RTL,  |
+|      |                                              | and the cut manifest ran from that build. The    |
+|      |                                              | mixed fabric gives 1.66 times the minimal        |
+|      |                                              | throughput (fab_uc2_mixed), and 1.66 at full     |
+|      |                                              | length in an earlier run (fab_uc2_mixed_full,    |
+|      |                                              | 0.320 and 0.531 flits per cycle per endpoint).   |
+|      |                                              | The requirement fabric gives 1.01                |
+|      |                                              | (fab_uc2_pairs) and gave 1.00 at full length     |
+|      |                                              | (fab_uc2_pairs_full), because its two minimal    |
+|      |                                              | links per pair already carry the load of its one |
+|      |                                              | endpoint per router. The interface specification |
+|      |                                              | therefore states the 1.5 target for the mixed    |
+|      |                                              | fabric (section Figures for verification).       |
+|      |                                              | fab_update passes on seeds 203, 207 and 208. A   |
+|      |                                              | bulk packet can be cut by its timer during an    |
+|      |                                              | update (fab_update_timer_cut, seed 206). A VC3   |
+|      |                                              | head that router 0 had sent back to router 1 on  |
+|      |                                              | its new rows waited at router 1 port 5 for port  |
+|      |                                              | 6, the single link toward router 2, which sent   |
+|      |                                              | 365 VC0 and 99 bulk flits in the 575 cycles      |
+|      |                                              | after the hold was cleared. After PACKET_TIMEOUT |
+|      |                                              | (512 in this test) the head was discarded and    |
+|      |                                              | counted in IN_TRUNCATION and as having left, as  |
+|      |                                              | the specification states. The testbench names    |
+|      |                                              | the packet and fails, because use case 5 allows  |
+|      |                                              | no loss. The lookups that meet a row rewrite are |
+|      |                                              | counted, and no test requires one that tells the |
+|      |                                              | old row from the new.                            |
 +------+----------------------------------------------+--------------------------------------------------+
 | K10  | Coverage of the top level, formal gaps       | make coverage measures the unit testbenches only |
 |      |                                              | (99.3% of lines and 97.7% of branches), because  |

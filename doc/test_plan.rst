@@ -564,7 +564,21 @@ The endpoints check that each packet arrives once, intact, at the endpoint it
 was addressed to, and that VC0 packets of one source and destination keep
 their order. At the end of an update test the epoch counters of every router
 are read in band and compared with the packets the monitor saw stamped and
-leaving there.
+leaving there. After each update every fault counter that rose is printed
+with the undelivered packets that last entered its port.
+
+Every test ends with a drain. Traffic stops, and the testbench waits for
+every packet for at most the wait bound W of the update procedure (716,352
+cycles with PACKET_TIMEOUT 512), printing the number outstanding every 5,000
+cycles. A packet inside a router moves or is cut within one timer period
+(PACKET_TIMEOUT plus 62 cycles), so the wait also ends when no flit has
+crossed a router pin for two periods. A bulk packet still outstanding then is
+taken as cut by its timer if it never left the router it last entered and
+IN_TRUNCATION of that input port counts it. It is named, with the flits that
+router sent on each output and VC while it waited, and the epoch counters are
+checked with it counted as the specification counts it. The test still
+fails, because no fabric test allows a loss. Any other outstanding packet
+fails the test as lost.
 
 Build
 -----
@@ -681,6 +695,11 @@ update, are listed in dv/fabric/ci_tests.txt and run by
 |                    | epoch and must balance on the kept shortfalls. Every   |
 |                    | other check of fab_update applies.                     |
 +--------------------+--------------------------------------------------------+
+| fab_update_timer\  | fab_update on seed 206, in which a bulk head waits out |
+| _cut               | its timer at router 1 after the hold is cleared. Every |
+|                    | check of fab_update applies, so the cut fails the      |
+|                    | test.                                                  |
++--------------------+--------------------------------------------------------+
 
 The lengths of both versions are given below.
 
@@ -699,6 +718,9 @@ The lengths of both versions are given below.
 +--------------------+---------------------------+---------------------------+
 | fab_update_head\   | Cut version only          | Window 2,000 cycles,      |
 | _double            |                           | three updates             |
++--------------------+---------------------------+---------------------------+
+| fab_update_timer\  | Cut version only          | Window 2,000 cycles,      |
+| _cut               |                           | one update                |
 +--------------------+---------------------------+---------------------------+
 
 The full-length runs carry the suffix _full in their names.
@@ -785,6 +807,10 @@ The figures are listed below. Rates are in flits per cycle per endpoint.
 +--------------------------------------------+-----------+--------------------+
 | fab_uc2_mixed ratio (cut, final bench)     | 1.68      | At least 1.5       |
 +--------------------------------------------+-----------+--------------------+
+| fab_uc2_mixed ratio (cut, current RTL)     | 1.66      | At least 1.5       |
++--------------------------------------------+-----------+--------------------+
+| fab_uc2_pairs ratio (cut, current RTL)     | 1.01      | At least 1.5       |
++--------------------------------------------+-----------+--------------------+
 | fab_update_full, update from clone to      | 5,864 to  |                    |
 | release, three updates (final bench)       | 6,292     |                    |
 |                                            | cycles    |                    |
@@ -812,13 +838,51 @@ cut. The run on the bench before the fix passed the same update checks
 (37,850 packets, 1,840 held past the timeout). fab_update_wrap found every
 one of the 32 epoch counters wrapped and the old epoch balanced modulo 2^32.
 
-The cut fab_update (seed 203) did not finish on the final bench. It passed
-the update itself (VC0 balance after 735 cycles, 36 requests answered during
-the hold) and retired the old epoch with a shortfall of 0 while the fault sum
-rose from 0 to 1. It then printed nothing more for over 15 minutes and was
-stopped. A packet dropped at routing after its ingress router counts as
-having left its epoch and adds to DROP_NO_PORT, and the drain would then run
-to its limit of 60,000 cycles, but the cause has not been traced.
+The runs above were made before the route and switch changes now on the
+RTL. The cut manifest was run again on the current RTL with the bench that
+bounds its drain, each test from the binary built by ``make fabric``, and
+fab_update also on seeds 207 and 208. Their verdicts are listed below.
+fab_uc2_pairs_full, fab_uc2_mixed_full and fab_update_full were not rerun.
+
++-------------------------+----------------+-----------------------------------+
+| Test                    | Seed           | Verdict                           |
++=========================+================+===================================+
+| fab_uc2_pairs           | 201            | Fail, ratio 1.01 (0.926 and 0.935 |
+|                         |                | flits per cycle, listed)          |
++-------------------------+----------------+-----------------------------------+
+| fab_uc2_mixed           | 202            | Pass, ratio 1.66                  |
++-------------------------+----------------+-----------------------------------+
+| fab_update              | 203            | Pass, no timer cut                |
++-------------------------+----------------+-----------------------------------+
+| fab_update              | 207, 208       | Pass, no timer cut                |
++-------------------------+----------------+-----------------------------------+
+| fab_update_wrap         | 204            | Pass                              |
++-------------------------+----------------+-----------------------------------+
+| fab_update_head_double  | 205            | Pass                              |
++-------------------------+----------------+-----------------------------------+
+| fab_update_timer_cut    | 206            | Fail, one bulk packet cut by its  |
+|                         |                | timer and counted (listed)        |
++-------------------------+----------------+-----------------------------------+
+
+On the earlier RTL the cut fab_update (seed 203) retired the old epoch with a
+shortfall of 0 while the fault sum rose from 0 to 1, and then printed nothing
+for over 15 minutes. On the current RTL seed 203 passes and seed 206 shows the
+same signs, which the bench now traces. Packet 8000162b, a 7-flit VC3 packet
+from router 1 port 3 to router 2 port 2, took a non-minimal hop to router 0.
+Router 0 sent it back to router 1 on the new rows that move its traffic for
+router 2 onto the links to router 1, and it entered router 1 on port 5 at
+cycle 11,625, just after the hold was cleared. Its only ports there are VC2,
+VC3 and VC1 on port 6, the single link to router 2. In the 575 cycles that
+followed, port 6 sent 365 VC0 flits and 99 bulk flits. The head was then discarded at the input and counted in
+IN_TRUNCATION of router 1 port 5, and LEFT_ALL of epoch 1 on router 1 counted
+it, as the interface specification states for a packet removed by its timer
+on a router after its ingress router. The sums of the update therefore met,
+and the fault sum rose by one. The old drain then waited its fixed 60,000
+cycles for the packet, which at the 27 to 56 cycles per second of this bench
+is 18 to 37 minutes without a message. The bench now ends the drain after two
+timer periods with no flit on a router pin and names the packet. The design
+follows the specification here, and the test fails because use case 5 allows
+no loss.
 
 In fab_update_head_double the marked head was stored in the RAM of router 1
 port 4 and hit there. Its packet was neither delivered nor cut, IN_HEAD_DISCARD
