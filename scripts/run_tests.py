@@ -209,10 +209,14 @@ def run_tests(root, tests, jobs=1, timeout=DEFAULT_TIMEOUT, output=None,
             test.coverage = True
 
     # Builds start in manifest order, and the tests of a build are queued as
-    # soon as it is done, so runs overlap the builds still going
+    # soon as it is done, so runs overlap the builds still going. A build
+    # runs BUILD_JOBS compiles of its own, so builds share a smaller pool, and
+    # on two cores the two top-level benches never build side by side.
     targets = list(dict.fromkeys((test.top, test.filelist, test.coverage) for test in tests))
     runs = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+    build_workers = max(1, jobs // BUILD_JOBS)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=build_workers) as build_pool:
 
         def build_and_queue(target):
             top, filelist, target_coverage = target
@@ -228,7 +232,7 @@ def run_tests(root, tests, jobs=1, timeout=DEFAULT_TIMEOUT, output=None,
                     test.status = "BUILD ERROR"
                     test.detail = log
 
-        builds = [pool.submit(build_and_queue, target) for target in targets]
+        builds = [build_pool.submit(build_and_queue, target) for target in targets]
         for future in builds:
             future.result()
         for future in runs:

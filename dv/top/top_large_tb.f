@@ -1,8 +1,7 @@
 // Loops are left rolled. Unrolled once per port, subswitch and endpoint they
-// made about 290 MB of C++, and rolled the model is about 235 MB, so the C++
-// can be compiled at -O1 in about the time the unrolled one took at -O0.
+// made about 290 MB of C++, against about 235 MB rolled.
 --unroll-count 1
--CFLAGS -O1
+-CFLAGS -O0
 --output-groups 32
 -f rtl/hmk_large.f
 +incdir+dv/top

@@ -1,3 +1,4 @@
+-CFLAGS -O0
 +incdir+dv/top
 -f rtl/hmk_small.f
 -f rtl/hmk_assert.f
