@@ -69,8 +69,8 @@ CHECK_COVERAGE = $(PYTHON) scripts/coverage.py
 
 test:
 	rm -rf $(BUILD)/coverage/data
-	$(PYTHON) scripts/run_tests.py -j $(JOBS) --manifest dv/top/tests.txt $(UNIT_MANIFESTS) \
-	    $(if $(TESTS),-k '$(TESTS)')
+	$(PYTHON) scripts/run_tests.py -j $(JOBS) --manifest dv/top/tests.txt \
+	    --manifest dv/top/large_ci_tests.txt $(UNIT_MANIFESTS) $(if $(TESTS),-k '$(TESTS)')
 
 coverage: test
 	$(CHECK_COVERAGE)
@@ -86,9 +86,10 @@ mutants:
 formal:
 	JOBS=2 bash scripts/run_formal.sh
 
-# Fabric and 32-port top-level runs stay outside CI, because their benches
-# take too long to build for the CI budget. FABRIC_MANIFEST=dv/fabric/ci_tests.txt
-# gives the cut fabric runs.
+# Fabric runs stay outside CI, because their bench takes too long to build
+# for the CI budget. FABRIC_MANIFEST=dv/fabric/ci_tests.txt gives the cut
+# fabric runs. make test runs three of the 32-port tests, and make large runs
+# all of them.
 FABRIC_MANIFEST ?= dv/fabric/tests.txt
 
 fabric:

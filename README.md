@@ -131,17 +131,17 @@ target. The measured CI times are in doc/test_plan.rst.
 |---|---|
 | `make lint` | Verilator -Wall and slang on both builds |
 | `make elab` | Yosys with read_slang on both builds, failing on latches, loops, undriven or multiply driven nets |
-| `make test` | Unit tests, built with line, branch and cover-point coverage, and the 8-port top-level tests on one build of the top-level bench, then a plain `N passed, N failed` line |
+| `make test` | Unit tests, built with line, branch and cover-point coverage, the 8-port top-level tests on one build of the top-level bench, and three 32-port tests at their default lengths, then a plain `N passed, N failed` line |
 | `make coverage` | `make test`, then the unit-test coverage data checked against 90% of lines and branches (in CI it reads the data of the CI test run) |
 | `make formal` | SymbiYosys proofs of the FIFO, arbiters, SEC-DED code, slot allocator, VC allocator and credit assigner |
 | `make mutants` | The deliberate one-line RTL faults of dv/mutants, each against its test |
 
 Outside CI, `make model` runs the Murphi models of the link protocol (Debian
 package rumur), `make fabric` runs the four-router fabric tests,
-`make large` runs the 32-port top-level tests, and `make synth UNIT=<unit>`
-runs synthesis and timing in the OpenROAD flow with ASAP7. The fabric and
-32-port benches are kept out of CI because they take too long to build. Their
-results, passing and failing, are listed above and in doc/known_issues.rst. The tools used are Verilator 5.052, slang, Yosys with
+`make large` runs every 32-port top-level test, and `make synth UNIT=<unit>`
+runs synthesis and timing in the OpenROAD flow with ASAP7. The fabric bench is
+kept out of CI because it takes too long to build. The results, passing and
+failing, are listed above and in doc/known_issues.rst. The tools used are Verilator 5.052, slang, Yosys with
 read_slang and Verible, as installed on the build machine.
 
 ## Layout
