@@ -22,9 +22,9 @@ VERILATOR_FLAGS = [
 ]
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 DEFAULT_SEED = 1
-# The 8-port top bench took 2,620 s to build on two loaded cores, and the
-# longest test about 50 s at -O1
-DEFAULT_TIMEOUT = 900
+# The top-level benches are compiled at -O0, where their longest tests took
+# about 200 s of CPU time and up to 12 minutes on a loaded host
+DEFAULT_TIMEOUT = 1800
 BUILD_TIMEOUT = 5400
 BUILD_JOBS = 2
 
