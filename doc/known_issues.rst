@@ -239,18 +239,26 @@ without failing.
 |      |                                              | measured at the top level in time, so it was     |
 |      |                                              | taken out, and no fix is in this release.        |
 +------+----------------------------------------------+--------------------------------------------------+
-| K17  | Build time of the top-level benches          | The 32-port top bench builds in about 26 minutes |
-|      |                                              | and the fabric bench in 6 to 12, so both stay    |
-|      |                                              | outside CI (make large, make fabric). Every      |
-|      |                                              | 8-port top-level test now runs on one build of   |
-|      |                                              | dv/top/top_tb.f instead of six, but that build   |
-|      |                                              | still took 2,620 s on two cores of the loaded    |
-|      |                                              | host, against 2,150 s for the old top_tb.f list  |
-|      |                                              | alone, because the C++ of the flattened router   |
-|      |                                              | (about 950,000 lines of model code) dominates,   |
-|      |                                              | not the test coroutines. Building without module |
-|      |                                              | inlining cut the C++ by only 21%. CI is far from |
-|      |                                              | the ten-minute aim on two cores.                 |
+| K17  | Build time of the top-level benches          | Both top-level benches are compiled at -O0. On   |
+|      |                                              | two pinned cores of the loaded host the 8-port   |
+|      |                                              | bench built in 626 s (5.1 GB peak) against 2,620 |
+|      |                                              | s at -O1, and the 32-port bench in 2,299 s (4.4  |
+|      |                                              | GB peak), both measured by make test JOBS=2      |
+|      |                                              | under taskset. The tests run about three times   |
+|      |                                              | slower at -O0, and the 39 passing 8-port tests   |
+|      |                                              | took 4,218 s of CPU time. make test now also     |
+|      |                                              | builds the 32-port bench and runs large_latency, |
+|      |                                              | large_vc0_load and large_uniform at their        |
+|      |                                              | default lengths. The top-level benches alone     |
+|      |                                              | need over an hour of two idle cores, so CI is    |
+|      |                                              | far from the ten-minute aim, and a two-core run  |
+|      |                                              | on the loaded host is expected to reach its      |
+|      |                                              | 6,600 s limit. Hierarchical verilation of the    |
+|      |                                              | port tile is blocked by the modports at the unit |
+|      |                                              | boundaries and by the references of the upset    |
+|      |                                              | tests into the units. The fabric bench builds in |
+|      |                                              | 6 to 12 minutes and stays outside CI (make       |
+|      |                                              | fabric).                                         |
 +------+----------------------------------------------+--------------------------------------------------+
 | K19  | Spurious credit refund in the small build    | The large build carries a paid bit on            |
 |      |                                              | hmk_xbar_if, and hmk_outq refunds only flits     |

@@ -918,12 +918,16 @@ back at zero. large_death_hold is the exception. Its link stays cut to the
 end, so it checks itself that every packet not bound for the dead port
 arrives.
 
-The large-build tests run by ``make large`` from dv/top/large_tests.txt and
-are not part of ``make test`` or CI. They run short versions by default, and
-the plusarg +full selects the lengths given in the last column (for example
+``make large`` runs every large-build test from dv/top/large_tests.txt.
+``make test``, and so CI, runs three of them from dv/top/large_ci_tests.txt
+on the same seeds: large_latency, large_vc0_load and large_uniform. Every
+test runs a cut version by default, and the plusarg +full selects the full
+lengths given in the last column (for example
 ``build/tests/hmk_top_tb/top_large_tb/sim +test=large_uniform +seed=203
-+full`` after ``make large``). ``make large TESTS=<name>`` runs one test. The tests are listed below with
-their default and +full lengths.
++full`` after ``make large``). In CI, large_latency therefore checks 8 of the
+31 permutations, and large_vc0_load and large_uniform run for 3,000 cycles
+instead of 20,000. ``make large TESTS=<name>`` runs one test. The tests are
+listed below with their default and +full lengths.
 
 +---------------------+--------------------------------------------+------------------------------------+----------------------+
 | Test                | Stimulus                                   | Seen at the ports                  | Default, +full       |
@@ -990,8 +994,9 @@ The generated model of the 32-port bench is large because Verilator writes
 the logic of every instance separately. It unrolled each procedural loop once
 per port, subswitch and endpoint, which gave about 290 MB of C++. The file
 list therefore passes ``--unroll-count 1``, which keeps loops rolled and cuts
-the model to about 235 MB with no change to the RTL or the bench. The C++ is
-compiled at -O1. Hierarchical verilation of hmk_subswitch, which would compile
+the model to about 235 MB with no change to the RTL or the bench. The model
+has since grown to 376 MB of C++ with loops rolled, and it is compiled at -O0
+(see the top-level builds under continuous integration). Hierarchical verilation of hmk_subswitch, which would compile
 one subswitch for all sixteen, was tried and rejected, because Verilator 5.052
 still inlines a parameterized hierarchical block in the final model. The build
 times measured on the shared host, with two make jobs and a load average
@@ -1014,6 +1019,9 @@ between 15 and 35, are given below.
 | 32-port top, loops rolled, -O1, load | 3.5 min                | 30 to 34 min       |
 | average 15 to 20                     |                        |                    |
 +--------------------------------------+------------------------+--------------------+
+| 32-port top, loops rolled, -O0 (376  | 12 min                 | 38 min             |
+| MB of C++), load average 15 to 21    |                        |                    |
++--------------------------------------+------------------------+--------------------+
 | Crossbar unit, loops rolled, -O1,    |                        | 135 s              |
 | load average about 15                |                        |                    |
 +--------------------------------------+------------------------+--------------------+
@@ -1026,9 +1034,10 @@ between 15 and 35, are given below.
 Hierarchical blocks also cost build time at the unit level, because each
 block is verilated and compiled with its own precompiled header while the
 wrapper of every instance stays in the final model. The 32-port build does
-not fit the ten minutes that CI aims at, so no 32-port test runs in CI and
-the large-build tests are checked only by ``make large``. The crossbar unit
-bench runs in CI, and its twelve tests with the build take about 4 minutes.
+not fit the ten minutes that CI aims at. Three of its tests still run in
+``make test``, so that CI builds the 32-port bench and checks the latency and
+load figures of the large build. The crossbar unit bench runs in CI, and its
+twelve tests with the build take about 4 minutes.
 
 Results
 -------
@@ -1078,6 +1087,13 @@ the default lengths. Every failing test is listed in dv/known_issues.txt.
 |                       |         | IN_TRUNCATION[26] 0 past the timeout, A closed by the    |
 |                       |         | endpoint, 16 of 17 packets delivered                     |
 +-----------------------+---------+----------------------------------------------------------+
+
+``make test`` runs large_latency, large_vc0_load and large_uniform on the
+same seeds and lengths. On this release large_latency passed with 248 pairs,
+worst 13 cycles and mean 12.33. large_vc0_load passed with 1,172 VC0 tails,
+mean 22.4, 99th percentile 32 and worst 38 cycles, and 5,225 packets
+delivered. large_uniform failed with a mean output load of 0.720, lowest
+0.550 (port 1), and nothing lost.
 
 The dominant cause that holds large_uniform below its target is an output VC
 that is owned and has a credit while its owner's flit is not at the column
@@ -1439,8 +1455,13 @@ error or a time-out, listed or not.
 Work is shared where it can be. The 8-port top-level tests run on one build
 of the top-level bench, and each unit testbench is built once, with
 coverage, for both the verdicts of ``make test`` and the data of the coverage
-check. Fast model code is compiled at -O1 and cold code (construction and the
-first settle) at -O0. Each mutant builds its own copy of the bench that its
+check. Unit benches compile fast model code at -O1 and cold code
+(construction and the first settle) at -O0. The two top-level benches compile
+all of their C++ at -O0, set with -CFLAGS in their file lists, for the reasons
+given under top-level builds below. A build runs two make jobs, so
+scripts/run_tests.py runs at most JOBS/2 builds at a time (one on a two-core
+machine, which keeps the two top-level benches apart) and JOBS tests. Each
+mutant builds its own copy of the bench that its
 test needs, with fast code at -O0, because it runs one test. M037 is checked
 by the unit test link_death_drop, which fails on it. No unit test fails on
 M054 (the 37 link tests pass with it applied), so it keeps top_core_reset and
@@ -1454,7 +1475,7 @@ measured on two cores of the shared host.
 +======================================+==========+====================================+
 | Verilator build of one bench         | 5,400 s  | scripts/run_tests.py               |
 +--------------------------------------+----------+------------------------------------+
-| One test                             | 900 s    | scripts/run_tests.py               |
+| One test                             | 1,800 s  | scripts/run_tests.py               |
 +--------------------------------------+----------+------------------------------------+
 | One lint or elaboration tool call    | 3,600 s  | scripts/check_rtl.sh               |
 +--------------------------------------+----------+------------------------------------+
@@ -1511,11 +1532,100 @@ it is not shorter than the old single one, because the C++ of the flattened
 router makes up most of the model. The test coroutines shrank from one of about
 97,000 lines to one per test of at most about 12,000 lines.
 
-In the run on eight cores the shared top-level bench spent about 30 minutes
-in two compile units, Vhmk_top_tb_vm_classes_0.cpp and _1.cpp. Verilator
-gathers its output into as many units as the build has make jobs (-j 2), so
-the model's C++ is compiled on two cores whatever the machine has. Building
-with more output groups has not been measured.
+Top-level builds
+----------------
+
+Nearly all of the C++ of a top-level bench is the flattened router, written
+out once per instance. The 8-port bench gives 173 MB of C++ (130 MB of fast
+code and 42 MB of cold code), which Verilator gathers into two compile units,
+one per make job. The 32-port bench gives 376 MB with loops rolled, in the 32
+output groups that its file list sets. Hierarchical verilation, which
+compiles one block for all its instances, cannot be applied to the port tile
+(link, input buffer, route and output queue) of this design, for three
+reasons:
+
+- Verilator 5.052 refuses a modport at the boundary of a hierarchical block
+  ("Modport cannot be used at the hierarchical block boundary"), and
+  hmk_link, hmk_inbuf, hmk_route and hmk_outq connect through interface
+  modports. No module holds one port tile with flat ports.
+- The upset tests of the 8-port bench flip and hold bits inside every unit
+  by hierarchical reference (for example
+  ``dut.g_link[2].u_link.u_rx.u_state``). With hmk_link marked as a
+  hierarchical block, the verilation stopped on nine such references
+  ("Cannot access scope inside hierarchical block").
+- The checker bind of hmk_link reads signals of its u_tx and u_replay
+  instances, so those cannot be blocks either.
+
+A flat-port tile module, and upset tests that reach it through modules bound
+into the tile (as the fabric bench does), would be needed first. Neither has
+been made. In the 32-port bench the upset tests are left out, but the sixteen
+subswitches are a small part of the model, and hmk_subswitch as a block was
+rejected before (see the build of the large build above).
+
+The top-level benches are therefore compiled at -O0 instead. The first row
+below is the earlier measurement of the table above. The other builds and
+tests ran on the RTL and benches of this release, each build pinned with
+``taskset`` to two cores of the shared host, at load averages between 6 and
+21 on its eight cores. Peak memory is the sum over the processes of a build,
+sampled every two seconds, with the largest single process beside it.
+
++------------------------------------------+-------------+------------------+--------------------------------------+
+| Build or run                             | Time        | Peak memory      | Measured by                          |
++==========================================+=============+==================+======================================+
+| 8-port bench, fast code -O1, cold code   | 2,620 s     |                  | scripts/run_tests.py --manifest      |
+| -O0 (the build before -O0)               |             |                  | dv/top/tests.txt                     |
++------------------------------------------+-------------+------------------+--------------------------------------+
+| 8-port bench as above, built again       | stopped at  | 4.7 GB, largest  | verilator with the flags of          |
+| beside the runs below                    | 1,151 s     | 2.1 GB (cc1plus) | scripts/run_tests.py, taskset -c 0,1 |
++------------------------------------------+-------------+------------------+--------------------------------------+
+| 8-port bench, all -O0                    | 626 s       | 5.1 GB, largest  | ``taskset -c 0,1 make test JOBS=2    |
+|                                          |             | 2.3 GB (cc1plus) | TESTS='^top_'``                      |
++------------------------------------------+-------------+------------------+--------------------------------------+
+| 32-port bench, all -O0                   | 2,299 s     | 4.4 GB, largest  | ``taskset -c 2,3 make test JOBS=2    |
+|                                          |             | 2.2 GB           | TESTS='^large_'``                    |
+|                                          |             | (verilator_bin)  |                                      |
++------------------------------------------+-------------+------------------+--------------------------------------+
+| The 39 passing 8-port tests at -O0, CPU  | 4,218 s     |                  | ``make test TESTS='^top_'``          |
+| time summed                              |             |                  |                                      |
++------------------------------------------+-------------+------------------+--------------------------------------+
+| large_latency and large_vc0_load at -O0, | 469 s       |                  | ``make test TESTS='^large_'``        |
+| CPU time summed                          |             |                  |                                      |
++------------------------------------------+-------------+------------------+--------------------------------------+
+| large_vc0_load, large_uniform at -O0,    | 1,537 s,    |                  | ``make test TESTS='^large_'``        |
+| wall time on the loaded host             | 1,156 s     |                  |                                      |
++------------------------------------------+-------------+------------------+--------------------------------------+
+
+The second -O1 build was stopped after 1,151 s, when it had used 468 s of CPU
+time and neither of its two compile units had finished, because it could not
+end before the runs below were needed. Verilation took 2 minutes of the -O0
+build of the 8-port bench and 12 minutes of the 32-port one. The 32-port run
+used 1,657 s of CPU time in all, including large_latency (153 s) and a first
+large_vc0_load that the old limit of 900 s stopped, so its build took well
+under 1,500 s of CPU time in 2,299 s on the two pinned cores.
+The host gave the pinned cores to other work for most of the time, so every
+wall time in the table is well above what an idle two-core machine takes.
+
+At -O0 the 8-port build is about four times shorter, but its tests run about
+three times slower. top_latency took 27.7 s of CPU time at -O0 against
+9.8 s at -O1, and top_group_death 177.9 s against 51.2 s (``make test`` on
+the -O1 bench). For the whole 8-port manifest the two roughly cancel on two
+cores. -O0 is kept because a rebuild for one test takes minutes instead of
+most of an hour, and because the build then ends far inside its 5,400 s
+limit on a loaded host, where the -O1 build once took 3,107 s. The limit per
+test was raised from 900 s to 1,800 s for the slower tests.
+
+The run of .ci/run on two cores is estimated from these figures, and it has
+not been measured. The top-level benches alone need over an hour of two
+idle cores: the 8-port build (under 626 s on two cores), the 32-port build
+(under 1,500 s of CPU time) and the tests (4,218 s and 469 s of CPU time for
+those that passed, whose failing companions print no CPU time). The unit
+benches (4,966 s of coverage
+builds summed, measured earlier on the same host), the 30 mutant builds,
+lint, elab and formal share the same two cores. A two-core run therefore
+stays far from the ten-minute aim, and on the loaded host, where the
+pinned cores gave the runs well under half of their time, it is expected to
+reach the limit of 6,600 s before it ends. large_vc0_load took 1,537 s of
+its 1,800 s limit there, on 317 s of CPU time.
 
 Planned tests
 =============

@@ -1,5 +1,6 @@
 // Loops are left rolled. Unrolled once per port, subswitch and endpoint they
-// made about 290 MB of C++, against about 235 MB rolled.
+// made about 290 MB of C++, against about 235 MB rolled. All C++ is compiled
+// at -O0 to keep the build short, because CI runs only three tests on it.
 --unroll-count 1
 -CFLAGS -O0
 --output-groups 32

@@ -1,3 +1,7 @@
+// All C++ is compiled at -O0, which overrides the -O1 that run_tests.py gives
+// fast code. The two compile units of the -O1 build took most of its 2,620 s
+// on two cores, and the -O0 build took 626 s, while the tests run about three
+// times slower.
 -CFLAGS -O0
 +incdir+dv/top
 -f rtl/hmk_small.f
