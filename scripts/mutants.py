@@ -25,6 +25,8 @@ UNITS_FILE = os.path.join(ROOT, "dv", "mutants", "units.txt")
 WAIVERS_FILE = os.path.join(ROOT, "dv", "mutants", "waivers.txt")
 SEED_FILE = os.path.join(ROOT, "dv", "mutants", "seed")
 EQY_DIR = os.path.join(ROOT, "dv", "mutants", "eqy")
+SBY_DIR = os.path.join(ROOT, "dv", "mutants", "sby")
+PROOF_TIMEOUT = 1800
 COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "status"]
 UNITS = ["link", "inbuf", "route", "switch", "fault", "mgmt"]
 MAX_WAIVERS = 2
@@ -180,23 +182,35 @@ def draw(count):
 # Run
 # -----------------------------------------------------------------------------
 
-def run_one(row, timeout):
-    output = os.path.join(run_tests.build_root(ROOT), "mutants", row["id"])
+def apply(row, name=None):
+    output = os.path.join(run_tests.build_root(ROOT), "mutants", name or row["id"])
     if os.path.exists(output):
         shutil.rmtree(output)
     shutil.copytree(ROOT, output, ignore=lambda directory, names:
                     [name for name in names if directory == ROOT and name in ("build", ".git")])
     path = os.path.join(output, row["file"])
     if not os.path.exists(path):
-        return "gone", "file missing"
+        return output, "file missing"
     with open(path) as handle:
         lines = handle.read().split("\n")
     number = int(row["line"])
     if number > len(lines) or lines[number - 1] != row["old"]:
-        return "gone", "old text no longer on that line"
+        return output, "old text no longer on that line"
     lines[number - 1] = row["new"]
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
+    return output, None
+
+
+def has_proof(row):
+    return any(os.path.exists(os.path.join(directory, row["id"] + suffix))
+               for directory, suffix in ((EQY_DIR, ".eqy"), (SBY_DIR, ".sby")))
+
+
+def run_one(row, timeout):
+    output, problem = apply(row)
+    if problem:
+        return "gone", problem
 
     tests = [test for test in run_tests.read_manifests(output) if test.name == row["test"]]
     if not tests:
@@ -207,9 +221,41 @@ def run_one(row, timeout):
     test = tests[0]
     outcome = {"FAIL": "killed", "PASS": "survived", "BUILD ERROR": "build error",
                "TIMEOUT": "timeout", "CRASH": "crash"}.get(test.status, test.status.lower())
-    if outcome == "survived" and os.path.exists(os.path.join(EQY_DIR, row["id"] + ".eqy")):
-        return prove_equivalent(row, output)
+    if outcome == "survived" and has_proof(row):
+        return prove(row, output)
     return outcome, test.detail
+
+
+def prove(row, output):
+    if os.path.exists(os.path.join(SBY_DIR, row["id"] + ".sby")):
+        return prove_sequential(row, output)
+    return prove_equivalent(row, output)
+
+
+def prove_sequential(row, output):
+    # The template names the two trees @gold@ and @gate@ and the proof files @sby@
+    directory = os.path.join(output, "build", "sby")
+    os.makedirs(directory, exist_ok=True)
+    with open(os.path.join(SBY_DIR, row["id"] + ".sby")) as handle:
+        text = handle.read()
+    for key, value in (("@gold@", ROOT), ("@gate@", output), ("@sby@", SBY_DIR)):
+        text = text.replace(key, value)
+    script = os.path.join(directory, row["id"] + ".sby")
+    with open(script, "w") as handle:
+        handle.write(text)
+    log = os.path.join(directory, "sby.log")
+    with open(log, "w") as handle:
+        try:
+            subprocess.run(["sby", "-f", "-d", "work", script], cwd=directory, stdout=handle,
+                           stderr=subprocess.STDOUT, timeout=PROOF_TIMEOUT)
+        except subprocess.TimeoutExpired:
+            return "survived", f"sby ran past {PROOF_TIMEOUT} s ({log})"
+    with open(log) as handle:
+        verdicts = re.findall(r"DONE \((\w+)", handle.read())
+    if verdicts and verdicts[-1] == "PASS":
+        return "equivalent", "proved by " + os.path.relpath(os.path.join(SBY_DIR, row["id"] + ".sby"),
+                                                           ROOT)
+    return "survived", f"sby {verdicts[-1] if verdicts else 'ERROR'} ({log})"
 
 
 def prove_equivalent(row, output):
@@ -230,7 +276,7 @@ def prove_equivalent(row, output):
     return "survived", f"eqy found no proof ({log})"
 
 
-def run(jobs, timeout, update):
+def run(jobs, timeout, update, ids):
     units = [name for name, _ in read_list(UNITS_FILE)]
     if not units:
         print("dv/mutants/units.txt enables no unit, so no mutants were run")
@@ -244,24 +290,30 @@ def run(jobs, timeout, update):
     rows = [row for row in read_table() if row["unit"] in units]
     if not rows:
         problems.append("no mutant rows for the enabled units: " + " ".join(units))
+    if ids:
+        unknown = sorted(set(ids) - {row["id"] for row in rows})
+        problems += [f"{key} is not a row of an enabled unit" for key in unknown]
+        rows = [row for row in rows if row["id"] in ids]
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         results = list(pool.map(lambda row: run_one(row, timeout), rows))
 
     print(f"{'id':<5} {'unit':<7} {'class':<8} {'test':<24} result")
-    killed = survived = 0
+    counts = dict.fromkeys(("killed", "equivalent", "waived", "survived", "build error",
+                            "other"), 0)
     for row, (outcome, detail) in zip(rows, results):
         note = ""
-        if outcome == "killed":
-            killed += 1
-        elif outcome == "equivalent":
-            pass
+        if outcome in ("killed", "equivalent", "build error"):
+            counts[outcome] += 1
+            if outcome == "build error":
+                problems.append(f"{row['id']} did not build")
+        elif outcome == "survived" and row["id"] in waivers:
+            counts["waived"] += 1
+            note = "waived: " + waivers[row["id"]]
         elif outcome == "survived":
-            survived += 1
-            if row["id"] in waivers:
-                note = "waived: " + waivers[row["id"]]
-            else:
-                problems.append(f"{row['id']} survived")
+            counts["survived"] += 1
+            problems.append(f"{row['id']} survived")
         else:
+            counts["other"] += 1
             problems.append(f"{row['id']} could not run: {outcome} {detail}")
         row["status"] = outcome
         print(f"{row['id']:<5} {row['unit']:<7} {row['class']:<8} {row['test']:<24} "
@@ -271,10 +323,26 @@ def run(jobs, timeout, update):
     print()
     for problem in problems:
         print("FAILED " + problem)
-    equivalent = sum(1 for row in rows if row["status"] == "equivalent")
-    print(f"{killed} killed, {equivalent} equivalent, {survived} survived, "
-          f"{len(rows) - killed - equivalent - survived} could not run")
+    print(f"{len(rows)} rows: {counts['killed']} killed, {counts['equivalent']} equivalent, "
+          f"{counts['waived']} waived, {counts['survived']} survived, "
+          f"{counts['build error']} build error, {counts['other']} could not run")
     return 1 if problems else 0
+
+
+def prove_only(ids):
+    failed = 0
+    for row in read_table():
+        if row["id"] not in ids:
+            continue
+        if not has_proof(row):
+            print(f"{row['id']:<5} no proof in dv/mutants")
+            failed += 1
+            continue
+        output, problem = apply(row, row["id"] + "_proof")
+        outcome, detail = ("gone", problem) if problem else prove(row, output)
+        failed += outcome != "equivalent"
+        print(f"{row['id']:<5} {outcome} {detail}")
+    return 1 if failed else 0
 
 
 def follow():
@@ -308,17 +376,22 @@ def main():
     draw_parser = commands.add_parser("draw", help="append N drawn rows to the table")
     draw_parser.add_argument("count", type=int)
     commands.add_parser("follow", help="move rows whose old text moved to its new line")
+    prove_parser = commands.add_parser("prove", help="run the proofs of rows without their tests")
+    prove_parser.add_argument("ids", nargs="+")
     run_parser = commands.add_parser("run", help="run the rows of the enabled units")
     run_parser.add_argument("-j", dest="jobs", type=int, default=1)
     run_parser.add_argument("--timeout", type=int, default=run_tests.DEFAULT_TIMEOUT)
     run_parser.add_argument("--update", action="store_true",
                             help="write each outcome into the status column")
+    run_parser.add_argument("ids", nargs="*", help="rows to run (default: every row)")
     args = parser.parse_args()
     if args.command == "draw":
         return draw(args.count)
     if args.command == "follow":
         return follow()
-    return run(max(1, args.jobs), args.timeout, args.update)
+    if args.command == "prove":
+        return prove_only(set(args.ids))
+    return run(max(1, args.jobs), args.timeout, args.update, set(args.ids))
 
 
 if __name__ == "__main__":
