@@ -246,16 +246,18 @@ def prove_sequential(row, output):
     log = os.path.join(directory, "sby.log")
     with open(log, "w") as handle:
         try:
-            subprocess.run(["sby", "-f", "-d", "work", script], cwd=directory, stdout=handle,
+            subprocess.run(["sby", "-f", "--prefix", "work", script], cwd=directory, stdout=handle,
                            stderr=subprocess.STDOUT, timeout=PROOF_TIMEOUT)
         except subprocess.TimeoutExpired:
             return "survived", f"sby ran past {PROOF_TIMEOUT} s ({log})"
+    # Every task of the file must pass
     with open(log) as handle:
         verdicts = re.findall(r"DONE \((\w+)", handle.read())
-    if verdicts and verdicts[-1] == "PASS":
+    if verdicts and all(verdict == "PASS" for verdict in verdicts):
         return "equivalent", "proved by " + os.path.relpath(os.path.join(SBY_DIR, row["id"] + ".sby"),
                                                            ROOT)
-    return "survived", f"sby {verdicts[-1] if verdicts else 'ERROR'} ({log})"
+    failed = [verdict for verdict in verdicts if verdict != "PASS"] or ["ERROR"]
+    return "survived", f"sby {failed[0]} ({log})"
 
 
 def prove_equivalent(row, output):
