@@ -3,6 +3,10 @@
 # Escape bit written as 1 when a lookup is issued
 # =============================================================================
 
+# The three copies of each voted register are merged into one before the
+# miter is built. No upset is injected and both designs start in reset, so
+# the copies always hold the same value, and the proof ends far sooner.
+
 [options]
 mode prove
 
@@ -14,12 +18,16 @@ read_slang --allow-toplevel-iface-ports --top hmk_route @gold@/rtl/hmk_pkg.sv @g
 prep -top hmk_route
 memory_map
 flatten
+attrmap -remove keep
+opt -full
 rename hmk_route gold
 design -stash gold
 read_slang --allow-toplevel-iface-ports --top hmk_route @gate@/rtl/hmk_pkg.sv @gate@/rtl/if/hmk_flit_if.sv @gate@/rtl/if/hmk_credit_if.sv @gate@/rtl/if/hmk_txq_if.sv @gate@/rtl/if/hmk_front_if.sv @gate@/rtl/if/hmk_lookup_if.sv @gate@/rtl/if/hmk_route_if.sv @gate@/rtl/if/hmk_xbar_if.sv @gate@/rtl/if/hmk_outcredit_if.sv @gate@/rtl/if/hmk_cfg_if.sv @gate@/rtl/if/hmk_table_access_if.sv @gate@/rtl/if/hmk_port_ctrl_if.sv @gate@/rtl/if/hmk_timeout_if.sv @gate@/rtl/if/hmk_mirror_if.sv @gate@/rtl/prim/hmk_tmr_reg.sv @gate@/rtl/route/hmk_route.sv
 prep -top hmk_route
 memory_map
 flatten
+attrmap -remove keep
+opt -full
 rename hmk_route gate
 design -stash gate
 design -copy-from gold -as gold gold
