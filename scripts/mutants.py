@@ -250,6 +250,8 @@ def prove_sequential(row, output):
                            stderr=subprocess.STDOUT, timeout=PROOF_TIMEOUT)
         except subprocess.TimeoutExpired:
             return "survived", f"sby ran past {PROOF_TIMEOUT} s ({log})"
+        except FileNotFoundError:
+            return "survived", "sby is not on PATH"
     # Every task of the file must pass
     with open(log) as handle:
         verdicts = re.findall(r"DONE \((\w+)", handle.read())

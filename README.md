@@ -134,7 +134,7 @@ target. The measured CI times are in doc/test_plan.rst.
 | `make test` | Unit tests, built with line, branch and cover-point coverage, and the 8-port top-level tests on one build of the top-level bench, then a plain `N passed, N failed` line |
 | `make coverage` | `make test`, then the unit-test coverage data checked against 90% of lines and branches (in CI it reads the data of the CI test run) |
 | `make formal` | SymbiYosys proofs of the FIFO, arbiters, SEC-DED code, slot allocator, VC allocator and credit assigner |
-| `make mutants` | The deliberate one-line RTL faults of dv/mutants, each against its test |
+| `make mutants` | Every row of the mutant table dv/mutants/mutants.tsv, each a one-line RTL fault run against its test, with a SymbiYosys miter for a row that no test can catch, then a count of the rows killed, equivalent, waived, survived and not built |
 
 Outside CI, `make model` runs the Murphi models of the link protocol (Debian
 package rumur), `make fabric` runs the four-router fabric tests,
