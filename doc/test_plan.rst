@@ -1401,6 +1401,152 @@ pdr did not decide hmk_credit_assign within 1,200 s, and its credit counts are
 not k-inductive without invariants on the assigner state, so that proof stays
 bounded. The replay window of hmk_link_replay has no proof yet.
 
+Mutants
+=======
+
+``make mutants`` runs scripts/mutants.py on the table dv/mutants/mutants.tsv,
+and it is part of ``make ci``. Each row names one RTL line, its old and new
+text and the test that must fail on the change. The script copies the
+repository to build/mutants/<id>/, writes the new text into the copy, builds
+the bench of the test with fast code at -O0 and runs the test. A row is
+killed when its test fails. A row whose test passes counts as equivalent
+when dv/mutants holds a proof for it that passes, and as waived when
+dv/mutants/waivers.txt names it with a reason (at most two rows). A surviving
+row, a build error, a time-out and a failed or undecided proof fail the
+target. Every row of the units in dv/mutants/units.txt runs, and all six
+units are listed there. The run prints one line per row and then the count
+of rows killed, equivalent, waived, survived, not built and not run.
+``scripts/mutants.py run <id> ...`` runs chosen rows, and ``scripts/mutants.py
+prove <id> ...`` runs the proofs of rows on their own.
+
+A row leaves the table only when it does not build or the logic it changes
+is gone. When its line is rewritten, the row moves to the line that does
+that job now and keeps its fault. Rows are appended by ``scripts/mutants.py
+draw`` from dv/mutants/seed, or by hand when a row comes back.
+
+Proofs
+------
+
+A proof in dv/mutants/sby is a SymbiYosys miter. It reads the RTL of the
+tree under test (gold) and of the mutated copy (gate), flattens each, and
+joins them with the Yosys miter command. The top in miter_reset.v holds the
+core reset low in the first cycle, leaves every other input free in every
+cycle, and asserts from the second cycle on that every output of the two
+designs is equal. abc pdr decides each proof without a bound. Registers that
+have no reset start at free values, chosen apart in the two designs. The
+three proofs are listed below. The time is that of ``scripts/mutants.py
+prove`` on the shared host.
+
++------+-----------------------+---------------------------------------------+----------+
+| Row  | Module compared       | Why no test can fail                        | Time     |
++======+=======================+=============================================+==========+
+| M019 | hmk_mgmt_engine and   | The age bit only matters while an in-band   | 160 s    |
+|      | hmk_mgmt_inband       | request waits, and none waits in the first  |          |
+|      |                       | cycle after reset, so the bit is cleared    |          |
+|      |                       | before it is read.                          |          |
++------+-----------------------+---------------------------------------------+----------+
+| M022 | hmk_route             | The escape bit written at the issue of a    | 850 s    |
+|      |                       | lookup is rewritten by the response before  |          |
+|      |                       | it is read, or left in a state that never   |          |
+|      |                       | reads it.                                   |          |
++------+-----------------------+---------------------------------------------+----------+
+| M054 | hmk_link_train        | Every read of peer_accepted is gated by up, | 9 s      |
+|      |                       | and the assignment that sets up also clears |          |
+|      |                       | peer_accepted.                              |          |
++------+-----------------------+---------------------------------------------+----------+
+
+Two proofs differ from the plain form. hmk_mgmt_engine alone is not equal
+to its mutant, because its in-band request is a port. M019.sby therefore has
+two tasks: the engine miter with that request held low in the cycle after
+reset, and a proof that hmk_mgmt_inband, which takes the same core reset,
+never raises it in that cycle. Both must pass. The whole hmk_mgmt was too
+large to convert within minutes. In M022.sby the three copies of every voted
+register are merged before the miter is built. The miter applies no upset
+and resets every copy in the first cycle, so the copies always agree. Without
+the merge, abc pdr had not decided the proof after 20 minutes.
+
+The miter flow was checked against faults that change behaviour. A changed
+reset value of ``lost`` in hmk_link_train fails in the second cycle, the
+M019 engine miter without its request constraint fails in the second cycle,
+and the fault of M035 in the M022 miter fails in the fifth.
+
+Rows that came back
+-------------------
+
+Rows had left the table while the logic they change stayed in the design.
+M001, M002, M009, M013, M020 and M025 left in the first run of the table with
+no result. M019 and M022, which had survived and were waived, and the killed
+rows of the first draw were removed as gone when their registers moved into
+voted structures. M015 and M052 left when their link lines were rewritten, and
+M040 left when the staged switch rewrote its line. Several of those lines
+still held the same text. The rows are back at the end of the table with
+their own ids and faults, on the lines below, with the results of the last
+run.
+
++------+-------------------------------+-------------------+------------+
+| Row  | Line today                    | Test              | Result     |
++======+===============================+===================+============+
+| M001 | hmk_outq.sv line 689          | outq_pool         | killed     |
++------+-------------------------------+-------------------+------------+
+| M002 | hmk_outq.sv line 550          | outq_credit       | killed     |
++------+-------------------------------+-------------------+------------+
+| M003 | hmk_mgmt_engine.sv line 121   | mgmt_regs         | killed     |
++------+-------------------------------+-------------------+------------+
+| M005 | hmk_mgmt_regs.sv line 158     | mgmt_regs         | killed     |
++------+-------------------------------+-------------------+------------+
+| M008 | hmk_mgmt_table.sv line 205    | mgmt_table        | killed     |
++------+-------------------------------+-------------------+------------+
+| M011 | hmk_fault.sv line 161         | fault_link        | killed     |
++------+-------------------------------+-------------------+------------+
+| M012 | hmk_mgmt_table.sv line 132    | mgmt_table        | killed     |
++------+-------------------------------+-------------------+------------+
+| M015 | hmk_link_rx.sv line 328       | link_basic        | killed     |
++------+-------------------------------+-------------------+------------+
+| M016 | hmk_link_tx.sv line 312       | link_basic        | killed     |
++------+-------------------------------+-------------------+------------+
+| M018 | hmk_mgmt_engine.sv line 273   | mgmt_regs         | killed     |
++------+-------------------------------+-------------------+------------+
+| M019 | hmk_mgmt_engine.sv line 285   | mgmt_order        | equivalent |
++------+-------------------------------+-------------------+------------+
+| M020 | hmk_outq.sv line 871          | outq_check        | killed     |
++------+-------------------------------+-------------------+------------+
+| M021 | hmk_route.sv line 57          | route_link_group  | killed     |
++------+-------------------------------+-------------------+------------+
+| M022 | hmk_route.sv line 452         | route_escape      | equivalent |
++------+-------------------------------+-------------------+------------+
+| M023 | hmk_table.sv line 219         | table_ecc         | killed     |
++------+-------------------------------+-------------------+------------+
+| M024 | hmk_swalloc.sv line 229       | switch_random     | killed     |
++------+-------------------------------+-------------------+------------+
+| M025 | hmk_outq.sv line 755          | outq_pool         | killed     |
++------+-------------------------------+-------------------+------------+
+| M026 | hmk_fault_timeout.sv line 51  | fault_timeout     | killed     |
++------+-------------------------------+-------------------+------------+
+| M027 | hmk_mgmt_counters.sv line 157 | mgmt_counters     | killed     |
++------+-------------------------------+-------------------+------------+
+| M028 | hmk_mgmt_counters.sv line 125 | mgmt_counters     | killed     |
++------+-------------------------------+-------------------+------------+
+| M035 | hmk_route.sv line 472         | route_escape      | killed     |
++------+-------------------------------+-------------------+------------+
+| M036 | hmk_mgmt_inband.sv line 221   | mgmt_inband       | killed     |
++------+-------------------------------+-------------------+------------+
+| M040 | hmk_swalloc.sv line 245       | switch_waiting    | killed     |
++------+-------------------------------+-------------------+------------+
+| M052 | hmk_link_rx.sv line 336       | link_restart_held | killed     |
++------+-------------------------------+-------------------+------------+
+
+Other rows left for good. M017 and M029 wrote 1'b0 as '0 in the reset of a
+single-bit register, and M034 wrote the route state reset as '0. Those
+registers now sit in voted structures whose reset value is written '0 as a
+whole, so the fault has no text left to change. Their eqy proofs left with
+them. M009 is the fault that M039 holds on the same line of hmk_outq.sv,
+drawn again when M009 had left. M060, drawn in place of M040, stays beside
+it. The 21 rows M037 to M057 were drawn in place of the rows removed as gone,
+and all of them stay. M006 and M013 were tried on their lines and stay out,
+because neither builds. M006 gives VC2 the fixed route, so the generate block
+g_adaptive that the route checker binds to is gone for that VC. M013 assigns
+'0 to an enum, which Verilator refuses (ENUMVALUE).
+
 Coverage
 ========
 
@@ -1442,9 +1588,11 @@ coverage, for both the verdicts of ``make test`` and the data of the coverage
 check. Fast model code is compiled at -O1 and cold code (construction and the
 first settle) at -O0. Each mutant builds its own copy of the bench that its
 test needs, with fast code at -O0, because it runs one test. M037 is checked
-by the unit test link_death_drop, which fails on it. No unit test fails on
-M054 (the 37 link tests pass with it applied), so it keeps top_core_reset and
-builds the top-level bench once more.
+by the unit test link_death_drop, which fails on it. M049 and M054 keep their
+top-level tests (top_epoch_balance and top_core_reset), so each of them
+builds the top-level bench once more. No unit test fails on M054 (the 37 link
+tests pass with it applied), and its miter proves it equal from reset. The
+miter of M022 takes about 850 s after its test.
 
 The limits below hold every step of a run. They are set well above the times
 measured on two cores of the shared host.
