@@ -443,3 +443,13 @@ without failing.
 |      |                                              | confirmation and its cancellation after a CRC    |
 |      |                                              | failure are reached only by the top-level tests. |
 +------+----------------------------------------------+--------------------------------------------------+
+| K41  | Two lines have no mutant row                 | M006 (the fixed route given to VC0 and VC1 in    |
+|      |                                              | hmk_route) and M013 (the return of the table     |
+|      |                                              | sequencer to idle) came back on their lines but  |
+|      |                                              | do not build, so they stay out of the table.     |
+|      |                                              | M006 removes the generate block that the route   |
+|      |                                              | checker binds to, and M013 assigns '0 to an      |
+|      |                                              | enum, which Verilator refuses. Every other row   |
+|      |                                              | of the table is killed or proved equivalent      |
+|      |                                              | (make mutants, in four runs of chosen rows).     |
++------+----------------------------------------------+--------------------------------------------------+

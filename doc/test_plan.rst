@@ -1590,9 +1590,9 @@ first settle) at -O0. Each mutant builds its own copy of the bench that its
 test needs, with fast code at -O0, because it runs one test. M037 is checked
 by the unit test link_death_drop, which fails on it. M049 and M054 keep their
 top-level tests (top_epoch_balance and top_core_reset), so each of them
-builds the top-level bench once more. No unit test fails on M054 (the 37 link
-tests pass with it applied), and its miter proves it equal from reset. The
-miter of M022 takes about 850 s after its test.
+builds the top-level bench once more. M054 passes top_core_reset and the 37
+link tests, and its miter proves it equal from reset. The miter of M022 takes
+about 850 s after its test.
 
 The limits below hold every step of a run. They are set well above the times
 measured on two cores of the shared host.
