@@ -108,6 +108,7 @@ the new test streams, and make large has not run on the final tree.
 | Non-minimal against minimal routing, mixed four-router fabric | 1.66 times | 1.5 | fab_uc2_mixed_full (make fabric) |
 | In-band bring-up of the mixed four-router fabric, 635 requests | 4,651 cycles, against 25,832 for requests times round trip | | fab_uc2_mixed (make fabric FABRIC_MANIFEST=dv/fabric/ci_tests.txt) |
 | RTL coverage, unit testbenches, exclusions in dv/coverage/exclusions.txt | 99.5% of lines, 98.0% of branches | 90% | make coverage |
+| Mutant table, 54 one-line RTL faults | 51 killed, 3 proved equivalent by SymbiYosys miters (M019, M022, M054), none waived or surviving | at most two waived | make mutants (scripts/mutants.py run, in four runs of chosen rows) |
 
 Synthesis without placement (slow corner, outside CI) gives the worst setup
 slack below. The slack of every pipeline stage is tabled in
@@ -134,7 +135,7 @@ target. The measured CI times are in doc/test_plan.rst.
 | `make test` | Unit tests, built with line, branch and cover-point coverage, the 8-port top-level tests on one build of the top-level bench, and three 32-port tests at their default lengths, then a plain `N passed, N failed` line |
 | `make coverage` | `make test`, then the unit-test coverage data checked against 90% of lines and branches (in CI it reads the data of the CI test run) |
 | `make formal` | SymbiYosys proofs of the FIFO, arbiters, SEC-DED code, slot allocator, VC allocator and credit assigner |
-| `make mutants` | The deliberate one-line RTL faults of dv/mutants, each against its test |
+| `make mutants` | Every row of the mutant table dv/mutants/mutants.tsv, each a one-line RTL fault run against its test, with a SymbiYosys miter for a row that no test can catch, then a count of the rows killed, equivalent, waived, survived and not built |
 
 Outside CI, `make model` runs the Murphi models of the link protocol (Debian
 package rumur), `make fabric` runs the four-router fabric tests,
