@@ -417,7 +417,10 @@ will be replayed, counts as in flight. The sum holds in every cycle, across
 deaths and retrains that keep state. It does not hold from the first cycle of
 a flush, port restart or core reset of either side, or from the first count
 load of a bring-up that loses state, until each side has loaded its counts
-from an INIT or INIT_ACK of the peer's current training attempt.
+from an INIT or INIT_ACK of the peer's current training attempt. The data
+word that a side forms in its last cycle up leaves the pins one cycle later,
+which can be the cycle of its count load. It belongs to the replay buffer
+that the load discards, so its credit is not in flight after the load.
 
 In a bring-up that loses state each side loads its counts from the held[v] of
 the peer's INIT. It does this for every INIT and INIT_ACK it takes before it

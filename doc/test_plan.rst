@@ -422,7 +422,9 @@ cycle and for each VC of each direction it checks the credit rule of
 doc/interface.rst: the sender's count[v] equals the VC v flits sent and not
 yet accepted, plus the receiver's held[v], plus the VC v credits sent back
 and not yet accepted. The monitor samples on the falling clock edge, checks
-the state of the cycle and then adds the events of the cycle. It stops the
+the state of the cycle and then adds the events of the cycle. The words on
+the transmit pins were formed in the cycle before, so they are added ahead
+of the other events. It stops the
 test at the first cycle the sum breaks, with the port, direction, VC, cycle
 and terms, and with the last 24 cycles of link words and events.
 
@@ -464,7 +466,12 @@ receiver's own load. A core reset, a port restart, or a load by a side that
 has been up since its last load starts a lost state. A direction is then not
 checked until both sides have loaded, and both sides up for 300 cycles
 without the second load stops the test. A further load by a side that has
-not been up since its last load starts no lost state. A port restart empties
+not been up since its last load starts no lost state. A load that a side made
+before its peer last left UP came from an older training attempt of the peer
+(for example an INIT_ACK in flight across a restart), so that side must load
+again. The data word on the pins in the cycle of a side's own load was formed
+while the side was still up, and its credit goes with the discarded replay
+buffer. A port restart empties
 the router's buffer term, and a credit offered to a link in restart is left
 out of its pending term. The word formed in the cycle before a restart stays
 in the transmit register and never reaches the pins, so a new data word found

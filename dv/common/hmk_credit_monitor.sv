@@ -133,6 +133,9 @@ module hmk_credit_monitor
   bit              suspended     [2];
   bit              load_wanted   [2][2];
   bit              up_since_load [2];
+  bit              was_up        [2];
+  longint unsigned left_up       [2];
+  longint unsigned last_load     [2];
   bit              restarted     [2];
   int unsigned     both_up       [2];
   bit              blind         [2];
@@ -152,6 +155,9 @@ module hmk_credit_monitor
       worst_pending[s] = 0;
       buffer_off[s] = 0;
       blind[s] = 0;
+      was_up[s] = 0;
+      left_up[s] = 0;
+      last_load[s] = 0;
       clear_side(s);
     end
   end
@@ -363,6 +369,11 @@ module hmk_credit_monitor
   // it is up it sends and takes nothing, so such a load restarts no term and
   // asks nothing of the peer. A load after the side was up starts a new
   // lost state, which both sides must load for.
+  //
+  // A peer load made before the side left UP came from an INIT_ACK of an
+  // older attempt of the side, for example one still in flight when the peer
+  // restarted, so the peer must load once more even when the check is
+  // already waiting for other loads.
   function automatic void load(input int unsigned side);
     int unsigned peer;
     string       repeated;
@@ -384,7 +395,18 @@ module hmk_credit_monitor
     if (up_since_load[side]) begin
       if (!suspended[side]) suspend(side);
       if (!suspended[peer]) suspend(peer);
+      if (last_load[peer] < left_up[side] && tapped[peer] &&
+          !(load_wanted[0][peer] && load_wanted[1][peer])) begin
+        $display("NOTE  %0d: credit monitor: %s loaded before %s left UP, and must load again",
+                 cycle, side_name(peer), side_name(side));
+        for (int s = 0; s < 2; s++) begin
+          load_wanted[s][peer] = 1'b1;
+          suspended[s] = 1'b1;
+          both_up[s] = 0;
+        end
+      end
     end
+    last_load[side] = cycle;
     up_since_load[side] = 0;
     load_wanted[side][side] = 0;
     load_wanted[peer][side] = 0;
@@ -493,6 +515,11 @@ module hmk_credit_monitor
   // Sampled on the falling edge, after every flop and bench model has moved.
   // A load restarts the terms after the side's other events of its cycle,
   // and the side's first data word after it is new.
+  //
+  // The pins show the word formed in the cycle before, so they are read ahead
+  // of the taps. A data word formed in the last cycle up then meets the
+  // side's own load, and its credit goes with the replay buffer that the load
+  // discards.
   always @(negedge clk) begin
     if (enable) begin
       for (int s = 0; s < 2; s++) begin
@@ -511,10 +538,19 @@ module hmk_credit_monitor
       if (tapped[side] && !in_reset[side] && !blind[side]) check_buffer(side);
 
       for (int side = 0; side < 2; side++) begin
+        if (in_reset[side]) continue;
+        if (tx_valid[side]) transmit(side, tx_word[side]);
+        if (!tapped[side] && rx_valid[side]) receive(side, rx_word[side]);
+      end
+
+      for (int side = 0; side < 2; side++) begin
         if (in_reset[side]) begin
           clear_side(side);
+          was_up[side] = 0;
           continue;
         end
+        if (was_up[side] && !link_up[side]) left_up[side] = cycle;
+        was_up[side] = link_up[side];
         if (tapped[side]) begin
           if (flit_sent[side]) send_flit(side, flit_sent_vc[side]);
           if (flit_received[side]) accept_flit(side, flit_received_vc[side]);
@@ -533,12 +569,6 @@ module hmk_credit_monitor
         if (restart[side]) restarting(side);
         restarted[side] = restart[side];
         if (link_up[side]) up_since_load[side] = 1;
-      end
-
-      for (int side = 0; side < 2; side++) begin
-        if (in_reset[side]) continue;
-        if (tx_valid[side]) transmit(side, tx_word[side]);
-        if (!tapped[side] && rx_valid[side]) receive(side, rx_word[side]);
       end
       record();
     end
