@@ -417,7 +417,9 @@ Credit invariant monitor
 ========================
 
 Every link of the 8-port and 32-port top-level benches and of the fabric
-bench carries one credit monitor (dv/common/hmk_credit_monitor.sv). In each
+bench carries one credit monitor (dv/common/hmk_credit_monitor.sv), and so
+does the link pair of the link testbench, where every link_ test runs with
+it. In each
 cycle and for each VC of each direction it checks the credit rule of
 doc/interface.rst: the sender's count[v] equals the VC v flits sent and not
 yet accepted, plus the receiver's held[v], plus the VC v credits sent back

@@ -17,4 +17,5 @@ dv/common/hmk_link_bfm_pkg.sv
 dv/common/hmk_serializer_model.sv
 dv/common/hmk_flit_source.sv
 dv/common/hmk_flit_sink.sv
+dv/common/hmk_credit_monitor.sv
 dv/unit/link/tb_link.sv

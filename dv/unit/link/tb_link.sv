@@ -424,6 +424,61 @@ module tb_link;
   end
 
   // ---------------------------------------------------------------------------
+  // Credit monitor
+  // ---------------------------------------------------------------------------
+
+  link_word_t monitor_tx_word   [2];
+  link_word_t monitor_rx_word   [2];
+  int         monitor_count     [2][NUM_VCS];
+  logic [1:0] monitor_in_reset;
+  logic [1:0] monitor_restart;
+  logic [1:0] monitor_up;
+  logic [1:0] monitor_tx_valid;
+  logic [1:0] monitor_rx_valid;
+
+  for (genvar s = 0; s < SIDES; s++) begin : g_monitor_terms
+    assign monitor_tx_word[s]  = tx_word[s];
+    assign monitor_rx_word[s]  = rx_word[s];
+    assign monitor_in_reset[s] = !rst_n[s];
+    assign monitor_restart[s]  = restart[s];
+    assign monitor_up[s]       = link_up[s];
+    assign monitor_tx_valid[s] = tx_valid[s];
+    assign monitor_rx_valid[s] = rx_valid[s];
+    always_comb for (int v = 0; v < NUM_VCS; v++) monitor_count[s][v] = g_side[s].u_source.count[v];
+  end
+
+  hmk_credit_monitor #(
+      .SIDE0  ("side 0"),
+      .SIDE1  ("side 1"),
+      .FLUSHES(2'b11)
+  ) u_credit_monitor (
+      .clk               (clk),
+      .cycle             (longint'(cycle)),
+      .enable            (1'b1),
+      .in_reset          (monitor_in_reset),
+      .restart           (monitor_restart),
+      .tapped            (2'b11),
+      .counted           (2'b11),
+      .link_up           (monitor_up),
+      .tx_valid          (monitor_tx_valid),
+      .tx_word           (monitor_tx_word),
+      .rx_valid          (monitor_rx_valid),
+      .rx_word           (monitor_rx_word),
+      .flit_sent         ({tx_flit[1].valid && tx_flit[1].ready, tx_flit[0].valid && tx_flit[0].ready}),
+      .flit_sent_vc      ({tx_flit[1].vc, tx_flit[0].vc}),
+      .flit_received     ({rx_flit[1].valid, rx_flit[0].valid}),
+      .flit_received_vc  ({rx_flit[1].vc, rx_flit[0].vc}),
+      .credit_received   ({rx_credit[1].valid, rx_credit[0].valid}),
+      .credit_received_vc({rx_credit[1].vc, rx_credit[0].vc}),
+      .credit_returned   ({return_credit[1].valid, return_credit[0].valid}),
+      .credit_returned_vc({return_credit[1].vc, return_credit[0].vc}),
+      .mirror_load       ({mirror[1].load, mirror[0].load}),
+      .mirror_count      ({mirror[1].count, mirror[0].count}),
+      .buffered          ({ctrl[1].held, ctrl[0].held}),
+      .count             (monitor_count)
+  );
+
+  // ---------------------------------------------------------------------------
   // Lost-state retrain
   // ---------------------------------------------------------------------------
 
