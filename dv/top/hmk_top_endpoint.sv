@@ -72,7 +72,15 @@ module hmk_top_endpoint
     ctrl.held[v] = HELD_W'(buffered[v] - ((return_credit.valid && return_credit.vc == VC_W'(v)) ? 1 : 0));
   end
 
-  assign ctrl.restart = endpoint_restart[SLOT];
+  // The tests raise and drop endpoint_restart just after a rising edge, in a
+  // race with the flops of the link. The request is taken at the next edge,
+  // so the link, this model and the bench monitors agree on the first cycle
+  // of the restart.
+  bit restart_q = 1'b0;
+
+  always @(posedge clk) restart_q <= endpoint_restart[SLOT];
+
+  assign ctrl.restart = restart_q;
   assign ctrl.settle_death = 1'b0;
   assign ctrl.restart_req = 1'b0;
 

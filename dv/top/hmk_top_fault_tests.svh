@@ -59,6 +59,7 @@
   int unsigned     count_set         [SIDES] [NUM_PORTS] [$];
   int unsigned     replay_set        [SIDES] [NUM_PORTS] [$];
   int unsigned     open_set          [SIDES] [NUM_PORTS] [$];
+  logic            endpoint_in_restart[NUM_PORTS];
 
   initial begin
     for (int s = 0; s < SIDES; s++)
@@ -215,7 +216,7 @@
       init = word.payload;
       // A side in restart or training ignores the ack fields it receives
       if ((message.ctype == CTRL_ACK || message.ctype == CTRL_NAK || message.ctype == CTRL_REPLAY) &&
-          !track_training[side][port] && !(side == SIDE_ENDPOINT && endpoint_restart[port]))
+          !track_training[side][port] && !(side == SIDE_ENDPOINT && endpoint_in_restart[port]))
         track_acked[side][port] = message.ack;
       if (message.ctype == CTRL_INIT || message.ctype == CTRL_INIT_ACK)
         track_peer_expected[side][port] = init.expected;
@@ -224,7 +225,7 @@
 
     // An endpoint in restart ignores every word it receives, so a tail that
     // arrives then leaves its packet open there
-    if (side == SIDE_ENDPOINT && endpoint_restart[port]) return;
+    if (side == SIDE_ENDPOINT && endpoint_in_restart[port]) return;
     id = word_packet(word, track_receive_open[side][port][word.vc]);
     case (word.kind)
       KIND_HEAD: track_receive_open[side][port][word.vc] = id;
@@ -243,6 +244,7 @@
     assign endpoint_sent_word[p] = gen_link[p].endpoint_tx_word;
     assign endpoint_received_valid[p] = gen_link[p].endpoint_rx_valid;
     assign endpoint_received_word[p] = gen_link[p].endpoint_rx_word;
+    assign endpoint_in_restart[p] = gen_link[p].endpoint.ctrl.restart;
   end
 
   always @(posedge clk) begin
