@@ -611,6 +611,35 @@ task automatic test_restart_full();
   drain_and_check();
 endtask
 
+// The peer drains a full buffer through a port restart, so the word it forms
+// in its last cycle up carries a credit and reaches the pins as it loads
+task automatic test_restart_draining();
+  int credited_loads;
+  wait_up();
+  `SET(1, u_sink.stall, '1)
+  `SET(0, u_source.enable, 1)
+  wait_cycles(1500);
+  `SET(0, u_source.enable, 0)
+  wait_cycles(100);
+  `SET(1, u_sink.stall, '0)
+  restart_side(0, 40);
+
+  credited_loads = 0;
+  for (int n = 0; n < 400; n++) begin
+    @(negedge clk);
+    if (mirror_load[1] && tx_valid[1] && tx_word[1].kind != KIND_CONTROL && tx_word[1].credit_valid)
+      credited_loads++;
+  end
+  if (credited_loads == 0)
+    fail("side 1 sent no credit in the cycle of its count load");
+  $display("FIGURE restart_draining %0d count loads of side 1 met a credit on its pins",
+           credited_loads);
+
+  wait_up(6000);
+  wait_cycles(1000);
+  drain_and_check();
+endtask
+
 // Peer restarts while this side still expects sequence 0: traffic runs
 // one way only, so side 0 never accepts a sequenced word from side 1
 task automatic test_restart_seq0();
@@ -843,6 +872,7 @@ task automatic run_test(string name);
     "restart_held":       test_restart_held();
     "restart_full":       test_restart_full();
     "restart_seq0":       test_restart_seq0();
+    "restart_draining":   test_restart_draining();
     "init_ack_lost":      test_init_ack_lost();
     "stale_ack":          test_stale_ack();
     "restart_then_drop":  test_restart_then_drop();
