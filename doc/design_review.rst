@@ -324,7 +324,7 @@ in the retimed VC allocation.
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
 | F2   | A port restart at the peer sends INIT    | High     | A port restart keeps the         | Built          | link_peer_core_reset.      |
 |      | with kept 0, so the sender counts        |          | receiver's expected number and   |                | top_peer_restart fails     |
-|      | packets that the peer had already        |          | sends kept 1. After a core reset |                | (K8)                       |
+|      | packets that the peer had already        |          | sends kept 1. After a core reset |                | (K33)                      |
 |      | delivered or flushed.                    |          | of the peer, the unresolved      |                |                            |
 |      |                                          |          | packets go to a separate         |                |                            |
 |      |                                          |          | counter, never to                |                |                            |

@@ -337,39 +337,54 @@ without failing.
 |      |                                              | hmk_switch_large, and no large-build test runs   |
 |      |                                              | a link group.                                    |
 +------+----------------------------------------------+--------------------------------------------------+
-| K33  | Lost-state bring-ups, flushes and restarts   | The credit monitor stopped nine top-level tests, |
-|      |                                              | and in each case the design was right and the    |
-|      |                                              | monitor misread it: a side loads its count again |
-|      |                                              | for every INIT it takes before it is up, a flush |
-|      |                                              | empties the input buffer without credits, the    |
-|      |                                              | link drops a credit offered during a restart,    |
-|      |                                              | and a restart keeps the word formed just before  |
-|      |                                              | it off the pins while its credit stays in the    |
-|      |                                              | replay buffer. The monitor follows all four, and |
-|      |                                              | section Credits of doc/interface.rst states      |
-|      |                                              | them. The review of the rule found a design      |
-|      |                                              | fault, now fixed: an INIT equal to the one the   |
-|      |                                              | link came up on was ignored, so a core reset     |
-|      |                                              | before the side's first word let the peer replay |
-|      |                                              | old words (link_core_reset_unseen). On the final |
-|      |                                              | tree (make test) top_core_reset, top_link_death, |
+| K33  | Lost-state bring-ups, flushes and restarts   | The credit monitor stopped eleven top-level      |
+|      |                                              | tests, and in each case the design was right and |
+|      |                                              | the bench misread it. A side loads its count     |
+|      |                                              | again for every INIT it takes before it is up, a |
+|      |                                              | flush empties the input buffer without credits,  |
+|      |                                              | the link drops a credit offered during a         |
+|      |                                              | restart, and a restart keeps the word formed     |
+|      |                                              | just before it off the pins while its credit     |
+|      |                                              | stays in the replay buffer. The data word that a |
+|      |                                              | side forms in its last cycle up leaves the pins  |
+|      |                                              | in the cycle of its count load, and its credit   |
+|      |                                              | goes with the discarded replay buffer. This      |
+|      |                                              | stopped top_port_restart at cycle 7983 (router   |
+|      |                                              | port 3 VC3 count 0 against one credit in         |
+|      |                                              | flight), and link_restart_draining now shows it. |
+|      |                                              | A load made from an INIT_ACK of the peer's older |
+|      |                                              | attempt is not the load of the current one,      |
+|      |                                              | which link_core_reset_restart showed once the    |
+|      |                                              | link testbench carried the monitor. The monitor  |
+|      |                                              | follows all six, and section Credits of          |
+|      |                                              | doc/interface.rst states them. top_peer_restart  |
+|      |                                              | stopped at cycle 7579 (endpoint 6 VC2 count 200  |
+|      |                                              | against 201) on a race of the bench. The test    |
+|      |                                              | raised the endpoint restart in the time step of  |
+|      |                                              | a rising edge, so the monitor saw a flit         |
+|      |                                              | handshake that the endpoint link never took. The |
+|      |                                              | endpoint model now takes the request at a clock  |
+|      |                                              | edge. top_port_restart and top_peer_restart were |
+|      |                                              | traced on the tree before these fixes and are    |
+|      |                                              | not yet rerun on the fixed bench. All 40 link    |
+|      |                                              | tests pass with the monitor (make test). The     |
+|      |                                              | review of the rule found a design fault, now     |
+|      |                                              | fixed: an INIT equal to the one the link came up |
+|      |                                              | on was ignored, so a core reset before the       |
+|      |                                              | side's first word let the peer replay old words  |
+|      |                                              | (link_core_reset_unseen). On an earlier tree     |
+|      |                                              | (make test) top_core_reset, top_link_death,      |
 |      |                                              | top_retrain_held, top_group_oneway,              |
-|      |                                              | top_group_far_death, top_upset_next_double and   |
-|      |                                              | top_upset_flush_close pass. top_port_restart     |
-|      |                                              | stops on the monitor at cycle 7983 (router port  |
-|      |                                              | 3 VC3 count 0 against one credit in flight after |
-|      |                                              | the restart) and top_peer_restart at cycle 7579  |
-|      |                                              | (endpoint 6 VC2 count 200 against 201), both     |
-|      |                                              | on the final tree, with the new test streams and |
-|      |                                              | the staged switch. Neither is traced.            |
-|      |                                              | top_upset_free_double passes with the tracker    |
-|      |                                              | fix (K35). Open: a side can go up on an INIT_ACK |
-|      |                                              | that the peer sent before a restart and start    |
-|      |                                              | packets on the old counts until the peer's next  |
-|      |                                              | INIT retrains it, and those packets are cut and  |
-|      |                                              | counted. Holding back flits until the peer's     |
-|      |                                              | first data word is accepted would avoid the cut  |
-|      |                                              | and is not built, and no test forces the case.   |
+|      |                                              | top_group_far_death, top_upset_next_double,      |
+|      |                                              | top_upset_flush_close and top_upset_free_double  |
+|      |                                              | (with the tracker fix, K35) passed. Open: a side |
+|      |                                              | can go up on an INIT_ACK that the peer sent      |
+|      |                                              | before a restart and start packets on the old    |
+|      |                                              | counts until the peer's next INIT retrains it,   |
+|      |                                              | and those packets are cut and counted. Holding   |
+|      |                                              | back flits until the peer's first data word is   |
+|      |                                              | accepted would avoid the cut and is not built,   |
+|      |                                              | and no test forces the case.                     |
 +------+----------------------------------------------+--------------------------------------------------+
 | K35  | Link word tracker after an answering         | The link word tracker of the top-level fault     |
 |      | INIT_ACK                                     | tests took the peer's expected number as the     |

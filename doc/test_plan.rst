@@ -418,7 +418,7 @@ Credit invariant monitor
 
 Every link of the 8-port and 32-port top-level benches and of the fabric
 bench carries one credit monitor (dv/common/hmk_credit_monitor.sv), and so
-does the link pair of the link testbench, where every link_ test runs with
+does the link pair of the link testbench, where every link test runs with
 it. In each
 cycle and for each VC of each direction it checks the credit rule of
 doc/interface.rst: the sender's count[v] equals the VC v flits sent and not
@@ -473,7 +473,7 @@ before its peer last left UP came from an older training attempt of the peer
 (for example an INIT_ACK in flight across a restart), so that side must load
 again. The data word on the pins in the cycle of a side's own load was formed
 while the side was still up, and its credit goes with the discarded replay
-buffer. A port restart empties
+buffer (link_restart_draining). A port restart empties
 the router's buffer term, and a credit offered to a link in restart is left
 out of its pending term. The word formed in the cycle before a restart stays
 in the transmit register and never reaches the pins, so a new data word found
