@@ -745,10 +745,10 @@ in flight both ways, held under the rule. The findings are listed below.
 |      | made at an input returns a credit.       |          | flags on stored flits and return |                | truncation tests           |
 |      |                                          |          | no credit.                       |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| Q7   | A head word kept off the pins by a       | Medium   | A packet has started once the    | Stated         | None, no test forces the   |
-|      | restart belongs to no packet state.      |          | link takes one of its words,     |                | case                       |
-|      |                                          |          | which is when the output queue   |                |                            |
-|      |                                          |          | opens it.                        |                |                            |
+| Q7   | A head word kept off the pins by a       | Medium   | A packet has started once the    | Stated         | top_peer_restart on seed   |
+|      | restart belongs to no packet state.      |          | link takes one of its words,     |                | 2024 forces the case, and  |
+|      |                                          |          | which is when the output queue   |                | its tracker misses it      |
+|      |                                          |          | opens it.                        |                | (K33)                      |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
 | Q8   | The credit rule named only a port        | Low      | Name every case in which a       | Text fixed     | Text                       |
 |      | restart as a way to lose a credit.       |          | credit is dropped.               |                |                            |

@@ -349,35 +349,43 @@ without failing.
 |      |                                              | side forms in its last cycle up leaves the pins  |
 |      |                                              | in the cycle of its count load, and its credit   |
 |      |                                              | goes with the discarded replay buffer. This      |
-|      |                                              | stopped top_port_restart at cycle 7983 (router   |
-|      |                                              | port 3 VC3 count 0 against one credit in         |
-|      |                                              | flight), and link_restart_draining now shows it. |
-|      |                                              | A load made from an INIT_ACK of the peer's older |
-|      |                                              | attempt is not the load of the current one,      |
-|      |                                              | which link_core_reset_restart showed once the    |
-|      |                                              | link testbench carried the monitor. The monitor  |
+|      |                                              | stopped top_port_restart at cycle 7983, and      |
+|      |                                              | link_restart_draining now shows it. A load made  |
+|      |                                              | from an INIT_ACK of the peer's older attempt is  |
+|      |                                              | not the load of the current one, which           |
+|      |                                              | link_core_reset_restart showed once the link     |
+|      |                                              | testbench carried the monitor. The monitor       |
 |      |                                              | follows all six, and section Credits of          |
 |      |                                              | doc/interface.rst states them. top_peer_restart  |
-|      |                                              | stopped at cycle 7579 (endpoint 6 VC2 count 200  |
-|      |                                              | against 201) on a race of the bench. The test    |
-|      |                                              | raised the endpoint restart in the time step of  |
-|      |                                              | a rising edge, so the monitor saw a flit         |
+|      |                                              | stopped at cycle 7579 on a race of the bench.    |
+|      |                                              | The test raised the endpoint restart in the time |
+|      |                                              | step of a rising edge, so the monitor saw a flit |
 |      |                                              | handshake that the endpoint link never took. The |
 |      |                                              | endpoint model now takes the request at a clock  |
-|      |                                              | edge. top_port_restart and top_peer_restart were |
-|      |                                              | traced on the tree before these fixes and are    |
-|      |                                              | not yet rerun on the fixed bench. All 40 link    |
-|      |                                              | tests pass with the monitor (make test). The     |
-|      |                                              | review of the rule found a design fault, now     |
-|      |                                              | fixed: an INIT equal to the one the link came up |
-|      |                                              | on was ignored, so a core reset before the       |
-|      |                                              | side's first word let the peer replay old words  |
-|      |                                              | (link_core_reset_unseen). On an earlier tree     |
-|      |                                              | (make test) top_core_reset, top_link_death,      |
-|      |                                              | top_retrain_held, top_group_oneway,              |
-|      |                                              | top_group_far_death, top_upset_next_double,      |
-|      |                                              | top_upset_flush_close and top_upset_free_double  |
-|      |                                              | (with the tracker fix, K35) passed. Open: a side |
+|      |                                              | edge. On the final tree top_port_restart passes  |
+|      |                                              | on seeds 109 (manifest), 7 and 2024,             |
+|      |                                              | top_peer_restart on seeds 135 (manifest), 7, 3   |
+|      |                                              | and 11, and all 40 link tests pass (make test).  |
+|      |                                              | On the same bench top_core_reset,                |
+|      |                                              | top_link_death, top_retrain_held,                |
+|      |                                              | top_death_escape, top_group_death,               |
+|      |                                              | top_crc_credit, top_drop_exactly_once,           |
+|      |                                              | top_drop_short and the eleven top_upset tests    |
+|      |                                              | pass on their manifest seeds. On seed 2024       |
+|      |                                              | top_peer_restart stops on its death ledger. The  |
+|      |                                              | endpoint link took the VC0 head of packet        |
+|      |                                              | 80000275 in the cycle before its restart, the    |
+|      |                                              | restart kept the word off the pins, and the      |
+|      |                                              | endpoint counted the packet in                   |
+|      |                                              | LINK_REPLAY_TRUNCATED as the replay-window rule  |
+|      |                                              | asks. The link word tracker reads only the pins, |
+|      |                                              | so it expected no count. This is the case of     |
+|      |                                              | review Q7, and the tracker does not follow it    |
+|      |                                              | yet. The review of the rule found a design       |
+|      |                                              | fault, now fixed: an INIT equal to the one the   |
+|      |                                              | link came up on was ignored, so a core reset     |
+|      |                                              | before the side's first word let the peer replay |
+|      |                                              | old words (link_core_reset_unseen). Open: a side |
 |      |                                              | can go up on an INIT_ACK that the peer sent      |
 |      |                                              | before a restart and start packets on the old    |
 |      |                                              | counts until the peer's next INIT retrains it,   |
