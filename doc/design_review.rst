@@ -324,7 +324,7 @@ in the retimed VC allocation.
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
 | F2   | A port restart at the peer sends INIT    | High     | A port restart keeps the         | Built          | link_peer_core_reset.      |
 |      | with kept 0, so the sender counts        |          | receiver's expected number and   |                | top_peer_restart fails     |
-|      | packets that the peer had already        |          | sends kept 1. After a core reset |                | (K8)                       |
+|      | packets that the peer had already        |          | sends kept 1. After a core reset |                | (K33)                      |
 |      | delivered or flushed.                    |          | of the peer, the unresolved      |                |                            |
 |      |                                          |          | packets go to a separate         |                |                            |
 |      |                                          |          | counter, never to                |                |                            |
@@ -745,10 +745,10 @@ in flight both ways, held under the rule. The findings are listed below.
 |      | made at an input returns a credit.       |          | flags on stored flits and return |                | truncation tests           |
 |      |                                          |          | no credit.                       |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| Q7   | A head word kept off the pins by a       | Medium   | A packet has started once the    | Stated         | None, no test forces the   |
-|      | restart belongs to no packet state.      |          | link takes one of its words,     |                | case                       |
-|      |                                          |          | which is when the output queue   |                |                            |
-|      |                                          |          | opens it.                        |                |                            |
+| Q7   | A head word kept off the pins by a       | Medium   | A packet has started once the    | Stated         | top_peer_restart on seed   |
+|      | restart belongs to no packet state.      |          | link takes one of its words,     |                | 2024 forces the case, and  |
+|      |                                          |          | which is when the output queue   |                | its tracker misses it      |
+|      |                                          |          | opens it.                        |                | (K33)                      |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
 | Q8   | The credit rule named only a port        | Low      | Name every case in which a       | Text fixed     | Text                       |
 |      | restart as a way to lose a credit.       |          | credit is dropped.               |                |                            |
