@@ -84,6 +84,9 @@ module hmk_router
 
   logic          [ NUM_PORTS-1:0][     SEQ_W-1:0] link_replay_unknown;
   logic          [ NUM_PORTS-1:0][     SEQ_W-1:0] link_rx_expected;
+  logic          [ NUM_PORTS-1:0]                 port_resolve;
+  logic                                           resolve_known;
+  logic          [     SEQ_W-1:0]                 resolve_expected;
   logic          [ NUM_PORTS-1:0]                 link_vote_corrected;
 
   // ---------------------------------------------------------------------------
@@ -91,6 +94,10 @@ module hmk_router
   // ---------------------------------------------------------------------------
 
   for (genvar port = 1; port < NUM_PORTS; port++) begin : g_link
+    assign port_ctrl[port].resolve_write    = port_resolve[port];
+    assign port_ctrl[port].resolve_known    = resolve_known;
+    assign port_ctrl[port].resolve_expected = resolve_expected;
+
     hmk_link u_link (
         .clk             (clk),
         .rst_n           (rst_n),
@@ -414,6 +421,9 @@ module hmk_router
       .repaired       (repaired),
       .replay_unknown (link_replay_unknown),
       .rx_expected    (link_rx_expected),
+      .port_resolve   (port_resolve),
+      .resolve_known  (resolve_known),
+      .resolve_expected(resolve_expected),
       .response       (rx_flit[0]),
       .response_credit(return_credit[0]),
       .request        (txq[0]),

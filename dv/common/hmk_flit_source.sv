@@ -28,6 +28,8 @@ module hmk_flit_source #(
   bit                        offer_in_reset = 0;
   // Share of cycles that announce a coming flit whether or not one follows
   int unsigned               coming_percent = 0;
+  // Packets end with an error end mark after this many flits (0: never)
+  int unsigned               cut_after = 0;
 
   // ---------------------------------------------------------------------------
   // State
@@ -160,7 +162,10 @@ module hmk_flit_source #(
           flit.data = tag_flit(SIDE, chosen, number[chosen]);
           if (remaining[chosen] == 1 && position[chosen] == 0) flit.kind = KIND_SINGLE;
           else if (position[chosen] == 0) flit.kind = KIND_HEAD;
-          else if (remaining[chosen] == 1) flit.kind = KIND_TAIL;
+          else if (cut_after != 0 && position[chosen] == cut_after) begin
+            flit.kind = KIND_ERROR;
+            remaining[chosen] = 1;
+          end else if (remaining[chosen] == 1) flit.kind = KIND_TAIL;
           else flit.kind = KIND_BODY;
           last_vc = chosen;
           hold_valid <= 1;

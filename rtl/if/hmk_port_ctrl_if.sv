@@ -17,6 +17,12 @@ interface hmk_port_ctrl_if;
   // Fault to link: the link stayed down for the settle time, taken as a death
   logic                           settle_death;
 
+  // Management to link: resolve the replay window with the peer's expected
+  // number (LINK_REPLAY_UNKNOWN write)
+  logic                           resolve_write;
+  logic                           resolve_known;
+  logic [SEQ_W-1:0]               resolve_expected;
+
   // Buffer to fault: pointer or free-list double error
   logic                           restart_req;
 
@@ -29,6 +35,9 @@ interface hmk_port_ctrl_if;
       output link_retrain,
       input restart,
       input settle_death,
+      input resolve_write,
+      input resolve_known,
+      input resolve_expected,
       input held
   );
   modport buffer(input link_up, input restart, output restart_req, output held);

@@ -12,15 +12,10 @@ interface hmk_xbar_if;
   // A flit may arrive in the next cycle
   logic       coming;
 
-`ifdef HMK_LARGE
-  // The flit spent a downstream credit. The large build passes every flit of
-  // a dead port's owner without one, and the port may be live again on arrival.
+  // The flit spent a downstream credit. The port may be live again when a
+  // flit granted without one arrives, so the output queue cannot tell.
   logic       paid;
 
   modport xbar(output valid, output word, output coming, output paid);
   modport outq(input valid, input word, input coming, input paid);
-`else
-  modport xbar(output valid, output word, output coming);
-  modport outq(input valid, input word, input coming);
-`endif
 endinterface

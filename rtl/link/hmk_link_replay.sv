@@ -51,6 +51,7 @@ module hmk_link_replay
     logic [SEQ_W-1:0] walk_seq;
     logic             walk_after;
     logic             passed;
+    logic [NUM_VCS-1:0] pending;
     logic [SEQ_W-1:0] unknown;
   } replay_state_t;
 
@@ -168,11 +169,17 @@ module hmk_link_replay
   // ---------------------------------------------------------------------------
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // Only the kind is needed to count packets
-  link_word_t walk_word;
+  // Only the kind and VC are needed to count packets
+  link_word_t                 walk_word;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       walk_enable;
-  logic       walk_head;
+  logic                       walk_enable;
+  logic                       walk_read;
+  logic                       walk_counts;
+  logic                       walk_count;
+  logic                       walk_flush;
+  logic         [NUM_VCS-1:0] walk_pending;
+  logic         [NUM_VCS-1:0] walk_flush_vc;
+  logic                       walk_packet;
 
   // Words from the acknowledge point on are read once, and each head or
   // single word is one packet. A death walk adds them to the unknown level.
@@ -183,14 +190,51 @@ module hmk_link_replay
   // that cycle.
   assign walk_enable = discard_mode && !rebase_valid && !write_valid
       && (state_q.walk_seq != end_seq);
-  assign walk_idle = (state_q.walk_seq == end_seq) && !state_q.walk_valid;
+
+  // A packet that ends with an error end mark was counted where it was cut,
+  // so a head is held pending on its VC and counted only at a tail or once
+  // the walk has passed the end of the window. An error end mark clears it.
+  // A word with a double error is skipped, so a packet whose end was lost is
+  // counted at the next start on its VC or at the end of the window.
+  assign walk_read = state_q.walk_valid && !read_double;
+  assign walk_counts = !resolve_mode || !resolve_known || state_q.walk_after;
+  assign walk_word = link_word_t'({CRC_W'(0), read_corrected});
+
+  always_comb begin
+    walk_pending = state_q.pending;
+    walk_count   = 1'b0;
+    if (walk_read) begin
+      unique case (walk_word.kind)
+        KIND_SINGLE: begin
+          walk_count = walk_counts || state_q.pending[walk_word.vc];
+          walk_pending[walk_word.vc] = 1'b0;
+        end
+        KIND_HEAD: begin
+          walk_count = state_q.pending[walk_word.vc];
+          walk_pending[walk_word.vc] = walk_counts;
+        end
+        KIND_TAIL: begin
+          walk_count = state_q.pending[walk_word.vc];
+          walk_pending[walk_word.vc] = 1'b0;
+        end
+        KIND_ERROR:  walk_pending[walk_word.vc] = 1'b0;
+        default:     ;
+      endcase
+    end
+  end
+
+  // Heads still pending at the end of the window count one per cycle
+  assign walk_flush = discard_mode && !rebase_valid && (state_q.walk_seq == end_seq)
+      && !state_q.walk_valid && (|state_q.pending);
+  assign walk_flush_vc = state_q.pending & ~(state_q.pending - NUM_VCS'(1));
+
+  assign walk_idle = (state_q.walk_seq == end_seq) && !state_q.walk_valid
+      && (state_q.pending == '0);
+
+  assign walk_packet = walk_count || walk_flush;
 
   assign read_enable = replay_enable || walk_enable;
   assign read_addr = ADDR_W'(discard_mode ? state_q.walk_seq : state_q.read_seq);
-
-  assign walk_word = link_word_t'({CRC_W'(0), read_corrected});
-  assign walk_head = state_q.walk_valid && !read_double
-      && ((walk_word.kind == KIND_HEAD) || (walk_word.kind == KIND_SINGLE));
 
   // ---------------------------------------------------------------------------
   // Next state
@@ -223,9 +267,11 @@ module hmk_link_replay
       state_d.walk_seq   = rebase_valid ? rebase_seq : ack_seq;
       state_d.walk_after = 1'b0;
       state_d.passed     = 1'b0;
+      state_d.pending    = '0;
     end else begin
       state_d.walk_valid = walk_enable;
       state_d.walk_seq   = state_q.walk_seq + SEQ_W'(walk_enable);
+      state_d.pending    = walk_flush ? (state_q.pending & ~walk_flush_vc) : walk_pending;
       if (walk_enable) begin
         state_d.walk_after = state_q.passed || (state_q.walk_seq == resolve_seq);
         state_d.passed     = state_q.passed || (state_q.walk_seq == resolve_seq);
@@ -235,7 +281,7 @@ module hmk_link_replay
     // Unknown level, held from a death walk until the retrain resolves it
     if (rebase_valid) begin
       state_d.unknown = '0;
-    end else if (walk_head && !resolve_mode) begin
+    end else if (walk_packet && !resolve_mode) begin
       state_d.unknown = state_q.unknown + SEQ_W'(1);
     end
   end
@@ -263,8 +309,8 @@ module hmk_link_replay
   logic           events_mismatch;
 
   assign events_d.lost = replay_double;
-  assign events_d.truncated = walk_head && resolve_mode && resolve_known && state_q.walk_after;
-  assign events_d.unresolved = walk_head && resolve_mode && !resolve_known;
+  assign events_d.truncated = walk_packet && resolve_mode && resolve_known;
+  assign events_d.unresolved = walk_packet && resolve_mode && !resolve_known;
   assign events_d.ecc_corrected = replay_single || (state_q.walk_valid && read_single);
   assign events_d.ecc_uncorrectable = replay_double || (state_q.walk_valid && read_double);
 

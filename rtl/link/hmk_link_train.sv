@@ -25,6 +25,9 @@ module hmk_link_train
     input  logic                                replay_lost,
     input  logic                                resume_error,
     input  logic                                walk_idle,
+    input  logic                                resolve_write,
+    input  logic                                resolve_write_known,
+    input  logic      [  SEQ_W-1:0]             resolve_write_seq,
     input  logic      [  SEQ_W-1:0]             tx_next_seq,
     input  logic      [  SEQ_W-1:0]             tx_ack_seq,
     output logic                                link_up,
@@ -129,6 +132,8 @@ module hmk_link_train
   logic       death_now;
   logic       death_walk_done;
   logic       expected_in_window;
+  logic       written_in_window;
+  logic       write_now;
   logic       init_due;
 
   assign received.token = peer_init_token;
@@ -171,6 +176,16 @@ module hmk_link_train
   assign discard_now = state_q.info.lost_state || state_q.lost || fault_lost;
   assign expected_in_window = SEQ_W'(state_q.info.expected - tx_ack_seq)
       <= SEQ_W'(tx_next_seq - tx_ack_seq);
+
+  // Management applies the peer's expected number to the window of a link
+  // that stays down. The write waits for no INIT, so it is taken only while
+  // no walk or peer INIT is pending, and the later bring-up finds the window
+  // empty.
+  assign written_in_window = SEQ_W'(resolve_write_seq - tx_ack_seq)
+      <= SEQ_W'(tx_next_seq - tx_ack_seq);
+  assign write_now = resolve_write && !restart && !state_q.up && state_q.lost
+      && !state_q.discard_pending && !state_q.apply_pending && !take_info && !fault_lost
+      && !death_now;
 
   assign go_up = !state_q.up && !restart && state_q.have_peer && state_q.have_ack
       && !state_q.apply_pending && !state_q.discard_pending && !take_info && !fault_lost
@@ -222,6 +237,12 @@ module hmk_link_train
       end
       if (apply_now) begin
         state_d.apply_pending = 1'b0;
+      end
+
+      if (write_now) begin
+        state_d.discard_pending = 1'b1;
+        state_d.resolve_known   = resolve_write_known && written_in_window;
+        state_d.resolve_seq     = resolve_write_seq;
       end
 
       if (take_info) begin

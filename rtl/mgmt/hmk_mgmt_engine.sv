@@ -132,7 +132,7 @@ module hmk_mgmt_engine
       REG_ID, REG_VERSION, REG_BUILD, REG_INBAND_STATUS, REG_TABLE_STATUS, REG_EPOCH_COUNTER: begin
         read_only = 1'b1;
       end
-      REG_PORT: read_only = (result.word == W_STATUS) || (result.word == W_REPLAY_UNKNOWN);
+      REG_PORT: read_only = (result.word == W_STATUS);
       default:  read_only = 1'b0;
     endcase
 

@@ -27,6 +27,9 @@ module hmk_mgmt_regs
     input logic [NUM_PORTS-1:0] port_restarting,
     input logic [NUM_PORTS-1:0][SEQ_W-1:0] replay_unknown,
     input logic [NUM_PORTS-1:0][SEQ_W-1:0] rx_expected,
+    output logic [NUM_PORTS-1:0] port_resolve,
+    output logic resolve_known,
+    output logic [SEQ_W-1:0] resolve_expected,
     input logic inband_busy,
     input logic [NUM_PORTS-1:0][PORT_WORDS-1:0][WORD_W-1:0] port_count,
     input logic [NUM_GROUPS-1:0][TABLE_COUNTERS-1:0][WORD_W-1:0] table_count,
@@ -284,6 +287,10 @@ module hmk_mgmt_regs
     endcase
   end
 
+  // Expected number and known flag of a LINK_REPLAY_UNKNOWN write
+  assign resolve_known    = wdata[16];
+  assign resolve_expected = wdata[15:8];
+
   // Counters, ports and table commands
   always_comb begin
     port_clear    = '0;
@@ -291,6 +298,7 @@ module hmk_mgmt_regs
     global_clear  = '0;
     port_restart  = '0;
     port_reenable = '0;
+    port_resolve  = '0;
     irq_clear     = '0;
     table_start   = 1'b0;
     unique case (write_register)
@@ -314,6 +322,7 @@ module hmk_mgmt_regs
               port_restart[p]  = wdata[0];
               port_reenable[p] = wdata[1];
             end
+            if (access.word == W_REPLAY_UNKNOWN) port_resolve[p] = 1'b1;
           end
         end
       end

@@ -356,15 +356,9 @@ module hmk_outq #(
       .mismatch(check_mismatch)
   );
 
-  // A flit granted without a credit is neither retired nor refunded. The
-  // small build grants only error end marks to a dead port that way.
-`ifdef HMK_LARGE
+  // A flit granted without a credit is neither retired nor refunded
   assign in_spent                         = in.paid;
   assign in_spent_raw                     = in.paid;
-`else
-  assign in_spent                         = !(dead && (in_kind == KIND_ERROR));
-  assign in_spent_raw                     = !(dead && (raw_kind == KIND_ERROR));
-`endif
 
   // A clean word that fails the check is dropped on arrival. A word with a
   // non-zero syndrome is queued whatever the check says and carries the

@@ -74,6 +74,7 @@ module hmk_switch (
   logic       [ NUM_PORTS-1:0]                                  coming;
   xbar_word_t [ NUM_PORTS-1:0]                                  launch_word;
   logic       [ NUM_PORTS-1:0]                                  out_valid;
+  logic       [ NUM_PORTS-1:0]                                  out_paid;
   xbar_word_t [ NUM_PORTS-1:0]                                  out_word;
 
   // ---------------------------------------------------------------------------
@@ -106,6 +107,7 @@ module hmk_switch (
     assign out[p].valid        = out_valid[p];
     assign out[p].word         = out_word[p];
     assign out[p].coming       = coming[p];
+    assign out[p].paid         = out_paid[p];
   end
 
   // ---------------------------------------------------------------------------
@@ -237,9 +239,11 @@ module hmk_switch (
       .rst_n      (rst_n),
       .launch_word(launch_word),
       .select     (select),
+      .spend      (spend),
       .coming     (coming),
       .out_valid  (out_valid),
       .out_word   (out_word),
+      .out_paid   (out_paid),
       .corrected  (xbar_corrected)
   );
 

@@ -11,9 +11,11 @@ module hmk_xbar #(
     input  logic                                                  rst_n,
     input  hmk_pkg::xbar_word_t [ NUM_INPUTS-1:0]                 launch_word,
     input  logic                [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0] select,
+    input  logic                [NUM_OUTPUTS-1:0]                 spend,
     output logic                [NUM_OUTPUTS-1:0]                 coming,
     output logic                [NUM_OUTPUTS-1:0]                 out_valid,
     output hmk_pkg::xbar_word_t [NUM_OUTPUTS-1:0]                 out_word,
+    output logic                [NUM_OUTPUTS-1:0]                 out_paid,
     output logic                                                  corrected
 );
 
@@ -26,6 +28,9 @@ module hmk_xbar #(
   xbar_word_t [NUM_OUTPUTS-1:0]                 out_word_d;
   xbar_word_t [NUM_OUTPUTS-1:0]                 out_word_q;
   logic       [NUM_OUTPUTS-1:0]                 out_valid_d;
+  logic       [NUM_OUTPUTS-1:0]                 spend_q;
+  logic                                         paid_mismatch;
+  logic                                         spend_mismatch;
 
   // ---------------------------------------------------------------------------
   // Launch registers
@@ -48,6 +53,19 @@ module hmk_xbar #(
       .d       (select),
       .q       (select_q),
       .mismatch(select_mismatch)
+  );
+
+  // The spend of each grant travels beside it to the output queue
+  hmk_tmr_reg #(
+      .WIDTH      (NUM_OUTPUTS),
+      .RESET_VALUE('0)
+  ) u_spend (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .d       (spend),
+      .q       (spend_q),
+      .mismatch(spend_mismatch)
   );
 
   // A registered grant lands in the output register in the next cycle
@@ -95,7 +113,19 @@ module hmk_xbar #(
       .mismatch(valid_mismatch)
   );
 
+  hmk_tmr_reg #(
+      .WIDTH      (NUM_OUTPUTS),
+      .RESET_VALUE('0)
+  ) u_paid (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .d       (spend_q),
+      .q       (out_paid),
+      .mismatch(paid_mismatch)
+  );
+
   assign out_word  = out_word_q;
-  assign corrected = select_mismatch || valid_mismatch;
+  assign corrected = select_mismatch || valid_mismatch || spend_mismatch || paid_mismatch;
 
 endmodule

@@ -28,6 +28,9 @@ module hmk_link_lint
     output logic                                   txq_ready,
     input  logic                                   restart,
     input  logic                                   settle_death,
+    input  logic                                   resolve_write,
+    input  logic                                   resolve_known,
+    input  logic         [  SEQ_W-1:0]             resolve_expected,
     input  logic         [NUM_VCS-1:0][HELD_W-1:0] held,
     input  logic                                   restart_req_in,
     output logic                                   restart_req,
@@ -66,6 +69,9 @@ module hmk_link_lint
   assign txq_ready           = tx_flit.ready;
   assign ctrl.restart        = restart;
   assign ctrl.settle_death   = settle_death;
+  assign ctrl.resolve_write  = resolve_write;
+  assign ctrl.resolve_known  = resolve_known;
+  assign ctrl.resolve_expected = resolve_expected;
   assign ctrl.held           = held;
   assign ctrl.restart_req    = restart_req_in;
   assign restart_req         = ctrl.restart_req;

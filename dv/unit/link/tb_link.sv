@@ -26,6 +26,9 @@ module tb_link;
   logic   clk = 0;
   logic   rst_n                       [SIDES];
   logic   restart                     [SIDES];
+  logic   resolve_write               [SIDES];
+  logic   resolve_known               [SIDES];
+  logic   [hmk_pkg::SEQ_W-1:0] resolve_expected[SIDES];
   longint cycle = 0;
   longint max_cycles = DEFAULT_CYCLES;
   string  test_name = "basic";
@@ -69,6 +72,9 @@ module tb_link;
   for (genvar s = 0; s < SIDES; s++) begin : g_side
     assign ctrl[s].restart = restart[s];
     assign ctrl[s].settle_death = 1'b0;
+    assign ctrl[s].resolve_write = resolve_write[s];
+    assign ctrl[s].resolve_known = resolve_known[s];
+    assign ctrl[s].resolve_expected = resolve_expected[s];
     assign link_up[s]      = ctrl[s].link_up;
     assign mirror_load[s]  = mirror[s].load;
     assign mirror_count[s] = mirror[s].count;
@@ -158,6 +164,7 @@ module tb_link;
   int                 open_packet       [SIDES] [NUM_VCS];
   int                 packet_flits      [SIDES] [      $];
   int                 packet_delivered  [SIDES] [      $];
+  bit                 packet_cut        [SIDES] [      $];
   int                 accept_packets    [SIDES] [      $];
   longint             leave_points      [SIDES] [      $];
 
@@ -265,11 +272,13 @@ module tb_link;
         open_packet[s][v] = packet_flits[s].size();
         packet_flits[s].push_back(0);
         packet_delivered[s].push_back(0);
+        packet_cut[s].push_back(0);
       end
       packet_of[s][v][tag_number(port.offer_data)] = open_packet[s][v];
       order_of[s][v][tag_number(port.offer_data)]  = accept_packets[s].size();
       accept_packets[s].push_back(open_packet[s][v]);
       packet_flits[s][open_packet[s][v]]++;
+      if (port.offer_kind == KIND_ERROR) packet_cut[s][open_packet[s][v]] = 1;
       if (port.offer_kind inside {KIND_TAIL, KIND_SINGLE, KIND_ERROR}) open_packet[s][v] = -1;
     end
 
@@ -496,7 +505,7 @@ module tb_link;
 
   // Each packet of side s whose head never arrived must be counted by side s,
   // as truncated when the peer kept its expected number and as unresolved
-  // when it did not. A packet whose head arrived and the rest did not is open
+  // when it did not, unless side s ended it with an error end mark itself. A packet whose head arrived and the rest did not is open
   // at the peer, whose input buffer closes and counts it. Every lost flit must
   // have been in the replay window when side s left UP.
   task automatic check_truncation(int s, bit peer_kept = 1);
@@ -507,7 +516,7 @@ module tb_link;
     for (int p = 0; p < packet_flits[s].size(); p++) begin
       if (packet_delivered[s][p] > packet_flits[s][p])
         fail($sformatf("side %0d packet %0d delivered more flits than sent", s, p));
-      if (packet_delivered[s][p] == 0) headless++;
+      if (packet_delivered[s][p] == 0 && !packet_cut[s][p]) headless++;
       else if (packet_delivered[s][p] < packet_flits[s][p]) partial++;
     end
     for (int v = 0; v < NUM_VCS; v++) begin
@@ -670,6 +679,9 @@ module tb_link;
     for (int s = 0; s < SIDES; s++) begin
       rst_n[s]   = 0;
       restart[s] = 0;
+      resolve_write[s] = 0;
+      resolve_known[s] = 0;
+      resolve_expected[s] = '0;
       hint_tx[s] = HINT_W'(s + 5);
       `SET(s, u_serializer.latency, latency)
     end

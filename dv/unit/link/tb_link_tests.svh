@@ -492,6 +492,99 @@ task automatic test_death_split();
   check_truncation(1);
 endtask
 
+// Both directions are cut, then side 0 sends packet C, which it ends itself
+// with an error end mark after two flits, and a whole packet Q. Both lie at
+// or after side 1's expected number. C was counted where it was cut, so side
+// 0 holds and counts Q only.
+task automatic send_cut_then_whole();
+  quiet_source_setup();
+  send_packets(SPLIT_PACKET);
+  wait_cycles(500);
+  `SET(0, u_serializer.cut, 1)
+  `SET(1, u_serializer.cut, 1)
+  `SET(0, u_source.cut_after, 2)
+  `SET(0, u_source.budget, 3)
+  `SET(0, u_source.enable, 1)
+  while (`PICK(0, u_source.budget) != 0) @(negedge clk);
+  `SET(0, u_source.enable, 0)
+  `SET(0, u_source.cut_after, 0)
+  send_packets(1);
+  while (!(events[0].link_death || `PICK(0, u_link.link_dead))) @(negedge clk);
+  wait_cycles(300);
+  if (unknown[0] != 1)
+    fail($sformatf("side 0 holds %0d unknown packets while dead, expected 1", unknown[0]));
+  if (rx_expected[1] != 8'(4 * SPLIT_PACKET))
+    fail($sformatf("side 1 reads expected number %0d while dead, expected %0d", rx_expected[1],
+                   4 * SPLIT_PACKET));
+endtask
+
+task automatic test_death_cut();
+  wait_up();
+  track_retrain = 1;
+  send_cut_then_whole();
+  `SET(0, u_serializer.cut, 0)
+  `SET(1, u_serializer.cut, 0)
+  wait_up(6000);
+  wait_cycles(200);
+  if (unknown[0] != 0) fail($sformatf("side 0 holds %0d unknown packets after the retrain",
+                                      unknown[0]));
+  if (event_count[0][4] != 1)
+    fail($sformatf("side 0 counted %0d truncated packets, expected 1 (Q)", event_count[0][4]));
+  $display("FIGURE death_cut unknown 1, truncated %0d", event_count[0][4]);
+  traffic(1, 60);
+  wait_cycles(2000);
+  drain_and_check();
+  check_truncation(0);
+  check_truncation(1);
+endtask
+
+// The link stays cut, and the bench writes side 1's expected number into
+// side 0, as management does with LINK_REPLAY_UNKNOWN. With the number known
+// Q counts as truncated, and without it as unresolved. A write while the link
+// is up changes nothing, and the bring-up after the cut finds the window
+// empty.
+task automatic resolve_write_to(int s, bit known, logic [SEQ_W-1:0] expected);
+  resolve_known[s] = known;
+  resolve_expected[s] = expected;
+  resolve_write[s] = 1;
+  @(negedge clk);
+  resolve_write[s] = 0;
+endtask
+
+task automatic test_death_resolve(bit known);
+  wait_up();
+  track_retrain = 1;
+  resolve_write_to(0, 1, 8'd0);
+  wait_cycles(200);
+  if (!link_up[0] || event_count[0][4] != 0 || event_count[0][8] != 0)
+    fail("a resolve write while the link is up had an effect");
+  send_cut_then_whole();
+  wait_cycles(2000);
+  if (unknown[0] != 1 || event_count[0][4] != 0 || event_count[0][8] != 0)
+    fail($sformatf("side 0 resolved its window without a write: unknown %0d", unknown[0]));
+  resolve_write_to(0, known, rx_expected[1]);
+  wait_cycles(300);
+  if (unknown[0] != 0)
+    fail($sformatf("side 0 holds %0d unknown packets after the write", unknown[0]));
+  if (event_count[0][4] != (known ? 1 : 0) || event_count[0][8] != (known ? 0 : 1))
+    fail($sformatf("side 0 counted %0d truncated and %0d unresolved after the write",
+                   event_count[0][4], event_count[0][8]));
+  $display("FIGURE death_resolve known %0d, truncated %0d, unresolved %0d", known,
+           event_count[0][4], event_count[0][8]);
+  `SET(0, u_serializer.cut, 0)
+  `SET(1, u_serializer.cut, 0)
+  wait_up(6000);
+  wait_cycles(200);
+  if (event_count[0][4] + event_count[0][8] != 1)
+    fail($sformatf("side 0 counted the window again at the bring-up: %0d truncated, %0d unresolved",
+                   event_count[0][4], event_count[0][8]));
+  traffic(1, 60);
+  wait_cycles(2000);
+  drain_and_check();
+  check_truncation(0, known);
+  check_truncation(1);
+endtask
+
 // A full replay window on both sides, both directions cut, and the cut
 // ends as the first side declares the link dead. The peer INIT then arrives
 // while the death walk of 128 words still runs.
@@ -838,6 +931,9 @@ task automatic run_test(string name);
     "death_one_way":      long_drop(0, -1, 0);
     "death_split":        test_death_split();
     "death_quick_init":   test_death_quick_init();
+    "death_cut":          test_death_cut();
+    "death_resolve":      test_death_resolve(1);
+    "death_resolve_unknown": test_death_resolve(0);
     "peer_core_reset":    test_peer_core_reset();
     "upset_voted":        test_upset_voted();
     "restart_held":       test_restart_held();

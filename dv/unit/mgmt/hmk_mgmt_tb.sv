@@ -100,6 +100,12 @@ module hmk_mgmt_tb;
   cfg_t                             cfg_wmask;
   cfg_t                             cfg_wdata;
   logic          [P-1:0]            port_restart;
+  logic          [P-1:0]            port_resolve;
+  logic                             resolve_known;
+  logic          [SEQ_W-1:0]        resolve_expected;
+  int unsigned                      resolve_pulses[P];
+  logic                             resolve_known_seen[P];
+  logic          [SEQ_W-1:0]        resolve_expected_seen[P];
   logic          [P-1:0]            port_reenable;
   logic          [P-1:0]            port_masked;
   logic          [P-1:0]            port_dead;
@@ -275,6 +281,9 @@ module hmk_mgmt_tb;
       .repaired       (repaired),
       .replay_unknown (replay_unknown),
       .rx_expected    (rx_expected),
+      .port_resolve   (port_resolve),
+      .resolve_known  (resolve_known),
+      .resolve_expected(resolve_expected),
       .response       (response_bus),
       .response_credit(response_credit_bus),
       .request        (request_bus),
@@ -284,6 +293,17 @@ module hmk_mgmt_tb;
   // ---------------------------------------------------------------------------
   // Clock, watchdog, helpers
   // ---------------------------------------------------------------------------
+
+  // Resolve writes toward the links
+  always @(posedge clk) begin
+    for (int p = 0; p < P; p++) begin
+      if (rst_n && port_resolve[p]) begin
+        resolve_pulses[p]++;
+        resolve_known_seen[p]    = resolve_known;
+        resolve_expected_seen[p] = resolve_expected;
+      end
+    end
+  end
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -369,7 +389,7 @@ module hmk_mgmt_tb;
       for (logic [15:0] o = O_FIRST_COUNTER; o <= O_LAST_COUNTER; o += 4) begin
         add_register(port_address(p, o), K_RC, '1, '0);
       end
-      add_register(port_address(p, O_REPLAY_UNKNOWN), K_RO, '0, '0);
+      add_register(port_address(p, O_REPLAY_UNKNOWN), K_WO, '0, '0);
       add_register(port_address(p, O_REPLAY_UNRESOLVED), K_RC, '1, '0);
     end
     foreach (reset_of[a]) model[a] = reset_of[a];
@@ -1325,7 +1345,24 @@ module hmk_mgmt_tb;
       check_read(port_address(p, O_REPLAY_UNKNOWN), {16'h0, rx_expected[p], replay_unknown[p]},
                  "replay unknown");
     end
-    apb_write(port_address(1, O_REPLAY_UNKNOWN), 32'h0, 1'b1);
+
+    // A write passes the peer's expected number and known flag to its port
+    // link for one cycle, and the levels read as before
+    for (int p = 0; p < P; p++) resolve_pulses[p] = 0;
+    apb_write(port_address(1, O_REPLAY_UNKNOWN), 32'h0001_5A00);
+    step(2);
+    apb_write(port_address(2, O_REPLAY_UNKNOWN), 32'h0000_3300);
+    step(2);
+    for (int p = 0; p < P; p++) begin
+      if (resolve_pulses[p] != ((p == 1 || p == 2) ? 1 : 0))
+        fail($sformatf("port %0d saw %0d resolve writes", p, resolve_pulses[p]));
+    end
+    if (resolve_known_seen[1] !== 1'b1 || resolve_expected_seen[1] !== SEQ_W'(8'h5A))
+      fail($sformatf("port 1 resolve write gave known %0d expected %h, expected 1 and 5A",
+                     resolve_known_seen[1], resolve_expected_seen[1]));
+    if (resolve_known_seen[2] !== 1'b0 || resolve_expected_seen[2] !== SEQ_W'(8'h33))
+      fail($sformatf("port 2 resolve write gave known %0d expected %h, expected 0 and 33",
+                     resolve_known_seen[2], resolve_expected_seen[2]));
     check_read(port_address(1, O_REPLAY_UNKNOWN), {16'h0, rx_expected[1], replay_unknown[1]},
                "replay unknown kept");
     replay_unknown = '0;

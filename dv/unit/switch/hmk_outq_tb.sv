@@ -246,9 +246,7 @@ module hmk_outq_tb;
 
     in.valid = flight_valid[0] && rst_n;
     in.word  = flight_valid[0] ? word_of(flight[0]) : '0;
-`ifdef HMK_LARGE
     in.paid  = flight_valid[0] && flight[0].spend;
-`endif
 
     if (allow_stalls && stall_left == 0 && $urandom_range(0, 999) < 8) begin
       stall_left = $urandom_range(1, 40);
