@@ -634,7 +634,11 @@ granted on the dead flag without a credit and spends nothing, so truncation
 always releases the output VC. Every other flit that hmk_outq drops was
 granted on a credit. It refunds that credit to its mirror and reports the VC0
 refunds to hmk_fault, whose count of VC0 flits sent and not credited falls
-with them, so a drop never leaks a credit into either count.
+with them, so a drop never leaks a credit into either count. The spend of
+each grant travels through the crossbar beside the flit as its paid bit
+(out_paid of hmk_xbar), and hmk_outq refunds only a flit with the bit set. An
+end mark granted in the last dead cycle can arrive once the port is up again,
+and the dead bit at arrival would then take it for a paid flit.
 
 After a bring-up that lost state, an output VC whose packet had sent a word
 on the link stays in its drop state until the end of that packet. The rest of
@@ -1211,9 +1215,8 @@ end mark is launched from an input toward a dead port, so the rest of a
 committed packet waits at its input for the link or its packet timer. A flit
 already in a subswitch buffer when the port dies passes the subswitch output
 stage without a credit, and hmk_outq drops it. Error end marks pass without a
-credit. The flit carries a
-paid bit, clear in those cases, to the column register, so hmk_outq refunds
-only flits that spent a credit.
+credit. The paid bit is carried to the column register and is clear in those
+cases.
 
 On a reload of the mirror (a bring-up that lost state), credits still held
 by the assigner or the holders stay valid. hmk_outq counts every credit drawn
@@ -1379,8 +1382,8 @@ of their port. "Counted" in the table below refers to these two counters.
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
 | VC allocator owners and registered        | hmk_switch    | Voted             | None, counted                            |
 | grants, switch allocator records, grant,  |               |                   |                                          |
-| pick and end registers, crossbar select   |               |                   |                                          |
-| and valid                                 |               |                   |                                          |
+| pick and end registers, crossbar select,  |               |                   |                                          |
+| valid and paid                            |               |                   |                                          |
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
 | Free and open VC masks of each output and | hmk_vcalloc   | Voted             | None, counted                            |
 | the live bit, registered a cycle ahead of |               |                   |                                          |

@@ -318,9 +318,11 @@ in the retimed VC allocation.
 |      | e.                                       |          | counts heads and single words    |                |                            |
 |      |                                          |          | only.                            |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| F1b  | A packet that the sender truncated       | Low      | Stated as the only double count  | Stated         | Text                       |
-|      | itself, with its end mark at or after e, |          | the rule allows.                 |                |                            |
-|      | is also closed by the peer.              |          |                                  |                |                            |
+| F1b  | A packet that the sender truncated       | Low      | Stated. The peer's close counts  | Stated         | Text                       |
+|      | itself, with its end mark at or after e, |          | in IN_LINK_CLOSE, which is not a |                |                            |
+|      | is also closed by the peer.              |          | loss counter, so the packet is   |                |                            |
+|      |                                          |          | counted once among the losses    |                |                            |
+|      |                                          |          | (see X8).                        |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
 | F2   | A port restart at the peer sends INIT    | High     | A port restart keeps the         | Built          | link_peer_core_reset.      |
 |      | with kept 0, so the sender counts        |          | receiver's expected number and   |                | top_peer_restart fails     |
@@ -332,13 +334,16 @@ in the retimed VC allocation.
 |      |                                          |          | separate counter is              |                |                            |
 |      |                                          |          | LINK_REPLAY_UNRESOLVED (0x7C).   |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| F3   | Both directions of a link are cut for    | High     | The dead side keeps its expected | Partly built   | mgmt_port,                 |
-|      | good with unacknowledged packets in the  |          | number readable, and writing it  |                | top_replay_expected        |
-|      | replay buffer. The packets stay in       |          | into the sender's port applies   |                | (expected number read      |
-|      | LINK_REPLAY_UNKNOWN as a level and are   |          | the retrain rule. The expected   |                | under traffic, at rest and |
-|      | never counted, although use case 3       |          | number reads in bits 15:8 of     |                | while the link is dead)    |
-|      | requires every committed packet to be    |          | LINK_REPLAY_UNKNOWN. The write   |                |                            |
-|      | truncated and counted.                   |          | that applies it is not built.    |                |                            |
+| F3   | Both directions of a link are cut for    | High     | The dead side keeps its expected | Built          | link_death_resolve, link_d |
+|      | good with unacknowledged packets in the  |          | number readable in bits 15:8 of  |                | eath_resolve_unknown,      |
+|      | replay buffer. The packets stay in       |          | LINK_REPLAY_UNKNOWN. Management  |                | mgmt_port,                 |
+|      | LINK_REPLAY_UNKNOWN as a level and are   |          | writes the peer's number into    |                | top_replay_expected        |
+|      | never counted, although use case 3       |          | that field of the dead side,     |                | (expected number read      |
+|      | requires every committed packet to be    |          | with bit 16 set when it is       |                | under traffic, at rest and |
+|      | truncated and counted.                   |          | known, and the side runs the     |                | while the link is dead)    |
+|      |                                          |          | resolution walk against it.      |                |                            |
+|      |                                          |          | Without a known number the       |                |                            |
+|      |                                          |          | window counts as unresolved.     |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
 | F4   | A packet routed to a port in the 16      | High     | One rule: after the death        | Built          | outq_dead_drop,            |
 |      | cycles between its death decision and    |          | decision the dead output drops   |                | fault_no_port,             |
@@ -564,11 +569,18 @@ port wanting buffer 1.
 |      | every time, so it waits until its packet |          | part.                            |                |                            |
 |      | timeout.                                 |          |                                  |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| X8   | A packet that the sender cut itself,     | Low      | Uncount a packet whose error end | Open           | None                       |
-|      | with its end mark at or after e, is      |          | mark the walk finds, and state   |                |                            |
-|      | counted by the sender and again by the   |          | the case that remains.           |                |                            |
-|      | resolution walk, so the stated single    |          |                                  |                |                            |
-|      | double count is not the only one.        |          |                                  |                |                            |
+| X8   | A packet that the sender cut itself,     | Low      | A walk holds each head it would  | Fixed          | link_death_cut (fails      |
+|      | with its end mark at or after e, is      |          | count until it reads the end of  |                | before the fix: 2 unknown  |
+|      | counted by the sender and again by the   |          | the packet, and a packet that    |                | and 2 truncated for one    |
+|      | resolution walk, so the stated single    |          | ends with an error end mark in   |                | packet cut and one whole)  |
+|      | double count is not the only one.        |          | the window is left to the unit   |                |                            |
+|      |                                          |          | that cut it. A cut packet whose  |                |                            |
+|      |                                          |          | head lies before e is closed by  |                |                            |
+|      |                                          |          | the peer in IN_LINK_CLOSE, which |                |                            |
+|      |                                          |          | is not a loss counter, so among  |                |                            |
+|      |                                          |          | the losses every packet is       |                |                            |
+|      |                                          |          | counted once. The window section |                |                            |
+|      |                                          |          | states both.                     |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
 | X9   | A LINK_GROUP write while a group is      | Low      | A port moved by a LINK_GROUP     | Built          | fault_group_close          |
 |      | closed opens the new group on the copies |          | write counts in its old and its  |                |                            |

@@ -566,15 +566,21 @@ Replay window after a lost state
 --------------------------------
 
 Each packet whose head or single word is in the replay window is counted
-once, on one side of the link, when the window is discarded. Error end marks
-and the body and tail words of packets whose head was already acknowledged
-are not counted by the sender, because those packets are open at the peer.
+once, on one side of the link, when the window is discarded. The body and
+tail words of packets whose head was already acknowledged are not counted by
+the sender, because those packets are open at the peer. A packet that ends
+with an error end mark in the window is not counted by the sender either,
+because the unit that cut it has counted it already (IN_TRUNCATION, for
+example). A walk therefore holds each head it would count until it reads the
+end of that packet. It counts the packet at a tail, drops it at an error end
+mark, and counts the packets still open at the end of the window, one per
+cycle.
 
 At a link death the side walks its replay window at once, from the oldest
-unacknowledged number to its next number, and counts its heads and single
-words in LINK_REPLAY_UNKNOWN. The register holds this number as a level while
-the link is down. The words stay in the buffer and are never sent again. Each
-walk reads one word per cycle and ends within 136 cycles of its start.
+unacknowledged number to its next number, and counts its packets in
+LINK_REPLAY_UNKNOWN. The register holds this number as a level while the link
+is down. The words stay in the buffer and are never sent again. Each walk
+reads one word per cycle and ends within 136 cycles of its start.
 
 At the bring-up that follows, the side resolves its window against the
 expected number e of the peer's INIT, in a second walk, as listed below.
@@ -593,9 +599,15 @@ outside the window                           peer lost its receive state, so del
                                              cannot be decided.
 ============================================ ============================================
 
-A packet that the sender had already cut with an error end mark, and whose
-end mark lies at or after e, is closed by the peer as well. This is the only
-case that the rule counts twice.
+A packet that was cut before it reached this link, whose head lies before e
+and whose error end mark lies at or after e, is open at the peer and is
+closed there like any packet whose end was lost (IN_LINK_CLOSE). The peer
+cannot tell the two apart. Such a packet still leaves the fabric with an end
+mark, and IN_LINK_CLOSE is not one of the losses summed in section `Table
+update`_, so among the losses it is counted once, where it was cut. With
+this, the window rule counts every packet exactly once. A packet cut by its
+timer at a dead output is the exception given in section `Dead and retraining
+outputs`_.
 
 A peer INIT that arrives while the death walk runs is recorded and applied
 when the walk ends, because the words from e onward would overwrite slots the
@@ -611,8 +623,19 @@ nothing in LINK_REPLAY_TRUNCATED.
 
 The expected number of a receiver can be read in LINK_REPLAY_UNKNOWN bits
 15:8 at any time, and it stays there while the link is dead. The packets of a
-window whose link never comes back stay in LINK_REPLAY_UNKNOWN. A write that
-applies the expected number read at the peer to such a window is not built.
+window whose link never comes back stay in LINK_REPLAY_UNKNOWN until
+management resolves them. It reads the expected number at the peer, over
+another path, and writes it into bits 15:8 of LINK_REPLAY_UNKNOWN of this
+side with bit 16 set. The side then runs the resolution walk against that
+number, as if it had come in a peer INIT with kept 1, and LINK_REPLAY_UNKNOWN
+reads 0 when the walk is done. When the peer cannot be read, a write with bit
+16 clear counts the whole window in LINK_REPLAY_UNRESOLVED. The write takes
+effect only while the link is not up, the side has lost its state, and no
+walk and no peer INIT are pending. Otherwise it is ignored. It is meant for a
+dead port (PORT_STATUS bit 3). A number read after a core reset of the peer
+must not be written with bit 16 set, because the peer then expects 0 again
+and has lost what it had received. A later bring-up finds the window empty
+and counts nothing more.
 
 Packets
 =======
@@ -951,9 +974,10 @@ cut escape packets upstream.
 
 No flit that the output queue drops changes count[v] or the count of VC0 flits
 sent and not yet credited that the link group rule uses. An error end mark to
-a dead port is granted without a credit. Every other flit that is dropped at
-the output was granted on a credit, and the credit is returned to count[v] in
-the cycle after the drop.
+a dead port is granted without a credit, and it is never refunded, even when
+it reaches the output queue after the port is up again. Every other flit that
+is dropped at the output was granted on a credit, and the credit is returned
+to count[v] in the cycle after the drop.
 
 A committed packet goes on when the link is up again before its packet timer
 expires. A death always retrains with lost state, so the outcome depends on

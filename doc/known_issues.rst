@@ -128,17 +128,20 @@ without failing.
 |      |                                              | and PACKET_TIMEOUT 512) was not run.             |
 +------+----------------------------------------------+--------------------------------------------------+
 | K8   | Replay window of a link that never returns   | The replay-window rule of doc/interface.rst is   |
-|      |                                              | built. The packets of a window whose link stays  |
-|      |                                              | dead for good stay in LINK_REPLAY_UNKNOWN and    |
-|      |                                              | are never counted as truncated, because the      |
-|      |                                              | write that applies the peer's expected number to |
-|      |                                              | them is not built (review F3). The expected      |
-|      |                                              | number is readable (LINK_REPLAY_UNKNOWN bits     |
-|      |                                              | 15:8). A packet that the sender cut itself, with |
-|      |                                              | its end mark at or after the peer's expected     |
-|      |                                              | number, is counted on both sides (reviews F1b    |
-|      |                                              | and X8, not fixed). top_peer_restart no longer   |
-|      |                                              | fails on this item.                              |
+|      |                                              | built, with the write of LINK_REPLAY_UNKNOWN     |
+|      |                                              | that resolves the window of a link that stays    |
+|      |                                              | down against the peer's expected number (review  |
+|      |                                              | F3). link_death_resolve and                      |
+|      |                                              | link_death_resolve_unknown pass, and mgmt_port   |
+|      |                                              | checks that the write reaches its port. A walk   |
+|      |                                              | no longer counts a packet that the sender cut    |
+|      |                                              | itself (review X8, link_death_cut). Management   |
+|      |                                              | must read the peer's expected number over        |
+|      |                                              | another path, which no top-level test does, and  |
+|      |                                              | a number read after a core reset of the peer     |
+|      |                                              | must not be written as known. A cut packet whose |
+|      |                                              | head lies before e is still closed at the peer   |
+|      |                                              | in IN_LINK_CLOSE, which is not a loss counter.   |
 +------+----------------------------------------------+--------------------------------------------------+
 | K9   | Use cases 2 and 5 at full length             | make fabric ran both manifests on the current    |
 |      |                                              | RTL. The mixed fabric gives 1.66 times the       |
@@ -252,14 +255,15 @@ without failing.
 |      |                                              | inlining cut the C++ by only 21%. CI is far from |
 |      |                                              | the ten-minute aim on two cores.                 |
 +------+----------------------------------------------+--------------------------------------------------+
-| K19  | Spurious credit refund in the small build    | The large build carries a paid bit on            |
-|      |                                              | hmk_xbar_if, and hmk_outq refunds only flits     |
-|      |                                              | that spent a credit. The small build still       |
-|      |                                              | decides from the dead bit at arrival, so an      |
-|      |                                              | error end mark granted free in the cycle before  |
-|      |                                              | its port comes back is refunded. Its switch does |
-|      |                                              | not drive the paid bit yet. No top-level test    |
-|      |                                              | forces either race.                              |
+| K19  | Spurious credit refund in the small build    | Fixed. The small-build crossbar carries the      |
+|      |                                              | spend of each grant to hmk_outq as the paid bit, |
+|      |                                              | as the large build does, and hmk_outq of both    |
+|      |                                              | builds refunds only paid flits. outq_dead_race   |
+|      |                                              | grants an error end mark in the last dead cycle  |
+|      |                                              | and lands it after the port is up again. It      |
+|      |                                              | passes, and with the previous refund decision it |
+|      |                                              | fails with the mirror one below the flits held   |
+|      |                                              | downstream. No top-level test forces the race.   |
 +------+----------------------------------------------+--------------------------------------------------+
 | K22  | Dead-port tests                              | top_death_escape and top_death_escape_return     |
 |      |                                              | pass (make test): the committed VC1 packet waits |
@@ -280,24 +284,21 @@ without failing.
 |      |                                              | rule on the 32-port build (make large, on the    |
 |      |                                              | 32-port branch before the merge).                |
 +------+----------------------------------------------+--------------------------------------------------+
-| K23  | Open findings of the containment review      | H4 (large-build groups not forced) and the write |
-|      |                                              | of review F3 are open in doc/design_review.rst.  |
+| K23  | Open findings of the containment review      | H4 (large-build groups not forced) is open in    |
+|      |                                              | doc/design_review.rst. The write of review F3 is |
+|      |                                              | built (K8).                                      |
 +------+----------------------------------------------+--------------------------------------------------+
-| K27  | Dead-output edge cases                       | An error end mark granted without a credit in    |
-|      |                                              | the last dead cycle of a port and arriving once  |
-|      |                                              | the link is up is refunded by the small build,   |
-|      |                                              | which decides from the dead bit at arrival       |
-|      |                                              | (K19), so count[v] and the VC0 count of the      |
-|      |                                              | group rule can fall one below the true value     |
-|      |                                              | until the next reload. DROP_NO_PORT takes one    |
-|      |                                              | event per cycle and keeps up to 15 more per      |
-|      |                                              | port, beyond which counts are lost. Neither is   |
-|      |                                              | tested.                                          |
+| K27  | Dead-output edge cases                       | DROP_NO_PORT takes one event per cycle and keeps |
+|      |                                              | up to 15 more per port, beyond which counts are  |
+|      |                                              | lost. This is not tested. The refund of an error |
+|      |                                              | end mark that arrives after its port is up again |
+|      |                                              | is fixed (K19).                                  |
 +------+----------------------------------------------+--------------------------------------------------+
-| K28  | Open findings of the last review             | Review X6 to X8 and X10 of doc/design_review.rst |
-|      |                                              | are open. X3, X5 and X11 are fixed, and X1, X2,  |
-|      |                                              | X4, X9 and X12 are settled by the link group     |
-|      |                                              | rule.                                            |
+| K28  | Findings of the last review                  | No finding of that review is open. X8 is fixed   |
+|      |                                              | by the walk rule of the replay window            |
+|      |                                              | (link_death_cut). X6 and X7 are built, X3, X5,   |
+|      |                                              | X10 and X11 are fixed, and X1, X2, X4, X9 and    |
+|      |                                              | X12 are settled by the link group rule.          |
 +------+----------------------------------------------+--------------------------------------------------+
 | K29  | Group enable and short two-way cut           | top_group_enable and top_drop_exactly_once pass  |
 |      |                                              | (make test). top_group_enable keeps the port     |

@@ -38,6 +38,8 @@ exercise them today.
 | 3. Link death                    | top_link_death, link_death_drop,              |
 |                                  | link_death_one_way, link_death_split,         |
 |                                  | link_death_quick_init, link_peer_core_reset,  |
+|                                  | link_death_cut, link_death_resolve,           |
+|                                  | link_death_resolve_unknown, mgmt_port,        |
 |                                  | fault_link                                    |
 +----------------------------------+-----------------------------------------------+
 | 4. Upsets corrected or contained | prim_secded, prim_regs, inbuf_ecc_single,     |
@@ -51,7 +53,7 @@ exercise them today.
 |                                  | fault_group_claim, fault_group_path,          |
 |                                  | fault_inflow, fault_settle, fault_no_port,    |
 |                                  | fault_vc0_refund, switch_dead_grant,          |
-|                                  | outq_dead, outq_retrain_hold,                 |
+|                                  | outq_dead, outq_dead_race, outq_retrain_hold, |
 |                                  | route_link_group, top_group_move,             |
 |                                  | top_group_enable, top_group_oneway,           |
 |                                  | top_group_far_death, top_group_path_hold,     |

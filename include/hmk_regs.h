@@ -192,6 +192,7 @@
 #define HMK_PORT_REPLAY_UNKNOWN_MASK    0x000000FFu
 #define HMK_PORT_RX_EXPECTED_SHIFT      8u
 #define HMK_PORT_RX_EXPECTED_MASK       0x0000FF00u
+#define HMK_PORT_RESOLVE_KNOWN          (1u << 16)
 
 /* --------------------------------------------------------------------------
  * In-band request and response flits (64-bit words)

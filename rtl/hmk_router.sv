@@ -93,11 +93,13 @@ module hmk_router
   // Link ports
   // ---------------------------------------------------------------------------
 
-  for (genvar port = 1; port < NUM_PORTS; port++) begin : g_link
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_resolve
     assign port_ctrl[port].resolve_write    = port_resolve[port];
     assign port_ctrl[port].resolve_known    = resolve_known;
     assign port_ctrl[port].resolve_expected = resolve_expected;
+  end
 
+  for (genvar port = 1; port < NUM_PORTS; port++) begin : g_link
     hmk_link u_link (
         .clk             (clk),
         .rst_n           (rst_n),

@@ -717,6 +717,54 @@ module hmk_outq_tb;
     if (dead_head_count != expected) fail("heads counted after the link was up");
   endtask
 
+  // The timer cuts a packet at its input while its port is dead, and its
+  // error end mark is granted without a credit in the last dead cycle. It
+  // arrives once the port is live again and is dropped as the rest of a
+  // packet open at the death. Nothing was spent for it, so nothing may be
+  // refunded, and the mirror must still equal the flits held downstream.
+  task automatic test_dead_race();
+    int long_id;
+
+    credit_rate = 0;
+    ready_rate  = 100;
+    long_id = add_packet(VC_ESCAPE, 32);
+    repeat (8) step();
+    granting = 0;
+    repeat (FLIGHT + 20) step();
+    if (down_count[VC_ESCAPE] == 0) fail("set-up: the long packet did not start");
+
+    dead = 1'b1;
+    live = 1'b0;
+    repeat (20) step();
+    if (!credit.dead) fail("dead not reported");
+
+    packet_expect[long_id] = packet_received[long_id];
+    packet_done[long_id]   = 1;
+    stream[VC_ESCAPE].delete();
+    stream[VC_ESCAPE].push_back('{packet: long_id, index: packet_granted[long_id],
+                                kind: KIND_ERROR, damage: CLEAN, spend: 0, parked: 0});
+
+    // Grant at the next falling edge, then bring the port back before the
+    // flit lands in the queue
+    granting = 1;
+    @(negedge clk);
+    #1;
+    if (stream[VC_ESCAPE].size() != 0) fail("set-up: the end mark was not granted while dead");
+    dead = 1'b0;
+    live = 1'b1;
+    repeat (FLIGHT + 30) step();
+
+    for (int v = 0; v < NUM_VCS; v++) begin
+      if (int'(dut.mirror_q.count[v]) != down_count[v])
+        fail($sformatf("VC %0d mirror %0d, downstream holds %0d", v, dut.mirror_q.count[v],
+                       down_count[v]));
+    end
+    $display("FIGURE outq_dead_race mirror %0d, downstream %0d", dut.mirror_q.count[VC_ESCAPE],
+             down_count[VC_ESCAPE]);
+    down_open[VC_ESCAPE] = -1;
+    settle(cycle + 20000);
+  endtask
+
   // A port that is down or retraining without a death drops nothing and
   // counts nothing, and sends every packet whole once the link is up. A port
   // that is only disabled does the same.
@@ -1012,6 +1060,7 @@ module hmk_outq_tb;
       "outq_check_held": test_check_held();
       "outq_lane": test_lane();
       "outq_dead": test_dead();
+      "outq_dead_race": test_dead_race();
       "outq_retrain_hold": test_retrain_hold();
       "outq_pool": test_pool();
       "outq_reset": test_reset();
