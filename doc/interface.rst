@@ -1001,15 +1001,17 @@ Head sent, at or after e            Nothing of the packet reaches the peer. It i
                                     output.
 =================================== ===============================================================
 
-A packet that goes on adds nothing to IN_TRUNCATION. A packet truncated by
-its timer whose head had left the input is counted twice, once in
-IN_TRUNCATION and once by the row above that fits it. The link rows are
-counted when the link is up again, or as LINK_REPLAY_UNKNOWN and at the
-peer's own death while it stays dead. A packet of the peer that was being
-received on the dead port is closed as given in section `Heartbeat and link
-death`_. A head that arrives for a dead port and has no other legal port is
-dropped at routing and counted in DROP_NO_PORT, as given in section `Logical
-addressing`_.
+A packet that goes on adds nothing to IN_TRUNCATION. A packet truncated by its
+timer whose head had left the input is counted in IN_TRUNCATION and once more
+by the row above that fits it. Its error end mark is dropped at the output and
+never reaches the replay window. Among the losses summed in section `Table
+update`_ this counts the packet twice when the row is DROP_NO_PORT or the
+replay window. The link rows are counted when the link is up again, or as
+LINK_REPLAY_UNKNOWN and at the peer's own death while it stays dead. A packet
+of the peer that was being received on the dead port is closed as given in
+section `Heartbeat and link death`_. A head that arrives for a dead port and
+has no other legal port is dropped at routing and counted in DROP_NO_PORT, as
+given in section `Logical addressing`_.
 
 VC0 across a link group
 -----------------------

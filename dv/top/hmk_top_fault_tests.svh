@@ -44,6 +44,7 @@
   int unsigned     track_acked       [SIDES] [NUM_PORTS];
   int unsigned     track_word_id     [SIDES] [NUM_PORTS] [SEQ_SPACE];
   bit              track_word_head   [SIDES] [NUM_PORTS] [SEQ_SPACE];
+  bit              track_word_error  [SIDES] [NUM_PORTS] [SEQ_SPACE];
   int unsigned     track_send_open   [SIDES] [NUM_PORTS] [NUM_VCS];
   int unsigned     track_receive_open[SIDES] [NUM_PORTS] [NUM_VCS];
   int unsigned     track_peer_expected[SIDES][NUM_PORTS];
@@ -91,6 +92,16 @@
     endcase
   endfunction
 
+  // A packet that ends with an error end mark between from and to was
+  // counted where it was cut, and the walks leave it out
+  function automatic bit cut_between(input int unsigned side, input int unsigned port,
+                                     input int unsigned from, input int unsigned to,
+                                     input int unsigned id);
+    for (int unsigned seq = from; seq != to; seq = (seq + 1) % SEQ_SPACE)
+      if (track_word_error[side][port][seq] && track_word_id[side][port][seq] == id) return 1'b1;
+    return 1'b0;
+  endfunction
+
   // Packets whose head or single word is in the replay window, and packets
   // open at the receiver
   function automatic void track_snapshot(input int unsigned side, input int unsigned port);
@@ -101,7 +112,9 @@
     seq = track_acked[side][port];
     while (seq != track_next_seq[side][port]) begin
       id = track_word_id[side][port][seq];
-      if (id != 0 && track_word_head[side][port][seq]) replay_set[side][port].push_back(id);
+      if (id != 0 && track_word_head[side][port][seq] &&
+          !cut_between(side, port, seq, track_next_seq[side][port], id))
+        replay_set[side][port].push_back(id);
       seq = (seq + 1) % SEQ_SPACE;
     end
     for (int v = 0; v < NUM_VCS; v++) begin
@@ -138,7 +151,9 @@
     seq = offset <= span ? track_peer_expected[side][port] : death_next[side][port];
     while (seq != death_next[side][port]) begin
       id = track_word_id[side][port][seq];
-      if (id != 0 && track_word_head[side][port][seq]) count_set[side][port].push_back(id);
+      if (id != 0 && track_word_head[side][port][seq] &&
+          !cut_between(side, port, seq, death_next[side][port], id))
+        count_set[side][port].push_back(id);
       seq = (seq + 1) % SEQ_SPACE;
     end
   endfunction
@@ -195,6 +210,7 @@
     id  = word_packet(word, track_send_open[side][port][word.vc]);
     track_word_id[side][port][seq] = id;
     track_word_head[side][port][seq] = word.kind inside {KIND_HEAD, KIND_SINGLE};
+    track_word_error[side][port][seq] = word.kind == KIND_ERROR;
     track_next_seq[side][port] = (seq + 1) % SEQ_SPACE;
     if (side == SIDE_ROUTER && id != 0) track_last_word[id] = cycle;
     case (word.kind)

@@ -496,6 +496,8 @@ endtask
 // with an error end mark after two flits, and a whole packet Q. Both lie at
 // or after side 1's expected number. C was counted where it was cut, so side
 // 0 holds and counts Q only.
+int unsigned dead_unknown;
+
 task automatic send_cut_then_whole();
   quiet_source_setup();
   send_packets(SPLIT_PACKET);
@@ -511,6 +513,7 @@ task automatic send_cut_then_whole();
   send_packets(1);
   while (!(events[0].link_death || `PICK(0, u_link.link_dead))) @(negedge clk);
   wait_cycles(300);
+  dead_unknown = unknown[0];
   if (unknown[0] != 1)
     fail($sformatf("side 0 holds %0d unknown packets while dead, expected 1", unknown[0]));
   if (rx_expected[1] != 8'(4 * SPLIT_PACKET))
@@ -530,7 +533,8 @@ task automatic test_death_cut();
                                       unknown[0]));
   if (event_count[0][4] != 1)
     fail($sformatf("side 0 counted %0d truncated packets, expected 1 (Q)", event_count[0][4]));
-  $display("FIGURE death_cut unknown 1, truncated %0d", event_count[0][4]);
+  $display("FIGURE death_cut unknown %0d while dead, truncated %0d", dead_unknown,
+           event_count[0][4]);
   traffic(1, 60);
   wait_cycles(2000);
   drain_and_check();
