@@ -470,6 +470,11 @@
     bit              matched;
     int unsigned     misses;
     int unsigned     frozen;
+    int unsigned     peer_expected;
+    int unsigned     resolved;
+    int unsigned     span;
+    logic     [31:0] truncated_before;
+    logic     [31:0] truncated_after;
 
     program_tables();
     rx_model_on = 1;
@@ -509,6 +514,35 @@
       wait_cycles(400);
     end
     $display("FIGURE small_replay_expected_dead_window_packets %0d",
+             replay_set[SIDE_ROUTER][PORT].size());
+
+    // Resolve the dead window with the endpoint's expected number, as the
+    // flight computer does after reading it over another path
+    peer_expected = gen_link[PORT].endpoint.link.rx_expected;
+    span = (death_next[SIDE_ROUTER][PORT] - death_acked[SIDE_ROUTER][PORT] + SEQ_SPACE) % SEQ_SPACE;
+    if ((peer_expected - death_acked[SIDE_ROUTER][PORT] + SEQ_SPACE) % SEQ_SPACE > span)
+      fail($sformatf("replay_expected: endpoint expects %0d, outside the router window", peer_expected));
+    resolved = 0;
+    for (int unsigned seq = peer_expected; seq != death_next[SIDE_ROUTER][PORT];
+         seq = (seq + 1) % SEQ_SPACE) begin
+      int unsigned id;
+      id = track_word_id[SIDE_ROUTER][PORT][seq];
+      if (id != 0 && track_word_head[SIDE_ROUTER][PORT][seq] &&
+          !cut_between(SIDE_ROUTER, PORT, seq, death_next[SIDE_ROUTER][PORT], id))
+        resolved++;
+    end
+    apb.read(port_reg(PORT, LINK_REPLAY_TRUNCATED), truncated_before);
+    apb.write(port_reg(PORT, LINK_REPLAY_UNKNOWN), 32'h0001_0000 | (32'(peer_expected) << 8));
+    wait_cycles(WALK_CYCLES + 8);
+    apb.read(port_reg(PORT, LINK_REPLAY_UNKNOWN), value);
+    apb.read(port_reg(PORT, LINK_REPLAY_TRUNCATED), truncated_after);
+    if (value[7:0] != 0 || value[15:8] != 8'(frozen))
+      fail($sformatf("replay_expected: LINK_REPLAY_UNKNOWN[%0d] %04h after the resolve write",
+                     PORT, value[15:0]));
+    if (truncated_after - truncated_before != resolved)
+      fail($sformatf("replay_expected: resolve write counted %0d truncated, expected %0d",
+                     truncated_after - truncated_before, resolved));
+    $display("FIGURE small_replay_expected_resolved_truncated %0d of %0d", resolved,
              replay_set[SIDE_ROUTER][PORT].size());
 
     restore_link(PORT, "replay_expected restore");
