@@ -178,9 +178,9 @@ module hmk_link_train
       <= SEQ_W'(tx_next_seq - tx_ack_seq);
 
   // Management applies the peer's expected number to the window of a link
-  // that stays down. The write waits for no INIT, so it is taken only while
-  // no walk or peer INIT is pending, and the later bring-up finds the window
-  // empty.
+  // that stays down. A write that meets a walk or a pending peer INIT is
+  // dropped, because the bring-up resolves the window then. After the write
+  // the bring-up finds the window empty.
   assign written_in_window = SEQ_W'(resolve_write_seq - tx_ack_seq)
       <= SEQ_W'(tx_next_seq - tx_ack_seq);
   assign write_now = resolve_write && !restart && !state_q.up && state_q.lost
