@@ -263,7 +263,8 @@ without failing.
 |      |                                              | and lands it after the port is up again. It      |
 |      |                                              | passes, and with the previous refund decision it |
 |      |                                              | fails with the mirror one below the flits held   |
-|      |                                              | downstream. No top-level test forces the race.   |
+|      |                                              | downstream (6 against 7). No top-level test      |
+|      |                                              | forces the race.                                 |
 +------+----------------------------------------------+--------------------------------------------------+
 | K22  | Dead-port tests                              | top_death_escape and top_death_escape_return     |
 |      |                                              | pass (make test): the committed VC1 packet waits |
