@@ -340,10 +340,10 @@ in the retimed VC allocation.
 |      | LINK_REPLAY_UNKNOWN as a level and are   |          | writes the peer's number into    |                | top_replay_expected        |
 |      | never counted, although use case 3       |          | that field of the dead side,     |                | (expected number read      |
 |      | requires every committed packet to be    |          | with bit 16 set when it is       |                | under traffic, at rest and |
-|      | truncated and counted.                   |          | known, and the side runs the     |                | while the link is dead)    |
-|      |                                          |          | resolution walk against it.      |                |                            |
-|      |                                          |          | Without a known number the       |                |                            |
-|      |                                          |          | window counts as unresolved.     |                |                            |
+|      | truncated and counted.                   |          | known, and the side runs the     |                | while the link is dead,    |
+|      |                                          |          | resolution walk against it.      |                | and 7 of 7 dead-window     |
+|      |                                          |          | Without a known number the       |                | packets resolved by the    |
+|      |                                          |          | window counts as unresolved.     |                | write)                     |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
 | F4   | A packet routed to a port in the 16      | High     | One rule: after the death        | Built          | outq_dead_drop,            |
 |      | cycles between its death decision and    |          | decision the dead output drops   |                | fault_no_port,             |

@@ -131,17 +131,20 @@ without failing.
 |      |                                              | built, with the write of LINK_REPLAY_UNKNOWN     |
 |      |                                              | that resolves the window of a link that stays    |
 |      |                                              | down against the peer's expected number (review  |
-|      |                                              | F3). link_death_resolve and                      |
-|      |                                              | link_death_resolve_unknown pass, and mgmt_port   |
-|      |                                              | checks that the write reaches its port. A walk   |
-|      |                                              | no longer counts a packet that the sender cut    |
-|      |                                              | itself (review X8, link_death_cut). Management   |
-|      |                                              | must read the peer's expected number over        |
-|      |                                              | another path, which no top-level test does, and  |
-|      |                                              | a number read after a core reset of the peer     |
-|      |                                              | must not be written as known. A cut packet whose |
-|      |                                              | head lies before e is still closed at the peer   |
-|      |                                              | in IN_LINK_CLOSE, which is not a loss counter.   |
+|      |                                              | F3). link_death_resolve,                         |
+|      |                                              | link_death_resolve_unknown and mgmt_port pass,   |
+|      |                                              | and top_replay_expected (make test) writes the   |
+|      |                                              | endpoint's number into the dead router port and  |
+|      |                                              | counts 7 of the 7 packets of its window as       |
+|      |                                              | truncated. A walk no longer counts a packet that |
+|      |                                              | the sender cut itself (review X8,                |
+|      |                                              | link_death_cut). The bench reads the peer's      |
+|      |                                              | number directly, where the flight computer must  |
+|      |                                              | read it over another path, and a number read     |
+|      |                                              | after a core reset of the peer must not be       |
+|      |                                              | written as known. A cut packet whose head lies   |
+|      |                                              | before e is still closed at the peer in          |
+|      |                                              | IN_LINK_CLOSE, which is not a loss counter.      |
 +------+----------------------------------------------+--------------------------------------------------+
 | K9   | Use cases 2 and 5 at full length             | make fabric ran both manifests on the current    |
 |      |                                              | RTL. The mixed fabric gives 1.66 times the       |
