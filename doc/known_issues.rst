@@ -423,33 +423,26 @@ without failing.
 |      |                                              | the test's bounds. Both stopped earlier on the   |
 |      |                                              | credit monitor, and neither is traced.           |
 +------+----------------------------------------------+--------------------------------------------------+
-| K39  | Heartbeat spacing against the text           | top_heartbeat_gap passes (make test). The idle   |
-|      |                                              | gaps differed from the period because the        |
-|      |                                              | transmitter loads a heartbeat two cycles before  |
-|      |                                              | the period runs out, so with nothing else due it |
-|      |                                              | leaves the pins 63 cycles after the control word |
-|      |                                              | before it, and 64 cycles when it is held for a   |
-|      |                                              | coming flit. The design is kept, because an idle |
-|      |                                              | spacing of exactly 64 would cost a held          |
-|      |                                              | heartbeat's flit a cycle or stretch the gap past |
-|      |                                              | the period. doc/interface.rst now states that    |
-|      |                                              | rule and bases the drop tolerance on the         |
-|      |                                              | 64-cycle bound alone: a drop of at most 128      |
-|      |                                              | cycles is recovered by retry. top_heartbeat_gap  |
-|      |                                              | read 756 quiet gaps, all of 63 cycles, and no    |
-|      |                                              | gap over 64. link_heartbeat_gap,                 |
-|      |                                              | link_drop_two_periods and                        |
-|      |                                              | link_drop_two_periods_idle pass, and the idle    |
-|      |                                              | sweep of 128-cycle cuts left a receiver 255      |
-|      |                                              | cycles without a control word, the stated bound. |
-|      |                                              | top_latency still reads 8 cycles, and            |
-|      |                                              | top_drop_short and top_drop_exactly_once pass.   |
-|      |                                              | The 200-cycle cut of top_drop_exactly_once and   |
-|      |                                              | the 192-cycle cut of link_drop_three_beats lie   |
-|      |                                              | beyond the stated figure and pass because of     |
-|      |                                              | where their control words fall. The same idle    |
-|      |                                              | sweep with 192-cycle cuts found a 320-cycle      |
-|      |                                              | silence and a death.                             |
+| K39  | Drops of three heartbeat periods             | link_drop_three_periods and                      |
+|      |                                              | link_drop_three_periods_idle (make test) fail.   |
+|      |                                              | They cut a linked pair for 192 cycles at every   |
+|      |                                              | offset from 0 to 64 cycles after a control word, |
+|      |                                              | in both directions and in each direction alone,  |
+|      |                                              | and the unit serializer empties its line at the  |
+|      |                                              | cut, so a receiver loses 195 cycles of words.    |
+|      |                                              | The transmitter sends a control word at least    |
+|      |                                              | once in every HEARTBEAT_PERIOD cycles, so such a |
+|      |                                              | drop can leave a receiver up to 195 + 2 x 64 - 1 |
+|      |                                              | = 322 cycles without one, past the death time of |
+|      |                                              | 272. The idle run found 320 silent cycles and a  |
+|      |                                              | death at both sides, and the loaded run 269      |
+|      |                                              | silent cycles against the bound of 258 that the  |
+|      |                                              | tests apply. The silence follows from where the  |
+|      |                                              | control words fall before and after the drop,    |
+|      |                                              | and nothing after the drop delays the first one. |
+|      |                                              | top_heartbeat_gap read 756 quiet gaps of 63      |
+|      |                                              | cycles and none over 64, and top_latency reads 8 |
+|      |                                              | cycles.                                          |
 +------+----------------------------------------------+--------------------------------------------------+
 | K40  | Staged allocator and early lookup tests      | vcalloc_staged, vcalloc_staged_s2 and            |
 |      |                                              | route_early pass (make test). vcalloc_staged     |

@@ -833,6 +833,8 @@ task automatic run_test(string name);
     "drop_three_beats":   test_drop_three_beats();
     "drop_two_periods":   test_drop_two_periods(1);
     "drop_two_periods_idle": test_drop_two_periods(0);
+    "drop_three_periods": test_drop_sweep(3, 1);
+    "drop_three_periods_idle": test_drop_sweep(3, 0);
     "drop_ack_lost":      test_drop_ack_lost();
     "drop_one_way":       test_drop_one_way();
     "retrain_held":       test_retrain_held();
