@@ -321,8 +321,8 @@ output queue. The transmitter does not load an ACK or heartbeat in a cycle in
 which a flit is coming and none is offered, because a loaded control word
 goes out before a flit and would cost the head a cycle. It holds such a word
 for one cycle at most and never twice in a row. A heartbeat becomes due two
-cycles before the period runs out, so a held heartbeat still leaves within
-the period whatever coming does. NAK, REPLAY and the training words are never
+cycles before half the period runs out, so a held heartbeat still leaves
+within the half period whatever coming does. NAK, REPLAY and the training words are never
 held back.
 
 Large-build stages
@@ -414,8 +414,9 @@ at the transmitter and leave on the next data word, a null word when no flit
 is waiting. Credits are replayed with their words and taken only from accepted
 words, so each is counted once.
 
-A control word goes out at least once every heartbeat period, and a link that
-hears no good control word for four periods is declared dead. Bring-up uses
+A control word goes out at least once every half heartbeat period, and a
+link that hears no good control word for four periods is declared dead, so a
+drop of three periods is recovered by retry. Bring-up uses
 INIT and INIT_ACK control words with context zero. An INIT carries the
 receiver's expected number, whether the sender lost its state, and the per-VC
 count of flits it holds plus credits it still has to send, from which the peer

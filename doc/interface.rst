@@ -318,7 +318,7 @@ A NAK received during a replay restarts the replay from its own n.
 
 Each ACK, NAK and REPLAY carries the ack of the local receiver and the local
 congestion hint. While the link is up, a control word is sent at least once
-every heartbeat period (HEARTBEAT_PERIOD). An ACK is also sent once K
+every half heartbeat period (HEARTBEAT_PERIOD / 2). An ACK is also sent once K
 accepted words are unacknowledged, and K cycles after the last control word
 when any accepted word is unacknowledged. The ACK cadence K is 32 words, and
 it is shortened on long links as given in section `Link rate and round
@@ -444,16 +444,13 @@ credits only, and the peer's load from it makes the sum exact again.
 Heartbeat and link death
 ------------------------
 
-A side whose link is up declares the link dead when it has missed four
-heartbeats, that is when it has received no good control word for
-4 x HEARTBEAT_PERIOD + 16 cycles (272 cycles after reset). For this count a
-control word is good when its CRC-16 passes and its ctype is ACK, NAK, REPLAY,
-INIT or INIT_ACK, whatever its CRC-8 context, because such a word shows that
-the peer is sending. A word that fails its context check in UP still sends the
-receiver to UP_DISCARD. The 16 cycles of slack cover a heartbeat that arrives
-exactly four periods after the one before it and jitter of the serializer
-latency. Within 16 cycles of the decision the port is masked and is no longer
-a choice for any route.
+A side whose link is up declares the link dead when it has received no good
+control word for 4 x HEARTBEAT_PERIOD + 16 cycles (272 cycles after reset).
+For this count a control word is good when its CRC-16 passes and its ctype is
+ACK, NAK, REPLAY, INIT or INIT_ACK, whatever its CRC-8 context, because such a
+word shows that the peer is sending. A word that fails its context check in UP
+still sends the receiver to UP_DISCARD. Within 16 cycles of the decision the
+port is masked and is no longer a choice for any route.
 
 After death the side retrains with lost_state set. It closes its open
 packets at once, as listed for a bring-up that lost state, and holds the
@@ -464,38 +461,40 @@ VC0 may have moved to another link of the group meanwhile. The port stays
 masked after the link is up again, until management re-enables it.
 
 While its link is up, the transmitter sends a control word at least once in
-every HEARTBEAT_PERIOD cycles. When no other control word is due, it loads an
-ACK as a heartbeat two cycles before the period runs out, and the heartbeat
-leaves the pins HEARTBEAT_PERIOD - 1 cycles after the control word before it
-(63 cycles at the reset period). An ACK due after a batch or a burst of data
-words, a NAK, a REPLAY, an INIT and an INIT_ACK can follow sooner, and each of
-them starts the count again.
+every H = HEARTBEAT_PERIOD / 2 cycles, rounded down (32 cycles at the reset
+period). When no other control word is due, it loads an ACK as a heartbeat two
+cycles before H runs out, and the heartbeat leaves the pins H - 1 cycles after
+the control word before it (31 cycles at the reset period). An ACK due after a
+batch or a burst of data words, a NAK, a REPLAY, an INIT and an INIT_ACK can
+follow sooner, and each of them starts the count again. The heartbeat is sent
+twice per period, so that a drop of three periods ends inside the death time,
+as given below.
 
 An ACK or heartbeat that becomes due in a cycle in which the output queue
 announces a flit for the next cycle and offers none is loaded one cycle
 later, so the flit is not delayed behind it. It is never held in two cycles
-in a row, and a held heartbeat leaves exactly HEARTBEAT_PERIOD cycles after
-the control word before it. NAK, REPLAY, INIT and INIT_ACK are never held.
-The gap between two control words is therefore never longer than
-HEARTBEAT_PERIOD. On a link that carries no other word in either direction,
-it is HEARTBEAT_PERIOD - 1 cycles, or HEARTBEAT_PERIOD cycles for a held
+in a row, and a held heartbeat leaves exactly H cycles after the control word
+before it. NAK, REPLAY, INIT and INIT_ACK are never held. The gap between two
+control words is therefore never longer than H. On a link that carries no
+other word in either direction, it is H - 1 cycles, or H cycles for a held
 heartbeat.
 
 A drop of the serializer link that loses every word for D cycles leaves the
-receiver at most D + 2 x HEARTBEAT_PERIOD - 1 cycles without a good control
-word, because the last control word before the drop and the first one after
-it each lie within one period of it. A drop of at most 2 x HEARTBEAT_PERIOD
-cycles (128 cycles at the reset period), in one direction or both, leaves at
-most 4 x HEARTBEAT_PERIOD - 1 silent cycles, 17 fewer than the death time.
-It is recovered by retry alone, and nothing is lost or repeated. A drop
-longer than 4 x HEARTBEAT_PERIOD + 16 cycles always ends in a death at the
-side that receives through it. Between the two, the outcome depends on where
-the control words fall.
+receiver at most D + 2 x H - 1 cycles without a good control word, because
+the last control word before the drop and the first one after it each lie
+within H cycles of it. With H = HEARTBEAT_PERIOD / 2 this is at most
+D + HEARTBEAT_PERIOD - 1 cycles. A drop of at most 3 x HEARTBEAT_PERIOD cycles
+(192 cycles at the reset period), in one direction or both, therefore leaves
+at most 4 x HEARTBEAT_PERIOD - 1 silent cycles, 17 fewer than the death time.
+It is recovered by retry alone, and nothing is lost or repeated. A drop of
+4 x HEARTBEAT_PERIOD + 16 cycles or more always ends in a death at the side
+that receives through it. Between the two, the outcome depends on where the
+control words fall.
 
 HEARTBEAT_PERIOD must lie between 16 and 255 cycles. Because the heartbeat is
-loaded two cycles early, a period of 0 or 1 leaves no cycle for data words,
-and short periods spend a growing share of the link on control words. Only
-the reset value of 64 is tested.
+loaded two cycles before H runs out, a period under 6 leaves no cycle for data
+words, and short periods spend a growing share of the link on control words.
+Only the reset value of 64 is tested.
 
 Bring-up and retrain
 --------------------
@@ -1265,8 +1264,8 @@ The timeouts and their values after reset are listed below.
 ======================= ================== ===============================================
 Timeout                 After reset        Condition
 ======================= ================== ===============================================
-Heartbeat               64 cycles          HEARTBEAT_PERIOD, longest gap between control
-                                           words sent while the link is up
+Heartbeat               32 cycles          HEARTBEAT_PERIOD / 2, longest gap between
+                                           control words sent while the link is up
 Link death              272 cycles         Four heartbeat periods and 16 cycles without a
                                            good control word
 Port mask               16 cycles          From the death decision to the port being masked

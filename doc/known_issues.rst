@@ -424,25 +424,41 @@ without failing.
 |      |                                              | credit monitor, and neither is traced.           |
 +------+----------------------------------------------+--------------------------------------------------+
 | K39  | Drops of three heartbeat periods             | link_drop_three_periods and                      |
-|      |                                              | link_drop_three_periods_idle (make test) fail.   |
+|      |                                              | link_drop_three_periods_idle pass (make test).   |
 |      |                                              | They cut a linked pair for 192 cycles at every   |
 |      |                                              | offset from 0 to 64 cycles after a control word, |
 |      |                                              | in both directions and in each direction alone,  |
 |      |                                              | and the unit serializer empties its line at the  |
 |      |                                              | cut, so a receiver loses 195 cycles of words.    |
-|      |                                              | The transmitter sends a control word at least    |
-|      |                                              | once in every HEARTBEAT_PERIOD cycles, so such a |
-|      |                                              | drop can leave a receiver up to 195 + 2 x 64 - 1 |
-|      |                                              | = 322 cycles without one, past the death time of |
-|      |                                              | 272. The idle run found 320 silent cycles and a  |
-|      |                                              | death at both sides, and the loaded run 269      |
-|      |                                              | silent cycles against the bound of 258 that the  |
-|      |                                              | tests apply. The silence follows from where the  |
-|      |                                              | control words fall before and after the drop,    |
-|      |                                              | and nothing after the drop delays the first one. |
-|      |                                              | top_heartbeat_gap read 756 quiet gaps of 63      |
-|      |                                              | cycles and none over 64, and top_latency reads 8 |
-|      |                                              | cycles.                                          |
+|      |                                              | The transmitter used to send a control word at   |
+|      |                                              | least once per HEARTBEAT_PERIOD, so a drop of D  |
+|      |                                              | cycles could leave a receiver D + 127 silent     |
+|      |                                              | cycles, 322 here against the death time of 272.  |
+|      |                                              | Traces of the idle sweep showed that the control |
+|      |                                              | words keep their spacing across the cut and that |
+|      |                                              | nothing after it delays the first one. The worst |
+|      |                                              | case is four heartbeats inside the lost words.   |
+|      |                                              | Before the fix the idle test read 320 silent     |
+|      |                                              | cycles and a death at both sides, and the loaded |
+|      |                                              | test 269 silent cycles against its bound of 258. |
+|      |                                              | The heartbeat is now sent every HEARTBEAT_PERIOD |
+|      |                                              | / 2 cycles, so the bound is D + 63 cycles and a  |
+|      |                                              | drop of three periods ends 17 cycles inside the  |
+|      |                                              | death time. The 192-cycle sweeps now read at     |
+|      |                                              | most 254 silent cycles idle and 248 loaded, the  |
+|      |                                              | 128-cycle sweeps 190 and 186, with no death,     |
+|      |                                              | retrain or mirror reload and every flit          |
+|      |                                              | delivered once. link_heartbeat_gap reads quiet   |
+|      |                                              | gaps of 31 cycles and held ones of 32. The extra |
+|      |                                              | control words cost link_efficiency 0.2 points    |
+|      |                                              | (96.8%) and, through K41,                        |
+|      |                                              | link_efficiency_one_way_40 2.1 points (94.9%).   |
+|      |                                              | On the 8-port bench top_drop_short,              |
+|      |                                              | top_drop_exactly_once (a 200-cycle cut),         |
+|      |                                              | top_latency (8 cycles), top_link_death (cut to   |
+|      |                                              | mask 274 cycles) and top_heartbeat_gap (1,546    |
+|      |                                              | quiet gaps, none outside 31 to 32 cycles,        |
+|      |                                              | longest gap 32) pass.                            |
 +------+----------------------------------------------+--------------------------------------------------+
 | K40  | Staged allocator and early lookup tests      | vcalloc_staged, vcalloc_staged_s2 and            |
 |      |                                              | route_early pass (make test). vcalloc_staged     |
@@ -468,4 +484,19 @@ without failing.
 |      |                                              | confirming every early lookup, not cancelling on |
 |      |                                              | a flush, or marking an early lookup as a table   |
 |      |                                              | lookup before it is confirmed.                   |
++------+----------------------------------------------+--------------------------------------------------+
+| K41  | Loop probe samples one phase of the ACK      | The loop probe of the transmitter times one word |
+|      | cadence                                      | at a time and starts the next probe at the first |
+|      |                                              | write after the acknowledgement that ended the   |
+|      |                                              | last one. It therefore samples one phase of the  |
+|      |                                              | peer's ACK cadence and can keep a loop time      |
+|      |                                              | longer than the shortest, which shortens the ACK |
+|      |                                              | cadence and spends link cycles on ACKs. In       |
+|      |                                              | link_efficiency_one_way_40 the data side keeps   |
+|      |                                              | 105 cycles where the shortest loop is 88, ACKs   |
+|      |                                              | every 19 words and carries a flit in 94.9% of    |
+|      |                                              | cycles, against 97.0% before the heartbeat was   |
+|      |                                              | halved. Before that change the credit side       |
+|      |                                              | already kept 95 cycles at serializer latencies   |
+|      |                                              | of 32 to 40 (efficiency_sweep). Not fixed.       |
 +------+----------------------------------------------+--------------------------------------------------+

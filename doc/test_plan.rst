@@ -63,7 +63,9 @@ exercise them today.
 | Heartbeat and expected number    | top_heartbeat_gap, top_replay_expected,       |
 |                                  | link_heartbeat_gap, link_heartbeat_hold,      |
 |                                  | link_drop_two_periods,                        |
-|                                  | link_drop_two_periods_idle                    |
+|                                  | link_drop_two_periods_idle,                   |
+|                                  | link_drop_three_periods,                      |
+|                                  | link_drop_three_periods_idle                  |
 +----------------------------------+-----------------------------------------------+
 | 6. Link errors retried           | top_bit_errors, link_random_ber6,             |
 |                                  | link_crc_credit, link_alias, link_both_lose   |
@@ -114,17 +116,24 @@ below.
 
 Three unit tests check the control word spacing of the link. In
 link_heartbeat_gap the transmitter runs alone and its peer acknowledges every
-word at once. With nothing announced every gap is 63 cycles, with a flit
-announced in every cycle and none offered every gap is 64 cycles, and a flit
+word at once. With nothing announced every gap is 31 cycles, with a flit
+announced in every cycle and none offered every gap is 32 cycles, and a flit
 announced in the cycle in which the heartbeat falls due stretches that gap to
-64 cycles while a flit announced in the six cycles around it does not.
-Under random announced flits no gap exceeds 64 cycles, a gap with no data
-word lies between 63 and 64 cycles, and a flit announced after an empty cycle
-always leaves in the cycle it is offered. link_drop_two_periods and
-link_drop_two_periods_idle cut both directions of a linked pair for 128
-cycles, starting at each offset from 0 to 64 cycles after a control word of
-one side, under traffic and idle. Neither side dies or retrains, and no
-receiver goes more than 255 cycles without a control word.
+32 cycles while a flit announced in the six cycles around it does not.
+Under random announced flits no gap exceeds 32 cycles, a gap with no data
+word lies between 31 and 32 cycles, and a flit announced after an empty cycle
+always leaves in the cycle it is offered.
+
+link_drop_two_periods and link_drop_three_periods cut a linked pair for 128
+and 192 cycles under traffic, and their idle variants do the same on an idle
+link. Each cut starts at one offset from 0 to 64 cycles after a control word
+of the side whose words are cut, and every offset is run with both directions
+cut, then with each direction cut alone, 195 cuts in all. The unit serializer
+empties its line at a cut, so at its default latency of 4 cycles a receiver
+loses the cut plus 3 cycles of words (D). No side may die, retrain or reload
+its mirror, no receiver may go more than D + 63 cycles without a control word,
+and every flit must be delivered once and in order. The idle variants send traffic after the last cut for the
+delivery check.
 
 vcalloc_staged runs the staged allocator of the small build (8 inputs, 32
 requesters) against a model written from the allocation rules of
@@ -278,10 +287,10 @@ The tests are listed below.
 +------------------------+----------------------------------------------------------------+
 | top_heartbeat_gap      | Random table and path traffic with backpressure, twice, each   |
 |                        | time followed by 3,000 idle cycles. On every port the router   |
-|                        | sends a control word within HEARTBEAT_PERIOD (64) cycles of    |
-|                        | the one before. A gap in which no other word crossed the link  |
-|                        | either way lasts 63 or 64 cycles, and each port has at least   |
-|                        | 46 such gaps. No link retrains and nothing is lost.            |
+|                        | sends a control word within HEARTBEAT_PERIOD / 2 (32) cycles   |
+|                        | of the one before. A gap in which no other word crossed the    |
+|                        | link either way lasts 31 or 32 cycles, and each port has at    |
+|                        | least 93 such gaps. No link retrains and nothing is lost.      |
 +------------------------+----------------------------------------------------------------+
 | top_replay_expected    | Table-addressed traffic on every port with the receive check   |
 |                        | model on. 120 reads of LINK_REPLAY_UNKNOWN on random ports     |

@@ -350,6 +350,7 @@
   // A data word received shortly before a gap opens still moves the expected
   // number inside it, so such a gap is not counted as quiet.
   localparam int unsigned HEARTBEAT_RX_MARGIN = 8;
+  localparam int unsigned HEARTBEAT_SPACING = DEFAULT_HEARTBEAT_PERIOD / 2;
 
   longint unsigned heartbeat_last   [NUM_PORTS];
   bit              heartbeat_busy   [NUM_PORTS];
@@ -383,7 +384,7 @@
               (heartbeat_rx[p] == NO_CYCLE || heartbeat_rx[p] + HEARTBEAT_RX_MARGIN < heartbeat_last[p])) begin
             heartbeat_quiet[p]++;
             heartbeat_histo[gap > DEFAULT_HEARTBEAT_PERIOD ? DEFAULT_HEARTBEAT_PERIOD + 1 : gap]++;
-            if (gap + 1 < DEFAULT_HEARTBEAT_PERIOD || gap > DEFAULT_HEARTBEAT_PERIOD)
+            if (gap + 1 < HEARTBEAT_SPACING || gap > HEARTBEAT_SPACING)
               heartbeat_odd[p]++;
           end
         end
@@ -393,8 +394,9 @@
   end
 
   // Under traffic with backpressure a control word follows the one before it
-  // within one heartbeat period. On a quiet link the gap is one period less
-  // one cycle, or the full period for a word held for a coming flit.
+  // within half a heartbeat period. On a quiet link the gap is half the
+  // period less one cycle, or half the period for a word held for a coming
+  // flit.
   task automatic test_heartbeat_gap();
     localparam int unsigned IDLE_CYCLES = 3000;
     int unsigned worst;
@@ -419,7 +421,7 @@
     end
     heartbeat_on = 0;
     for (int p = 1; p < NUM_PORTS; p++)
-      if (heartbeat_last[p] != NO_CYCLE && cycle - heartbeat_last[p] > DEFAULT_HEARTBEAT_PERIOD)
+      if (heartbeat_last[p] != NO_CYCLE && cycle - heartbeat_last[p] > HEARTBEAT_SPACING)
         fail($sformatf("heartbeat_gap: port %0d silent for %0d cycles at the end", p,
                        cycle - heartbeat_last[p]));
 
@@ -431,14 +433,14 @@
       if (heartbeat_worst[p] > worst) worst = heartbeat_worst[p];
       quiet += heartbeat_quiet[p];
       odd += heartbeat_odd[p];
-      if (heartbeat_worst[p] > DEFAULT_HEARTBEAT_PERIOD)
+      if (heartbeat_worst[p] > HEARTBEAT_SPACING)
         fail($sformatf("heartbeat_gap: port %0d sent no control word for %0d cycles", p,
                        heartbeat_worst[p]));
-      if (heartbeat_quiet[p] < IDLE_CYCLES / DEFAULT_HEARTBEAT_PERIOD)
+      if (heartbeat_quiet[p] < IDLE_CYCLES / HEARTBEAT_SPACING)
         fail($sformatf("heartbeat_gap: port %0d had only %0d quiet gaps", p, heartbeat_quiet[p]));
       if (heartbeat_odd[p] != 0)
         fail($sformatf("heartbeat_gap: port %0d had %0d quiet gaps outside %0d to %0d cycles", p,
-                       heartbeat_odd[p], DEFAULT_HEARTBEAT_PERIOD - 1, DEFAULT_HEARTBEAT_PERIOD));
+                       heartbeat_odd[p], HEARTBEAT_SPACING - 1, HEARTBEAT_SPACING));
       apb.read_expect(port_reg(p, LINK_RETRAIN), 0, $sformatf("heartbeat_gap LINK_RETRAIN[%0d]", p));
     end
     foreach (heartbeat_histo[gap])

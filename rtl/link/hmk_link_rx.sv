@@ -47,9 +47,9 @@ module hmk_link_rx
   localparam int unsigned NAK_TIMER_W = $clog2(NAK_TIMEOUT);
   localparam int unsigned WATCHDOG_W = 11;
 
-  // Heartbeats leave exactly one period apart, so after three lost in a row
-  // the fourth arrives right at four periods. The slack keeps that link
-  // alive and covers latency jitter.
+  // Control words leave at most half a period apart, so a drop that loses D
+  // cycles of words leaves at most D + P - 1 cycles without one. A drop of
+  // three periods then ends 17 cycles inside the death time.
   localparam int unsigned DEATH_SLACK = 16;
   localparam logic [NAK_TIMER_W-1:0] NAK_LAST = NAK_TIMER_W'(NAK_TIMEOUT - 1);
 

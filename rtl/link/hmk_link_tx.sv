@@ -291,9 +291,11 @@ module hmk_link_tx
 
   assign slot_free = !state_q.slot_valid || slot_send;
   assign ack_lag = rx_expected - state_q.last_ack_sent;
-  // Due two cycles before the period runs out, so that a word held for one
-  // cycle still keeps the period
-  assign heartbeat_due = (state_q.since_control + HEARTBEAT_W'(2) >= {1'b0, heartbeat_period});
+  // Due two cycles before half the period runs out, so that a word held for
+  // one cycle still keeps the half period. Two heartbeats a period keep a
+  // drop of three periods inside the death time of the receiver.
+  assign heartbeat_due = (state_q.since_control + HEARTBEAT_W'(2)
+      >= HEARTBEAT_W'(heartbeat_period >> 1));
   assign ack_due       = (ack_lag != '0) && ((ack_lag >= SEQ_W'(state_q.ack_batch))
       || (state_q.since_control >= HEARTBEAT_W'(state_q.ack_batch)));
 

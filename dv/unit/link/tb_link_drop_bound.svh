@@ -26,46 +26,6 @@ always @(posedge clk) begin
   end
 end
 
-// Both directions cut for two periods, starting at every offset from 0 to one
-// period after a control word of side 0. No side may die or retrain, and no
-// receiver may go longer than four periods less one cycle without a control
-// word. The cut also empties the serializer line, so it loses a few words
-// more than it lasts, and the bound still holds.
-task automatic test_drop_two_periods(bit loaded);
-  localparam int PERIOD = int'(DEFAULT_HEARTBEAT_PERIOD);
-  localparam int CUT = 2 * PERIOD;
-  localparam int OFFSETS = PERIOD + 1;
-  wait_up();
-  forbid_load = 1;
-  if (loaded) traffic(1, 80);
-  wait_cycles(700);
-  silence_on = 1;
-  for (int step = 0; step < OFFSETS; step++) begin
-    do @(negedge clk); while (!(tx_valid[0] && tx_word[0].kind == KIND_CONTROL));
-    wait_cycles(step);
-    cut_and_restore(0, 1, 0, CUT);
-    wait_cycles(400);
-  end
-  silence_on = 0;
-  $display(
-      "FIGURE link_drop_two_periods %s: longest silence %0d and %0d cycles after %0d cuts of %0d cycles, bound %0d, death after %0d",
-      loaded ? "loaded" : "idle", silence_peak[0], silence_peak[1], OFFSETS, CUT, 4 * PERIOD - 1,
-      4 * PERIOD + 16);
-  for (int s = 0; s < SIDES; s++) begin
-    if (silence_peak[s] > 4 * PERIOD - 1)
-      fail($sformatf("side %0d went %0d cycles without a control word", s, silence_peak[s]));
-    if (silence_peak[s] < CUT) fail($sformatf("side %0d never saw the cut", s));
-  end
-  drain_and_check();
-  if (loaded) begin
-    expect_resumed(-1);
-  end else begin
-    for (int s = 0; s < SIDES; s++)
-      if (event_count[s][2] != 0 || event_count[s][3] != 0)
-        fail($sformatf("side %0d died or retrained after a cut of %0d cycles", s, CUT));
-  end
-endtask
-
 // Cuts of a number of periods at every offset from 0 to one period after a
 // control word of the side whose words are cut, first in both directions and
 // then in each direction alone. The cut also empties the serializer line, so
@@ -77,9 +37,13 @@ task automatic test_drop_sweep(int periods, bit loaded);
   localparam int PERIOD = int'(DEFAULT_HEARTBEAT_PERIOD);
   localparam int OFFSETS = PERIOD + 1;
   string pattern_name[3] = '{"both directions", "side 0 to side 1", "side 1 to side 0"};
+  string length_name;
+  string load_name;
   int    cut;
   int    bound[SIDES];
   int    deaths;
+  length_name = (periods == 2) ? "two" : "three";
+  load_name = loaded ? "loaded" : "idle";
   cut = periods * PERIOD;
   for (int s = 0; s < SIDES; s++)
     bound[s] = cut + int'(`PICK(1 - s, u_serializer.latency)) - 1 + PERIOD - 1;
@@ -113,7 +77,7 @@ task automatic test_drop_sweep(int periods, bit loaded);
   silence_on = 0;
   $display(
       "FIGURE link_drop_%s_periods %s: longest silence %0d and %0d cycles after %0d cuts of %0d cycles, bound %0d and %0d, death after %0d",
-      periods == 2 ? "two" : "three", loaded ? "loaded" : "idle", silence_peak[0], silence_peak[1],
+      length_name, load_name, silence_peak[0], silence_peak[1],
       3 * OFFSETS, cut, bound[0], bound[1], 4 * PERIOD + 16);
   for (int s = 0; s < SIDES; s++)
     if (silence_peak[s] < cut) fail($sformatf("side %0d never saw the cut", s));

@@ -9,6 +9,7 @@ module tb_link_heartbeat;
   import hmk_pkg::*;
 
   localparam int PERIOD = int'(DEFAULT_HEARTBEAT_PERIOD);
+  localparam int SPACING = PERIOD / 2;
   localparam int QUIET_CYCLES = 4000;
   localparam int MIXED_CYCLES = 20000;
   localparam int WATCHDOG_CYCLES = 100000;
@@ -154,15 +155,15 @@ module tb_link_heartbeat;
           last_gap_quiet = !data_in_gap;
           gap_count++;
           if (last_gap > longest) longest = last_gap;
-          if (last_gap == PERIOD) at_period++;
-          if (last_gap > PERIOD)
-            fail($sformatf("control gap of %0d cycles, over the period of %0d", last_gap, PERIOD));
+          if (last_gap == SPACING) at_period++;
+          if (last_gap > SPACING)
+            fail($sformatf("control gap of %0d cycles, over the spacing of %0d", last_gap, SPACING));
           if (!data_in_gap) begin
             quiet_count++;
             if (last_gap < quiet_shortest) quiet_shortest = last_gap;
             if (last_gap > quiet_longest) quiet_longest = last_gap;
-            if (last_gap < PERIOD - 1)
-              fail($sformatf("quiet control gap of %0d cycles, under %0d", last_gap, PERIOD - 1));
+            if (last_gap < SPACING - 1)
+              fail($sformatf("quiet control gap of %0d cycles, under %0d", last_gap, SPACING - 1));
           end
         end
         last_control = cycle;
@@ -213,21 +214,22 @@ module tb_link_heartbeat;
     while (last_control == seen) @(negedge clk);
   endtask
 
-  // Nothing announced: every gap is one period less one cycle
+  // Nothing announced: every gap is half the period less one cycle
   task automatic phase_quiet();
     monitor_reset();
     idle(QUIET_CYCLES);
     $display("FIGURE link_heartbeat_gap quiet: %0d gaps of %0d to %0d cycles (period %0d)",
              quiet_count, quiet_shortest, quiet_longest, PERIOD);
-    if (quiet_count < QUIET_CYCLES / PERIOD - 2) fail("too few control words with nothing announced");
+    if (quiet_count < QUIET_CYCLES / SPACING - 2)
+      fail("too few control words with nothing announced");
     if (quiet_count != gap_count) fail("data words sent with nothing announced");
-    if (quiet_shortest != PERIOD - 1 || quiet_longest != PERIOD - 1)
+    if (quiet_shortest != SPACING - 1 || quiet_longest != SPACING - 1)
       fail($sformatf("quiet gaps of %0d to %0d cycles, expected exactly %0d", quiet_shortest,
-                     quiet_longest, PERIOD - 1));
+                     quiet_longest, SPACING - 1));
   endtask
 
   // A flit announced in every cycle and never offered: every control word
-  // is held once and follows the one before by exactly the period
+  // is held once and follows the one before by exactly half the period
   task automatic phase_announced();
     monitor_reset();
     repeat (QUIET_CYCLES) begin
@@ -237,10 +239,11 @@ module tb_link_heartbeat;
     idle(1);
     $display("FIGURE link_heartbeat_gap announced: %0d gaps of %0d to %0d cycles (period %0d)",
              quiet_count, quiet_shortest, quiet_longest, PERIOD);
-    if (quiet_count < QUIET_CYCLES / PERIOD - 2) fail("too few control words with a flit announced");
-    if (quiet_shortest != PERIOD || quiet_longest != PERIOD)
+    if (quiet_count < QUIET_CYCLES / SPACING - 2)
+      fail("too few control words with a flit announced");
+    if (quiet_shortest != SPACING || quiet_longest != SPACING)
       fail($sformatf("announced gaps of %0d to %0d cycles, expected exactly %0d", quiet_shortest,
-                     quiet_longest, PERIOD));
+                     quiet_longest, SPACING));
   endtask
 
   // A flit announced at each offset around the cycle in which the heartbeat
@@ -253,7 +256,7 @@ module tb_link_heartbeat;
       wait_control();
       // The heartbeat is loaded two cycles ahead of its word on the pins, and
       // the stimulus of the cycle after that word is already in place
-      idle(PERIOD - 5 + offset);
+      idle(SPACING - 5 + offset);
       @(negedge clk);
       offer(1, 0);
       @(negedge clk);
@@ -262,11 +265,11 @@ module tb_link_heartbeat;
       offer(0, 0);
       wait_control();
       if (offset == 0) begin
-        if (last_gap != PERIOD)
+        if (last_gap != SPACING)
           fail($sformatf("heartbeat held for a flit followed after %0d cycles, expected %0d",
-                         last_gap, PERIOD));
+                         last_gap, SPACING));
         stretched++;
-      end else if (last_gap >= PERIOD) begin
+      end else if (last_gap >= SPACING) begin
         fail($sformatf("flit announced %0d cycles from the due cycle stretched the gap to %0d",
                        offset, last_gap));
       end
@@ -297,7 +300,7 @@ module tb_link_heartbeat;
     end
     idle(2 * PERIOD);
     $display(
-        "FIGURE link_heartbeat_gap mixed: %0d gaps, longest %0d, %0d at the period, %0d quiet of %0d to %0d cycles, %0d announced flits checked",
+        "FIGURE link_heartbeat_gap mixed: %0d gaps, longest %0d, %0d at half the period, %0d quiet of %0d to %0d cycles, %0d announced flits checked",
         gap_count, longest, at_period, quiet_count, quiet_shortest, quiet_longest, flits_checked);
     if (flits_checked < 100) fail("too few announced flits");
   endtask

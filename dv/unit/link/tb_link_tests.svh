@@ -66,7 +66,7 @@ endtask
 
 // An idle link whose source announces a flit in every cycle and never sends
 // one. Every ACK and heartbeat is held once, and the gap between control
-// words must still stay within the heartbeat period.
+// words must still stay within half the heartbeat period.
 task automatic test_heartbeat_hold();
   int unsigned last_control[SIDES];
   int unsigned longest[SIDES];
@@ -97,8 +97,8 @@ task automatic test_heartbeat_hold();
            longest[0], longest[1], held, DEFAULT_HEARTBEAT_PERIOD);
   if (held == 0) fail("no control word was held for a coming flit");
   for (int s = 0; s < SIDES; s++) begin
-    if (longest[s] > DEFAULT_HEARTBEAT_PERIOD)
-      fail($sformatf("side %0d control gap %0d over the heartbeat period", s, longest[s]));
+    if (longest[s] > DEFAULT_HEARTBEAT_PERIOD / 2)
+      fail($sformatf("side %0d control gap %0d over half the heartbeat period", s, longest[s]));
   end
   drain_and_check();
 endtask
@@ -831,8 +831,8 @@ task automatic run_test(string name);
     "lost_last_word":     test_lost_last_word();
     "drop_word_lost":     test_drop_word_lost();
     "drop_three_beats":   test_drop_three_beats();
-    "drop_two_periods":   test_drop_two_periods(1);
-    "drop_two_periods_idle": test_drop_two_periods(0);
+    "drop_two_periods":   test_drop_sweep(2, 1);
+    "drop_two_periods_idle": test_drop_sweep(2, 0);
     "drop_three_periods": test_drop_sweep(3, 1);
     "drop_three_periods_idle": test_drop_sweep(3, 0);
     "drop_ack_lost":      test_drop_ack_lost();

@@ -90,9 +90,9 @@ the new test streams, and make large has not run on the final tree.
 | Word error rate 1e-3 on every link | nothing lost or duplicated, every CRC failure counted | | top_ber_stress |
 | Bit error rate 1e-4 on every link (word error rate 0.008) | 1,050 packets, none lost or duplicated, 129 of 129 check failures counted, 82 of them on words carrying credits | | top_ber_stress_1e4 |
 | Forced single and double upsets under traffic in input buffer, pointers, free list, table rows, crossbar words, voted registers, output-queue state and output staging words | singles corrected and counted once, doubles contained and counted | | top_upset_inbuf, top_upset_next_double, top_upset_free_double, top_upset_table, top_upset_xbar, top_upset_voted, top_upset_outq, outq_stage_upset, outq_check_held |
-| Link death declared to port masked | 258 cycles after the cut | four missed heartbeats + 16 after the last control word | top_link_death |
+| Link death declared to port masked | 274 cycles after the cut | four heartbeat periods + 16 after the last control word | top_link_death |
 | Packet committed to a dead port, 8-port build | cut by its timer 2,073 cycles after its last flit, or goes on when the link returns first | PACKET_TIMEOUT (2,048) plus 62 | top_death_escape, top_death_escape_return |
-| Link efficiency, both directions saturated, serializer latency 4, 20 and 40 | 97.0% each | | link_efficiency, link_efficiency_20, link_efficiency_40 |
+| Link efficiency, both directions saturated, serializer latency 4, 20 and 40 | 96.8% each | | link_efficiency, link_efficiency_20, link_efficiency_40 |
 | Replay round trip, serializer latency 4, 20 and 40 | 19, 51 and 91 cycles | | link_replay_rtt, link_replay_rtt_20, link_replay_rtt_40 |
 | Back-to-back packets on one output VC | 1.000 flit per cycle | | switch_rate |
 | Output VC handed between inputs, switch core alone | 0 idle cycles in 209 handoffs | | switch_handoff |
