@@ -474,33 +474,42 @@ without failing.
 |      |                                              | (3,931 and 3,705 cycles) ended after it on port  |
 |      |                                              | 5. No design change was made.                    |
 +------+----------------------------------------------+--------------------------------------------------+
-| K39  | Heartbeat spacing against the text           | top_heartbeat_gap passes (make test). The idle   |
-|      |                                              | gaps differed from the period because the        |
-|      |                                              | transmitter loads a heartbeat two cycles before  |
-|      |                                              | the period runs out, so with nothing else due it |
-|      |                                              | leaves the pins 63 cycles after the control word |
-|      |                                              | before it, and 64 cycles when it is held for a   |
-|      |                                              | coming flit. The design is kept, because an idle |
-|      |                                              | spacing of exactly 64 would cost a held          |
-|      |                                              | heartbeat's flit a cycle or stretch the gap past |
-|      |                                              | the period. doc/interface.rst now states that    |
-|      |                                              | rule and bases the drop tolerance on the         |
-|      |                                              | 64-cycle bound alone: a drop of at most 128      |
-|      |                                              | cycles is recovered by retry. top_heartbeat_gap  |
-|      |                                              | read 756 quiet gaps, all of 63 cycles, and no    |
-|      |                                              | gap over 64. link_heartbeat_gap,                 |
-|      |                                              | link_drop_two_periods and                        |
-|      |                                              | link_drop_two_periods_idle pass, and the idle    |
-|      |                                              | sweep of 128-cycle cuts left a receiver 255      |
-|      |                                              | cycles without a control word, the stated bound. |
-|      |                                              | top_latency still reads 8 cycles, and            |
-|      |                                              | top_drop_short and top_drop_exactly_once pass.   |
-|      |                                              | The 200-cycle cut of top_drop_exactly_once and   |
-|      |                                              | the 192-cycle cut of link_drop_three_beats lie   |
-|      |                                              | beyond the stated figure and pass because of     |
-|      |                                              | where their control words fall. The same idle    |
-|      |                                              | sweep with 192-cycle cuts found a 320-cycle      |
-|      |                                              | silence and a death.                             |
+| K39  | Drops of three heartbeat periods             | link_drop_three_periods and                      |
+|      |                                              | link_drop_three_periods_idle pass (make test).   |
+|      |                                              | They cut a linked pair for 192 cycles at every   |
+|      |                                              | offset from 0 to 64 cycles after a control word, |
+|      |                                              | in both directions and in each direction alone,  |
+|      |                                              | and the unit serializer empties its line at the  |
+|      |                                              | cut, so a receiver loses 195 cycles of words.    |
+|      |                                              | The transmitter used to send a control word at   |
+|      |                                              | least once per HEARTBEAT_PERIOD, so a drop of D  |
+|      |                                              | cycles could leave a receiver D + 127 silent     |
+|      |                                              | cycles, 322 here against the death time of 272.  |
+|      |                                              | Traces of the idle sweep showed that the control |
+|      |                                              | words keep their spacing across the cut and that |
+|      |                                              | nothing after it delays the first one. The worst |
+|      |                                              | case is four heartbeats inside the lost words.   |
+|      |                                              | Before the fix the idle test read 320 silent     |
+|      |                                              | cycles and a death at both sides, and the loaded |
+|      |                                              | test 269 silent cycles against its bound of 258. |
+|      |                                              | The heartbeat is now sent every HEARTBEAT_PERIOD |
+|      |                                              | / 2 cycles, so the bound is D + 63 cycles and a  |
+|      |                                              | drop of three periods ends 17 cycles inside the  |
+|      |                                              | death time. The 192-cycle sweeps now read at     |
+|      |                                              | most 254 silent cycles idle and 248 loaded, the  |
+|      |                                              | 128-cycle sweeps 190 and 186, with no death,     |
+|      |                                              | retrain or mirror reload and every flit          |
+|      |                                              | delivered once. link_heartbeat_gap reads quiet   |
+|      |                                              | gaps of 31 cycles and held ones of 32. The extra |
+|      |                                              | control words cost link_efficiency 0.2 points    |
+|      |                                              | (96.8%) and, through K41,                        |
+|      |                                              | link_efficiency_one_way_40 2.1 points (94.9%).   |
+|      |                                              | On the 8-port bench top_drop_short,              |
+|      |                                              | top_drop_exactly_once (a 200-cycle cut),         |
+|      |                                              | top_latency (8 cycles), top_link_death (cut to   |
+|      |                                              | mask 274 cycles) and top_heartbeat_gap (1,546    |
+|      |                                              | quiet gaps, none outside 31 to 32 cycles,        |
+|      |                                              | longest gap 32) pass.                            |
 +------+----------------------------------------------+--------------------------------------------------+
 | K40  | Staged allocator and early lookup tests      | vcalloc_staged, vcalloc_staged_s2 and            |
 |      |                                              | route_early pass (make test). vcalloc_staged     |
@@ -536,4 +545,19 @@ without failing.
 |      |                                              | enum, which Verilator refuses. Every other row   |
 |      |                                              | of the table is killed or proved equivalent      |
 |      |                                              | (make mutants, in four runs of chosen rows).     |
++------+----------------------------------------------+--------------------------------------------------+
+| K42  | Loop probe samples one phase of the ACK      | The loop probe of the transmitter times one word |
+|      | cadence                                      | at a time and starts the next probe at the first |
+|      |                                              | write after the acknowledgement that ended the   |
+|      |                                              | last one. It therefore samples one phase of the  |
+|      |                                              | peer's ACK cadence and can keep a loop time      |
+|      |                                              | longer than the shortest, which shortens the ACK |
+|      |                                              | cadence and spends link cycles on ACKs. In       |
+|      |                                              | link_efficiency_one_way_40 the data side keeps   |
+|      |                                              | 105 cycles where the shortest loop is 88, ACKs   |
+|      |                                              | every 19 words and carries a flit in 94.9% of    |
+|      |                                              | cycles, against 97.0% before the heartbeat was   |
+|      |                                              | halved. Before that change the credit side       |
+|      |                                              | already kept 95 cycles at serializer latencies   |
+|      |                                              | of 32 to 40 (efficiency_sweep). Not fixed.       |
 +------+----------------------------------------------+--------------------------------------------------+
