@@ -502,7 +502,7 @@ without failing.
 |      |                                              | delivered once. link_heartbeat_gap reads quiet   |
 |      |                                              | gaps of 31 cycles and held ones of 32. The extra |
 |      |                                              | control words cost link_efficiency 0.2 points    |
-|      |                                              | (96.8%) and, through K42,                       |
+|      |                                              | (96.8%) and, through K42,                        |
 |      |                                              | link_efficiency_one_way_40 2.1 points (94.9%).   |
 |      |                                              | On the 8-port bench top_drop_short,              |
 |      |                                              | top_drop_exactly_once (a 200-cycle cut),         |
