@@ -159,15 +159,30 @@ without failing.
 |      |                                              | head that router 0 had sent back to router 1 on  |
 |      |                                              | its new rows waited at router 1 port 5 for port  |
 |      |                                              | 6, the single link toward router 2, which sent   |
-|      |                                              | 365 VC0 and 99 bulk flits in the 575 cycles      |
-|      |                                              | after the hold was cleared. After PACKET_TIMEOUT |
-|      |                                              | (512 in this test) the head was discarded and    |
-|      |                                              | counted in IN_TRUNCATION and as having left, as  |
-|      |                                              | the specification states. The testbench names    |
-|      |                                              | the packet and fails, because use case 5 allows  |
-|      |                                              | no loss. The lookups that meet a row rewrite are |
-|      |                                              | counted, and no test requires one that tells the |
-|      |                                              | old row from the new.                            |
+|      |                                              | 365 VC0, 37 VC1, 35 VC2 and 27 VC3 flits in the  |
+|      |                                              | 575 cycles after the hold was cleared. After     |
+|      |                                              | PACKET_TIMEOUT (512 in this test) the head was   |
+|      |                                              | discarded and counted in IN_TRUNCATION and as    |
+|      |                                              | having left, as the specification states. The    |
+|      |                                              | testbench names the packet and fails, because    |
+|      |                                              | use case 5 allows no loss. The route unit offers |
+|      |                                              | a bulk head VC1 on the escape port once it has   |
+|      |                                              | waited ESCAPE_WAIT cycles without an output VC,  |
+|      |                                              | but the VC allocation of this head at router 1   |
+|      |                                              | has not been traced. The specification bounds    |
+|      |                                              | the wait of a bulk head only by its packet       |
+|      |                                              | timer, under which a flit at the front of an     |
+|      |                                              | input VC is forwarded within PACKET_TIMEOUT + 62 |
+|      |                                              | cycles or its packet is cut. VC0 wins both       |
+|      |                                              | stages of switch allocation, and the escape rule |
+|      |                                              | does not apply to a head that already owns an    |
+|      |                                              | output VC, so a VC0 burst such as the one        |
+|      |                                              | released with the hold can keep a bulk packet    |
+|      |                                              | past its timer. The missing bound on bulk        |
+|      |                                              | progress under VC0 load is a weakness. The       |
+|      |                                              | lookups that meet a row rewrite are counted, and |
+|      |                                              | no test requires one that tells the old row from |
+|      |                                              | the new.                                         |
 +------+----------------------------------------------+--------------------------------------------------+
 | K10  | Coverage of the top level, formal gaps       | make coverage measures the unit testbenches only |
 |      |                                              | (99.3% of lines and 97.7% of branches), because  |
