@@ -165,24 +165,34 @@ without failing.
 |      |                                              | discarded and counted in IN_TRUNCATION and as    |
 |      |                                              | having left, as the specification states. The    |
 |      |                                              | testbench names the packet and fails, because    |
-|      |                                              | use case 5 allows no loss. The route unit offers |
-|      |                                              | a bulk head VC1 on the escape port once it has   |
-|      |                                              | waited ESCAPE_WAIT cycles without an output VC,  |
-|      |                                              | but the VC allocation of this head at router 1   |
-|      |                                              | has not been traced. The specification bounds    |
+|      |                                              | use case 5 allows no loss. A trace of router 1   |
+|      |                                              | showed the head at the front of its VC from      |
+|      |                                              | cycle 11,800 of the bench clock, asking for VC2  |
+|      |                                              | or VC3 of port 6, which were both owned. After   |
+|      |                                              | ESCAPE_WAIT (64 cycles) it asked for VC1 only,   |
+|      |                                              | as the escape rule states. VC1 of port 6 was     |
+|      |                                              | owned by a VC1 packet from router 1 port 2 and   |
+|      |                                              | then by one from port 1, with another in the     |
+|      |                                              | next-owner slot, and the round robin gave that   |
+|      |                                              | slot once to port 3 before the head. These       |
+|      |                                              | owners came from endpoint ports that also sent   |
+|      |                                              | the released VC0 traffic, and the first moved 24 |
+|      |                                              | flits in 420 cycles, because its input picks VC0 |
+|      |                                              | first. The credit flag of port 6 VC1 stayed set. |
+|      |                                              | After the head had moved to VC1, VC3 of port 6   |
+|      |                                              | was free with a credit for 128 cycles from cycle |
+|      |                                              | 11,960 and VC2 for about 10, and the head could  |
+|      |                                              | no longer take them. The design therefore        |
+|      |                                              | follows its rules, and the specification bounds  |
 |      |                                              | the wait of a bulk head only by its packet       |
 |      |                                              | timer, under which a flit at the front of an     |
 |      |                                              | input VC is forwarded within PACKET_TIMEOUT + 62 |
-|      |                                              | cycles or its packet is cut. VC0 wins both       |
-|      |                                              | stages of switch allocation, and the escape rule |
-|      |                                              | does not apply to a head that already owns an    |
-|      |                                              | output VC, so a VC0 burst such as the one        |
-|      |                                              | released with the hold can keep a bulk packet    |
-|      |                                              | past its timer. The missing bound on bulk        |
-|      |                                              | progress under VC0 load is a weakness. The       |
-|      |                                              | lookups that meet a row rewrite are counted, and |
-|      |                                              | no test requires one that tells the old row from |
-|      |                                              | the new.                                         |
+|      |                                              | cycles or its packet is cut. No bound is given   |
+|      |                                              | for a head on VC1 whose owner is slowed by VC0   |
+|      |                                              | at its own input, and this missing bound is a    |
+|      |                                              | weakness. The lookups that meet a row rewrite    |
+|      |                                              | are counted, and no test requires one that tells |
+|      |                                              | the old row from the new.                        |
 +------+----------------------------------------------+--------------------------------------------------+
 | K10  | Coverage of the top level, formal gaps       | make coverage measures the unit testbenches only |
 |      |                                              | (99.3% of lines and 97.7% of branches), because  |
