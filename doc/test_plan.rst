@@ -880,9 +880,11 @@ on a router after its ingress router. The sums of the update therefore met,
 and the fault sum rose by one. The old drain then waited its fixed 60,000
 cycles for the packet, which at the 27 to 56 cycles per second of this bench
 is 18 to 37 minutes without a message. The bench now ends the drain after two
-timer periods with no flit on a router pin and names the packet. The design
-follows the specification here, and the test fails because use case 5 allows
-no loss.
+timer periods with no flit on a router pin and names the packet. A trace of
+router 1 showed the head moving to VC1 of port 6 after ESCAPE_WAIT and waiting
+there behind VC1 packets from endpoint inputs, which the released VC0 traffic
+slowed at their own inputs, while VC3 of port 6 stood free. The design follows
+the specification here, and the test fails because use case 5 allows no loss.
 
 In fab_update_head_double the marked head was stored in the RAM of router 1
 port 4 and hit there. Its packet was neither delivered nor cut, IN_HEAD_DISCARD
