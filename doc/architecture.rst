@@ -403,7 +403,8 @@ CRC bit could alias. Control words carry a CRC-16 of their own, which is the
 only check applied to them while the receiver discards, so both ends can read
 each other's NAKs even when both directions failed within one round trip.
 
-ACKs go out every 32 accepted words. Each transmitter also times the
+ACKs go out every 32 accepted words, or sooner with the heartbeat, which
+comes every 31 cycles on a busy link. Each transmitter also times the
 acknowledgement of one word at a time, and a side whose loop is too long for
 that cadence acknowledges sooner, so the peer's 128-word window stays open up
 to a serializer latency of 58 cycles. The NAK timer of 160 cycles covers the
@@ -415,8 +416,9 @@ is waiting. Credits are replayed with their words and taken only from accepted
 words, so each is counted once.
 
 A control word goes out at least once every half heartbeat period, and a
-link that hears no good control word for four periods is declared dead, so a
-drop of three periods is recovered by retry. Bring-up uses
+link that hears no good control word for 4 x HEARTBEAT_PERIOD + 16 cycles is
+declared dead, so a drop of three periods between two sides that are up is
+recovered by retry. Bring-up uses
 INIT and INIT_ACK control words with context zero. An INIT carries the
 receiver's expected number, whether the sender lost its state, and the per-VC
 count of flits it holds plus credits it still has to send, from which the peer
@@ -688,8 +690,8 @@ another link of the group waits behind it there. When the settle timer has
 run out instead, the neighbor's own link left up before any moved packet can
 reach it, and its receiver hold orders the old flits it received. The
 neighbor leaves up on the first INIT from this side, which is sent within one
-heartbeat period, or at its own death decision, four heartbeat periods after
-the last control word that reached it. A moved packet crosses the same
+heartbeat period, or at its own death decision, 4 x HEARTBEAT_PERIOD + 16
+cycles after the last control word that reached it. A moved packet crosses the same
 serializer, so S needs only 5 heartbeat periods and the few cycles of the
 two decisions. S is 8 x HEARTBEAT_PERIOD + 256 cycles, which leaves room for
 a retrain at the largest supported serializer latency, so that a restarted

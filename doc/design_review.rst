@@ -765,3 +765,64 @@ in flight both ways, held under the rule. The findings are listed below.
 | Q8   | The credit rule named only a port        | Low      | Name every case in which a       | Text fixed     | Text                       |
 |      | restart as a way to lose a credit.       |          | credit is dropped.               |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+
+Review of the heartbeat spacing
+===============================
+
+The transmitter was changed to send a heartbeat every half period, so that a
+cut of three periods between two sides that are up is recovered by retry. The
+change was reviewed from the requirements and the documents only, after its
+RTL. Cuts of 192 cycles one cycle after and one cycle before a heartbeat, a
+held heartbeat beside the cut, one direction cut under a burst, the smallest
+and largest periods with odd values, the core reset against the peer's death
+time, the settle time S and the VC0 latency bounds held under the rule. The
+findings are listed below.
+
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| No.  | Failing case                             | Severity | Fix                              | Status         | Test or run                |
++======+==========================================+==========+==================================+================+============================+
+| B1   | A 3 x HEARTBEAT_PERIOD cut meets a peer  | Medium   | Send INIT and INIT_ACK at least  | Open, text     | None (K43)                 |
+|      | that is not up. The peer's port restarts |          | once every H as well, counted    | limits the     |                            |
+|      | during the cut, or its INIT_ACK was lost |          | from the last control word of    | bound to two   |                            |
+|      | before it, so it sends INIT or INIT_ACK  |          | any kind.                        | sides that are |                            |
+|      | once per period and the up side can be   |          |                                  | up             |                            |
+|      | silent for 287 cycles and die.           |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| B2   | The requirement's four missed heartbeats | Medium   | Read the requirement as four     | Text fixed     | top_link_death             |
+|      | (256 cycles) no longer matches the text, |          | periods of HEARTBEAT_PERIOD      |                |                            |
+|      | since heartbeats come every H and death  |          | without a good control word,     |                |                            |
+|      | needs 4 x HEARTBEAT_PERIOD + 16 silent   |          | with 16 cycles of slack for      |                |                            |
+|      | cycles.                                  |          | serializer jitter, and the mask  |                |                            |
+|      |                                          |          | within 4 x HEARTBEAT_PERIOD +    |                |                            |
+|      |                                          |          | 32.                              |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| B3   | The timeout table gives the heartbeat as | Medium   | Write 4 x HEARTBEAT_PERIOD + 16  | Text fixed     | Text                       |
+|      | 32 cycles and the death as four          |          | and name the 32-cycle row the    |                |                            |
+|      | heartbeat periods and 16 cycles, which   |          | heartbeat gap H.                 |                |                            |
+|      | reads as 144. Two architecture sentences |          |                                  |                |                            |
+|      | say four periods.                        |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| B4   | With both directions saturated the       | Low      | State the control share as one   | Text fixed     | link_efficiency,           |
+|      | heartbeat comes before the 32-word ACK,  |          | word in min(K + 1, H) and give   |                | link_efficiency_20,        |
+|      | so the link carries 30 flits in 31       |          | the measured figure.             |                | link_efficiency_40 (0.968) |
+|      | cycles, not the 0.970 of the table.      |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| B5   | A long drop during which the receiving   | Low      | Say a death at a side that stays | Text fixed     | Text                       |
+|      | side is not up, restarts or retrains     |          | up through the drop.             |                |                            |
+|      | ends in no watchdog death, while the     |          |                                  |                |                            |
+|      | text said it always does.                |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| B6   | The drop length was named D, the symbol  | Low      | Name it T.                       | Text fixed     | Text                       |
+|      | of the acknowledgement loop.             |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| B7   | The idle gap was given as H - 1, or H    | Low      | Drop the held case from the idle | Text fixed     | Text                       |
+|      | for a held heartbeat, although a held    |          | sentence and state the idle      |                |                            |
+|      | heartbeat needs a coming flit. Short     |          | share, 6 words in 7 for data at  |                |                            |
+|      | periods had no figure.                   |          | the smallest period.             |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| B8   | A delayed LINK_REPLAY_UNKNOWN write      | Medium   | Expose a window generation that  | Open           | None (K43)                 |
+|      | carries an expected number read before   |          | the write must quote, expose the |                |                            |
+|      | the link healed and died again, so       |          | receiver's kept flag, and state  |                |                            |
+|      | packets of the new window are taken as   |          | that the write leaves the local  |                |                            |
+|      | received and counted nowhere.            |          | expected number unchanged.       |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+

@@ -349,9 +349,10 @@ from its send to the cycle its acknowledgement frees the window, keeps the
 shortest time seen since the link last came up, and sets the cadence of its
 own ACKs to K = 124 - D, limited to 1 to 32 words. The two directions have
 the same D, so each side acknowledges the peer's words before the peer's
-window fills. The window therefore stays open up to L = 58, and from L = 43
-on the shorter cadence takes a growing share (1 in K + 1) of the words of the
-direction that carries the ACKs.
+window fills. The window therefore stays open up to L = 58. A direction that
+carries the ACKs spends one word in min(K + 1, H) on a control word, so the
+heartbeat sets the share (1 in 31 at the reset period) up to L = 43, and the
+shorter cadence sets it from L = 44 on.
 
 The replay round trip R is the number of cycles from a corrupted data word
 leaving the transmitter pins to the first cycle its resend leaves them, when
@@ -366,11 +367,11 @@ The figures measured in the link testbench (make test) are listed below.
 Latency L    Test                 R measured   Flits per cycle, both     Window closed
                                                directions saturated
 ============ ==================== ============ ========================= =======================
-4            link_efficiency,     19           0.970                     never
+4            link_efficiency,     19           0.968                     never
              link_replay_rtt
-20           link_efficiency_20,  51           0.970                     never
+20           link_efficiency_20,  51           0.968                     never
              link_replay_rtt_20
-40           link_efficiency_40,  91           0.970                     never
+40           link_efficiency_40,  91           0.968                     never
              link_replay_rtt_40
 ============ ==================== ============ ========================= =======================
 
@@ -449,6 +450,13 @@ Heartbeat and link death
 
 A side whose link is up declares the link dead when it has received no good
 control word for 4 x HEARTBEAT_PERIOD + 16 cycles (272 cycles after reset).
+The requirement of four missed heartbeats (256 cycles) is read as four
+periods of HEARTBEAT_PERIOD without a good control word, and the 16 cycles of
+slack cover jitter of the serializer latency. The port is therefore masked no
+later than 4 x HEARTBEAT_PERIOD + 32 cycles after the last good control word.
+top_link_death cuts a link and checks that the port is masked within
+4 x HEARTBEAT_PERIOD + 32 cycles of the cut, plus the time of its register
+poll.
 For this count a control word is good when its CRC-16 passes and its ctype is
 ACK, NAK, REPLAY, INIT or INIT_ACK, whatever its CRC-8 context, because such a
 word shows that the peer is sending. A word that fails its context check in UP
@@ -479,25 +487,30 @@ later, so the flit is not delayed behind it. It is never held in two cycles
 in a row, and a held heartbeat leaves exactly H cycles after the control word
 before it. NAK, REPLAY, INIT and INIT_ACK are never held. The gap between two
 control words is therefore never longer than H. On a link that carries no
-other word in either direction, it is H - 1 cycles, or H cycles for a held
-heartbeat.
+other word in either direction, it is H - 1 cycles.
 
-A drop of the serializer link that loses every word for D cycles leaves the
-receiver at most D + 2 x H - 1 cycles without a good control word, because
-the last control word before the drop and the first one after it each lie
-within H cycles of it. With H = HEARTBEAT_PERIOD / 2 this is at most
-D + HEARTBEAT_PERIOD - 1 cycles. A drop of at most 3 x HEARTBEAT_PERIOD cycles
-(192 cycles at the reset period), in one direction or both, therefore leaves
-at most 4 x HEARTBEAT_PERIOD - 1 silent cycles, 17 fewer than the death time.
-It is recovered by retry alone, and nothing is lost or repeated. A drop of
-4 x HEARTBEAT_PERIOD + 16 cycles or more always ends in a death at the side
-that receives through it. Between the two, the outcome depends on where the
-control words fall.
+A drop of the serializer link that loses every word for T cycles, while both
+sides stay up, leaves the receiver at most T + 2 x H - 1 cycles without a
+good control word, because the last control word before the drop and the
+first one after it each lie within H cycles of it. With
+H = HEARTBEAT_PERIOD / 2 this is at most T + HEARTBEAT_PERIOD - 1 cycles. A
+drop of at most 3 x HEARTBEAT_PERIOD cycles (192 cycles at the reset period),
+in one direction or both, therefore leaves at most 4 x HEARTBEAT_PERIOD - 1
+silent cycles, 17 fewer than the death time. It is recovered by retry alone,
+and nothing is lost or repeated. A drop of 4 x HEARTBEAT_PERIOD + 16 cycles or
+more ends in a death at a side that stays up through it. Between the two, the
+outcome depends on where the control words fall.
+
+The bound holds only while the peer is up. INIT and INIT_ACK are sent once
+per HEARTBEAT_PERIOD, so a side that is up and hears a peer in TRAINING or
+answering (a port restart of the peer during the drop, or an INIT_ACK lost to
+a bit error before it) can meet a silence of T + HEARTBEAT_PERIOD + H - 1
+cycles, and a 3 x HEARTBEAT_PERIOD drop can then end in a death.
 
 HEARTBEAT_PERIOD must lie between 16 and 255 cycles. Because the heartbeat is
-loaded two cycles before H runs out, a period under 6 leaves no cycle for data
-words, and short periods spend a growing share of the link on control words.
-Only the reset value of 64 is tested.
+loaded two cycles before H runs out, an idle link carries one control word in
+H - 1 cycles, which at the smallest period (H = 8) leaves 6 cycles in 7 for
+data words. Only the reset value of 64 is tested.
 
 Bring-up and retrain
 --------------------
@@ -1295,9 +1308,9 @@ The timeouts and their values after reset are listed below.
 ======================= ================== ===============================================
 Timeout                 After reset        Condition
 ======================= ================== ===============================================
-Heartbeat               32 cycles          HEARTBEAT_PERIOD / 2, longest gap between
+Heartbeat gap H         32 cycles          HEARTBEAT_PERIOD / 2, longest gap between
                                            control words sent while the link is up
-Link death              272 cycles         Four heartbeat periods and 16 cycles without a
+Link death              272 cycles         4 x HEARTBEAT_PERIOD + 16 cycles without a
                                            good control word
 Port mask               16 cycles          From the death decision to the port being masked
 Packet truncation       2,048 to 2,110     PACKET_TIMEOUT plus up to 62 cycles of timer

@@ -586,3 +586,15 @@ without failing.
 |      |                                              | already kept 95 cycles at serializer latencies   |
 |      |                                              | of 32 to 40 (efficiency_sweep). Not fixed.       |
 +------+----------------------------------------------+--------------------------------------------------+
+| K43  | Open findings of the heartbeat review        | Review B1 and B8 of doc/design_review.rst are    |
+|      |                                              | open. A cut of three heartbeat periods is        |
+|      |                                              | recovered by retry only while both sides stay    |
+|      |                                              | up, because INIT and INIT_ACK still go out once  |
+|      |                                              | per HEARTBEAT_PERIOD, so a peer that restarts    |
+|      |                                              | its port during the cut can leave the up side    |
+|      |                                              | silent for 287 cycles and dead. A delayed        |
+|      |                                              | LINK_REPLAY_UNKNOWN write can apply an expected  |
+|      |                                              | number read before the link healed and died      |
+|      |                                              | again, and the packets of the new window are     |
+|      |                                              | then counted nowhere. Neither case has a test.   |
++------+----------------------------------------------+--------------------------------------------------+
