@@ -201,7 +201,7 @@ without failing.
 |      |                                              | the old row from the new.                        |
 +------+----------------------------------------------+--------------------------------------------------+
 | K10  | Coverage of the top level, formal gaps       | make coverage measures the unit testbenches only |
-|      |                                              | (99.3% of lines and 97.7% of branches), because  |
+|      |                                              | (99.5% of lines and 98.4% of branches), because  |
 |      |                                              | the coverage builds of the top-level benches do  |
 |      |                                              | not fit the CI budget. hmk_router and hmk_link   |
 |      |                                              | are therefore excluded, and the event cover      |
@@ -569,7 +569,7 @@ without failing.
 |      |                                              | checker binds to, and M013 assigns '0 to an      |
 |      |                                              | enum, which Verilator refuses. Every other row   |
 |      |                                              | of the table is killed or proved equivalent      |
-|      |                                              | (make mutants, in four runs of chosen rows).     |
+|      |                                              | (make mutants, one run of all 54 rows).          |
 +------+----------------------------------------------+--------------------------------------------------+
 | K42  | Loop probe samples one phase of the ACK      | The loop probe of the transmitter times one word |
 |      | cadence                                      | at a time and starts the next probe at the first |
@@ -597,4 +597,20 @@ without failing.
 |      |                                              | number read before the link healed and died      |
 |      |                                              | again, and the packets of the new window are     |
 |      |                                              | then counted nowhere. Neither case has a test.   |
++------+----------------------------------------------+--------------------------------------------------+
+| K44  | Group enable on its manifest seed            | top_group_enable fails on seed 142 (make test)   |
+|      |                                              | since the heartbeat is sent every half period.   |
+|      |                                              | Packet 800003be, a VC0 packet of the row from    |
+|      |                                              | port 1, reached the router in cycle 8039, port 5 |
+|      |                                              | was cleared in PORT_ENABLE in cycle 8586, and    |
+|      |                                              | the packet left port 5 in cycle 8721, 135 cycles |
+|      |                                              | later, where the test allows 100. The endpoint   |
+|      |                                              | of port 5 withholds 85% of its VC0 credits, and  |
+|      |                                              | doc/interface.rst keeps every packet committed   |
+|      |                                              | to a port cleared in PORT_ENABLE, so the packet  |
+|      |                                              | may have been committed before the change. That  |
+|      |                                              | is not traced, and the 100 cycles are the test's |
+|      |                                              | own figure. Delivery and VC0 order hold. The     |
+|      |                                              | test passes on seeds 143 and 7 and on the tree   |
+|      |                                              | before the heartbeat change.                     |
 +------+----------------------------------------------+--------------------------------------------------+

@@ -1800,6 +1800,9 @@ well above what an idle two-core machine takes.
 | Whole CI run on eight cores of the shared host,     | 2,755 s   | .ci/run on the merged tree, JOBS=4         |
 | beside a 32-port build and two 8-port builds        |           |                                            |
 +-----------------------------------------------------+-----------+--------------------------------------------+
+| Whole CI run on eight cores of the shared host,     | 3,016 s   | .ci/run on the merged tree with the -O0    |
+| with the three 32-port tests and all 54 mutant rows |           | top-level builds, JOBS=4                   |
++-----------------------------------------------------+-----------+--------------------------------------------+
 
 The CI run at 8cb937c was stopped after 3,726 s, before make test, make
 coverage and make mutants had ended. make formal passed. make lint and make

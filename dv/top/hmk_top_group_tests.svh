@@ -484,8 +484,20 @@
     $display("FIGURE small_group_enable_vc0_back_on_first_link %0d", back);
     if (away == 0) fail("group_enable: VC0 for the row did not move to the second link");
     if (back == 0) fail("group_enable: VC0 for the row did not return to the first link");
-    if (left_on(GROUP_FIRST, off + 100, on) != 0)
+    if (left_on(GROUP_FIRST, off + 100, on) != 0) begin
       fail("group_enable: VC0 for the row left on the disabled port");
+      foreach (scoreboard.sent[i]) begin
+        hmk_top_packet packet;
+        packet = scoreboard.sent[i];
+        if (packet.vc == VC_CONTROL && !packet.data[0][32+H_PATH] &&
+            packet.data[0][59:48] == GROUP_ROW && packet.delivered == 1 &&
+            packet.out_port == GROUP_FIRST && packet.tx_head_cycle != NO_CYCLE &&
+            packet.tx_head_cycle >= off + 100 && packet.tx_head_cycle < on)
+          $display("NOTE  %0d: group_enable: %s reached the router in cycle %0d and left port %0d in cycle %0d, the port was disabled in cycle %0d",
+                   cycle, packet.describe(), packet.rx_pin_cycle, GROUP_FIRST,
+                   packet.tx_head_cycle, off);
+      end
+    end
     check_vc0_order("group_enable");
     $display("FIGURE small_group_enable_overtaken_at_neighbor %0d",
              peer_order_violations("group_enable"));

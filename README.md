@@ -14,12 +14,11 @@ group under one close-and-settle rule. A per-cycle credit monitor checks the
 credit invariant on every link of the top-level benches. The switch core
 allocates in three registered stages and meets 600 MHz on its own before
 placement, but the whole router does not, because paths cross units within
-one cycle (K3). Five 8-port top-level tests fail, each listed with its reason
-in dv/known_issues.txt and doc/known_issues.rst. The 32-port build has its
-hierarchical crossbar of sixteen 8x8 subswitches and follows the same
-dead-output rule. Its uniform throughput misses its target (K16), and its
-figures below were measured before the last merges, so it is not offered as
-a product yet.
+one cycle (K3). One 8-port top-level test (top_group_enable) fails on its manifest seed, listed
+with its reason in dv/known_issues.txt and doc/known_issues.rst. The 32-port
+build has its hierarchical crossbar of sixteen 8x8 subswitches and follows
+the same dead-output rule. Three of its tests run in CI. Its uniform
+throughput misses its target (K16), so it is not offered as a product yet.
 
 ## Block diagram
 
@@ -77,16 +76,17 @@ The register map is in doc/interface.rst and include/hmk_regs.h.
 Each figure below is printed by `make test` (the test name is given) on the
 8-port build, except where the 32-port crossbar unit or another make target
 is named. Every 8-port top-level test runs on one shared build of the
-top-level bench with a random stream of its own. The 32-port rows come from
-make large on the 32-port branch before its merge with the staged switch and
-the new test streams, and make large has not run on the final tree.
+top-level bench with a random stream of its own. The 32-port rows marked
+make test are the cut runs of CI on the final tree. The rows marked make
+large come from the 32-port branch before its merge with the staged switch,
+and make large has not run on the final tree.
 
 | Figure | Result | Limit | Test |
 |---|---|---|---|
 | Idle VC0 head latency, receive pin to transmit pin | 8 cycles | 9 | top_latency |
-| VC0 8-flit tail, 100% bulk load and 10% VC0 per port | mean 16.0, p99 24, max 31 cycles | 60 | top_vc0_load |
-| Same, bit error rate 1e-6 on every link | p99 24, max 36 cycles | 60 plus one replay round trip | top_bit_errors |
-| Seven inputs sending VC0 to one output at 85% load | p99 60, max 74 cycles; output busy 90.6% when saturated | | top_hotspot |
+| VC0 8-flit tail, 100% bulk load and 10% VC0 per port | mean 16.0, p99 24, max 32 cycles | 60 | top_vc0_load |
+| Same, bit error rate 1e-6 on every link | p99 25, max 36 cycles | 60 plus one replay round trip | top_bit_errors |
+| Seven inputs sending VC0 to one output at 85% load | p99 66, max 77 cycles; output busy 90.7% when saturated | | top_hotspot |
 | Word error rate 1e-3 on every link | nothing lost or duplicated, every CRC failure counted | | top_ber_stress |
 | Bit error rate 1e-4 on every link (word error rate 0.008) | 1,050 packets, none lost or duplicated, 129 of 129 check failures counted, 82 of them on words carrying credits | | top_ber_stress_1e4 |
 | Forced single and double upsets under traffic in input buffer, pointers, free list, table rows, crossbar words, voted registers, output-queue state and output staging words | singles corrected and counted once, doubles contained and counted | | top_upset_inbuf, top_upset_next_double, top_upset_free_double, top_upset_table, top_upset_xbar, top_upset_voted, top_upset_outq, outq_stage_upset, outq_check_held |
@@ -100,15 +100,15 @@ the new test streams, and make large has not run on the final tree.
 | One input VC through one subswitch, 32-port crossbar unit | 1.000 flit per cycle within packets | 1.000 | xbar_hier_stream |
 | VC0 flit past blocked bulk, launch to column register, 32-port crossbar unit | 4 cycles | | xbar_hier_vc0_first |
 | Output VC handed between packets, 32-port crossbar unit | at most 1 idle cycle in 94 handoffs | | xbar_hier_handoff |
-| Idle VC0 head latency, 32-port build, worst of 248 port pairs | 14 cycles, mean 12.39 | 14 | large_latency (make large) |
-| VC0 8-flit tail, 32-port build, 100% bulk load and 10% VC0 per port | mean 22.5, p99 33, max 42 cycles | 60 | large_vc0_load (make large) |
-| Uniform random bulk, 32-port build | mean 0.711, lowest output 0.584 of link rate (fails) | 0.80 mean | large_uniform (make large) |
+| Idle VC0 head latency, 32-port build, worst of 248 port pairs | 13 cycles, mean 12.33 | 14 | large_latency (make test) |
+| VC0 8-flit tail, 32-port build, 100% bulk load and 10% VC0 per port, 3,000 cycles | mean 22.4, p99 32, max 40 cycles | 60 | large_vc0_load (make test) |
+| Uniform random bulk, 32-port build, 8 of 31 permutations | mean 0.724, lowest output 0.567 of link rate (fails) | 0.80 mean | large_uniform (make test) |
 | One input VC through one subswitch, 32-port build | 1.000 flit per cycle within packets, 0.913 with handoffs | 0.99 | large_stream (make large) |
 | Packet committed to a dead port, 32-port build | held at its input, cut 2,002 cycles after the link cut | PACKET_TIMEOUT (2,048) after its last forwarded flit, plus 62 | large_death_hold (make large) |
 | Non-minimal against minimal routing, mixed four-router fabric | 1.66 times | 1.5 | fab_uc2_mixed_full (make fabric) |
 | In-band bring-up of the mixed four-router fabric, 635 requests | 4,651 cycles, against 25,832 for requests times round trip | | fab_uc2_mixed (make fabric FABRIC_MANIFEST=dv/fabric/ci_tests.txt) |
-| RTL coverage, unit testbenches, exclusions in dv/coverage/exclusions.txt | 99.5% of lines, 98.0% of branches | 90% | make coverage |
-| Mutant table, 54 one-line RTL faults | 51 killed, 3 proved equivalent by SymbiYosys miters (M019, M022, M054), none waived or surviving | at most two waived | make mutants (scripts/mutants.py run, in four runs of chosen rows) |
+| RTL coverage, unit testbenches, exclusions in dv/coverage/exclusions.txt | 99.5% of lines, 98.4% of branches | 90% | make coverage |
+| Mutant table, 54 one-line RTL faults | 51 killed, 3 proved equivalent by SymbiYosys miters (M019, M022, M054), none waived or surviving | at most two waived | make mutants |
 
 Synthesis without placement (slow corner, outside CI) gives the worst setup
 slack below. The slack of every pipeline stage is tabled in
