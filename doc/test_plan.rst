@@ -1635,18 +1635,18 @@ voted structures. M015 and M052 left when their link lines were rewritten, and
 M040 left when the staged switch rewrote its line. Several of those lines
 still held the same text. The rows are back at the end of the table with
 their own ids and faults, on the lines below, with the results of the last
-run.
+run (make mutants in the CI run of this tree).
 
 +------+-------------------------------+-------------------+------------+
 | Row  | Line today                    | Test              | Result     |
 +======+===============================+===================+============+
-| M001 | hmk_outq.sv line 689          | outq_pool         | killed     |
+| M001 | hmk_outq.sv line 683          | outq_pool         | killed     |
 +------+-------------------------------+-------------------+------------+
-| M002 | hmk_outq.sv line 550          | outq_credit       | killed     |
+| M002 | hmk_outq.sv line 544          | outq_credit       | killed     |
 +------+-------------------------------+-------------------+------------+
 | M003 | hmk_mgmt_engine.sv line 121   | mgmt_regs         | killed     |
 +------+-------------------------------+-------------------+------------+
-| M005 | hmk_mgmt_regs.sv line 158     | mgmt_regs         | killed     |
+| M005 | hmk_mgmt_regs.sv line 161     | mgmt_regs         | killed     |
 +------+-------------------------------+-------------------+------------+
 | M008 | hmk_mgmt_table.sv line 205    | mgmt_table        | killed     |
 +------+-------------------------------+-------------------+------------+
@@ -1656,13 +1656,13 @@ run.
 +------+-------------------------------+-------------------+------------+
 | M015 | hmk_link_rx.sv line 328       | link_basic        | killed     |
 +------+-------------------------------+-------------------+------------+
-| M016 | hmk_link_tx.sv line 312       | link_basic        | killed     |
+| M016 | hmk_link_tx.sv line 314       | link_basic        | killed     |
 +------+-------------------------------+-------------------+------------+
 | M018 | hmk_mgmt_engine.sv line 273   | mgmt_regs         | killed     |
 +------+-------------------------------+-------------------+------------+
 | M019 | hmk_mgmt_engine.sv line 285   | mgmt_order        | equivalent |
 +------+-------------------------------+-------------------+------------+
-| M020 | hmk_outq.sv line 871          | outq_check        | killed     |
+| M020 | hmk_outq.sv line 865          | outq_check        | killed     |
 +------+-------------------------------+-------------------+------------+
 | M021 | hmk_route.sv line 57          | route_link_group  | killed     |
 +------+-------------------------------+-------------------+------------+
@@ -1672,7 +1672,7 @@ run.
 +------+-------------------------------+-------------------+------------+
 | M024 | hmk_swalloc.sv line 229       | switch_random     | killed     |
 +------+-------------------------------+-------------------+------------+
-| M025 | hmk_outq.sv line 755          | outq_pool         | killed     |
+| M025 | hmk_outq.sv line 749          | outq_pool         | killed     |
 +------+-------------------------------+-------------------+------------+
 | M026 | hmk_fault_timeout.sv line 51  | fault_timeout     | killed     |
 +------+-------------------------------+-------------------+------------+
