@@ -10,6 +10,7 @@ import glob
 import os
 import re
 import shlex
+import shutil
 import subprocess
 import sys
 import time
@@ -104,6 +105,15 @@ def clean_environment():
     return env
 
 
+# Benches and mutant copies share the Verilator runtime and most model files,
+# so every build of one run compiles through one object cache
+def object_cache(root):
+    if shutil.which("ccache") is None:
+        return []
+    os.environ.setdefault("CCACHE_DIR", os.path.join(build_root(root), "ccache"))
+    return ["-MAKEFLAGS", "OBJCACHE=ccache"]
+
+
 def build_root(root):
     return os.path.abspath(os.environ.get("HMK_BUILD") or os.path.join(root, "build"))
 
@@ -124,6 +134,7 @@ def build(root, output, top, filelist, make_jobs, timeout=BUILD_TIMEOUT, coverag
     os.makedirs(directory, exist_ok=True)
     command = ["verilator"] + VERILATOR_FLAGS + (COVERAGE_FLAGS if coverage else []) + [
         "-MAKEFLAGS", "OPT_FAST=" + fast, "-MAKEFLAGS", "OPT_SLOW=-O0",
+    ] + object_cache(root) + [
         "-j", str(make_jobs), "-f", filelist, "--top-module", top,
         "-Mdir", directory, "-o", "sim",
     ]
