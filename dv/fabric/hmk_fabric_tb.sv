@@ -1287,16 +1287,20 @@ module hmk_fabric_tb;
                          $sformatf("IN_TRUNCATION port %0d", p));
   endtask
 
+  // PACKET_TIMEOUT is shortened to HELD_TIMEOUT unless +packet_timeout gives
+  // another value, where 0 leaves the register at its reset value
   task automatic test_update(input int unsigned updates);
+    int unsigned packet_timeout;
+    if (!$value$plusargs("packet_timeout=%d", packet_timeout)) packet_timeout = HELD_TIMEOUT;
     vc0_percent = 30;
     vc1_percent = 15;
     gap_limit   = 32;
     for (int s = 0; s < BENCH_SLOTS; s++) permutation[s] = -1;
-    bring_up(1, HELD_TIMEOUT);
+    bring_up(1, packet_timeout);
     start_traffic(1, 16, 32);
     wait_cycles(window_cycles / 2);
     for (int u = 0; u < updates; u++) begin
-      table_update(wait_bound, 2 * HELD_TIMEOUT + 200);
+      table_update(wait_bound, 2 * packet_timeout_cycles + 200);
       wait_cycles(window_cycles / 4);
       rewrite_row(fabric.router_model[1].active_epoch);
       wait_cycles(window_cycles / 4);
@@ -1315,7 +1319,7 @@ module hmk_fabric_tb;
     held = 0;
     foreach (fabric.sent[i])
     if (fabric.sent[i].vc == VC_CONTROL && fabric.sent[i].tx_head_cycle != NO_CYCLE &&
-        fabric.sent[i].tx_head_cycle > fabric.sent[i].queued_cycle + HELD_TIMEOUT + 62)
+        fabric.sent[i].tx_head_cycle > fabric.sent[i].queued_cycle + packet_timeout_cycles + 62)
       held++;
     $display("SUMMARY %s: %0d VC0 packets waited past PACKET_TIMEOUT at ingress, %0d cut",
              test_name, held, fabric.truncated_count);
