@@ -826,3 +826,99 @@ findings are listed below.
 |      | packets of the new window are taken as   |          | that the write leaves the local  |                |                            |
 |      | received and counted nowhere.            |          | expected number unchanged.       |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+
+Review of the escape rule change
+================================
+
+A change of the escape rule was proposed for the timer cut of
+fab_update_timer_cut. A bulk head past ESCAPE_WAIT would ask for VC1 of its
+escape port and, where that port is also a live port of its minimal set (or of
+its non-minimal set while misroute is clear), for VC2 and VC3 of the same port
+in the same request, and keep whichever VC it was granted first. The change
+was reviewed from the requirements and the documents only, before any RTL, and
+it was not taken. E1 and E2 show that it does not fix its own case unless the
+allocators of both builds change their double-win and next-owner-slot rules,
+which would need a review of their own. The cases worked that did not fail
+were VC0, VC1 and path-addressed arrivals, the legal outputs of the reference
+model, deadlock freedom of the VC1 network given a fix of E2, a VC released
+and given out again in the same cycle, a dead escape port after a grant, an
+epoch hold and a table update while the head waits, and the packet timer with
+the wait bound W. The findings are listed below.
+
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| No.  | Failing case                             | Severity | Fix                              | Status         | Test or run                |
++======+==========================================+==========+==================================+================+============================+
+| E1   | A head past ESCAPE_WAIT asks for VC1,    | High     | A free VC2 or VC3 wins over VC1, | Not built,     | None                       |
+|      | VC2 and VC3 of its escape port and in    |          | free or slot, in both builds.    | proposal       |                            |
+|      | one cycle wins the empty VC1 next-owner  |          | The priority select lies in the  | withdrawn      |                            |
+|      | slot and a free VC3. The lower VC is     |          | small-build VC allocation stage, |                |                            |
+|      | kept on a double win, so the head is     |          | which has 41.3 ps of slack in    |                |                            |
+|      | committed to VC1 behind a slow owner and |          | hmk_router, so make synth must   |                |                            |
+|      | is cut as in fab_update_timer_cut. VC1   |          | be rerun.                        |                |                            |
+|      | and VC3 free in the same cycle end the   |          |                                  |                |                            |
+|      | same way.                                |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| E2   | Whether the combined request may take    | High     | Keep the head eligible for the   | Not built,     | None                       |
+|      | the VC1 next-owner slot is not given,    |          | slot, and let a free VC2 or VC3  | proposal       |                            |
+|      | and both readings fail. If it may, the   |          | with a credit replace the slot   | withdrawn      |                            |
+|      | head takes the slot as it empties in the |          | until the head launches a flit,  |                |                            |
+|      | seed 206 sequence and cannot take VC3    |          | with promotion winning in the    |                |                            |
+|      | when VC3 frees at cycle 11,960. If it    |          | same update. In the large build  |                |                            |
+|      | may not, a stream of VC1 heads keeps the |          | a next owner launches into       |                |                            |
+|      | slot filled with no idle handoff, VC1 is |          | buffer 1 before it owns the VC,  |                |                            |
+|      | never free, and the head loses the share |          | so a slot grant stays final      |                |                            |
+|      | of VC1 on which deadlock freedom relies. |          | there.                           |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| E3   | Large build: head B, behind packet A in  | Medium   | Ask the VC1 bit under the buffer | Not built,     | None                       |
+|      | input VC3, is granted output VC3 of its  |          | 1 claim rule, and VC2 or VC3     | proposal       |                            |
+|      | escape port in the column where A is     |          | only while the input-VC buffer   | withdrawn      |                            |
+|      | stopped. B enters subswitch buffer 3     |          | at the target subswitch is empty |                |                            |
+|      | behind A and waits on its timer, where   |          | with its 4 credits. The claim    |                |                            |
+|      | today it leaves through buffer 1. No     |          | and its rotating pointer move on |                |                            |
+|      | claim rule is given for the combined     |          | a VC1 grant only.                |                |                            |
+|      | request, and a claim taken on a VC3      |          |                                  |                |                            |
+|      | grant holds buffer 1 for a packet that   |          |                                  |                |                            |
+|      | never uses it.                           |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| E4   | The route result carries one rewrite for | Medium   | Set misroute at the record write | Not built,     | None                       |
+|      | three VCs. With the escape port in the   |          | when the port was taken as       | proposal       |                            |
+|      | non-minimal set, a VC3 grant with        |          | non-minimal and the VC granted   | withdrawn      |                            |
+|      | misroute clear lets the packet take a    |          | is not VC1, or limit the rule to |                |                            |
+|      | second non-minimal hop, and a VC1 grant  |          | the minimal set (E6).            |                |                            |
+|      | with misroute set changes the header on  |          |                                  |                |                            |
+|      | an escape hop, which the reference model |          |                                  |                |                            |
+|      | rejects.                                 |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| E5   | A head whose escape port is in neither   | Medium   | Keep the missing bound in the    | Not built,     | None                       |
+|      | adaptive set, or one already committed   |          | known issues, add a directed     | proposal       |                            |
+|      | to VC1, still waits behind VC1 owners    |          | test with the escape port        | withdrawn      |                            |
+|      | slowed by VC0 at their inputs, bounded   |          | outside both sets, and rerun     |                |                            |
+|      | only by PACKET_TIMEOUT. The change       |          | fab_update_timer_cut on seed 206 |                |                            |
+|      | narrows the use case 5 loss but gives no |          | once E1 and E2 are fixed.        |                |                            |
+|      | bound.                                   |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| E6   | After ESCAPE_WAIT a non-minimal escape   | Low      | Allow VC2 and VC3 only where the | Not built,     | None                       |
+|      | port is taken on VC2 or VC3 without      |          | escape port is in the minimal    | proposal       |                            |
+|      | NONMINIMAL_BIAS. With a minimal cost of  |          | set, or state the exception and  | withdrawn      |                            |
+|      | 26 after the wait, a non-minimal cost of |          | its reason.                      |                |                            |
+|      | 20 and a bias of 32, the cost rule never |          |                                  |                |                            |
+|      | picks the escape port, but the head      |          |                                  |                |                            |
+|      | takes VC3 there and sets misroute.       |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| E7   | The sets are not tied to the adaptive    | Low      | Test the escape port after       | Not built,     | None                       |
+|      | sets as defined. An escape port that is  |          | link-group substitution against  | proposal       |                            |
+|      | the arrival port and listed as minimal   |          | the adaptive sets with non-live  | withdrawn      |                            |
+|      | would send the packet back on VC2 or     |          | ports and the arrival port       |                |                            |
+|      | VC3, and for a dead escape port it is    |          | removed, a port in both sets     |                |                            |
+|      | not said whether it or its link-group    |          | counting as minimal.             |                |                            |
+|      | substitute is tested.                    |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| E8   | The interface (logical addressing, the   | Low      | Rewrite these passages with the  | Not built,     | None                       |
+|      | ESCAPE_WAIT figure), the architecture    |          | rule.                            | proposal       |                            |
+|      | (port selection, allocation and          |          |                                  | withdrawn      |                            |
+|      | switching, the cycle 4 stage table, the  |          |                                  |                |                            |
+|      | large-build slot, subswitch buffer and   |          |                                  |                |                            |
+|      | handoff text, the upset table), C1, X7,  |          |                                  |                |                            |
+|      | claim_rotate and large_escape_hold all   |          |                                  |                |                            |
+|      | assume VC1 alone after ESCAPE_WAIT.      |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+

@@ -196,9 +196,18 @@ without failing.
 |      |                                              | cycles or its packet is cut. No bound is given   |
 |      |                                              | for a head on VC1 whose owner is slowed by VC0   |
 |      |                                              | at its own input, and this missing bound is a    |
-|      |                                              | weakness. The lookups that meet a row rewrite    |
-|      |                                              | are counted, and no test requires one that tells |
-|      |                                              | the old row from the new.                        |
+|      |                                              | weakness. A change of the escape rule, under     |
+|      |                                              | which such a head would also ask for VC2 and VC3 |
+|      |                                              | of its escape port where that port is one of its |
+|      |                                              | adaptive ports, was reviewed before any RTL and  |
+|      |                                              | not taken (Design Review, section Review of the  |
+|      |                                              | escape rule change). Without new double-win and  |
+|      |                                              | next-owner-slot rules in the allocators of both  |
+|      |                                              | builds the head would still have been committed  |
+|      |                                              | to VC1 in this case (E1 and E2). The lookups     |
+|      |                                              | that meet a row rewrite are counted, and no test |
+|      |                                              | requires one that tells the old row from the     |
+|      |                                              | new.                                             |
 +------+----------------------------------------------+--------------------------------------------------+
 | K10  | Coverage of the top level, formal gaps       | make coverage measures the unit testbenches only |
 |      |                                              | (99.5% of lines and 98.4% of branches), because  |
