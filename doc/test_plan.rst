@@ -772,6 +772,13 @@ update, are listed in dv/fabric/ci_tests.txt and run by
 |                    | check of fab_update applies, so the cut fails the      |
 |                    | test.                                                  |
 +--------------------+--------------------------------------------------------+
+| fab_update\        | fab_update on seed 206 with PACKET_TIMEOUT left at its |
+| _default\          | reset value of 2,048 cycles, and the hold kept 4,296   |
+| _timeout           | cycles past the balance (twice the timeout and 200     |
+|                    | cycles). It shows whether the cut in                   |
+|                    | fab_update_timer_cut depends on the timeout of 512     |
+|                    | cycles. Every check of fab_update applies.             |
++--------------------+--------------------------------------------------------+
 
 The lengths of both versions are given below.
 
@@ -793,6 +800,10 @@ The lengths of both versions are given below.
 +--------------------+---------------------------+---------------------------+
 | fab_update_timer\  | Cut version only          | Window 2,000 cycles,      |
 | _cut               |                           | one update                |
++--------------------+---------------------------+---------------------------+
+| fab_update\        | Cut version only          | Window 2,000 cycles,      |
+| _default\          |                           | one update                |
+| _timeout           |                           |                           |
 +--------------------+---------------------------+---------------------------+
 
 The full-length runs carry the suffix _full in their names.
