@@ -161,53 +161,62 @@ without failing.
 |      |                                              | fabric (section Figures for verification).       |
 |      |                                              | fab_update passes on seeds 203, 207 and 208. A   |
 |      |                                              | bulk packet can be cut by its timer during an    |
-|      |                                              | update (fab_update_timer_cut, seed 206). A VC3   |
-|      |                                              | head that router 0 had sent back to router 1 on  |
-|      |                                              | its new rows waited at router 1 port 5 for port  |
-|      |                                              | 6, the single link toward router 2, which sent   |
-|      |                                              | 365 VC0, 37 VC1, 35 VC2 and 27 VC3 flits in the  |
-|      |                                              | 575 cycles after the hold was cleared. After     |
-|      |                                              | PACKET_TIMEOUT (512 in this test) the head was   |
-|      |                                              | discarded and counted in IN_TRUNCATION and as    |
-|      |                                              | having left, as the specification states. The    |
-|      |                                              | testbench names the packet and fails, because    |
-|      |                                              | use case 5 allows no loss. A trace of router 1   |
-|      |                                              | showed the head at the front of its VC from      |
-|      |                                              | cycle 11,800 of the bench clock, asking for VC2  |
-|      |                                              | or VC3 of port 6, which were both owned. After   |
-|      |                                              | ESCAPE_WAIT (64 cycles) it asked for VC1 only,   |
-|      |                                              | as the escape rule states. VC1 of port 6 was     |
-|      |                                              | owned by a VC1 packet from router 1 port 2 and   |
-|      |                                              | then by one from port 1, with another in the     |
-|      |                                              | next-owner slot, and the round robin gave that   |
-|      |                                              | slot once to port 3 before the head. These       |
-|      |                                              | owners came from endpoint ports that also sent   |
-|      |                                              | the released VC0 traffic, and the first moved 24 |
-|      |                                              | flits in 420 cycles, because its input picks VC0 |
-|      |                                              | first. The credit flag of port 6 VC1 stayed set. |
-|      |                                              | After the head had moved to VC1, VC3 of port 6   |
-|      |                                              | was free with a credit for 128 cycles from cycle |
-|      |                                              | 11,960 and VC2 for about 10, and the head could  |
-|      |                                              | no longer take them. The design therefore        |
-|      |                                              | follows its rules, and the specification bounds  |
-|      |                                              | the wait of a bulk head only by its packet       |
-|      |                                              | timer, under which a flit at the front of an     |
-|      |                                              | input VC is forwarded within PACKET_TIMEOUT + 62 |
-|      |                                              | cycles or its packet is cut. No bound is given   |
-|      |                                              | for a head on VC1 whose owner is slowed by VC0   |
-|      |                                              | at its own input, and this missing bound is a    |
-|      |                                              | weakness. A change of the escape rule, under     |
-|      |                                              | which such a head would also ask for VC2 and VC3 |
-|      |                                              | of its escape port where that port is one of its |
-|      |                                              | adaptive ports, was reviewed before any RTL and  |
-|      |                                              | not taken (Design Review, section Review of the  |
-|      |                                              | escape rule change). Without new double-win and  |
+|      |                                              | update (fab_update_timer_cut, seed 206). In an   |
+|      |                                              | earlier run a VC3 head that router 0 had sent    |
+|      |                                              | back to router 1 on its new rows waited at       |
+|      |                                              | router 1 port 5 for port 6, the single link      |
+|      |                                              | toward router 2, which sent 365 VC0, 37 VC1, 35  |
+|      |                                              | VC2 and 27 VC3 flits in the 575 cycles after the |
+|      |                                              | hold was cleared. After PACKET_TIMEOUT (512 in   |
+|      |                                              | this test) the head was discarded and counted in |
+|      |                                              | IN_TRUNCATION and as having left, as the         |
+|      |                                              | specification states. The testbench names the    |
+|      |                                              | packet and fails, because use case 5 allows no   |
+|      |                                              | loss. A trace of router 1 showed the head at the |
+|      |                                              | front of its VC from cycle 11,800 of the bench   |
+|      |                                              | clock, asking for VC2 or VC3 of port 6, which    |
+|      |                                              | were both owned. After ESCAPE_WAIT (64 cycles)   |
+|      |                                              | it asked for VC1 only, as the escape rule        |
+|      |                                              | states. VC1 of port 6 was owned by a VC1 packet  |
+|      |                                              | from router 1 port 2 and then by one from port   |
+|      |                                              | 1, with another in the next-owner slot, and the  |
+|      |                                              | round robin gave that slot once to port 3 before |
+|      |                                              | the head. These owners came from endpoint ports  |
+|      |                                              | that also sent the released VC0 traffic, and the |
+|      |                                              | first moved 24 flits in 420 cycles, because its  |
+|      |                                              | input picks VC0 first. The credit flag of port 6 |
+|      |                                              | VC1 stayed set. After the head had moved to VC1, |
+|      |                                              | VC3 of port 6 was free with a credit for 128     |
+|      |                                              | cycles from cycle 11,960 and VC2 for about 10,   |
+|      |                                              | and the head could no longer take them. The      |
+|      |                                              | design therefore follows its rules, and the      |
+|      |                                              | specification bounds the wait of a bulk head     |
+|      |                                              | only by its packet timer, under which a flit at  |
+|      |                                              | the front of an input VC is forwarded within     |
+|      |                                              | PACKET_TIMEOUT + 62 cycles or its packet is cut. |
+|      |                                              | No bound is given for a head on VC1 whose owner  |
+|      |                                              | is slowed by VC0 at its own input, and this      |
+|      |                                              | missing bound is a weakness. A change of the     |
+|      |                                              | escape rule, under which such a head would also  |
+|      |                                              | ask for VC2 and VC3 of its escape port where     |
+|      |                                              | that port is one of its adaptive ports, was      |
+|      |                                              | reviewed before any RTL and not taken (Design    |
+|      |                                              | Review, section Review of the escape rule        |
+|      |                                              | change). Without new double-win and              |
 |      |                                              | next-owner-slot rules in the allocators of both  |
 |      |                                              | builds the head would still have been committed  |
-|      |                                              | to VC1 in this case (E1 and E2). The lookups     |
-|      |                                              | that meet a row rewrite are counted, and no test |
-|      |                                              | requires one that tells the old row from the     |
-|      |                                              | new.                                             |
+|      |                                              | to VC1 in this case (E1 and E2). On the present  |
+|      |                                              | RTL the same seed cuts a 3-flit VC1 packet from  |
+|      |                                              | the endpoint of router 1 port 3 instead, whose   |
+|      |                                              | head had already left on port 6, and the same    |
+|      |                                              | update with PACKET_TIMEOUT at its reset value of |
+|      |                                              | 2,048 cycles delivers all 10,928 packets with no |
+|      |                                              | cut (fab_update_default_timeout, make fabric     |
+|      |                                              | with the cut manifest). On this seed the cut     |
+|      |                                              | therefore depends on the shortened timeout. The  |
+|      |                                              | lookups that meet a row rewrite are counted, and |
+|      |                                              | no test requires one that tells the old row from |
+|      |                                              | the new.                                         |
 +------+----------------------------------------------+--------------------------------------------------+
 | K10  | Coverage of the top level, formal gaps       | make coverage measures the unit testbenches only |
 |      |                                              | (99.5% of lines and 98.4% of branches), because  |

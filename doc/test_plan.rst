@@ -767,10 +767,10 @@ update, are listed in dv/fabric/ci_tests.txt and run by
 |                    | epoch and must balance on the kept shortfalls. Every   |
 |                    | other check of fab_update applies.                     |
 +--------------------+--------------------------------------------------------+
-| fab_update_timer\  | fab_update on seed 206, in which a bulk head waits out |
-| _cut               | its timer at router 1 after the hold is cleared. Every |
-|                    | check of fab_update applies, so the cut fails the      |
-|                    | test.                                                  |
+| fab_update_timer\  | fab_update on seed 206, in which a bulk packet is cut  |
+| _cut               | by its timer at router 1 after the hold is cleared.    |
+|                    | Every check of fab_update applies, so the cut fails    |
+|                    | the test.                                              |
 +--------------------+--------------------------------------------------------+
 | fab_update\        | fab_update on seed 206 with PACKET_TIMEOUT left at its |
 | _default\          | reset value of 2,048 cycles, and the hold kept 4,296   |
@@ -968,6 +968,51 @@ router 1 showed the head moving to VC1 of port 6 after ESCAPE_WAIT and waiting
 there behind VC1 packets from endpoint inputs, which the released VC0 traffic
 slowed at their own inputs, while VC3 of port 6 stood free. The design follows
 the specification here, and the test fails because use case 5 allows no loss.
+
+Both seed 206 tests were then run from one build of the bench by ``make fabric
+FABRIC_MANIFEST=dv/fabric/ci_tests.txt`` on the present RTL. Their figures are
+listed below.
+
++----------------------------------------+--------------------+--------------------+
+| Figure                                 | fab_update_timer\  | fab_update\        |
+|                                        | _cut               | _default\          |
+|                                        |                    | _timeout           |
++========================================+====================+====================+
+| PACKET_TIMEOUT                         | 512 cycles         | 2,048 cycles       |
+|                                        |                    | (reset value)      |
++----------------------------------------+--------------------+--------------------+
+| Hold kept past the VC0 balance, as set | 1,224 cycles       | 4,296 cycles       |
+| by the bench                           |                    |                    |
++----------------------------------------+--------------------+--------------------+
+| Hold set to VC0 balance                | 810 cycles         | 840 cycles         |
++----------------------------------------+--------------------+--------------------+
+| Hold set to release                    | 2,545 cycles       | 5,518 cycles       |
++----------------------------------------+--------------------+--------------------+
+| Update, clone to release               | 5,717 cycles       | 8,830 cycles       |
++----------------------------------------+--------------------+--------------------+
+| Slowest response to a request sent     | 121 cycles         | 184 cycles         |
+| during the hold                        |                    |                    |
++----------------------------------------+--------------------+--------------------+
+| Packets sent, delivered and cut        | 10,303, 10,302 and | 10,928, 10,928 and |
+|                                        | 1                  | 0                  |
++----------------------------------------+--------------------+--------------------+
+| VC0 packets held at ingress past       | 664                | 573                |
+| PACKET_TIMEOUT + 62 cycles             |                    |                    |
++----------------------------------------+--------------------+--------------------+
+| Verdict                                | Fail (listed)      | Pass               |
++----------------------------------------+--------------------+--------------------+
+
+The packet cut in fab_update_timer_cut is no longer the VC3 head traced above.
+A 3-flit VC1 packet from the endpoint of router 1 port 3 had sent its head on
+port 6 toward router 2 when its timer expired at that input. The rest of the
+packet was replaced by an error end mark, which reached the endpoint of router
+2 port 1, and IN_TRUNCATION of router 1 port 3 read 1. The other errors of the
+run follow from this cut, namely the undelivered packet, LEFT_ALL of epoch 1
+on router 2 one above the count of the bench, and the IN_TRUNCATION read. With
+PACKET_TIMEOUT at its reset value the same update on the same seed cut
+nothing, so on this seed the cut depends on the shortened timeout. The longer
+hold of the second run also changes the traffic after the release, and the
+wait of the cut packet at its input was not traced.
 
 In fab_update_head_double the marked head was stored in the RAM of router 1
 port 4 and hit there. Its packet was neither delivered nor cut, IN_HEAD_DISCARD
