@@ -256,23 +256,32 @@ without failing.
 |      |                                              | input-buffer change that removes it is not       |
 |      |                                              | built.                                           |
 +------+----------------------------------------------+--------------------------------------------------+
-| K16  | Large-build uniform throughput               | large_uniform (make large) reaches a mean of     |
-|      |                                              | 0.711 of link rate over the 31 outputs, lowest   |
-|      |                                              | 0.584 on port 17, against 0.80. Its idle counts  |
-|      |                                              | put the loss upstream of the column stage: an    |
-|      |                                              | output VC is owned and has a credit while no     |
-|      |                                              | flit is there in 0.165 of the cycles of an       |
-|      |                                              | output, no VC of the output is owned in 0.121,   |
-|      |                                              | and a missing credit in 0.002. An input launches |
-|      |                                              | nothing while all its heads wait for output VCs  |
-|      |                                              | in 0.227 of its cycles. Each input VC is a FIFO, |
-|      |                                              | so a head that waits for a busy output VC blocks |
-|      |                                              | the packets behind it, and an input serves its   |
-|      |                                              | oldest packet first while its other packets hold |
-|      |                                              | their output VCs idle. A limit of two bulk       |
-|      |                                              | records per input was built but could not be     |
-|      |                                              | measured at the top level in time, so it was     |
-|      |                                              | taken out, and no fix is in this release.        |
+| K16  | Large-build uniform throughput               | large_uniform (make test) reaches a mean of      |
+|      |                                              | 0.724 of link rate over the 31 outputs, lowest   |
+|      |                                              | 0.567, against 0.80. This is the third attempt   |
+|      |                                              | at the figure, and the miss stays listed. The    |
+|      |                                              | cause is the uneven demand of FIFO input VCs. An |
+|      |                                              | input offers only the heads of its three bulk    |
+|      |                                              | VCs, so at any time some outputs have three      |
+|      |                                              | owners with a full subswitch buffer behind each  |
+|      |                                              | while others have none. The bench model of the   |
+|      |                                              | crossbar unit (xbar_uniform, make test           |
+|      |                                              | TESTS=xbar_uniform) shows an input whose         |
+|      |                                              | allocated VCs all lack a subswitch credit in     |
+|      |                                              | about 0.20 of its cycles, and one with no bulk   |
+|      |                                              | allocation in about 0.04. That model grants in   |
+|      |                                              | one cycle and has no route time, and it reaches  |
+|      |                                              | 0.76 under the present input rule. Round-robin   |
+|      |                                              | input order, a limit of two bulk records per     |
+|      |                                              | input and 8-flit subswitch buffers each change   |
+|      |                                              | it by less than 0.02. A bulk VC that offers its  |
+|      |                                              | first two packets to VC allocation instead of    |
+|      |                                              | its head alone reaches 0.84, also with a grant   |
+|      |                                              | delay of 2 cycles and a route delay of 3 added.  |
+|      |                                              | That needs two route lookups per VC and an input |
+|      |                                              | buffer that can send a packet other than its     |
+|      |                                              | oldest, and it is not built. The test plan lists |
+|      |                                              | the model figures.                               |
 +------+----------------------------------------------+--------------------------------------------------+
 | K17  | Build time of the top-level benches          | Both top-level benches are compiled at -O0. On   |
 |      |                                              | two pinned cores of the loaded host the 8-port   |

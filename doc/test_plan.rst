@@ -103,7 +103,8 @@ exercise them today.
 |                                  | xbar_hier_vc0_first, xbar_hier_pool,          |
 |                                  | xbar_hier_escape, xbar_hier_handoff,          |
 |                                  | xbar_hier_next_row, xbar_hier_next_abort,     |
-|                                  | xbar_hier_next_dead, xbar_hier_dead_hold      |
+|                                  | xbar_hier_next_dead, xbar_hier_dead_hold,     |
+|                                  | xbar_uniform                                  |
 +----------------------------------+-----------------------------------------------+
 | Large-build switch parts, unit   | claim_rotate, claim_random (buffer claims),   |
 | level                            | vcalloc_large, vcalloc_release_abort (aborts  |
@@ -1233,12 +1234,17 @@ mean 22.4, 99th percentile 32 and worst 38 cycles, and 5,225 packets
 delivered. large_uniform failed with a mean output load of 0.720, lowest
 0.550 (port 1), and nothing lost.
 
-The dominant cause that holds large_uniform below its target is an output VC
-that is owned and has a credit while its owner's flit is not at the column
-stage. The owner's input is then feeding another of its packets, because an
-input launches one flit per cycle and serves its oldest packet first, or its
-heads wait behind busy output VCs in their FIFO input VCs. Credits are almost
-never the cause.
+The dominant cause that holds large_uniform below its target is the uneven
+demand of FIFO input VCs. An input offers only the heads of its three bulk
+VCs, so some outputs have three owners with a full subswitch buffer behind
+each while others have none. At the pins this shows as an output VC that is
+owned and has a credit while its owner's flit is not at the column stage,
+because the owner's input is feeding another of its packets. In the bench
+model (xbar_uniform) an input launches nothing because every allocated VC
+lacks a subswitch credit in about 0.20 of its cycles. The order in which an
+input serves its packets changes the load by less than 0.02 there, while a
+bulk VC that offers its first two packets to VC allocation reaches 0.84.
+Credits are almost never the cause.
 
 Several cases can only be seen indirectly at the pins. A bulk flit waiting in
 a subswitch output register (large_vc0_past_bulk) shows only as a late VC0
@@ -1318,6 +1324,56 @@ Its longest test runs for about 25 s.
 |                      | returns and the rest leaves on credits. A port stopped without a  |
 |                      | death keeps its packets.                                          |
 +----------------------+-------------------------------------------------------------------+
+| xbar_uniform         | Every input keeps four bulk packets of 8 to 32 flits queued on    |
+|                      | each of VC1 to VC3, to uniformly random other outputs, and        |
+|                      | credits return at once. The checks of xbar_hier_random apply.     |
+|                      | The mean and lowest output load over a 3,000-cycle window after   |
+|                      | 1,500 cycles of warm-up are printed, with the share of input      |
+|                      | cycles that launch nothing while the input holds no bulk          |
+|                      | allocation or while every allocated VC lacks a subswitch credit.  |
++----------------------+-------------------------------------------------------------------+
+
+xbar_uniform measures the bench model of the input stage and the VC
+allocator, not the RTL of hmk_switch_large. The model grants an output VC in
+the cycle its head arrives and has no route time, so its load is an upper
+bound for the RTL. By default it follows the present rule, VC0 first and then
+the oldest packet, with every head asking for its output VC at once. Other
+rules of the model are selected by plusargs, as listed below.
+
+=================== =============================================================
+Plusarg             Rule of the bench model
+=================== =============================================================
++round_robin=1      Bulk VCs of an input are served in round robin after VC0
++bulk_limit=N       A bulk head asks only while its input holds fewer than N
+                    bulk allocations
++lookahead=N        A bulk VC whose front is not granted offers its first N
+                    packets, and the one granted moves to the front
++grant_delay=N      A granted packet launches no earlier than N cycles later
++route_delay=N      A packet asks no earlier than N cycles after it is offered
+=================== =============================================================
+
+The loads below were measured with the binary of ``make test
+TESTS=xbar_uniform`` on seeds 21, 22 and 23. The 8-flit rows come from a
+copy whose subswitch buffers and bench slot count were raised from 4 to 8
+flits. The top-level large_uniform reached 0.724 on the RTL under the present
+rule.
+
+=================================== ========= ============= ==================
+Rule of the model                   Mean load Lowest output Input idle, every
+                                                            allocated VC
+                                                            without a slot
+=================================== ========= ============= ==================
+Present rule                        0.759     0.59 to 0.68  0.20
+Present rule, grant 2, route 3      0.749     0.56 to 0.61  0.20
+Round robin                         0.757     0.58 to 0.64  0.19
+Two bulk allocations per input      0.773     0.64 to 0.67  0.20
+One bulk allocation per input       0.625     0.45 to 0.50  0.37
+8-flit subswitch buffers            0.769     0.61 to 0.66  0.15
+Lookahead 2                         0.843     0.67 to 0.71  0.15
+Lookahead 2, grant 2, route 3       0.837     0.68 to 0.74  0.15
+Lookahead 3                         0.881     0.72 to 0.76  0.12
+8-flit buffers and lookahead 2      0.855     0.71 to 0.76  0.12
+=================================== ========= ============= ==================
 
 Formal proofs
 =============

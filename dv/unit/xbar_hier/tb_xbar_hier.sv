@@ -37,6 +37,8 @@ module tb_xbar_hier;
     int unsigned     launched;
     int unsigned     delivered;
     bit              granted;
+    longint unsigned grant_cycle;
+    longint unsigned front_cycle;
     bit              released;
     longint unsigned created;
     longint unsigned release_cycle;
@@ -108,6 +110,16 @@ module tb_xbar_hier;
   xbar_word_t      lane        [NUM_PORTS][LANES][$];
   int unsigned     out_flits   [NUM_PORTS];
   int unsigned     vc0_worst;
+
+  // Input and allocation rules of the bench model, varied by xbar_uniform
+  bit              round_robin;
+  int unsigned     bulk_limit;
+  int unsigned     lookahead;
+  int unsigned     grant_delay;
+  int unsigned     route_delay;
+  int unsigned     rotation    [NUM_PORTS];
+  int unsigned     idle_unallocated;
+  int unsigned     idle_buffers_full;
 
   // ---------------------------------------------------------------------------
   // Unit under test
@@ -449,9 +461,18 @@ module tb_xbar_hier;
         claim[packet.in_port][column][buffer] == null;
   endfunction
 
+  function automatic int unsigned bulk_records(input int unsigned in_port);
+    int unsigned count;
+    count = 0;
+    for (int v = VC_ESCAPE; v < NUM_VCS; v++)
+    if (pending[in_port][v].size() != 0 && pending[in_port][v][0].granted) count++;
+    return count;
+  endfunction
+
   function automatic bit wants(input xh_packet packet, input int unsigned port,
                                input int unsigned vc);
     if (packet.granted || packet.out_port != port) return 1'b0;
+    if (packet.in_vc != VC_CONTROL && bulk_records(packet.in_port) >= bulk_limit) return 1'b0;
     if (packet.in_vc == VC_CONTROL) return vc == VC_CONTROL;
     if (packet.in_vc == VC_ESCAPE || packet.escape) return vc == VC_ESCAPE;
     return vc == VC_ADAPTIVE_A || vc == VC_ADAPTIVE_B;
@@ -460,7 +481,8 @@ module tb_xbar_hier;
   // One grant per output per cycle, oldest request first; a VC released in
   // this cycle is not given out before the next one. VC0 and VC1 take a next
   // owner while they are busy, which owns the VC from the cycle after the
-  // release of the owner.
+  // release of the owner. A lookahead above one lets a bulk VC whose front is
+  // not granted offer its first packets, and the one granted moves to the front.
   task automatic allocate(input bit released[NUM_PORTS][NUM_VCS]);
     for (int o = 0; o < NUM_PORTS; o++) begin
       xh_packet best;
@@ -475,19 +497,34 @@ module tb_xbar_hier;
           continue;
         for (int p = 0; p < NUM_PORTS; p++)
           for (int iv = 0; iv < NUM_VCS; iv++) begin
-            xh_packet front;
+            int unsigned offered;
             if (pending[p][iv].size() == 0) continue;
-            front = pending[p][iv][0];
-            if (!wants(front, o, v) || !buffer_ready(front, v)) continue;
-            if (best == null || front.created < best.created ||
-                (front.created == best.created && front.id < best.id)) begin
-              best = front;
-              best_vc = v;
+            offered = (iv == VC_CONTROL || pending[p][iv][0].granted) ? 1 : lookahead;
+            for (int k = 0; k < offered && k < pending[p][iv].size(); k++) begin
+              xh_packet front;
+              front = pending[p][iv][k];
+              if (front.front_cycle == 0) front.front_cycle = cycle;
+              if (cycle < front.front_cycle + route_delay) continue;
+              if (!wants(front, o, v) || !buffer_ready(front, v)) continue;
+              if (best == null || front.created < best.created ||
+                  (front.created == best.created && front.id < best.id)) begin
+                best = front;
+                best_vc = v;
+              end
             end
           end
       end
       if (best != null) begin
+        if (pending[best.in_port][best.in_vc][0] != best) begin
+          foreach (pending[best.in_port][best.in_vc][i])
+          if (pending[best.in_port][best.in_vc][i] == best) begin
+            pending[best.in_port][best.in_vc].delete(i);
+            break;
+          end
+          pending[best.in_port][best.in_vc].push_front(best);
+        end
         best.granted = 1;
+        best.grant_cycle = cycle;
         best.out_vc = best_vc;
         foreach (best.words[i]) best.words[i].flit.vc = VC_W'(best_vc);
         if (owner[o][best_vc] == null) owner[o][best_vc] = best;
@@ -518,16 +555,28 @@ module tb_xbar_hier;
         if (pending[p][v].size() == 0) continue;
         front = pending[p][v][0];
         if (!front.granted || front.launched == front.length() || front.hold_launch) continue;
+        if (cycle < front.grant_cycle + grant_delay) continue;
         if (dead[front.out_port] && !(front.cut && front.launched == front.length() - 1)) continue;
         column = front.out_port / GROUP_SIZE;
         if (credits[p][column][buffer_of(front, front.out_vc)] <= 0) continue;
-        if (best == null || (v == VC_CONTROL) ||
-            (best_vc != VC_CONTROL && front.created < best.created)) begin
+        if (best == null || (v == VC_CONTROL)) begin
           best = front;
           best_vc = v;
+        end else if (best_vc != VC_CONTROL) begin
+          if (round_robin ? ((v + NUM_VCS - rotation[p]) % NUM_VCS <
+                             (best_vc + NUM_VCS - rotation[p]) % NUM_VCS) :
+              (front.created < best.created)) begin
+            best = front;
+            best_vc = v;
+          end
         end
       end
-      if (best == null) continue;
+      if (best == null) begin
+        if (bulk_records(p) != 0) idle_buffers_full++;
+        else idle_unallocated++;
+        continue;
+      end
+      if (best_vc != VC_CONTROL) rotation[p] = (best_vc + 1) % NUM_VCS;
 
       column = best.out_port / GROUP_SIZE;
       buffer = buffer_of(best, best.out_vc);
@@ -1113,6 +1162,56 @@ module tb_xbar_hier;
     check_rest("dead hold");
   endtask
 
+  // Every input keeps four bulk packets queued on each of VC1 to VC3, to
+  // uniformly random other outputs, with credits returned at once. The load
+  // is counted over a window after the warm-up.
+  task automatic test_uniform();
+    localparam int unsigned WARMUP = 1500;
+    localparam int unsigned WINDOW = 3000;
+    localparam int unsigned QUEUED = 4;
+    int unsigned start[NUM_PORTS];
+    real         total;
+    real         lowest;
+    int unsigned lowest_port;
+    return_percent = 100;
+    for (int t = 0; t < WARMUP + WINDOW; t++) begin
+      for (int p = 0; p < NUM_PORTS; p++)
+        for (int v = VC_ESCAPE; v < NUM_VCS; v++)
+          while (pending[p][v].size() < QUEUED) begin
+            int unsigned target;
+            do target = $urandom % NUM_PORTS; while (target == p);
+            void'(make_packet(p, v, target, 0, 8 + $urandom % 25, 0));
+          end
+      if (t == WARMUP) begin
+        for (int o = 0; o < NUM_PORTS; o++) start[o] = out_flits[o];
+        idle_unallocated  = 0;
+        idle_buffers_full = 0;
+      end
+      @(posedge clk);
+    end
+
+    total = 0.0;
+    lowest = 2.0;
+    lowest_port = 0;
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      real rate;
+      rate = real'(out_flits[o] - start[o]) / WINDOW;
+      total += rate;
+      if (rate < lowest) begin
+        lowest = rate;
+        lowest_port = o;
+      end
+    end
+    $display("FIGURE xbar_uniform_load_mean %0.3f", total / NUM_PORTS);
+    $display("FIGURE xbar_uniform_load_min %0.3f (port %0d)", lowest, lowest_port);
+    $display("FIGURE xbar_uniform_input_idle_unallocated %0.3f",
+             real'(idle_unallocated) / (WINDOW * NUM_PORTS));
+    $display("FIGURE xbar_uniform_input_idle_buffers_full %0.3f",
+             real'(idle_buffers_full) / (WINDOW * NUM_PORTS));
+    drain("uniform", 100000);
+    check_rest("uniform");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -1122,6 +1221,11 @@ module tb_xbar_hier;
     if (!$value$plusargs("test=%s", test_name)) test_name = "xbar_hier_random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 400000;
+    if (!$value$plusargs("round_robin=%d", round_robin)) round_robin = 0;
+    if (!$value$plusargs("bulk_limit=%d", bulk_limit)) bulk_limit = NUM_VCS;
+    if (!$value$plusargs("lookahead=%d", lookahead)) lookahead = 1;
+    if (!$value$plusargs("grant_delay=%d", grant_delay)) grant_delay = 0;
+    if (!$value$plusargs("route_delay=%d", route_delay)) route_delay = 0;
     void'($urandom(seed));
 
     cycle = 0;
@@ -1135,6 +1239,7 @@ module tb_xbar_hier;
     return_percent = 100;
     for (int p = 0; p < NUM_PORTS; p++) begin
       lane_stall_percent[p] = 0;
+      rotation[p] = VC_ESCAPE;
       out_flits[p] = 0;
       dead_seen[p] = 0;
       for (int v = 0; v < NUM_VCS; v++) begin
@@ -1196,6 +1301,7 @@ module tb_xbar_hier;
       "xbar_hier_next_abort": test_next_abort();
       "xbar_hier_next_dead": test_next_dead();
       "xbar_hier_dead_hold": test_dead_hold();
+      "xbar_uniform":        test_uniform();
       default:               fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
