@@ -226,19 +226,17 @@ module hmk_router
   logic [NUM_PORTS-1:0] vc0_owned;
   logic [NUM_PORTS-1:0] outq_vote_corrected;
 
-  // The large build does not count its switch copies yet
   if (NUM_PORTS > GROUP_SIZE) begin : g_switch
-    assign switch_vote_corrected = 1'b0;
-
     hmk_switch_large u_switch (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .front    (front),
-        .route    (route),
-        .credit   (out_credit),
-        .out      (xbar_out),
-        .cfg      (cfg_bus),
-        .vc0_owned(vc0_owned)
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .front         (front),
+        .route         (route),
+        .credit        (out_credit),
+        .out           (xbar_out),
+        .cfg           (cfg_bus),
+        .vc0_owned     (vc0_owned),
+        .vote_corrected(switch_vote_corrected)
     );
   end else begin : g_switch
     hmk_switch u_switch (

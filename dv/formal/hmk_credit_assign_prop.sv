@@ -83,7 +83,8 @@ module hmk_credit_assign_prop #(
       .returned     (returned),
       .assign_credit(assign_credit),
       .assign_tag   (assign_tag),
-      .recall       (recall)
+      .recall       (recall),
+      .corrected    ()
   );
 
   // ---------------------------------------------------------------------------

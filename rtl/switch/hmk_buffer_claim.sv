@@ -26,11 +26,11 @@ module hmk_buffer_claim
     input logic [NUM_VCS-1:0][COLUMN_W-1:0] drop_column,
 
     // A head may request its output VC
-    output logic [NUM_VCS-1:0] ready
-);
+    output logic [NUM_VCS-1:0] ready,
 
-  // Vote mismatches are repaired in place and not counted by this unit
-  /* verilator lint_off PINCONNECTEMPTY */
+    // A voted copy was repaired in this cycle
+    output logic corrected
+);
 
   typedef struct packed {
     logic [NUM_COLUMNS-1:0][NUM_VCS-1:0] claimed;
@@ -109,7 +109,7 @@ module hmk_buffer_claim
       .we      (1'b1),
       .d       (state_next),
       .q       (state_q),
-      .mismatch()
+      .mismatch(corrected)
   );
 
 endmodule

@@ -34,11 +34,9 @@ module hmk_column
     output xbar_word_t            out_word,
     output logic                  out_paid,
     output logic                  release_valid,
-    output logic       [VC_W-1:0] release_vc
+    output logic       [VC_W-1:0] release_vc,
+    output logic                  corrected
 );
-
-  // Vote mismatches are repaired in place and not counted by this unit
-  /* verilator lint_off PINCONNECTEMPTY */
 
   localparam int unsigned POINTER_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
@@ -52,6 +50,8 @@ module hmk_column
   logic       [     VC_W-1:0]           winner_vc;
   logic                                 winner_last;
   logic                                 winner_paid;
+  logic                                 valid_mismatch;
+  logic                                 paid_mismatch;
 
   // ---------------------------------------------------------------------------
   // Lane choice
@@ -143,7 +143,7 @@ module hmk_column
       .we      (1'b1),
       .d       (winner_valid),
       .q       (out_valid),
-      .mismatch()
+      .mismatch(valid_mismatch)
   );
 
   always_ff @(posedge clk) begin
@@ -161,7 +161,13 @@ module hmk_column
       .we      (winner_valid),
       .d       (winner_paid),
       .q       (out_paid),
-      .mismatch()
+      .mismatch(paid_mismatch)
   );
+
+  // ---------------------------------------------------------------------------
+  // Repaired copies
+  // ---------------------------------------------------------------------------
+
+  assign corrected = valid_mismatch || paid_mismatch;
 
 endmodule

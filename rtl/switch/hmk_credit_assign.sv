@@ -37,11 +37,11 @@ module hmk_credit_assign
     input  logic [ROWS-1:0][NUM_VCS-1:0][ HOLD_W-1:0] returned,
     output logic [ROWS-1:0][NUM_VCS-1:0]              assign_credit,
     output logic [NUM_VCS-1:0][LOCAL_W-1:0]           assign_tag,
-    output logic [ROWS-1:0][NUM_VCS-1:0]              recall
-);
+    output logic [ROWS-1:0][NUM_VCS-1:0]              recall,
 
-  // Vote mismatches are repaired in place and not counted by this unit
-  /* verilator lint_off PINCONNECTEMPTY */
+    // A voted copy was repaired in this cycle
+    output logic corrected
+);
 
   // Returned credits of one VC never exceed twice the holder size
   localparam int unsigned BANK_W = HOLD_W + 1;
@@ -80,6 +80,8 @@ module hmk_credit_assign
   logic      [   ROWS-1:0][NUM_VCS-1:0]             assign_d;
   logic      [   ROWS-1:0][NUM_VCS-1:0]             recall_d;
   logic      [NUM_VCS-1:0][LOCAL_W-1:0]             tag_d;
+  logic                                             state_mismatch;
+  logic                                             wire_mismatch;
 
   // ---------------------------------------------------------------------------
   // Reports from the holders
@@ -218,7 +220,7 @@ module hmk_credit_assign
       .we      (1'b1),
       .d       (state_next),
       .q       (state_q),
-      .mismatch()
+      .mismatch(state_mismatch)
   );
 
   // ---------------------------------------------------------------------------
@@ -250,7 +252,13 @@ module hmk_credit_assign
       .we      (1'b1),
       .d       ({assign_d, recall_d, tag_d}),
       .q       ({assign_credit, recall, assign_tag}),
-      .mismatch()
+      .mismatch(wire_mismatch)
   );
+
+  // ---------------------------------------------------------------------------
+  // Repaired copies
+  // ---------------------------------------------------------------------------
+
+  assign corrected = state_mismatch || wire_mismatch;
 
 endmodule

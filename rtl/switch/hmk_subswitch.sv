@@ -47,11 +47,11 @@ module hmk_subswitch
     output logic       [GROUP_SIZE-1:0][LANES-1:0][ VC_W-1:0] head_vc,
     output logic       [GROUP_SIZE-1:0][LANES-1:0]            head_last,
     output logic       [GROUP_SIZE-1:0][LANES-1:0]            head_paid,
-    output logic       [GROUP_SIZE-1:0][LANES-1:0][AGE_W-1:0] head_age
-);
+    output logic       [GROUP_SIZE-1:0][LANES-1:0][AGE_W-1:0] head_age,
 
-  // Vote mismatches are repaired in place and not counted by this unit
-  /* verilator lint_off PINCONNECTEMPTY */
+    // A voted copy was repaired in this cycle
+    output logic corrected
+);
 
   localparam int unsigned INPUTS = GROUP_SIZE;
   localparam int unsigned OUTPUTS = GROUP_SIZE;
@@ -158,6 +158,14 @@ module hmk_subswitch
   logic       [   OUTPUTS-1:0][     LANES-1:0]                            out_room;
   logic       [   OUTPUTS-1:0][     LANES-1:0]                            out_push;
 
+  logic                                                                   bus_mismatch;
+  logic       [    INPUTS-1:0]                                            buffer_mismatch;
+  logic                                                                   slot_free_mismatch;
+  logic                                                                   transfer_mismatch;
+  logic                                                                   hold_mismatch;
+  logic                                                                   report_mismatch;
+  logic                                                                   out_mismatch;
+
   // Read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   logic       [    INPUTS-1:0][   NUM_VCS-1:0][   COUNT_W-1:0]            buffer_count;
@@ -206,7 +214,7 @@ module hmk_subswitch
       .we      (1'b1),
       .d       (bus_d),
       .q       (bus_q),
-      .mismatch()
+      .mismatch(bus_mismatch)
   );
 
   // Words stay in their codeword and are not reset
@@ -272,7 +280,7 @@ module hmk_subswitch
         .we      (1'b1),
         .d       (buffer_next[i]),
         .q       (buffer_q[i]),
-        .mismatch()
+        .mismatch(buffer_mismatch[i])
     );
   end
 
@@ -436,7 +444,7 @@ module hmk_subswitch
       .we      (1'b1),
       .d       (pop),
       .q       (slot_free),
-      .mismatch()
+      .mismatch(slot_free_mismatch)
   );
 
   // ===========================================================================
@@ -476,7 +484,7 @@ module hmk_subswitch
       .we      (1'b1),
       .d       (transfer_d),
       .q       (transfer_q),
-      .mismatch()
+      .mismatch(transfer_mismatch)
   );
 
   always_comb begin
@@ -529,7 +537,7 @@ module hmk_subswitch
       .we      (1'b1),
       .d       ({hold_next, tag_next}),
       .q       ({hold_q, tag_q}),
-      .mismatch()
+      .mismatch(hold_mismatch)
   );
 
   hmk_tmr_reg #(
@@ -541,7 +549,7 @@ module hmk_subswitch
       .we      (1'b1),
       .d       ({spent_d, tail_d, returned_d}),
       .q       ({spent, tail_passed, returned}),
-      .mismatch()
+      .mismatch(report_mismatch)
   );
 
   // ===========================================================================
@@ -589,7 +597,7 @@ module hmk_subswitch
       .we      (1'b1),
       .d       (out_next),
       .q       (out_q),
-      .mismatch()
+      .mismatch(out_mismatch)
   );
 
   always_ff @(posedge clk) begin
@@ -635,5 +643,12 @@ module hmk_subswitch
       end
     end
   end
+
+  // ===========================================================================
+  // Repaired copies
+  // ===========================================================================
+
+  assign corrected = bus_mismatch || (|buffer_mismatch) || slot_free_mismatch
+      || transfer_mismatch || hold_mismatch || report_mismatch || out_mismatch;
 
 endmodule

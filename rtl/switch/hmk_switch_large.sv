@@ -15,10 +15,11 @@ module hmk_switch_large
           hmk_outcredit_if.alloc   credit[NUM_PORTS],
           hmk_xbar_if.xbar         out   [NUM_PORTS],
           hmk_cfg_if.unit          cfg,
-    output logic [NUM_PORTS-1:0]   vc0_owned
+    output logic [NUM_PORTS-1:0]   vc0_owned,
+    output logic                   vote_corrected
 );
 
-  // Vote mismatches are repaired in place and not counted by this unit
+  // The active output of the VC allocator is not used in this build
   /* verilator lint_off PINCONNECTEMPTY */
 
   localparam int unsigned REQUESTERS = NUM_PORTS * NUM_VCS;
@@ -151,6 +152,14 @@ module hmk_switch_large
   logic [NUM_PORTS-1:0] out_paid;
   logic [NUM_PORTS-1:0] release_valid;
   logic [NUM_PORTS-1:0][VC_W-1:0] release_vc;
+
+  logic [NUM_PORTS-1:0] request_mismatch;
+  logic [NUM_PORTS-1:0] va_corrected;
+  logic [NUM_PORTS-1:0] record_mismatch;
+  logic [NUM_PORTS-1:0] claim_corrected;
+  logic [NUM_PORTS-1:0] slots_mismatch;
+  logic launch_mismatch;
+  logic xbar_corrected;
 
   // Read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -300,7 +309,7 @@ module hmk_switch_large
         .we      (1'b1),
         .d       (request_d[p*NUM_VCS+:NUM_VCS]),
         .q       (request_q[p*NUM_VCS+:NUM_VCS]),
-        .mismatch()
+        .mismatch(request_mismatch[p])
     );
   end
 
@@ -350,7 +359,7 @@ module hmk_switch_large
         .next_valid   (va_next_valid[o]),
         .next_owner   (va_next[o]),
         .active       (),
-        .corrected    ()
+        .corrected    (va_corrected[o])
     );
 
     assign vc0_owned[o] = va_busy[o][VC_CONTROL];
@@ -406,7 +415,7 @@ module hmk_switch_large
         .we      (1'b1),
         .d       (record_next[p]),
         .q       (record_q[p]),
-        .mismatch()
+        .mismatch(record_mismatch[p])
     );
   end
 
@@ -438,7 +447,8 @@ module hmk_switch_large
         .grant_column (claim_grant_column[p]),
         .drop         (claim_drop[p]),
         .drop_column  (column[p]),
-        .ready        (request_ready[p])
+        .ready        (request_ready[p]),
+        .corrected    (claim_corrected[p])
     );
   end
 
@@ -522,7 +532,7 @@ module hmk_switch_large
         .we      (1'b1),
         .d       (slots_next[p]),
         .q       (slots_q[p]),
-        .mismatch()
+        .mismatch(slots_mismatch[p])
     );
   end
 
@@ -575,7 +585,7 @@ module hmk_switch_large
       .we      (1'b1),
       .d       (launch_d),
       .q       (launch_q),
-      .mismatch()
+      .mismatch(launch_mismatch)
   );
 
   always_ff @(posedge clk) begin
@@ -631,7 +641,15 @@ module hmk_switch_large
       .out_word     (out_word),
       .out_paid     (out_paid),
       .release_valid(release_valid),
-      .release_vc   (release_vc)
+      .release_vc   (release_vc),
+      .corrected    (xbar_corrected)
   );
+
+  // ===========================================================================
+  // Repaired copies
+  // ===========================================================================
+
+  assign vote_corrected = (|request_mismatch) || (|va_corrected) || (|record_mismatch)
+      || (|claim_corrected) || (|slots_mismatch) || launch_mismatch || xbar_corrected;
 
 endmodule

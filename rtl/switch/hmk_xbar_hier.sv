@@ -49,7 +49,10 @@ module hmk_xbar_hier
     output xbar_word_t [NUM_PORTS-1:0]           out_word,
     output logic       [NUM_PORTS-1:0]           out_paid,
     output logic       [NUM_PORTS-1:0]           release_valid,
-    output logic       [NUM_PORTS-1:0][VC_W-1:0] release_vc
+    output logic       [NUM_PORTS-1:0][VC_W-1:0] release_vc,
+
+    // A voted copy was repaired in this cycle
+    output logic corrected
 );
 
   localparam int unsigned HOLD = 4;
@@ -82,6 +85,10 @@ module hmk_xbar_hier
   logic [NUM_ROWS-1:0][NUM_COLUMNS-1:0][GROUP_SIZE-1:0][LANES-1:0] sub_last;
   logic [NUM_ROWS-1:0][NUM_COLUMNS-1:0][GROUP_SIZE-1:0][LANES-1:0] sub_paid;
   logic [NUM_ROWS-1:0][NUM_COLUMNS-1:0][GROUP_SIZE-1:0][LANES-1:0][AGE_W-1:0] sub_age;
+
+  logic [NUM_ROWS-1:0][NUM_COLUMNS-1:0] sub_corrected;
+  logic [NUM_PORTS-1:0] column_corrected;
+  logic [NUM_PORTS-1:0] assign_corrected;
 
   // ---------------------------------------------------------------------------
   // Coarse age clock
@@ -146,7 +153,8 @@ module hmk_xbar_hier
           .head_vc      (sub_vc[r][c]),
           .head_last    (sub_last[r][c]),
           .head_paid    (sub_paid[r][c]),
-          .head_age     (sub_age[r][c])
+          .head_age     (sub_age[r][c]),
+          .corrected    (sub_corrected[r][c])
       );
     end
   end
@@ -223,7 +231,8 @@ module hmk_xbar_hier
         .out_word     (out_word[o]),
         .out_paid     (out_paid[o]),
         .release_valid(release_valid[o]),
-        .release_vc   (release_vc[o])
+        .release_vc   (release_vc[o]),
+        .corrected    (column_corrected[o])
     );
 
     hmk_credit_assign #(
@@ -249,8 +258,15 @@ module hmk_xbar_hier
         .returned     (returned),
         .assign_credit(assign_credit),
         .assign_tag   (tag),
-        .recall       (recall)
+        .recall       (recall),
+        .corrected    (assign_corrected[o])
     );
   end
+
+  // ---------------------------------------------------------------------------
+  // Repaired copies
+  // ---------------------------------------------------------------------------
+
+  assign corrected = (|sub_corrected) || (|column_corrected) || (|assign_corrected);
 
 endmodule
