@@ -109,6 +109,12 @@ module tb_xbar_hier;
   int unsigned     out_flits   [NUM_PORTS];
   int unsigned     vc0_worst;
 
+  // Forced upsets and the repairs seen
+  int unsigned     repair_pulses;
+  int unsigned     words_restored;
+  xbar_word_t      upset_good  [$];
+  xbar_word_t      upset_bad   [$];
+
   // ---------------------------------------------------------------------------
   // Unit under test
   // ---------------------------------------------------------------------------
@@ -140,6 +146,7 @@ module tb_xbar_hier;
   logic       [NUM_PORTS-1:0]                              out_paid;
   logic       [NUM_PORTS-1:0]                              release_valid;
   logic       [NUM_PORTS-1:0][     VC_W-1:0]               release_vc;
+  logic                                                    corrected;
 
   hmk_xbar_hier dut (
       .clk          (clk),
@@ -170,7 +177,8 @@ module tb_xbar_hier;
       .out_word     (out_word),
       .out_paid     (out_paid),
       .release_valid(release_valid),
-      .release_vc   (release_vc)
+      .release_vc   (release_vc),
+      .corrected    (corrected)
   );
 
   initial begin
@@ -253,6 +261,8 @@ module tb_xbar_hier;
   // ---------------------------------------------------------------------------
 
   task automatic observe();
+    if (corrected) repair_pulses++;
+
     for (int p = 0; p < NUM_PORTS; p++)
       for (int c = 0; c < COLUMNS; c++)
         for (int v = 0; v < NUM_VCS; v++)
@@ -308,6 +318,17 @@ module tb_xbar_hier;
     xh_packet    packet;
     int unsigned vc;
     int unsigned lane_index;
+
+    // A word that took a forced flip on its way is expected with that one
+    // bit wrong, once, and is checked as the word it was before the flip
+    foreach (upset_bad[i])
+    if (word === upset_bad[i]) begin
+      word = upset_good[i];
+      upset_bad.delete(i);
+      upset_good.delete(i);
+      words_restored++;
+      break;
+    end
 
     vc = word.flit.vc;
     lane_index = (vc == VC_CONTROL) ? LANE_VC0 : LANE_BULK;
@@ -669,6 +690,266 @@ module tb_xbar_hier;
       $display("TEST FAILED %s: %s (%0d errors)", test_name, first_error, error_count);
       $fatal(1, "failed");
     end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Forced upsets
+  // ---------------------------------------------------------------------------
+
+  // Groups of the state-group table. The first twelve sit in a subswitch and
+  // the rest at an output. Voted groups take a flip in one copy, the others
+  // a flip in one bit of the register or of a word in use.
+  localparam int unsigned UPSET_BUS = 0;
+  localparam int unsigned UPSET_BUFFER = 1;
+  localparam int unsigned UPSET_SLOT_FREE = 2;
+  localparam int unsigned UPSET_TRANSFER = 3;
+  localparam int unsigned UPSET_HOLD = 4;
+  localparam int unsigned UPSET_REPORT = 5;
+  localparam int unsigned UPSET_OUT = 6;
+  localparam int unsigned UPSET_ORDER = 7;
+  localparam int unsigned UPSET_AGE = 8;
+  localparam int unsigned UPSET_BUS_WORD = 9;
+  localparam int unsigned UPSET_SLOT_WORD = 10;
+  localparam int unsigned UPSET_OUT_WORD = 11;
+  localparam int unsigned UPSET_COLUMN_VALID = 12;
+  localparam int unsigned UPSET_COLUMN_PAID = 13;
+  localparam int unsigned UPSET_ASSIGN_STATE = 14;
+  localparam int unsigned UPSET_ASSIGN_WIRE = 15;
+  localparam int unsigned UPSET_POINTER = 16;
+  localparam int unsigned UPSET_COLUMN_WORD = 17;
+  localparam int unsigned UPSET_GROUPS = 18;
+  localparam int unsigned UPSET_FIRST_OUTPUT = UPSET_COLUMN_VALID;
+
+  localparam string UPSET_NAMES[UPSET_GROUPS] = '{
+      "row-bus sideband",
+      "buffer pointers, counts and tags",
+      "slot_free report",
+      "output-stage grants",
+      "holders and tags",
+      "spent, tail and returned reports",
+      "output register control",
+      "order matrix, tie pointer, front marks",
+      "coarse age fields and age counter",
+      "row-bus word",
+      "buffer slot word",
+      "output register word",
+      "column register valid",
+      "column register paid",
+      "assigner state",
+      "assign, tag and recall wires",
+      "column and draw pointers",
+      "column register word"
+  };
+
+  function automatic bit upset_voted(input int unsigned group);
+    return !(group inside {UPSET_ORDER, UPSET_AGE, UPSET_BUS_WORD, UPSET_SLOT_WORD,
+                           UPSET_OUT_WORD, UPSET_POINTER, UPSET_COLUMN_WORD});
+  endfunction
+
+  function automatic bit upset_word(input int unsigned group);
+    return group inside {UPSET_BUS_WORD, UPSET_SLOT_WORD, UPSET_OUT_WORD, UPSET_COLUMN_WORD};
+  endfunction
+
+  // A word flipped once is not flipped again, because two flips in one word
+  // make an error the output check cannot correct
+  function automatic bit upset_taken(input xbar_word_t word);
+    foreach (upset_bad[i]) if (word === upset_bad[i]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic xbar_word_t upset_flip_word(input xbar_word_t word);
+    xbar_word_t bad;
+    bad = word;
+    bad[$urandom%$bits(xbar_word_t)] ^= 1'b1;
+    upset_good.push_back(word);
+    upset_bad.push_back(bad);
+    return bad;
+  endfunction
+
+  // One request at a time, served at the next falling edge by the site it names
+  int unsigned upset_group;
+  int unsigned upset_unit;
+  bit          upset_go;
+  bit          upset_hit;
+
+  `define XH_FLIP_COPY(path) \
+    begin \
+      int unsigned copy_index; \
+      int unsigned bit_index; \
+      copy_index = $urandom % 3; \
+      bit_index = $urandom % $bits(path.copy_q[0]); \
+      path.copy_q[copy_index][bit_index] = ~path.copy_q[copy_index][bit_index]; \
+    end
+
+  for (genvar r = 0; r < ROWS; r++) begin : g_upset_row
+    for (genvar c = 0; c < COLUMNS; c++) begin : g_upset_column
+      always @(negedge clk) begin
+        if (upset_go && upset_group < UPSET_FIRST_OUTPUT && upset_unit == r * COLUMNS + c) begin
+          int unsigned picks[$];
+          int unsigned pick;
+          int unsigned i;
+          int unsigned v;
+          int unsigned k;
+          xbar_word_t  word;
+          upset_go  = 0;
+          upset_hit = 1;
+          case (upset_group)
+            UPSET_BUS: `XH_FLIP_COPY(dut.g_row[r].g_column[c].u_subswitch.u_bus)
+            UPSET_BUFFER: begin
+              case ($urandom % GROUP_SIZE)
+                0: `XH_FLIP_COPY(dut.g_row[r].g_column[c].u_subswitch.g_buffer[0].u_state)
+                1: `XH_FLIP_COPY(dut.g_row[r].g_column[c].u_subswitch.g_buffer[1].u_state)
+                2: `XH_FLIP_COPY(dut.g_row[r].g_column[c].u_subswitch.g_buffer[2].u_state)
+                3: `XH_FLIP_COPY(dut.g_row[r].g_column[c].u_subswitch.g_buffer[3].u_state)
+                4: `XH_FLIP_COPY(dut.g_row[r].g_column[c].u_subswitch.g_buffer[4].u_state)
+                5: `XH_FLIP_COPY(dut.g_row[r].g_column[c].u_subswitch.g_buffer[5].u_state)
+                6: `XH_FLIP_COPY(dut.g_row[r].g_column[c].u_subswitch.g_buffer[6].u_state)
+                default: `XH_FLIP_COPY(dut.g_row[r].g_column[c].u_subswitch.g_buffer[7].u_state)
+              endcase
+            end
+            UPSET_SLOT_FREE: `XH_FLIP_COPY(dut.g_row[r].g_column[c].u_subswitch.u_slot_free)
+            UPSET_TRANSFER: `XH_FLIP_COPY(dut.g_row[r].g_column[c].u_subswitch.u_transfer)
+            UPSET_HOLD: `XH_FLIP_COPY(dut.g_row[r].g_column[c].u_subswitch.u_hold)
+            UPSET_REPORT: `XH_FLIP_COPY(dut.g_row[r].g_column[c].u_subswitch.u_report)
+            UPSET_OUT: `XH_FLIP_COPY(dut.g_row[r].g_column[c].u_subswitch.u_out)
+            UPSET_ORDER: begin
+              case ($urandom % 3)
+                0: begin
+                  pick = $urandom % $bits(dut.g_row[r].g_column[c].u_subswitch.older_q);
+                  dut.g_row[r].g_column[c].u_subswitch.older_q[pick] ^= 1'b1;
+                end
+                1: begin
+                  pick = $urandom % $bits(dut.g_row[r].g_column[c].u_subswitch.tie_q);
+                  dut.g_row[r].g_column[c].u_subswitch.tie_q[pick] ^= 1'b1;
+                end
+                default: begin
+                  pick = $urandom % $bits(dut.g_row[r].g_column[c].u_subswitch.front_held_q);
+                  dut.g_row[r].g_column[c].u_subswitch.front_held_q[pick] ^= 1'b1;
+                end
+              endcase
+            end
+            UPSET_AGE: begin
+              if ($urandom % 4 == 0) begin
+                dut.age_count_q[$urandom%$bits(dut.age_count_q)] ^= 1'b1;
+              end else begin
+                i = $urandom % GROUP_SIZE;
+                k = $urandom % LANES;
+                v = $urandom % 3;
+                pick = $urandom % $bits(dut.g_row[r].g_column[c].u_subswitch.out_age_q[0][0][0]);
+                dut.g_row[r].g_column[c].u_subswitch.out_age_q[i][k][v][pick] ^= 1'b1;
+              end
+            end
+            UPSET_BUS_WORD: begin
+              for (int n = 0; n < GROUP_SIZE; n++)
+              if (dut.g_row[r].g_column[c].u_subswitch.bus_q[n].valid &&
+                  !upset_taken(dut.g_row[r].g_column[c].u_subswitch.bus_word_q[n]))
+                picks.push_back(n);
+              if (picks.size() == 0) upset_hit = 0;
+              else begin
+                i = picks[$urandom%picks.size()];
+                word = dut.g_row[r].g_column[c].u_subswitch.bus_word_q[i];
+                dut.g_row[r].g_column[c].u_subswitch.bus_word_q[i] = upset_flip_word(word);
+              end
+            end
+            UPSET_SLOT_WORD: begin
+              for (int n = 0; n < GROUP_SIZE * NUM_VCS; n++) begin
+                i = n / NUM_VCS;
+                v = n % NUM_VCS;
+                if (dut.g_row[r].g_column[c].u_subswitch.buffer_q[i].count[v] != 0 &&
+                    !upset_taken(dut.g_row[r].g_column[c].u_subswitch.slot_word_q[i][v][
+                    dut.g_row[r].g_column[c].u_subswitch.buffer_q[i].read[v]]))
+                  picks.push_back(n);
+              end
+              if (picks.size() == 0) upset_hit = 0;
+              else begin
+                pick = picks[$urandom%picks.size()];
+                i = pick / NUM_VCS;
+                v = pick % NUM_VCS;
+                k = dut.g_row[r].g_column[c].u_subswitch.buffer_q[i].read[v];
+                word = dut.g_row[r].g_column[c].u_subswitch.slot_word_q[i][v][k];
+                dut.g_row[r].g_column[c].u_subswitch.slot_word_q[i][v][k] = upset_flip_word(word);
+              end
+            end
+            UPSET_OUT_WORD: begin
+              for (int n = 0; n < GROUP_SIZE * LANES; n++) begin
+                i = n / LANES;
+                k = n % LANES;
+                if (dut.g_row[r].g_column[c].u_subswitch.out_q[i][k].count != 0 &&
+                    !upset_taken(dut.g_row[r].g_column[c].u_subswitch.out_word_q[i][k][
+                    dut.g_row[r].g_column[c].u_subswitch.out_q[i][k].read]))
+                  picks.push_back(n);
+              end
+              if (picks.size() == 0) upset_hit = 0;
+              else begin
+                pick = picks[$urandom%picks.size()];
+                i = pick / LANES;
+                k = pick % LANES;
+                v = dut.g_row[r].g_column[c].u_subswitch.out_q[i][k].read;
+                word = dut.g_row[r].g_column[c].u_subswitch.out_word_q[i][k][v];
+                dut.g_row[r].g_column[c].u_subswitch.out_word_q[i][k][v] = upset_flip_word(word);
+              end
+            end
+            default: upset_hit = 0;
+          endcase
+        end
+      end
+    end
+  end
+
+  for (genvar o = 0; o < NUM_PORTS; o++) begin : g_upset_output
+    always @(negedge clk) begin
+      if (upset_go && upset_group >= UPSET_FIRST_OUTPUT && upset_unit == o) begin
+        xbar_word_t word;
+        upset_go  = 0;
+        upset_hit = 1;
+        case (upset_group)
+          UPSET_COLUMN_VALID: `XH_FLIP_COPY(dut.g_output[o].u_column.u_valid)
+          UPSET_COLUMN_PAID: `XH_FLIP_COPY(dut.g_output[o].u_column.u_paid)
+          UPSET_ASSIGN_STATE: `XH_FLIP_COPY(dut.g_output[o].u_assign.u_state)
+          UPSET_ASSIGN_WIRE: `XH_FLIP_COPY(dut.g_output[o].u_assign.u_wire)
+          UPSET_POINTER: begin
+            if ($urandom % 2 == 0)
+              dut.g_output[o].u_column.pointer_q[$urandom%$bits(
+                  dut.g_output[o].u_column.pointer_q
+              )] ^= 1'b1;
+            else
+              dut.g_output[o].u_assign.u_draw.pointer_q[$urandom%$bits(
+                  dut.g_output[o].u_assign.u_draw.pointer_q
+              )] ^= 1'b1;
+          end
+          UPSET_COLUMN_WORD: begin
+            if (!dut.g_output[o].u_column.out_valid ||
+                upset_taken(dut.g_output[o].u_column.out_word))
+              upset_hit = 0;
+            else begin
+              word = dut.g_output[o].u_column.out_word;
+              dut.g_output[o].u_column.out_word = upset_flip_word(word);
+            end
+          end
+          default: upset_hit = 0;
+        endcase
+      end
+    end
+  end
+
+  `undef XH_FLIP_COPY
+
+  // One flip at the next falling edge. A flip in a voted copy must show as
+  // exactly one repair pulse at the next rising edge, any other flip as none.
+  task automatic force_upset(input int unsigned group, input int unsigned unit, output bit hit,
+                             output bit counted_right);
+    int unsigned pulses_before;
+    @(posedge clk);
+    upset_group = group;
+    upset_unit  = unit;
+    upset_hit   = 0;
+    upset_go    = 1;
+    @(negedge clk);
+    pulses_before = repair_pulses;
+    @(negedge clk);
+    upset_go = 0;
+    hit = upset_hit;
+    counted_right = repair_pulses == pulses_before + (upset_voted(group) ? 1 : 0);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1113,6 +1394,89 @@ module tb_xbar_hier;
     check_rest("dead hold");
   endtask
 
+  // Random traffic with one forced upset every few cycles, in every group of
+  // the state-group table in turn. No flit may be lost, repeated or changed,
+  // apart from the one bit of a flipped word, which the output check corrects.
+  bit upset_traffic;
+
+  task automatic upset_traffic_loop();
+    while (upset_traffic) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        int unsigned vc;
+        int unsigned roll;
+        roll = $urandom % 100;
+        vc = roll < 20 ? VC_CONTROL : roll < 40 ? VC_ESCAPE : roll < 70 ? VC_ADAPTIVE_A : VC_ADAPTIVE_B;
+        void'(make_packet(p, vc, $urandom % NUM_PORTS, vc >= VC_ADAPTIVE_A && ($urandom % 100) < 15,
+                          random_length(), 0));
+      end
+      wait_cycles(25 + $urandom % 20);
+    end
+  endtask
+
+  task automatic test_upset();
+    localparam int unsigned ROUNDS = 24;
+    localparam int unsigned TRIES = 40;
+    int unsigned flips  [UPSET_GROUPS];
+    int unsigned wrong  [UPSET_GROUPS];
+    int unsigned voted;
+    int unsigned words;
+
+    for (int o = 0; o < NUM_PORTS; o++) lane_stall_percent[o] = 10 + $urandom % 40;
+    launch_gap_percent = 10;
+    return_percent = 60;
+    for (int g = 0; g < UPSET_GROUPS; g++) begin
+      flips[g] = 0;
+      wrong[g] = 0;
+    end
+
+    upset_traffic = 1;
+    fork
+      upset_traffic_loop();
+    join_none
+    wait_cycles(300);
+
+    for (int n = 0; n < ROUNDS; n++) begin
+      for (int g = 0; g < UPSET_GROUPS; g++) begin
+        for (int t = 0; t < TRIES; t++) begin
+          bit hit;
+          bit counted_right;
+          force_upset(g, $urandom % (g < UPSET_FIRST_OUTPUT ? ROWS * COLUMNS : NUM_PORTS), hit,
+                      counted_right);
+          if (!counted_right) wrong[g]++;
+          if (hit) begin
+            flips[g]++;
+            break;
+          end
+        end
+        wait_cycles(2 + $urandom % 6);
+      end
+    end
+    upset_traffic = 0;
+    drain("upset", 100000);
+    check_rest("upset");
+
+    voted = 0;
+    words = 0;
+    for (int g = 0; g < UPSET_GROUPS; g++) begin
+      $display("SUMMARY upset: %-40s %3d flips, %0d with a wrong repair count", UPSET_NAMES[g],
+               flips[g], wrong[g]);
+      if (flips[g] == 0) fail($sformatf("upset: no flip landed in the %s", UPSET_NAMES[g]));
+      if (wrong[g] != 0)
+        fail($sformatf("upset: %0d flips in the %s with a wrong repair count", wrong[g],
+                       UPSET_NAMES[g]));
+      if (upset_voted(g)) voted += flips[g];
+      if (upset_word(g)) words += flips[g];
+    end
+    $display("FIGURE xbar_hier_upset_voted_flips %0d", voted);
+    $display("FIGURE xbar_hier_upset_repair_pulses %0d", repair_pulses);
+    $display("FIGURE xbar_hier_upset_word_flips %0d", words);
+    if (repair_pulses != voted)
+      fail($sformatf("upset: %0d repair pulses for %0d flips in voted copies", repair_pulses, voted));
+    if (words_restored != words || upset_bad.size() != 0)
+      fail($sformatf("upset: %0d of %0d flipped words came out with their one flip", words_restored,
+                     words));
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -1129,6 +1493,10 @@ module tb_xbar_hier;
     next_id = 1;
     running = 0;
     vc0_worst = 0;
+    repair_pulses = 0;
+    words_restored = 0;
+    upset_go = 0;
+    upset_traffic = 0;
     reserved = VC_RESERVED;
     pool = SHARED_POOL;
     launch_gap_percent = 0;
@@ -1196,6 +1564,7 @@ module tb_xbar_hier;
       "xbar_hier_next_abort": test_next_abort();
       "xbar_hier_next_dead": test_next_dead();
       "xbar_hier_dead_hold": test_dead_hold();
+      "xbar_hier_upset":     test_upset();
       default:               fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
