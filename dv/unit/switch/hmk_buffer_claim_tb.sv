@@ -33,6 +33,7 @@ module hmk_buffer_claim_tb;
   logic [NUM_VCS-1:0]               drop;
   logic [NUM_VCS-1:0][COLUMN_W-1:0] drop_column;
   logic [NUM_VCS-1:0]               ready;
+  logic                             corrected;
 
   hmk_buffer_claim #(
       .NUM_COLUMNS(COLUMNS)
@@ -46,7 +47,8 @@ module hmk_buffer_claim_tb;
       .grant_column (grant_column),
       .drop         (drop),
       .drop_column  (drop_column),
-      .ready        (ready)
+      .ready        (ready),
+      .corrected    (corrected)
   );
 
   // ---------------------------------------------------------------------------
@@ -65,6 +67,7 @@ module hmk_buffer_claim_tb;
 
   int unsigned cycle;
   int unsigned errors;
+  int unsigned repair_pulses;
   int unsigned grant_percent;
   int unsigned start_percent [NUM_VCS];
   int          fixed_column  [NUM_VCS];
@@ -182,6 +185,33 @@ module hmk_buffer_claim_tb;
     forever #5 clk = !clk;
   end
 
+  always @(posedge clk) if (rst_n && corrected) repair_pulses++;
+
+  // One bit of one copy of the voted claim state flipped after a falling
+  // edge. The vote hides it, and exactly one repair shows at the next edge.
+  task automatic flip_claims(input int unsigned flips);
+    int unsigned copy_index;
+    int unsigned bit_index;
+    int unsigned pulses_before;
+    int unsigned wrong;
+    wrong = 0;
+    repeat (flips) begin
+      repeat ($urandom_range(2, 12)) @(posedge clk);
+      @(negedge clk);
+      #1;
+      pulses_before = repair_pulses;
+      copy_index = $urandom % 3;
+      bit_index = $urandom % $bits(dut.u_state.copy_q[0]);
+      dut.u_state.copy_q[copy_index][bit_index] = ~dut.u_state.copy_q[copy_index][bit_index];
+      @(negedge clk);
+      if (repair_pulses != pulses_before + 1) wrong++;
+    end
+    $display("claim_upset: %0d flips, %0d repair pulses, %0d flips without exactly one", flips,
+             repair_pulses, wrong);
+    if (wrong != 0 || repair_pulses != flips)
+      fail($sformatf("%0d of %0d flips not seen as one repair", wrong, flips));
+  endtask
+
   task automatic run(input int unsigned cycles);
     repeat (cycles) begin
       @(negedge clk);
@@ -198,6 +228,7 @@ module hmk_buffer_claim_tb;
     void'($urandom(seed));
     errors = 0;
     cycle  = 0;
+    repair_pulses = 0;
     for (int v = 0; v < NUM_VCS; v++) begin
       phase[v]         = IDLE;
       column[v]        = 0;
@@ -235,9 +266,20 @@ module hmk_buffer_claim_tb;
         for (int v = 0; v < NUM_VCS; v++) start_percent[v] = $urandom_range(20, 100);
         run(20000);
       end
+      // Random heads as above with copies of the claim state flipped
+      "claim_upset": begin
+        grant_percent = 60;
+        for (int v = 0; v < NUM_VCS; v++) start_percent[v] = $urandom_range(20, 100);
+        fork
+          run(12000);
+          flip_claims(1000);
+        join
+      end
       default: fail({"unknown test ", test_name});
     endcase
 
+    if (test_name != "claim_upset" && repair_pulses != 0)
+      fail($sformatf("%0d repair pulses without an upset", repair_pulses));
     for (int v = 0; v < NUM_VCS; v++) begin
       $display("%s: VC %0d, %0d claims, longest wait %0d cycles", test_name, v, grants[v],
                worst_wait[v]);

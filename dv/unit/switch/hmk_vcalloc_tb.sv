@@ -92,6 +92,8 @@ module hmk_vcalloc_tb #(
   int unsigned               grants;
   int unsigned               max_wait;
   int unsigned               seed;
+  int unsigned               upset_percent;
+  int unsigned               upsets;
 
   task automatic fail(input string message);
     errors++;
@@ -269,6 +271,8 @@ module hmk_vcalloc_tb #(
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("release_abort=%d", release_abort_percent)) release_abort_percent = 0;
+    if (!$value$plusargs("upset=%d", upset_percent)) upset_percent = 0;
+    upsets = 0;
     void'($urandom(seed));
     errors         = 0;
     grants         = 0;
@@ -300,6 +304,25 @@ module hmk_vcalloc_tb #(
       drive();
       #1 check();
       if (corrected) fail("repair reported without an upset");
+
+      // One bit of one copy of the owner state or the grantable masks flipped
+      // after the check. The vote hides it and the repair shows at once.
+      if ($urandom_range(0, 99) < upset_percent) begin
+        int unsigned copy_index;
+        int unsigned bit_index;
+        copy_index = $urandom % 3;
+        #1;
+        if ($urandom_range(0, 1) == 0) begin
+          bit_index = $urandom % $bits(dut.u_state.copy_q[0]);
+          dut.u_state.copy_q[copy_index][bit_index] ^= 1'b1;
+        end else begin
+          bit_index = $urandom % $bits(dut.u_grantable.copy_q[0]);
+          dut.u_grantable.copy_q[copy_index][bit_index] ^= 1'b1;
+        end
+        #1;
+        if (!corrected) fail("flipped copy not reported as repaired");
+        upsets++;
+      end
       @(posedge clk);
       update();
       live_seen = live;
@@ -307,6 +330,10 @@ module hmk_vcalloc_tb #(
     $display("vcalloc: %0d grants, %0d handoffs to a next owner, longest wait %0d cycles", grants,
              handoffs, max_wait);
     if (grants < CYCLES / 4) fail("too few grants");
+    if (upset_percent != 0) begin
+      $display("vcalloc: %0d copies flipped", upsets);
+      if (upsets < CYCLES * upset_percent / 200) fail("too few copies flipped");
+    end
     if (handoffs == 0) fail("no handoff to a next owner seen");
     // A slot granted in the cycle its VC is released must own the VC at once
     if (release_grants == 0) fail("no slot grant in a release cycle seen");

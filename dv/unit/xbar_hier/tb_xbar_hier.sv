@@ -758,9 +758,11 @@ module tb_xbar_hier;
   endfunction
 
   function automatic xbar_word_t upset_flip_word(input xbar_word_t word);
-    xbar_word_t bad;
+    xbar_word_t  bad;
+    int unsigned bit_index;
     bad = word;
-    bad[$urandom%$bits(xbar_word_t)] ^= 1'b1;
+    bit_index = $urandom % $bits(xbar_word_t);
+    bad[bit_index] = ~bad[bit_index];
     upset_good.push_back(word);
     upset_bad.push_back(bad);
     return bad;
@@ -793,6 +795,7 @@ module tb_xbar_hier;
           xbar_word_t  word;
           upset_go  = 0;
           upset_hit = 1;
+          picks.delete();
           case (upset_group)
             UPSET_BUS: `XH_FLIP_COPY(dut.g_row[r].g_column[c].u_subswitch.u_bus)
             UPSET_BUFFER: begin
@@ -830,7 +833,8 @@ module tb_xbar_hier;
             end
             UPSET_AGE: begin
               if ($urandom % 4 == 0) begin
-                dut.age_count_q[$urandom%$bits(dut.age_count_q)] ^= 1'b1;
+                pick = $urandom % $bits(dut.age_count_q);
+                dut.age_count_q[pick] ^= 1'b1;
               end else begin
                 i = $urandom % GROUP_SIZE;
                 k = $urandom % LANES;
@@ -908,14 +912,14 @@ module tb_xbar_hier;
           UPSET_ASSIGN_STATE: `XH_FLIP_COPY(dut.g_output[o].u_assign.u_state)
           UPSET_ASSIGN_WIRE: `XH_FLIP_COPY(dut.g_output[o].u_assign.u_wire)
           UPSET_POINTER: begin
-            if ($urandom % 2 == 0)
-              dut.g_output[o].u_column.pointer_q[$urandom%$bits(
-                  dut.g_output[o].u_column.pointer_q
-              )] ^= 1'b1;
-            else
-              dut.g_output[o].u_assign.u_draw.pointer_q[$urandom%$bits(
-                  dut.g_output[o].u_assign.u_draw.pointer_q
-              )] ^= 1'b1;
+            int unsigned pick;
+            if ($urandom % 2 == 0) begin
+              pick = $urandom % $bits(dut.g_output[o].u_column.pointer_q);
+              dut.g_output[o].u_column.pointer_q[pick] ^= 1'b1;
+            end else begin
+              pick = $urandom % $bits(dut.g_output[o].u_assign.u_draw.pointer_q);
+              dut.g_output[o].u_assign.u_draw.pointer_q[pick] ^= 1'b1;
+            end
           end
           UPSET_COLUMN_WORD: begin
             if (!dut.g_output[o].u_column.out_valid ||
@@ -1450,6 +1454,8 @@ module tb_xbar_hier;
         end
         wait_cycles(2 + $urandom % 6);
       end
+      $display("NOTE  upset round %0d ends at cycle %0d with %0d packets in flight", n, cycle,
+               undelivered());
     end
     upset_traffic = 0;
     drain("upset", 100000);
