@@ -1134,63 +1134,29 @@
   // ---------------------------------------------------------------------------
 
 `ifdef HMK_LARGE
-  localparam int unsigned LARGE_UPSET_VOTED = 21;
-  localparam int unsigned LARGE_UPSET_ORDER = 21;
-  localparam int unsigned LARGE_UPSET_AGE = 22;
-  localparam int unsigned LARGE_UPSET_POINTER = 23;
-  localparam int unsigned LARGE_UPSET_WORD = 24;
-  localparam int unsigned LARGE_UPSET_GROUPS = 25;
   localparam int unsigned LARGE_UPSET_FLIPS = 300;
-  localparam int unsigned LARGE_UPSET_WORD_PORTS[3] = '{5, 17, 26};
 
-  // One bit of one copy kept wrong for a number of cycles by flipping it
-  // again after each rising edge, since the vote rewrites every copy
-  `define HMK_LARGE_HOLD_COPY(path, cycles) \
-    begin \
-      int unsigned copy_index; \
-      int unsigned bit_index; \
-      copy_index = $urandom % 3; \
-      bit_index = $urandom % $bits(path.copy_q[0]); \
-      for (int c = 0; c < cycles; c++) begin \
-        if (c != 0) @(negedge clk); \
-        path.copy_q[copy_index][bit_index] = ~path.copy_q[copy_index][bit_index]; \
-      end \
-    end
-
-  `define HMK_LARGE_FLIP_BIT(path) \
-    begin \
-      int unsigned bit_index; \
-      bit_index = $urandom % $bits(path); \
-      path[bit_index] = ~path[bit_index]; \
-    end
-
-  // A column register word is flipped only while it is presented to the
-  // output queue, which corrects and counts it
-  task automatic large_flip_word(input int unsigned slot, output bit hit);
-    hit = 0;
-    case (slot)
-      0: if (dut.g_switch.u_switch.u_xbar.g_output[5].u_column.out_valid) begin
-        `HMK_LARGE_FLIP_BIT(dut.g_switch.u_switch.u_xbar.g_output[5].u_column.out_word)
-        hit = 1;
-      end
-      1: if (dut.g_switch.u_switch.u_xbar.g_output[17].u_column.out_valid) begin
-        `HMK_LARGE_FLIP_BIT(dut.g_switch.u_switch.u_xbar.g_output[17].u_column.out_word)
-        hit = 1;
-      end
-      default: if (dut.g_switch.u_switch.u_xbar.g_output[26].u_column.out_valid) begin
-        `HMK_LARGE_FLIP_BIT(dut.g_switch.u_switch.u_xbar.g_output[26].u_column.out_word)
-        hit = 1;
-      end
-    endcase
+  // One flip through the agent in the switch core, made at the next falling
+  // edge. A word flip waits for a word in the column register of its port.
+  task automatic large_upset(input int unsigned group, input int unsigned hold,
+                             input int unsigned word_slot, output bit hit);
+    @(posedge clk);
+    hmk_top_upset_pkg::group = group;
+    hmk_top_upset_pkg::hold = hold;
+    hmk_top_upset_pkg::word_slot = word_slot;
+    hmk_top_upset_pkg::done = 0;
+    hmk_top_upset_pkg::go = 1;
+    wait (hmk_top_upset_pkg::done);
+    hit = hmk_top_upset_pkg::hit;
   endtask
 
   // One flip at a time under VC0 and bulk traffic, in each voted group of the
   // switch, in the age, order and pointer state that is not protected, and in
-  // column register words. VC0 and bulk keep flowing, no packet is lost or
-  // changed, VOTE_CORRECTED adds one for each cycle with a wrong copy and
-  // OUT_ECC_CORRECTED one for each flipped word.
+  // column register words. No packet is lost or changed, VOTE_CORRECTED adds
+  // one for each cycle with a wrong copy and OUT_ECC_CORRECTED one for each
+  // flipped word.
   task automatic test_large_upset();
-    int unsigned flips       [LARGE_UPSET_GROUPS];
+    int unsigned flips       [hmk_top_upset_pkg::GROUPS];
     int unsigned word_flips  [3];
     int unsigned held;
     int unsigned total;
@@ -1213,89 +1179,25 @@
     apb.read(VOTE_CORRECTED, value);
     corrected_before = value;
 
-    // The reference order of a forced age arbiter no longer holds
-    dut.g_switch.u_switch.g_input[12].u_age.u_chk.order_check = 0;
-
-    for (int g = 0; g < LARGE_UPSET_GROUPS; g++) flips[g] = 0;
+    for (int g = 0; g < hmk_top_upset_pkg::GROUPS; g++) flips[g] = 0;
     for (int k = 0; k < 3; k++) word_flips[k] = 0;
     held = 0;
     total = 0;
     for (int n = 0; n < LARGE_UPSET_FLIPS; n++) begin
       int unsigned g;
       int unsigned hold;
-      g = n % LARGE_UPSET_GROUPS;
-      hold = (g < LARGE_UPSET_VOTED && ($urandom % 4) == 0) ? 2 + $urandom % 3 : 1;
-      @(negedge clk);
-      case (g)
-        0: `HMK_LARGE_HOLD_COPY(dut.g_switch.u_switch.g_request[5].u_request, hold)
-        1: `HMK_LARGE_HOLD_COPY(dut.g_switch.u_switch.g_request[22].u_request, hold)
-        2: `HMK_LARGE_HOLD_COPY(dut.g_switch.u_switch.g_record[3].u_record, hold)
-        3: `HMK_LARGE_HOLD_COPY(dut.g_switch.u_switch.g_record[30].u_record, hold)
-        4: `HMK_LARGE_HOLD_COPY(dut.g_switch.u_switch.g_claim[7].u_claim.u_state, hold)
-        5: `HMK_LARGE_HOLD_COPY(dut.g_switch.u_switch.g_slots[11].u_slots, hold)
-        6: `HMK_LARGE_HOLD_COPY(dut.g_switch.u_switch.g_slots[26].u_slots, hold)
-        7: `HMK_LARGE_HOLD_COPY(dut.g_switch.u_switch.g_vcalloc[4].u_vcalloc.u_state, hold)
-        8: `HMK_LARGE_HOLD_COPY(dut.g_switch.u_switch.g_vcalloc[19].u_vcalloc.u_grantable, hold)
-        9: `HMK_LARGE_HOLD_COPY(dut.g_switch.u_switch.u_launch, hold)
-        10:
-        `HMK_LARGE_HOLD_COPY(dut.g_switch.u_switch.u_xbar.g_row[1].g_column[2].u_subswitch.u_bus,
-                             hold)
-        11:
-        `HMK_LARGE_HOLD_COPY(
-            dut.g_switch.u_switch.u_xbar.g_row[0].g_column[1].u_subswitch.g_buffer[3].u_state, hold)
-        12:
-        `HMK_LARGE_HOLD_COPY(
-            dut.g_switch.u_switch.u_xbar.g_row[3].g_column[3].u_subswitch.u_transfer, hold)
-        13:
-        `HMK_LARGE_HOLD_COPY(dut.g_switch.u_switch.u_xbar.g_row[2].g_column[0].u_subswitch.u_hold,
-                             hold)
-        14:
-        `HMK_LARGE_HOLD_COPY(dut.g_switch.u_switch.u_xbar.g_row[1].g_column[1].u_subswitch.u_out,
-                             hold)
-        15:
-        `HMK_LARGE_HOLD_COPY(
-            dut.g_switch.u_switch.u_xbar.g_row[2].g_column[3].u_subswitch.u_slot_free, hold)
-        16:
-        `HMK_LARGE_HOLD_COPY(
-            dut.g_switch.u_switch.u_xbar.g_row[0].g_column[2].u_subswitch.u_report, hold)
-        17: `HMK_LARGE_HOLD_COPY(dut.g_switch.u_switch.u_xbar.g_output[9].u_assign.u_state, hold)
-        18: `HMK_LARGE_HOLD_COPY(dut.g_switch.u_switch.u_xbar.g_output[27].u_assign.u_wire, hold)
-        19: `HMK_LARGE_HOLD_COPY(dut.g_switch.u_switch.u_xbar.g_output[14].u_column.u_valid, hold)
-        20: `HMK_LARGE_HOLD_COPY(dut.g_switch.u_switch.u_xbar.g_output[6].u_column.u_paid, hold)
-        LARGE_UPSET_ORDER: begin
-          if ($urandom % 2 == 0)
-            `HMK_LARGE_FLIP_BIT(dut.g_switch.u_switch.g_input[12].u_age.older_q)
-          else
-            `HMK_LARGE_FLIP_BIT(
-                dut.g_switch.u_switch.u_xbar.g_row[1].g_column[0].u_subswitch.older_q)
-        end
-        LARGE_UPSET_AGE: begin
-          int unsigned output_index;
-          int unsigned lane_index;
-          int unsigned slot_index;
-          output_index = $urandom % SUBSWITCH_SIZE;
-          lane_index = $urandom % 2;
-          slot_index = $urandom % 3;
-          `HMK_LARGE_FLIP_BIT(dut.g_switch.u_switch.u_xbar.g_row[3].g_column[1].u_subswitch.out_age_q[
-                              output_index][lane_index][slot_index])
-        end
-        LARGE_UPSET_POINTER:
-        `HMK_LARGE_FLIP_BIT(dut.g_switch.u_switch.u_xbar.g_output[18].u_column.pointer_q)
-        default: begin
-          int unsigned slot;
-          bit          hit;
-          slot = $urandom % 3;
-          hit  = 0;
-          for (int t = 0; t < 200 && !hit; t++) begin
-            if (t != 0) @(negedge clk);
-            large_flip_word(slot, hit);
-          end
-          if (hit) word_flips[slot]++;
-          else fail("large_upset: no word seen in a column register in 200 cycles");
-        end
-      endcase
+      int unsigned slot;
+      bit          hit;
+      g = n % hmk_top_upset_pkg::GROUPS;
+      hold = (g < hmk_top_upset_pkg::VOTED_GROUPS && ($urandom % 4) == 0) ? 2 + $urandom % 3 : 1;
+      slot = $urandom % 3;
+      hit = 0;
+      for (int t = 0; t < 200 && !hit; t++) large_upset(g, hold, slot, hit);
+      if (!hit) fail($sformatf("large_upset: no word seen at port %0d in 200 cycles",
+                               hmk_top_upset_pkg::WORD_PORTS[slot]));
       flips[g]++;
-      if (g < LARGE_UPSET_VOTED) begin
+      if (g == hmk_top_upset_pkg::GROUP_WORD) word_flips[slot]++;
+      if (g < hmk_top_upset_pkg::VOTED_GROUPS) begin
         total += hold;
         if (hold > 1) held++;
       end
@@ -1306,12 +1208,13 @@
     if (lost_total != 0) fail($sformatf("large_upset: %0d packets lost", lost_total));
 
     voted_flips = 0;
-    for (int g = 0; g < LARGE_UPSET_VOTED; g++) voted_flips += flips[g];
+    for (int g = 0; g < hmk_top_upset_pkg::VOTED_GROUPS; g++) voted_flips += flips[g];
     apb.read(VOTE_CORRECTED, value);
-    $display("SUMMARY large_upset: %0d copy flips in %0d voted groups, %0d of them held, %0d cycles with a wrong copy; VOTE_CORRECTED %0d, was %0d before the flips",
-             voted_flips, LARGE_UPSET_VOTED, held, total, value, corrected_before);
-    $display("SUMMARY large_upset: %0d flips in order matrices, %0d in age fields, %0d in column pointers",
-             flips[LARGE_UPSET_ORDER], flips[LARGE_UPSET_AGE], flips[LARGE_UPSET_POINTER]);
+    $display("SUMMARY large_upset: %0d copy flips in %0d voted groups, %0d of them held, %0d cycles with a wrong copy; VOTE_CORRECTED %0d, %0d before the flips",
+             voted_flips, hmk_top_upset_pkg::VOTED_GROUPS, held, total, value, corrected_before);
+    $display("SUMMARY large_upset: %0d flips in order matrices, %0d in age fields, %0d in a column pointer",
+             flips[hmk_top_upset_pkg::GROUP_ORDER], flips[hmk_top_upset_pkg::GROUP_AGE],
+             flips[hmk_top_upset_pkg::GROUP_POINTER]);
     $display("FIGURE large_upset_wrong_copy_cycles %0d", total);
     $display("FIGURE large_upset_vote_corrected %0d", value - corrected_before);
     if (value - corrected_before != total)
@@ -1319,23 +1222,21 @@
                      value - corrected_before, total));
 
     for (int k = 0; k < 3; k++) begin
-      apb.read(port_reg(LARGE_UPSET_WORD_PORTS[k], OUT_ECC_CORRECTED), value);
+      apb.read(port_reg(hmk_top_upset_pkg::WORD_PORTS[k], OUT_ECC_CORRECTED), value);
       $display("SUMMARY large_upset: %0d column register words flipped at port %0d, OUT_ECC_CORRECTED %0d",
-               word_flips[k], LARGE_UPSET_WORD_PORTS[k], value);
+               word_flips[k], hmk_top_upset_pkg::WORD_PORTS[k], value);
       if (value != word_flips[k])
         fail($sformatf("large_upset: OUT_ECC_CORRECTED[%0d] %0d for %0d flipped words",
-                       LARGE_UPSET_WORD_PORTS[k], value, word_flips[k]));
+                       hmk_top_upset_pkg::WORD_PORTS[k], value, word_flips[k]));
     end
     for (int p = 1; p < NUM_PORTS; p++) begin
       apb.read_expect(port_reg(p, IN_ECC_CORRECTED), 0, "large_upset IN_ECC_CORRECTED");
-      if (p != 5 && p != 17 && p != 26)
+      if (p != hmk_top_upset_pkg::WORD_PORTS[0] && p != hmk_top_upset_pkg::WORD_PORTS[1] &&
+          p != hmk_top_upset_pkg::WORD_PORTS[2])
         apb.read_expect(port_reg(p, OUT_ECC_CORRECTED), 0, "large_upset OUT_ECC_CORRECTED");
     end
     check_counters("large_upset", 1);
   endtask
-
-  `undef HMK_LARGE_HOLD_COPY
-  `undef HMK_LARGE_FLIP_BIT
 `endif
 
   // ---------------------------------------------------------------------------

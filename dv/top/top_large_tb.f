@@ -9,6 +9,7 @@
 -f rtl/hmk_assert.f
 dv/top/hmk_top_regs_pkg.sv
 dv/top/hmk_top_tb_pkg.sv
+dv/top/hmk_top_large_upset.sv
 dv/top/hmk_top_apb_if.sv
 dv/top/hmk_top_serializer.sv
 dv/top/hmk_top_endpoint.sv
