@@ -1403,37 +1403,37 @@ of their port. "Counted" in the table below refers to these two counters.
 |                                           |               | filter            |                                          |
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
 
-The large build replaces hmk_switch with the groups below. Its units repair a
-voted copy in place and report no repair, so VOTE_CORRECTED does not count
-them.
+The large build replaces hmk_switch with the groups below. Its units report
+their repairs in the same way, and hmk_switch_large merges them into the one
+pulse of the switch core that VOTE_CORRECTED counts.
 
 +-------------------------------------------+-------------------+-------------------+------------------------------------------+
 | State group                               | Unit              | Protection        | Single upset                             |
 +===========================================+===================+===================+==========================================+
-| VA request registers, allocation records, | hmk_switch_large  | Voted             | None, not counted                        |
+| VA request registers, allocation records, | hmk_switch_large  | Voted             | None, counted                            |
 | buffer claims, subswitch credit counters  |                   |                   |                                          |
 +-------------------------------------------+-------------------+-------------------+------------------------------------------+
-| VC allocator owners, next owners and      | hmk_vcalloc       | Voted             | None, not counted                        |
+| VC allocator owners, next owners and      | hmk_vcalloc       | Voted             | None, counted                            |
 | grantable masks                           |                   |                   |                                          |
 +-------------------------------------------+-------------------+-------------------+------------------------------------------+
-| Launch sideband, row-bus sideband         | hmk_switch_large, | Voted             | None, not counted                        |
+| Launch sideband, row-bus sideband         | hmk_switch_large, | Voted             | None, counted                            |
 |                                           | hmk_subswitch     |                   |                                          |
 +-------------------------------------------+-------------------+-------------------+------------------------------------------+
-| Buffer pointers, counts and slot tags,    | hmk_subswitch     | Voted             | None, not counted                        |
+| Buffer pointers, counts and slot tags,    | hmk_subswitch     | Voted             | None, counted                            |
 | registered output-stage grants            |                   |                   |                                          |
 +-------------------------------------------+-------------------+-------------------+------------------------------------------+
-| Holders and their tags                    | hmk_subswitch     | Voted             | None, not counted                        |
+| Holders and their tags                    | hmk_subswitch     | Voted             | None, counted                            |
 +-------------------------------------------+-------------------+-------------------+------------------------------------------+
-| Output register control (VC, last and     | hmk_subswitch     | Voted             | None, not counted                        |
+| Output register control (VC, last and     | hmk_subswitch     | Voted             | None, counted                            |
 | paid marks, pointers, counts)             |                   |                   |                                          |
 +-------------------------------------------+-------------------+-------------------+------------------------------------------+
-| Assigner state, assign, tag and recall    | hmk_credit_assign,| Voted             | None, not counted                        |
+| Assigner state, assign, tag and recall    | hmk_credit_assign,| Voted             | None, counted                            |
 | wires, assignment register of the         | hmk_subswitch     |                   |                                          |
 | subswitch                                 |                   |                   |                                          |
 +-------------------------------------------+-------------------+-------------------+------------------------------------------+
-| Column register valid and paid bits       | hmk_column        | Voted             | None, not counted                        |
+| Column register valid and paid bits       | hmk_column        | Voted             | None, counted                            |
 +-------------------------------------------+-------------------+-------------------+------------------------------------------+
-| slot_free, spent, tail and returned       | hmk_subswitch     | Voted             | None, not counted                        |
+| slot_free, spent, tail and returned       | hmk_subswitch     | Voted             | None, counted                            |
 | report registers                          |                   |                   |                                          |
 +-------------------------------------------+-------------------+-------------------+------------------------------------------+
 | Order matrices, tie pointer and front     | hmk_subswitch     | Reset, not voted  | Another request wins one arbitration     |
@@ -1445,8 +1445,8 @@ them.
 | column pointer, draw arbiter pointer      | hmk_column,       |                   |                                          |
 |                                           | hmk_credit_assign |                   |                                          |
 +-------------------------------------------+-------------------+-------------------+------------------------------------------+
-| Row-bus, slot, output register and column | hmk_subswitch,    | SEC-DED codeword, | Corrected at the output, counted         |
-| register words                            | hmk_column        | index and port    |                                          |
+| Row-bus, slot, output register and column | hmk_subswitch,    | SEC-DED codeword, | Corrected at the output, counted in      |
+| register words                            | hmk_column        | index and port    | OUT_ECC_CORRECTED                        |
 |                                           |                   | check             |                                          |
 +-------------------------------------------+-------------------+-------------------+------------------------------------------+
 

@@ -423,13 +423,14 @@ in the retimed VC allocation.
 |      | which repairs VOTE_CORRECTED counts.     |          | VOTE_CORRECTED. Link repairs are |                |                            |
 |      |                                          |          | counted.                         |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| H4   | The large-build groups (allocation       | Medium   | Rows and force paths added. The  | Partly built   | None                       |
-|      | records, subswitch credits and pointers, |          | subswitch report registers were  |                |                            |
-|      | holders, column control, age fields) are |          | plain flops and are now voted.   |                |                            |
-|      | missing from the state-group table.      |          | The rows are added and the       |                |                            |
-|      |                                          |          | subswitch report registers are   |                |                            |
-|      |                                          |          | voted. No upset is forced in the |                |                            |
-|      |                                          |          | large build.                     |                |                            |
+| H4   | The large-build groups (allocation       | Medium   | Rows and force paths added. The  | Built          | xbar_hier_upset,           |
+|      | records, subswitch credits and pointers, |          | subswitch report registers were  |                | claim_upset,               |
+|      | holders, column control, age fields) are |          | plain flops and are now voted.   |                | vcalloc_large_upset,       |
+|      | missing from the state-group table.      |          | Every large-build unit reports   |                | large_upset (make large)   |
+|      |                                          |          | its repairs, and VOTE_CORRECTED  |                |                            |
+|      |                                          |          | counts them as in the small      |                |                            |
+|      |                                          |          | build. Every group is forced     |                |                            |
+|      |                                          |          | under traffic.                   |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
 | H5   | One flip in the cost order matrix can    | Low      | Reduce the best vector by a      | Built          | Route checker              |
 |      | make two ports best, and an encoder that |          | fixed-priority pick before       |                | (best_onehot,              |

@@ -213,17 +213,18 @@ without failing.
 |      |                                              | and hmk_link_replay, hmk_tmr_reg and hmk_ecc_reg |
 |      |                                              | have no proof.                                   |
 +------+----------------------------------------------+--------------------------------------------------+
-| K12  | Uncounted large-build repairs                | The link, output-queue and small-build switch    |
-|      |                                              | state is voted and its repairs are counted in    |
+| K12  | Link valid registers not voted               | The link, output-queue and switch state of both  |
+|      |                                              | builds is voted and its repairs are counted in   |
 |      |                                              | VOTE_CORRECTED (link_upset_voted, outq_upset,    |
 |      |                                              | switch_upset, mgmt_repair,                       |
-|      |                                              | top_upset_voted_other). Words in the output      |
-|      |                                              | staging FIFO and VC0 lane are checked at the     |
-|      |                                              | transmit side (outq_stage_upset). The large      |
-|      |                                              | build does not count its switch repairs.         |
-|      |                                              | The link's receive and transmit valid registers  |
-|      |                                              | are not voted, and an upset in them loses or     |
-|      |                                              | repeats one word, which the peer's check finds.  |
+|      |                                              | top_upset_voted_other, xbar_hier_upset,          |
+|      |                                              | claim_upset, vcalloc_large_upset, large_upset).  |
+|      |                                              | Words in the output staging FIFO and VC0 lane    |
+|      |                                              | are checked at the transmit side                 |
+|      |                                              | (outq_stage_upset). The link's receive and       |
+|      |                                              | transmit valid registers are not voted, and an   |
+|      |                                              | upset in them loses or repeats one word, which   |
+|      |                                              | the peer's check finds.                          |
 +------+----------------------------------------------+--------------------------------------------------+
 | K13  | In-band engine serves one request at a time  | The register map states the bring-up time as     |
 |      |                                              | requests times round trip, summed over the       |
@@ -325,9 +326,11 @@ without failing.
 |      |                                              | rule on the 32-port build (make large, on the    |
 |      |                                              | 32-port branch before the merge).                |
 +------+----------------------------------------------+--------------------------------------------------+
-| K23  | Open findings of the containment review      | H4 (large-build groups not forced) is open in    |
-|      |                                              | doc/design_review.rst. The write of review F3 is |
-|      |                                              | built (K8).                                      |
+| K23  | Open findings of the containment review      | No finding of the containment review is open.    |
+|      |                                              | H4 is built, and every large-build group is      |
+|      |                                              | forced under traffic (xbar_hier_upset and        |
+|      |                                              | large_upset). The write of review F3 is built    |
+|      |                                              | (K8).                                            |
 +------+----------------------------------------------+--------------------------------------------------+
 | K27  | Dead-output edge cases                       | DROP_NO_PORT takes one event per cycle and keeps |
 |      |                                              | up to 15 more per port, beyond which counts are  |

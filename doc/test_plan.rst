@@ -46,7 +46,9 @@ exercise them today.
 |                                  | inbuf_ecc_double, table_ecc, outq_check,      |
 |                                  | outq_check_held, switch_flip, route_upset,    |
 |                                  | fault_upset, mgmt_upset, link_upset_voted     |
-|                                  | (unit level only)                             |
+|                                  | (unit level only), and in the large build     |
+|                                  | xbar_hier_upset, claim_upset,                 |
+|                                  | vcalloc_large_upset and large_upset           |
 +----------------------------------+-----------------------------------------------+
 | VC0 across a link group          | route_vc0_return, route_group_hold,           |
 |                                  | fault_vc0_return, fault_group_close,          |
@@ -103,11 +105,14 @@ exercise them today.
 |                                  | xbar_hier_vc0_first, xbar_hier_pool,          |
 |                                  | xbar_hier_escape, xbar_hier_handoff,          |
 |                                  | xbar_hier_next_row, xbar_hier_next_abort,     |
-|                                  | xbar_hier_next_dead, xbar_hier_dead_hold      |
+|                                  | xbar_hier_next_dead, xbar_hier_dead_hold,     |
+|                                  | xbar_hier_upset                               |
 +----------------------------------+-----------------------------------------------+
-| Large-build switch parts, unit   | claim_rotate, claim_random (buffer claims),   |
-| level                            | vcalloc_large, vcalloc_release_abort (aborts  |
-|                                  | by VC), outq_reload_large (credits parked at  |
+| Large-build switch parts, unit   | claim_rotate, claim_random, claim_upset       |
+| level                            | (buffer claims), vcalloc_large,               |
+|                                  | vcalloc_release_abort (aborts by VC),         |
+|                                  | vcalloc_large_upset, outq_reload_large        |
+|                                  | (credits parked at                            |
 |                                  | the assigner across a mirror reload and given |
 |                                  | back), inbuf_granted_stream (no lost cycle    |
 |                                  | when the front packet holds its output VC)    |
@@ -1048,8 +1053,8 @@ Large build
 The large-build tests run the top-level testbench of the small build with
 HMK_LARGE defined (file list dv/top/top_large_tb.f), so the endpoints,
 serializer models, reference model and scoreboard are the same. The tests are
-written in dv/top/hmk_top_large_tests.svh and only read the pins and the
-registers. Each one ends with the drain of the testbench, which checks that
+written in dv/top/hmk_top_large_tests.svh and read only the pins and the
+registers, except that large_upset flips bits inside the switch core. Each one ends with the drain of the testbench, which checks that
 every packet was delivered once and in order per VC0 source, that no flits of
 two packets interleave within a VC, and that every endpoint credit count is
 back at zero. large_death_hold is the exception. Its link stays cut to the
@@ -1123,6 +1128,13 @@ listed below with their default and +full lengths.
 |                     | after the death, then the port re-enabled  | once the link is up, IN_TRUNCATION |                      |
 |                     |                                            | 0 past the timeout, a new packet   |                      |
 |                     |                                            | to port 13 delivered, drain        |                      |
++---------------------+--------------------------------------------+------------------------------------+----------------------+
+| large_upset         | Use case 4: traffic as in large_vc0_load,  | Every packet delivered once and    | 300 flips, same      |
+|                     | one flip every 10 to 20 cycles in each of  | unchanged, VOTE_CORRECTED rises by |                      |
+|                     | 21 voted switch groups (one in four held 2 | the cycles with a wrong copy,      |                      |
+|                     | to 4 cycles), the order matrices, age      | OUT_ECC_CORRECTED of ports 5, 17   |                      |
+|                     | fields and a column pointer, and column    | and 26 by the words flipped there, |                      |
+|                     | register words of ports 5, 17 and 26       | no other error counter moves       |                      |
 +---------------------+--------------------------------------------+------------------------------------+----------------------+
 
 Build
@@ -1317,6 +1329,15 @@ Its longest test runs for about 25 s.
 |                      | and their end marks release the VCs unpaid. In three the port     |
 |                      | returns and the rest leaves on credits. A port stopped without a  |
 |                      | death keeps its packets.                                          |
++----------------------+-------------------------------------------------------------------+
+| xbar_hier_upset      | Random traffic as in xbar_hier_random, with one forced upset      |
+|                      | every few cycles in each group of the large-build state-group     |
+|                      | table in turn, in a random subswitch or output. A flip in a voted |
+|                      | copy gives exactly one pulse on the corrected output at the next  |
+|                      | rising edge, any other flip none. A flipped word in use (row-bus, |
+|                      | slot, output register or column register) leaves once with that  |
+|                      | one bit wrong and nothing else changed, for the output check to   |
+|                      | correct. Every other check of xbar_hier_random holds.             |
 +----------------------+-------------------------------------------------------------------+
 
 Formal proofs
@@ -1998,10 +2019,13 @@ outcomes are listed below.
 A double flip in a coded counter sets it to 0xFFFF_FFFF and raises the
 UNCORRECTABLE interrupt cause.
 
-The voted groups of the large-build crossbar are reached by the paths below,
-relative to hmk_router with HMK_LARGE defined. No test forces them yet, and
-their repairs are not counted, so a flip there can only be checked for an
-unaltered packet.
+The large-build switch state is reached by the paths below, relative to
+hmk_router with HMK_LARGE defined, and a single flip in a voted copy adds one
+to VOTE_CORRECTED. xbar_hier_upset forces every crossbar group at the unit
+level, in a random subswitch or output. large_upset forces the instances named
+in dv/top/hmk_top_large_upset.sv through an agent bound into
+hmk_switch_large, because Verilator resolves a hierarchical name through
+g_switch into the generate branch of the small build.
 
 +------------------------------------------------------+------------------------------------+
 | Path                                                 | Group                              |
@@ -2024,4 +2048,24 @@ unaltered packet.
 +------------------------------------------------------+------------------------------------+
 | g_switch.u_switch.u_xbar.g_output[o].u_column.       | Column register valid and paid     |
 | u_valid, u_paid                                      |                                    |
++------------------------------------------------------+------------------------------------+
+
+The large-build state without a vote, and the words, are flipped in one bit.
+Their outcomes are listed below.
+
++------------------------------------------------------+------------------------------------+
+| Path                                                 | Outcome of a single flip           |
++======================================================+====================================+
+| g_switch.u_switch.g_input[p].u_age.older_q, tie_q    | Age order of one packet changed,   |
+|                                                      | nothing counted                    |
++------------------------------------------------------+------------------------------------+
+| g_switch.u_switch.u_xbar.g_row[r].g_column[c].       | Another request wins one           |
+| u_subswitch.older_q, tie_q, front_held_q, out_age_q, | arbitration, nothing counted       |
+| u_xbar.age_count_q, g_output[o].u_column.pointer_q,  |                                    |
+| g_output[o].u_assign.u_draw.pointer_q                |                                    |
++------------------------------------------------------+------------------------------------+
+| g_switch.u_switch.u_xbar.g_row[r].g_column[c].       | Word leaves with one bit wrong,    |
+| u_subswitch.bus_word_q, slot_word_q, out_word_q,     | corrected at the output,           |
+| g_output[o].u_column.out_word, while the word is in  | OUT_ECC_CORRECTED of port o plus   |
+| use                                                  | one                                |
 +------------------------------------------------------+------------------------------------+
