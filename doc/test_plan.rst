@@ -1237,6 +1237,18 @@ the default lengths. Every failing test is listed in dv/known_issues.txt.
 |                       |         | IN_TRUNCATION[26] 0 past the timeout, A closed by the    |
 |                       |         | endpoint, 16 of 17 packets delivered                     |
 +-----------------------+---------+----------------------------------------------------------+
+| large_upset           | Pass    | 8,811 packets delivered once and unchanged. 252 copy     |
+|                       |         | flips in 21 voted groups, 59 of them held, 377 cycles    |
+|                       |         | with a wrong copy and VOTE_CORRECTED 377. 12 flips each  |
+|                       |         | in order matrices, age fields and a column pointer. 12   |
+|                       |         | column register words, OUT_ECC_CORRECTED 4 at each of    |
+|                       |         | ports 5, 17 and 26                                       |
++-----------------------+---------+----------------------------------------------------------+
+
+large_upset was run later, with large_latency and large_vc0_load, on the RTL
+that counts the large-build repairs (``make large TESTS='^large_(upset|latency|vc0_load)$'``).
+The other two gave the figures of the ``make test`` run below, except a worst
+VC0 tail of 40 cycles.
 
 ``make test`` runs large_latency, large_vc0_load and large_uniform on the
 same seeds and lengths. On this release large_latency passed with 248 pairs,
@@ -1270,7 +1282,7 @@ queues against the crossbar ports given in the architecture document, and its
 transaction model checks each flit that leaves against the packet that was
 granted the output VC. The checks and tests are listed below. All of them
 pass on the crossbar in which a packet given VC1 takes buffer 1 of its input.
-Its longest test runs for about 25 s.
+Its longest tests run for about 30 s.
 
 +----------------------+-------------------------------------------------------------------+
 | Test                 | Stimulus and check                                                |

@@ -79,7 +79,8 @@ is named. Every 8-port top-level test runs on one shared build of the
 top-level bench with a random stream of its own. The 32-port rows marked
 make test are the cut runs of CI on the final tree. The rows marked make
 large come from the 32-port branch before its merge with the staged switch,
-and make large has not run on the final tree.
+except large_upset, which ran alone on the tree that counts the 32-port
+switch repairs. make large has not run in full on the final tree.
 
 | Figure | Result | Limit | Test |
 |---|---|---|---|
@@ -90,6 +91,7 @@ and make large has not run on the final tree.
 | Word error rate 1e-3 on every link | nothing lost or duplicated, every CRC failure counted | | top_ber_stress |
 | Bit error rate 1e-4 on every link (word error rate 0.008) | 1,050 packets, none lost or duplicated, 129 of 129 check failures counted, 82 of them on words carrying credits | | top_ber_stress_1e4 |
 | Forced single and double upsets under traffic in input buffer, pointers, free list, table rows, crossbar words, voted registers, output-queue state and output staging words | singles corrected and counted once, doubles contained and counted | | top_upset_inbuf, top_upset_next_double, top_upset_free_double, top_upset_table, top_upset_xbar, top_upset_voted, top_upset_outq, outq_stage_upset, outq_check_held |
+| Forced single upsets under traffic in every state group of the 32-port switch core | 8,811 packets unaltered, VOTE_CORRECTED 377 for 377 cycles with a wrong copy, 12 flipped words counted in OUT_ECC_CORRECTED | | large_upset (make large), xbar_hier_upset |
 | Link death declared to port masked | 274 cycles after the cut | four heartbeat periods + 16 after the last control word | top_link_death |
 | Packet committed to a dead port, 8-port build | cut by its timer 2,073 cycles after its last flit, or goes on when the link returns first | PACKET_TIMEOUT (2,048) plus 62 | top_death_escape, top_death_escape_return |
 | Link efficiency, both directions saturated, serializer latency 4, 20 and 40 | 96.8% each | | link_efficiency, link_efficiency_20, link_efficiency_40 |
