@@ -1130,6 +1130,116 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // Use case 4: upsets in the switch state
+  // ---------------------------------------------------------------------------
+
+`ifdef HMK_LARGE
+  localparam int unsigned LARGE_UPSET_FLIPS = 300;
+
+  // One flip through the agent in the switch core, made at the next falling
+  // edge. A word flip waits for a word in the column register of its port.
+  task automatic large_upset(input int unsigned group, input int unsigned hold,
+                             input int unsigned word_slot, output bit hit);
+    @(posedge clk);
+    hmk_top_upset_pkg::group = group;
+    hmk_top_upset_pkg::hold = hold;
+    hmk_top_upset_pkg::word_slot = word_slot;
+    hmk_top_upset_pkg::done = 0;
+    hmk_top_upset_pkg::go = 1;
+    wait (hmk_top_upset_pkg::done);
+    hit = hmk_top_upset_pkg::hit;
+  endtask
+
+  // One flip at a time under VC0 and bulk traffic, in each voted group of the
+  // switch, in the age, order and pointer state that is not protected, and in
+  // column register words. No packet is lost or changed, VOTE_CORRECTED adds
+  // one for each cycle with a wrong copy and OUT_ECC_CORRECTED one for each
+  // flipped word.
+  task automatic test_large_upset();
+    int unsigned flips       [hmk_top_upset_pkg::GROUPS];
+    int unsigned word_flips  [3];
+    int unsigned held;
+    int unsigned total;
+    int unsigned corrected_before;
+    int unsigned voted_flips;
+    logic [31:0] value;
+
+    simple_tables();
+    traffic_on = 1;
+    for (int p = 1; p < NUM_PORTS; p++)
+      for (int v = VC_ESCAPE; v < NUM_VCS; v++) credit_hold_percent[p][v] = 20;
+    for (int p = 1; p < NUM_PORTS; p++) begin
+      fork
+        automatic int unsigned source = p;
+        run_bulk(source);
+        run_control(source, LARGE_UPSET_FLIPS * 20);
+      join_none
+    end
+    wait_cycles(500);
+    apb.read(VOTE_CORRECTED, value);
+    corrected_before = value;
+
+    for (int g = 0; g < hmk_top_upset_pkg::GROUPS; g++) flips[g] = 0;
+    for (int k = 0; k < 3; k++) word_flips[k] = 0;
+    held = 0;
+    total = 0;
+    for (int n = 0; n < LARGE_UPSET_FLIPS; n++) begin
+      int unsigned g;
+      int unsigned hold;
+      int unsigned slot;
+      bit          hit;
+      g = n % hmk_top_upset_pkg::GROUPS;
+      hold = (g < hmk_top_upset_pkg::VOTED_GROUPS && ($urandom % 4) == 0) ? 2 + $urandom % 3 : 1;
+      slot = $urandom % 3;
+      hit = 0;
+      for (int t = 0; t < 200 && !hit; t++) large_upset(g, hold, slot, hit);
+      if (!hit) fail($sformatf("large_upset: no word seen at port %0d in 200 cycles",
+                               hmk_top_upset_pkg::WORD_PORTS[slot]));
+      flips[g]++;
+      if (g == hmk_top_upset_pkg::GROUP_WORD) word_flips[slot]++;
+      if (g < hmk_top_upset_pkg::VOTED_GROUPS) begin
+        total += hold;
+        if (hold > 1) held++;
+      end
+      wait_cycles(10 + $urandom % 10);
+    end
+    drain("large_upset");
+    check_delivery("large_upset", lost_total);
+    if (lost_total != 0) fail($sformatf("large_upset: %0d packets lost", lost_total));
+
+    voted_flips = 0;
+    for (int g = 0; g < hmk_top_upset_pkg::VOTED_GROUPS; g++) voted_flips += flips[g];
+    apb.read(VOTE_CORRECTED, value);
+    $display("SUMMARY large_upset: %0d copy flips in %0d voted groups, %0d of them held, %0d cycles with a wrong copy; VOTE_CORRECTED %0d, %0d before the flips",
+             voted_flips, hmk_top_upset_pkg::VOTED_GROUPS, held, total, value, corrected_before);
+    $display("SUMMARY large_upset: %0d flips in order matrices, %0d in age fields, %0d in a column pointer",
+             flips[hmk_top_upset_pkg::GROUP_ORDER], flips[hmk_top_upset_pkg::GROUP_AGE],
+             flips[hmk_top_upset_pkg::GROUP_POINTER]);
+    $display("FIGURE large_upset_wrong_copy_cycles %0d", total);
+    $display("FIGURE large_upset_vote_corrected %0d", value - corrected_before);
+    if (value - corrected_before != total)
+      fail($sformatf("large_upset: VOTE_CORRECTED rose by %0d for %0d cycles with a wrong copy",
+                     value - corrected_before, total));
+
+    for (int k = 0; k < 3; k++) begin
+      apb.read(port_reg(hmk_top_upset_pkg::WORD_PORTS[k], OUT_ECC_CORRECTED), value);
+      $display("SUMMARY large_upset: %0d column register words flipped at port %0d, OUT_ECC_CORRECTED %0d",
+               word_flips[k], hmk_top_upset_pkg::WORD_PORTS[k], value);
+      if (value != word_flips[k])
+        fail($sformatf("large_upset: OUT_ECC_CORRECTED[%0d] %0d for %0d flipped words",
+                       hmk_top_upset_pkg::WORD_PORTS[k], value, word_flips[k]));
+    end
+    for (int p = 1; p < NUM_PORTS; p++) begin
+      apb.read_expect(port_reg(p, IN_ECC_CORRECTED), 0, "large_upset IN_ECC_CORRECTED");
+      if (p != hmk_top_upset_pkg::WORD_PORTS[0] && p != hmk_top_upset_pkg::WORD_PORTS[1] &&
+          p != hmk_top_upset_pkg::WORD_PORTS[2])
+        apb.read_expect(port_reg(p, OUT_ECC_CORRECTED), 0, "large_upset OUT_ECC_CORRECTED");
+    end
+    check_counters("large_upset", 1);
+  endtask
+`endif
+
+  // ---------------------------------------------------------------------------
   // Dispatch
   // ---------------------------------------------------------------------------
 
@@ -1146,4 +1256,5 @@
   `HMK_TOP_TEST("large_escape_hold", test_large_escape_hold())
   `HMK_TOP_TEST("large_death_hold", test_large_death_hold())
   `HMK_TOP_TEST("large_death_return", test_large_death_return())
+  `HMK_TOP_TEST("large_upset", test_large_upset())
 `endif
