@@ -106,7 +106,7 @@ exercise them today.
 |                                  | xbar_hier_escape, xbar_hier_handoff,          |
 |                                  | xbar_hier_next_row, xbar_hier_next_abort,     |
 |                                  | xbar_hier_next_dead, xbar_hier_dead_hold,     |
-|                                  | xbar_uniform                                  |
+|                                  | xbar_uniform,                                 |
 |                                  | xbar_hier_upset                               |
 +----------------------------------+-----------------------------------------------+
 | Large-build switch parts, unit   | claim_rotate, claim_random, claim_upset       |
