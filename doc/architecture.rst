@@ -417,8 +417,10 @@ words, so each is counted once.
 
 A control word goes out at least once every half heartbeat period, and a
 link that hears no good control word for 4 x HEARTBEAT_PERIOD + 16 cycles is
-declared dead, so a drop of three periods between two sides that are up is
-recovered by retry. Bring-up uses
+declared dead, so a drop of three periods is recovered by retry. INIT and
+INIT_ACK keep the same half-period cadence in training and while answering,
+which extends the bound to a drop against a peer that restarts its port or
+has not yet heard this side's INIT_ACK. Bring-up uses
 INIT and INIT_ACK control words with context zero. An INIT carries the
 receiver's expected number, whether the sender lost its state, and the per-VC
 count of flits it holds plus credits it still has to send, from which the peer
@@ -689,11 +691,11 @@ neighbor's output VC0 or has left the neighbor, and a newer packet sent on
 another link of the group waits behind it there. When the settle timer has
 run out instead, the neighbor's own link left up before any moved packet can
 reach it, and its receiver hold orders the old flits it received. The
-neighbor leaves up on the first INIT from this side, which is sent within one
-heartbeat period, or at its own death decision, 4 x HEARTBEAT_PERIOD + 16
-cycles after the last control word that reached it. A moved packet crosses the same
-serializer, so S needs only 5 heartbeat periods and the few cycles of the
-two decisions. S is 8 x HEARTBEAT_PERIOD + 256 cycles, which leaves room for
+neighbor leaves up on the first INIT from this side, which is sent within
+half a heartbeat period, or at its own death decision, 4 x HEARTBEAT_PERIOD
++ 16 cycles after the last control word that reached it. A moved packet
+crosses the same serializer, so S needs no more than 5 heartbeat periods and
+the few cycles of the two decisions. S is 8 x HEARTBEAT_PERIOD + 256 cycles, which leaves room for
 a retrain at the largest supported serializer latency, so that a restarted
 port normally comes back before it runs out.
 

@@ -781,12 +781,14 @@ findings are listed below.
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
 | No.  | Failing case                             | Severity | Fix                              | Status         | Test or run                |
 +======+==========================================+==========+==================================+================+============================+
-| B1   | A 3 x HEARTBEAT_PERIOD cut meets a peer  | Medium   | Send INIT and INIT_ACK at least  | Open, text     | None (K43)                 |
-|      | that is not up. The peer's port restarts |          | once every H as well, counted    | limits the     |                            |
-|      | during the cut, or its INIT_ACK was lost |          | from the last control word of    | bound to two   |                            |
-|      | before it, so it sends INIT or INIT_ACK  |          | any kind.                        | sides that are |                            |
-|      | once per period and the up side can be   |          |                                  | up             |                            |
-|      | silent for 287 cycles and die.           |          |                                  |                |                            |
+| B1   | A 3 x HEARTBEAT_PERIOD cut meets a peer  | Medium   | Send INIT and INIT_ACK every H   | Fixed          | link_drop_three_periods_   |
+|      | that is not up. The peer's port restarts |          | as well, counted from the last   |                | restart,                   |
+|      | during the cut, or its INIT_ACK was lost |          | INIT or INIT_ACK requested. The  |                | link_drop_three_periods_   |
+|      | before it, so it sends INIT or INIT_ACK  |          | cadence is not restarted by an   |                | answer_lost                |
+|      | once per period and the up side can be   |          | ACK, because an answering side   |                |                            |
+|      | silent for 287 cycles and die.           |          | sends heartbeats as well and     |                |                            |
+|      |                                          |          | would then never repeat its      |                |                            |
+|      |                                          |          | INIT_ACK.                        |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
 | B2   | The requirement's four missed heartbeats | Medium   | Read the requirement as four     | Text fixed     | top_link_death             |
 |      | (256 cycles) no longer matches the text, |          | periods of HEARTBEAT_PERIOD      |                |                            |

@@ -501,11 +501,11 @@ and nothing is lost or repeated. A drop of 4 x HEARTBEAT_PERIOD + 16 cycles or
 more ends in a death at a side that stays up through it. Between the two, the
 outcome depends on where the control words fall.
 
-The bound holds only while the peer is up. INIT and INIT_ACK are sent once
-per HEARTBEAT_PERIOD, so a side that is up and hears a peer in TRAINING or
-answering (a port restart of the peer during the drop, or an INIT_ACK lost to
-a bit error before it) can meet a silence of T + HEARTBEAT_PERIOD + H - 1
-cycles, and a 3 x HEARTBEAT_PERIOD drop can then end in a death.
+The bound also holds when the peer is in TRAINING or answering during the
+drop, for example after a port restart of the peer inside the drop or after
+an INIT_ACK lost to a bit error just before it. Such a peer sends INIT or
+INIT_ACK every H cycles (section `Bring-up and retrain`_), so the side that
+is up meets the same silence of at most T + 2 x H - 1 cycles.
 
 HEARTBEAT_PERIOD must lie between 16 and 255 cycles. Because the heartbeat is
 loaded two cycles before H runs out, an idle link carries one control word in
@@ -535,7 +535,10 @@ Bits     Field        Use in INIT and INIT_ACK
 65:64    credit_vc    INIT_ACK: token of the peer INIT it answers. INIT: zero
 ======== ============ ==========================================================
 
-In TRAINING a side sends an INIT at least once every heartbeat period. Once it
+In TRAINING a side sends an INIT every H = HEARTBEAT_PERIOD / 2 cycles,
+counted from the last INIT or INIT_ACK it was asked to send, whether by this
+cadence or in answer to a peer INIT. The first INIT leaves as soon as
+TRAINING is entered. Once it
 holds an INIT from the peer, it sends INIT_ACK in place of INIT, echoing the
 token of the last INIT or INIT_ACK received from the peer. It sends no data
 word. It ignores all data words and all ACK, NAK and REPLAY words, including
@@ -576,8 +579,8 @@ When either side has lost_state set, both sides act as follows:
 * Pending credits stay pending and are sent after the link is up.
 
 From going up until it accepts the first data word of the peer, a side is
-answering. While answering it sends INIT_ACK at least once every heartbeat
-period, with the contents it came up with, so a lost INIT_ACK cannot hang the
+answering. While answering it sends INIT_ACK on the same cadence of H
+cycles, with the contents it came up with, so a lost INIT_ACK cannot hang the
 bring-up. While up or discarding, a good INIT or INIT_ACK is handled as
 follows:
 

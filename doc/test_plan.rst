@@ -67,7 +67,9 @@ exercise them today.
 |                                  | link_drop_two_periods,                        |
 |                                  | link_drop_two_periods_idle,                   |
 |                                  | link_drop_three_periods,                      |
-|                                  | link_drop_three_periods_idle                  |
+|                                  | link_drop_three_periods_idle,                 |
+|                                  | link_drop_three_periods_restart,              |
+|                                  | link_drop_three_periods_answer_lost           |
 +----------------------------------+-----------------------------------------------+
 | 6. Link errors retried           | top_bit_errors, link_random_ber6,             |
 |                                  | link_crc_credit, link_alias, link_both_lose   |
@@ -136,6 +138,19 @@ loses the cut plus 3 cycles of words (D). No side may die, retrain or reload
 its mirror, no receiver may go more than D + 63 cycles without a control word,
 and every flit must be delivered once and in order. The idle variants send traffic after the last cut for the
 delivery check.
+
+link_drop_three_periods_restart and link_drop_three_periods_answer_lost cut
+the words of side 1 for 192 cycles while side 1 is not up, and side 0 must
+neither die nor go more than D + 63 cycles without a control word. In the
+first, the idle link is cut 28 cycles after a control word of side 1, and
+side 1 restarts its port for 8 cycles at one offset from 1 to 65 cycles into
+the cut, 65 cuts in all. In the second, side 0 restarts, its first two
+INIT_ACKs are dropped, and the cut starts at one offset from 0 to 64 cycles
+after side 0 goes up, first of side 1 alone and then of both directions, 130
+cuts in all. At least a quarter of the cuts of each kind must start with
+side 1 still training. Every flit must then be delivered once and in order.
+With INIT and INIT_ACK sent once per HEARTBEAT_PERIOD, side 0 died in both
+tests (277 and 289 silent cycles).
 
 vcalloc_staged runs the staged allocator of the small build (8 inputs, 32
 requesters) against a model written from the allocation rules of

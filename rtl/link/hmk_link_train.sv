@@ -278,8 +278,11 @@ module hmk_link_train
         state_d.lost = 1'b0;
       end
 
-      if ((state_q.up && state_q.peer_accepted) || (state_q.init_timer == '0) || go_up) begin
-        state_d.init_timer = heartbeat_period - 8'd1;
+      // INIT and INIT_ACK repeat every H from the last one requested, like
+      // the heartbeat, so a three-period drop against a training peer ends
+      // inside the death time of the side that is up.
+      if ((state_q.up && state_q.peer_accepted) || init_request || answer_request) begin
+        state_d.init_timer = (heartbeat_period >> 1) - 8'd1;
       end else begin
         state_d.init_timer = state_q.init_timer - 8'd1;
       end

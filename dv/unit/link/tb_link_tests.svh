@@ -978,6 +978,8 @@ task automatic run_test(string name);
     "restart_seq0":       test_restart_seq0();
     "restart_draining":   test_restart_draining();
     "init_ack_lost":      test_init_ack_lost();
+    "drop_three_periods_restart": test_drop_three_periods_restart();
+    "drop_three_periods_answer_lost": test_drop_three_periods_answer_lost();
     "stale_ack":          test_stale_ack();
     "restart_then_drop":  test_restart_then_drop();
     "core_reset":         test_core_reset();
