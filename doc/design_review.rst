@@ -822,9 +822,12 @@ findings are listed below.
 |      | heartbeat needs a coming flit. Short     |          | share, 6 words in 7 for data at  |                |                            |
 |      | periods had no figure.                   |          | the smallest period.             |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| B8   | A delayed LINK_REPLAY_UNKNOWN write      | Medium   | Expose a window generation that  | Open           | None (K43)                 |
-|      | carries an expected number read before   |          | the write must quote, expose the |                |                            |
-|      | the link healed and died again, so       |          | receiver's kept flag, and state  |                |                            |
-|      | packets of the new window are taken as   |          | that the write leaves the local  |                |                            |
-|      | received and counted nowhere.            |          | expected number unchanged.       |                |                            |
+| B8   | A delayed LINK_REPLAY_UNKNOWN write      | Medium   | Bits 23:20 read a window         | Fixed          | link_death_resolve_stale,  |
+|      | carries an expected number read before   |          | generation that moves each time  |                | mgmt_port                  |
+|      | the link healed and died again, so       |          | the link leaves up and at each   |                |                            |
+|      | packets of the new window are taken as   |          | death, and a write that quotes   |                |                            |
+|      | received and counted nowhere.            |          | another one is ignored. Bit 16   |                |                            |
+|      |                                          |          | reads the receiver's kept flag.  |                |                            |
+|      |                                          |          | The write leaves the local       |                |                            |
+|      |                                          |          | expected number unchanged.       |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+

@@ -537,8 +537,8 @@ Bits     Field        Use in INIT and INIT_ACK
 
 In TRAINING a side sends an INIT every H = HEARTBEAT_PERIOD / 2 cycles,
 counted from the last INIT or INIT_ACK it was asked to send, whether by this
-cadence or in answer to a peer INIT. The first INIT leaves as soon as
-TRAINING is entered. Once it
+cadence or in answer to a peer INIT. After a core reset or a port restart
+the first INIT is requested at once. Once it
 holds an INIT from the peer, it sends INIT_ACK in place of INIT, echoing the
 token of the last INIT or INIT_ACK received from the peer. It sends no data
 word. It ignores all data words and all ACK, NAK and REPLAY words, including
@@ -653,20 +653,30 @@ core reset the peer counts its whole window in LINK_REPLAY_UNRESOLVED and
 nothing in LINK_REPLAY_TRUNCATED.
 
 The expected number of a receiver can be read in LINK_REPLAY_UNKNOWN bits
-15:8 at any time, and it stays there while the link is dead. The packets of a
-window whose link never comes back stay in LINK_REPLAY_UNKNOWN until
-management resolves them. It reads the expected number at the peer, over
-another path, and writes it into bits 15:8 of LINK_REPLAY_UNKNOWN of this
-side with bit 16 set. The side then runs the resolution walk against that
-number, as if it had come in a peer INIT with kept 1, and LINK_REPLAY_UNKNOWN
-reads 0 when the walk is done. When the peer cannot be read, a write with bit
-16 clear counts the whole window in LINK_REPLAY_UNRESOLVED. The write takes
-effect only while the link is not up, the side has lost its state, and no
-walk and no peer INIT are pending. Otherwise it is ignored. It is meant for a
-dead port (PORT_STATUS bit 3). A number read after a core reset of the peer
-must not be written with bit 16 set, because the peer then expects 0 again
-and has lost what it had received. A later bring-up finds the window empty
-and counts nothing more.
+15:8 at any time, and it stays there while the link is dead. Bit 16 reads the
+kept flag of the receiver, 0 from a core reset until the link is first up
+again. Bits 23:20 read the window generation of the side, a count modulo 16
+that moves by one each time the link leaves up and at each death decision.
+A core reset sets it to 0, and a port restart keeps it.
+
+The packets of a window whose link never comes back stay in
+LINK_REPLAY_UNKNOWN until management resolves them. It first reads the
+generation of this side, then reads the expected number and the kept flag
+at the peer over another path. If the peer reads kept 1, it writes the
+generation into bits 23:20, the peer's number into bits 15:8 and sets bit 16.
+The side then runs the resolution walk against that number, as if it had
+come in a peer INIT with kept 1, and LINK_REPLAY_UNKNOWN reads 0 when the
+walk is done. When the peer cannot be read or reads kept 0, a write with bit
+16 clear counts the whole window in LINK_REPLAY_UNRESOLVED. The write never
+changes the expected number of the local receiver.
+
+The write takes effect only while the link is not up, the side has lost its
+state, no walk and no peer INIT are pending, and bits 23:20 equal the current
+generation. Otherwise it is ignored. The generation check drops a delayed
+write whose number was read before the link came up again, carried traffic
+and died again, because that number would mark packets of the newer window
+as received. It is meant for a dead port (PORT_STATUS bit 3). A later
+bring-up finds the window empty and counts nothing more.
 
 Packets
 =======

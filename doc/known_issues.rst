@@ -586,15 +586,18 @@ without failing.
 |      |                                              | already kept 95 cycles at serializer latencies   |
 |      |                                              | of 32 to 40 (efficiency_sweep). Not fixed.       |
 +------+----------------------------------------------+--------------------------------------------------+
-| K43  | Open findings of the heartbeat review        | Review B1 and B8 of doc/design_review.rst are    |
-|      |                                              | open. A cut of three heartbeat periods is        |
-|      |                                              | recovered by retry only while both sides stay    |
-|      |                                              | up, because INIT and INIT_ACK still go out once  |
-|      |                                              | per HEARTBEAT_PERIOD, so a peer that restarts    |
-|      |                                              | its port during the cut can leave the up side    |
-|      |                                              | silent for 287 cycles and dead. A delayed        |
-|      |                                              | LINK_REPLAY_UNKNOWN write can apply an expected  |
-|      |                                              | number read before the link healed and died      |
-|      |                                              | again, and the packets of the new window are     |
-|      |                                              | then counted nowhere. Neither case has a test.   |
+| K43  | Heartbeat review findings B1 and B8          | INIT and INIT_ACK now follow the heartbeat gap   |
+|      |                                              | H, and link_drop_three_periods_restart and       |
+|      |                                              | link_drop_three_periods_answer_lost pass (make   |
+|      |                                              | test, longest silence 245 and 256 cycles against |
+|      |                                              | the bound of 258). LINK_REPLAY_UNKNOWN carries   |
+|      |                                              | the window generation and the kept flag, and     |
+|      |                                              | link_death_resolve_stale and mgmt_port pass. The |
+|      |                                              | 8-port tests were not run on this change, among  |
+|      |                                              | them top_replay_expected, whose resolve write    |
+|      |                                              | now quotes the generation, and the fabric        |
+|      |                                              | bring-up figure was not measured again. The      |
+|      |                                              | generation counts modulo 16, so a write delayed  |
+|      |                                              | across exactly 16 departures from up of the same |
+|      |                                              | link is still taken.                             |
 +------+----------------------------------------------+--------------------------------------------------+

@@ -39,7 +39,8 @@ exercise them today.
 |                                  | link_death_one_way, link_death_split,         |
 |                                  | link_death_quick_init, link_peer_core_reset,  |
 |                                  | link_death_cut, link_death_resolve,           |
-|                                  | link_death_resolve_unknown, mgmt_port,        |
+|                                  | link_death_resolve_unknown,                   |
+|                                  | link_death_resolve_stale, mgmt_port,          |
 |                                  | fault_link                                    |
 +----------------------------------+-----------------------------------------------+
 | 4. Upsets corrected or contained | prim_secded, prim_regs, inbuf_ecc_single,     |
@@ -484,6 +485,16 @@ must not have its head before the expected number unless it was open at the
 peer. Every other lost packet must have been routed toward the dead
 port, and their number must not exceed the IN_TRUNCATION and DROP_NO_PORT
 counts of the router.
+
+link_death_resolve_stale lets side 0 die with one packet in its window, come
+back up, carry ten packets and die again with two. A resolve write that
+quotes the generation and the peer number read after the first death must
+leave both packets unknown and count nothing. A write of the current
+generation and number must count both in LINK_REPLAY_TRUNCATED. Neither may
+move the expected number of side 0, the generation must have moved between
+the deaths, and the peer must read kept 1 while side 0 is dead. mgmt_port
+checks that LINK_REPLAY_UNKNOWN reads the kept flag in bit 16 and the
+generation in bits 23:20, and that a write passes bits 23:20 to its link.
 
 Each test runs a few tens of thousands of cycles, so rare events are reached
 only once or a few times per run. Longer runs with more seeds would add cuts

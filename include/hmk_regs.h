@@ -193,6 +193,9 @@
 #define HMK_PORT_RX_EXPECTED_SHIFT      8u
 #define HMK_PORT_RX_EXPECTED_MASK       0x0000FF00u
 #define HMK_PORT_RESOLVE_KNOWN          (1u << 16)
+#define HMK_PORT_RX_KEPT                (1u << 16)
+#define HMK_PORT_WINDOW_GEN_SHIFT       20u
+#define HMK_PORT_WINDOW_GEN_MASK        0x00F00000u
 
 /* --------------------------------------------------------------------------
  * In-band request and response flits (64-bit words)

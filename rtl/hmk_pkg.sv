@@ -127,6 +127,7 @@ package hmk_pkg;
 
   localparam int unsigned LINK_W = 80;
   localparam int unsigned SEQ_W = 8;
+  localparam int unsigned WINDOW_GEN_W = 4;
   localparam int unsigned CRC_W = 8;
   localparam logic [CRC_W-1:0] CRC_POLY = 8'h2F;
   localparam int unsigned CRC16_W = 16;

@@ -84,9 +84,12 @@ module hmk_router
 
   logic          [ NUM_PORTS-1:0][     SEQ_W-1:0] link_replay_unknown;
   logic          [ NUM_PORTS-1:0][     SEQ_W-1:0] link_rx_expected;
+  logic          [ NUM_PORTS-1:0]                 link_rx_kept;
+  logic          [ NUM_PORTS-1:0][WINDOW_GEN_W-1:0] link_window_generation;
   logic          [ NUM_PORTS-1:0]                 port_resolve;
   logic                                           resolve_known;
   logic          [     SEQ_W-1:0]                 resolve_expected;
+  logic          [WINDOW_GEN_W-1:0]               resolve_generation;
   logic          [ NUM_PORTS-1:0]                 link_vote_corrected;
 
   // ---------------------------------------------------------------------------
@@ -97,6 +100,7 @@ module hmk_router
     assign port_ctrl[port].resolve_write    = port_resolve[port];
     assign port_ctrl[port].resolve_known    = resolve_known;
     assign port_ctrl[port].resolve_expected = resolve_expected;
+    assign port_ctrl[port].resolve_generation = resolve_generation;
   end
 
   for (genvar port = 1; port < NUM_PORTS; port++) begin : g_link
@@ -119,6 +123,8 @@ module hmk_router
         .events          (link_events[port]),
         .replay_unknown  (link_replay_unknown[port]),
         .rx_expected_number(link_rx_expected[port]),
+        .rx_kept         (link_rx_kept[port]),
+        .window_generation(link_window_generation[port]),
         .vote_corrected  (link_vote_corrected[port])
     );
   end
@@ -128,6 +134,8 @@ module hmk_router
   assign link_events[0]            = '0;
   assign link_replay_unknown[0]    = '0;
   assign link_rx_expected[0]       = '0;
+  assign link_rx_kept[0]           = 1'b0;
+  assign link_window_generation[0] = '0;
   assign link_vote_corrected[0]    = 1'b0;
   assign port_ctrl[0].link_up      = 1'b1;
   assign port_ctrl[0].link_dead    = 1'b0;
@@ -423,9 +431,12 @@ module hmk_router
       .repaired       (repaired),
       .replay_unknown (link_replay_unknown),
       .rx_expected    (link_rx_expected),
+      .rx_kept        (link_rx_kept),
+      .window_generation(link_window_generation),
       .port_resolve   (port_resolve),
       .resolve_known  (resolve_known),
       .resolve_expected(resolve_expected),
+      .resolve_generation(resolve_generation),
       .response       (rx_flit[0]),
       .response_credit(return_credit[0]),
       .request        (txq[0]),

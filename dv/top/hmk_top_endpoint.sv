@@ -85,6 +85,7 @@ module hmk_top_endpoint
   assign ctrl.resolve_write = 1'b0;
   assign ctrl.resolve_known = 1'b0;
   assign ctrl.resolve_expected = '0;
+  assign ctrl.resolve_generation = '0;
   assign ctrl.restart_req = 1'b0;
 
   function automatic bit buffer_over_rule(input int unsigned count[NUM_VCS]);

@@ -567,7 +567,8 @@
         resolved++;
     end
     apb.read(port_reg(PORT, LINK_REPLAY_TRUNCATED), truncated_before);
-    apb.write(port_reg(PORT, LINK_REPLAY_UNKNOWN), 32'h0001_0000 | (32'(peer_expected) << 8));
+    apb.write(port_reg(PORT, LINK_REPLAY_UNKNOWN),
+              (value & 32'h00F0_0000) | 32'h0001_0000 | (32'(peer_expected) << 8));
     wait_cycles(WALK_CYCLES + 8);
     apb.read(port_reg(PORT, LINK_REPLAY_UNKNOWN), value);
     apb.read(port_reg(PORT, LINK_REPLAY_TRUNCATED), truncated_after);

@@ -7,27 +7,28 @@ interface hmk_port_ctrl_if;
   import hmk_pkg::*;
 
   // Link to fault and buffer
-  logic                           link_up;
-  logic                           link_dead;
-  logic                           link_retrain;
+  logic                                link_up;
+  logic                                link_dead;
+  logic                                link_retrain;
 
   // Fault to link and buffer: port restart in progress
-  logic                           restart;
+  logic                                restart;
 
   // Fault to link: the link stayed down for the settle time, taken as a death
-  logic                           settle_death;
+  logic                                settle_death;
 
   // Management to link: resolve the replay window with the peer's expected
   // number (LINK_REPLAY_UNKNOWN write)
-  logic                           resolve_write;
-  logic                           resolve_known;
-  logic [SEQ_W-1:0]               resolve_expected;
+  logic                                resolve_write;
+  logic                                resolve_known;
+  logic [       SEQ_W-1:0]             resolve_expected;
+  logic [WINDOW_GEN_W-1:0]             resolve_generation;
 
   // Buffer to fault: pointer or free-list double error
-  logic                           restart_req;
+  logic                                restart_req;
 
   // Buffer to link: flits held per VC, for INIT
-  logic [NUM_VCS-1:0][HELD_W-1:0] held;
+  logic [     NUM_VCS-1:0][HELD_W-1:0] held;
 
   modport link(
       output link_up,
@@ -38,6 +39,7 @@ interface hmk_port_ctrl_if;
       input resolve_write,
       input resolve_known,
       input resolve_expected,
+      input resolve_generation,
       input held
   );
   modport buffer(input link_up, input restart, output restart_req, output held);

@@ -22,6 +22,8 @@ module hmk_link (
     output hmk_pkg::link_events_t                       events,
     output logic                  [ hmk_pkg::SEQ_W-1:0] replay_unknown,
     output logic                  [ hmk_pkg::SEQ_W-1:0] rx_expected_number,
+    output logic                                        rx_kept,
+    output logic                  [hmk_pkg::WINDOW_GEN_W-1:0] window_generation,
     output logic                                        vote_corrected
 );
 
@@ -160,6 +162,7 @@ module hmk_link (
       .resolve_write   (ctrl.resolve_write),
       .resolve_write_known(ctrl.resolve_known),
       .resolve_write_seq(ctrl.resolve_expected),
+      .resolve_write_generation(ctrl.resolve_generation),
       .tx_next_seq     (next_seq),
       .tx_ack_seq      (ack_seq),
       .link_up         (link_up),
@@ -181,6 +184,7 @@ module hmk_link (
       .mirror_load     (mirror.load),
       .mirror_count    (mirror.count),
       .retrain         (retrain),
+      .window_generation(window_generation),
       .vote_corrected  (train_vote_corrected)
   );
 
@@ -292,6 +296,7 @@ module hmk_link (
   assign events.protocol_error = rx_protocol_error || tx_protocol_error;
 
   assign rx_expected_number = rx_expected;
+  assign rx_kept            = rx_expected_kept;
   assign vote_corrected           = rx_vote_corrected || train_vote_corrected || tx_vote_corrected
       || replay_vote_corrected;
 

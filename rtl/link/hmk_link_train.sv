@@ -6,50 +6,52 @@
 module hmk_link_train
   import hmk_pkg::*;
 (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  logic                                restart,
-    input  logic      [        7:0]             heartbeat_period,
-    input  logic                                peer_init_valid,
-    input  logic                                peer_init_is_ack,
-    input  logic      [   VC_W-1:0]             peer_init_token,
-    input  logic      [   VC_W-1:0]             peer_init_echo,
-    input  logic                                peer_init_kept,
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic                                     restart,
+    input  logic      [             7:0]             heartbeat_period,
+    input  logic                                     peer_init_valid,
+    input  logic                                     peer_init_is_ack,
+    input  logic      [        VC_W-1:0]             peer_init_token,
+    input  logic      [        VC_W-1:0]             peer_init_echo,
+    input  logic                                     peer_init_kept,
     /* verilator lint_off UNUSEDSIGNAL */
     // Type and CRC-16 were checked by the receiver
-    input  init_msg_t                           peer_init,
+    input  init_msg_t                                peer_init,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                seq_accepted,
-    input  logic                                peer_seen,
-    input  logic                                link_death,
-    input  logic                                replay_lost,
-    input  logic                                resume_error,
-    input  logic                                walk_idle,
-    input  logic                                resolve_write,
-    input  logic                                resolve_write_known,
-    input  logic      [  SEQ_W-1:0]             resolve_write_seq,
-    input  logic      [  SEQ_W-1:0]             tx_next_seq,
-    input  logic      [  SEQ_W-1:0]             tx_ack_seq,
-    output logic                                link_up,
-    output logic                                lost_state,
-    output logic      [   VC_W-1:0]             token,
-    output logic      [   VC_W-1:0]             echo_token,
-    output logic                                init_request,
-    output logic                                answer_request,
-    output logic                                apply_valid,
-    output logic                                apply_discard,
-    output logic                                apply_peer_lost,
-    output logic      [  SEQ_W-1:0]             apply_seq,
-    output logic                                discard_mode,
-    output logic                                resolve_mode,
-    output logic                                resolve_known,
-    output logic      [  SEQ_W-1:0]             resolve_seq,
-    output logic                                rebase_valid,
-    output logic      [  SEQ_W-1:0]             rebase_seq,
-    output logic                                mirror_load,
-    output logic      [NUM_VCS-1:0][HELD_W-1:0] mirror_count,
-    output logic                                retrain,
-    output logic                                vote_corrected
+    input  logic                                     seq_accepted,
+    input  logic                                     peer_seen,
+    input  logic                                     link_death,
+    input  logic                                     replay_lost,
+    input  logic                                     resume_error,
+    input  logic                                     walk_idle,
+    input  logic                                     resolve_write,
+    input  logic                                     resolve_write_known,
+    input  logic      [       SEQ_W-1:0]             resolve_write_seq,
+    input  logic      [WINDOW_GEN_W-1:0]             resolve_write_generation,
+    input  logic      [       SEQ_W-1:0]             tx_next_seq,
+    input  logic      [       SEQ_W-1:0]             tx_ack_seq,
+    output logic                                     link_up,
+    output logic                                     lost_state,
+    output logic      [        VC_W-1:0]             token,
+    output logic      [        VC_W-1:0]             echo_token,
+    output logic                                     init_request,
+    output logic                                     answer_request,
+    output logic                                     apply_valid,
+    output logic                                     apply_discard,
+    output logic                                     apply_peer_lost,
+    output logic      [       SEQ_W-1:0]             apply_seq,
+    output logic                                     discard_mode,
+    output logic                                     resolve_mode,
+    output logic                                     resolve_known,
+    output logic      [       SEQ_W-1:0]             resolve_seq,
+    output logic                                     rebase_valid,
+    output logic      [       SEQ_W-1:0]             rebase_seq,
+    output logic                                     mirror_load,
+    output logic      [     NUM_VCS-1:0][HELD_W-1:0] mirror_count,
+    output logic                                     retrain,
+    output logic      [WINDOW_GEN_W-1:0]             window_generation,
+    output logic                                     vote_corrected
 );
 
   // Contents of the peer's INIT, compared to spot a repeated one
@@ -62,21 +64,22 @@ module hmk_link_train
   } peer_info_t;
 
   typedef struct packed {
-    logic             up;
-    logic             lost;
-    logic             restarting;
-    logic [VC_W-1:0]  token;
-    logic             have_peer;
-    logic             have_ack;
-    logic             peer_accepted;
-    logic             apply_pending;
-    logic             discard_pending;
-    logic             death_discard;
-    logic             resolve_known;
-    logic [SEQ_W-1:0] resolve_seq;
-    logic             retrain;
-    logic [7:0]       init_timer;
-    peer_info_t       info;
+    logic                    up;
+    logic                    lost;
+    logic                    restarting;
+    logic [VC_W-1:0]         token;
+    logic                    have_peer;
+    logic                    have_ack;
+    logic                    peer_accepted;
+    logic                    apply_pending;
+    logic                    discard_pending;
+    logic                    death_discard;
+    logic                    resolve_known;
+    logic [SEQ_W-1:0]        resolve_seq;
+    logic                    retrain;
+    logic [7:0]              init_timer;
+    logic [WINDOW_GEN_W-1:0] generation;
+    peer_info_t              info;
   } train_state_t;
 
   localparam int unsigned STATE_W = $bits(train_state_t);
@@ -97,6 +100,7 @@ module hmk_link_train
       resolve_seq: '0,
       retrain: 1'b0,
       init_timer: 8'd0,
+      generation: '0,
       info: '0
   };
 
@@ -180,12 +184,14 @@ module hmk_link_train
   // Management applies the peer's expected number to the window of a link
   // that stays down. A write that meets a walk or a pending peer INIT is
   // dropped, because the bring-up resolves the window then. After the write
-  // the bring-up finds the window empty.
+  // the bring-up finds the window empty. A write must quote the current
+  // window generation, so that a number read before the link was up again
+  // and died again is never applied to the newer window.
   assign written_in_window = SEQ_W'(resolve_write_seq - tx_ack_seq)
       <= SEQ_W'(tx_next_seq - tx_ack_seq);
   assign write_now = resolve_write && !restart && !state_q.up && state_q.lost
       && !state_q.discard_pending && !state_q.apply_pending && !take_info && !fault_lost
-      && !death_now;
+      && !death_now && (resolve_write_generation == state_q.generation);
 
   assign go_up = !state_q.up && !restart && state_q.have_peer && state_q.have_ack
       && !state_q.apply_pending && !state_q.discard_pending && !take_info && !fault_lost
@@ -287,6 +293,10 @@ module hmk_link_train
         state_d.init_timer = state_q.init_timer - 8'd1;
       end
     end
+
+    // Window generation, kept through a restart
+    state_d.generation = state_q.generation
+        + WINDOW_GEN_W'((state_q.up && !state_d.up) || death_now);
   end
 
   // ---------------------------------------------------------------------------
@@ -327,6 +337,7 @@ module hmk_link_train
   assign mirror_count = state_q.info.held;
 
   assign retrain = state_q.retrain;
+  assign window_generation = state_q.generation;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

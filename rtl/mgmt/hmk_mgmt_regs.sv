@@ -27,9 +27,12 @@ module hmk_mgmt_regs
     input logic [NUM_PORTS-1:0] port_restarting,
     input logic [NUM_PORTS-1:0][SEQ_W-1:0] replay_unknown,
     input logic [NUM_PORTS-1:0][SEQ_W-1:0] rx_expected,
+    input logic [NUM_PORTS-1:0] rx_kept,
+    input logic [NUM_PORTS-1:0][WINDOW_GEN_W-1:0] window_generation,
     output logic [NUM_PORTS-1:0] port_resolve,
     output logic resolve_known,
     output logic [SEQ_W-1:0] resolve_expected,
+    output logic [WINDOW_GEN_W-1:0] resolve_generation,
     input logic inband_busy,
     input logic [NUM_PORTS-1:0][PORT_WORDS-1:0][WORD_W-1:0] port_count,
     input logic [NUM_GROUPS-1:0][TABLE_COUNTERS-1:0][WORD_W-1:0] table_count,
@@ -122,7 +125,9 @@ module hmk_mgmt_regs
         port_up[p],
         cfg.cfg.port_enable[p] && port_up[p] && !port_masked[p] && !port_restarting[p]
       };
-      port_words[p][W_REPLAY_UNKNOWN] = WORD_W'({rx_expected[p], replay_unknown[p]});
+      port_words[p][W_REPLAY_UNKNOWN] = WORD_W'({
+        window_generation[p], 3'b0, rx_kept[p], rx_expected[p], replay_unknown[p]
+      });
     end
   end
 
@@ -287,9 +292,11 @@ module hmk_mgmt_regs
     endcase
   end
 
-  // Expected number and known flag of a LINK_REPLAY_UNKNOWN write
-  assign resolve_known    = wdata[16];
-  assign resolve_expected = wdata[15:8];
+  // Window generation, known flag and expected number of a
+  // LINK_REPLAY_UNKNOWN write
+  assign resolve_generation = wdata[23:20];
+  assign resolve_known      = wdata[16];
+  assign resolve_expected   = wdata[15:8];
 
   // Counters, ports and table commands
   always_comb begin

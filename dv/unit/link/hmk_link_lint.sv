@@ -31,6 +31,7 @@ module hmk_link_lint
     input  logic                                   resolve_write,
     input  logic                                   resolve_known,
     input  logic         [  SEQ_W-1:0]             resolve_expected,
+    input  logic         [WINDOW_GEN_W-1:0]        resolve_generation,
     input  logic         [NUM_VCS-1:0][HELD_W-1:0] held,
     input  logic                                   restart_req_in,
     output logic                                   restart_req,
@@ -43,6 +44,8 @@ module hmk_link_lint
     output link_events_t                           events,
     output logic         [  SEQ_W-1:0]             replay_unknown,
     output logic         [  SEQ_W-1:0]             rx_expected_number,
+    output logic                                   rx_kept,
+    output logic         [WINDOW_GEN_W-1:0]        window_generation,
     output logic                                   vote_corrected
 );
 
@@ -72,6 +75,7 @@ module hmk_link_lint
   assign ctrl.resolve_write  = resolve_write;
   assign ctrl.resolve_known  = resolve_known;
   assign ctrl.resolve_expected = resolve_expected;
+  assign ctrl.resolve_generation = resolve_generation;
   assign ctrl.held           = held;
   assign ctrl.restart_req    = restart_req_in;
   assign restart_req         = ctrl.restart_req;
@@ -98,6 +102,8 @@ module hmk_link_lint
       .events          (events),
       .replay_unknown  (replay_unknown),
       .rx_expected_number(rx_expected_number),
+      .rx_kept         (rx_kept),
+      .window_generation(window_generation),
       .vote_corrected  (vote_corrected)
   );
 

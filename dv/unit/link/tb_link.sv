@@ -29,6 +29,7 @@ module tb_link;
   logic   resolve_write               [SIDES];
   logic   resolve_known               [SIDES];
   logic   [hmk_pkg::SEQ_W-1:0] resolve_expected[SIDES];
+  logic   [hmk_pkg::WINDOW_GEN_W-1:0] resolve_generation[SIDES];
   longint cycle = 0;
   longint max_cycles = DEFAULT_CYCLES;
   string  test_name = "basic";
@@ -63,6 +64,8 @@ module tb_link;
   logic         [  SEQ_W-1:0]             unknown     [SIDES];
   logic         [  SEQ_W-1:0]             rx_expected [SIDES];
   logic                                   repaired    [SIDES];
+  logic                                   rx_kept     [SIDES];
+  logic         [WINDOW_GEN_W-1:0]        generation  [SIDES];
 
   // Interface members by variable index
   logic                                   link_up     [SIDES];
@@ -75,6 +78,7 @@ module tb_link;
     assign ctrl[s].resolve_write = resolve_write[s];
     assign ctrl[s].resolve_known = resolve_known[s];
     assign ctrl[s].resolve_expected = resolve_expected[s];
+    assign ctrl[s].resolve_generation = resolve_generation[s];
     assign link_up[s]      = ctrl[s].link_up;
     assign mirror_load[s]  = mirror[s].load;
     assign mirror_count[s] = mirror[s].count;
@@ -98,6 +102,8 @@ module tb_link;
         .events          (events[s]),
         .replay_unknown  (unknown[s]),
         .rx_expected_number(rx_expected[s]),
+        .rx_kept         (rx_kept[s]),
+        .window_generation(generation[s]),
         .vote_corrected  (repaired[s])
     );
 
@@ -738,6 +744,7 @@ module tb_link;
       resolve_write[s] = 0;
       resolve_known[s] = 0;
       resolve_expected[s] = '0;
+      resolve_generation[s] = '0;
       hint_tx[s] = HINT_W'(s + 5);
       `SET(s, u_serializer.latency, latency)
     end

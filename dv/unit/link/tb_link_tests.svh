@@ -547,9 +547,11 @@ endtask
 // Q counts as truncated, and without it as unresolved. A write while the link
 // is up changes nothing, and the bring-up after the cut finds the window
 // empty.
-task automatic resolve_write_to(int s, bit known, logic [SEQ_W-1:0] expected);
+task automatic resolve_write_to(int s, bit known, logic [SEQ_W-1:0] expected,
+                                int quoted = -1);
   resolve_known[s] = known;
   resolve_expected[s] = expected;
+  resolve_generation[s] = (quoted < 0) ? generation[s] : WINDOW_GEN_W'(quoted);
   resolve_write[s] = 1;
   @(negedge clk);
   resolve_write[s] = 0;
@@ -586,6 +588,73 @@ task automatic test_death_resolve(bit known);
   wait_cycles(2000);
   drain_and_check();
   check_truncation(0, known);
+  check_truncation(1);
+endtask
+
+// Side 0 dies with one packet in its window, comes back up, carries ten
+// packets and dies again with two. A write of the number and generation read
+// after the first death is ignored, and a write of the current ones resolves
+// the window. Neither write moves the expected number of side 0.
+task automatic cut_and_die(int packets);
+  `SET(0, u_serializer.cut, 1)
+  `SET(1, u_serializer.cut, 1)
+  send_packets(packets);
+  while (!(events[0].link_death || `PICK(0, u_link.link_dead))) @(negedge clk);
+  wait_cycles(300);
+  if (unknown[0] != packets)
+    fail($sformatf("side 0 holds %0d unknown packets while dead, expected %0d", unknown[0],
+                   packets));
+endtask
+
+task automatic test_death_resolve_stale();
+  logic [WINDOW_GEN_W-1:0] old_generation;
+  logic [SEQ_W-1:0]        old_expected;
+  logic [SEQ_W-1:0]        own_expected;
+  int                      truncated_before;
+  wait_up();
+  track_retrain = 1;
+  quiet_source_setup();
+  send_packets(SPLIT_PACKET);
+  wait_cycles(500);
+  cut_and_die(1);
+  old_generation = generation[0];
+  old_expected   = rx_expected[1];
+  if (!rx_kept[1]) fail("side 1 reads kept 0 while side 0 is dead");
+  `SET(0, u_serializer.cut, 0)
+  `SET(1, u_serializer.cut, 0)
+  wait_up(6000);
+  send_packets(10);
+  wait_cycles(500);
+  cut_and_die(2);
+  if (generation[0] == old_generation)
+    fail($sformatf("side 0 generation still %0d after the second death", old_generation));
+  truncated_before = event_count[0][4];
+  own_expected     = rx_expected[0];
+
+  resolve_write_to(0, 1, old_expected, old_generation);
+  wait_cycles(300);
+  if (unknown[0] != 2 || event_count[0][4] != truncated_before || event_count[0][8] != 0)
+    fail($sformatf("a stale write had an effect: unknown %0d, truncated %0d, unresolved %0d",
+                   unknown[0], event_count[0][4] - truncated_before, event_count[0][8]));
+
+  resolve_write_to(0, 1, rx_expected[1]);
+  wait_cycles(300);
+  if (unknown[0] != 0 || event_count[0][4] != truncated_before + 2 || event_count[0][8] != 0)
+    fail($sformatf("the current write left unknown %0d, truncated %0d, unresolved %0d",
+                   unknown[0], event_count[0][4] - truncated_before, event_count[0][8]));
+  if (rx_expected[0] != own_expected)
+    fail($sformatf("the writes moved the expected number of side 0 from %0d to %0d",
+                   own_expected, rx_expected[0]));
+  $display("FIGURE death_resolve_stale generation %0d then %0d, stale write ignored, truncated %0d",
+           old_generation, generation[0], event_count[0][4] - truncated_before);
+
+  `SET(0, u_serializer.cut, 0)
+  `SET(1, u_serializer.cut, 0)
+  wait_up(6000);
+  traffic(1, 60);
+  wait_cycles(2000);
+  drain_and_check();
+  check_truncation(0);
   check_truncation(1);
 endtask
 
@@ -978,6 +1047,7 @@ task automatic run_test(string name);
     "restart_seq0":       test_restart_seq0();
     "restart_draining":   test_restart_draining();
     "init_ack_lost":      test_init_ack_lost();
+    "death_resolve_stale": test_death_resolve_stale();
     "drop_three_periods_restart": test_drop_three_periods_restart();
     "drop_three_periods_answer_lost": test_drop_three_periods_answer_lost();
     "stale_ack":          test_stale_ack();

@@ -106,6 +106,8 @@ module hmk_mgmt_tb;
   int unsigned                      resolve_pulses[P];
   logic                             resolve_known_seen[P];
   logic          [SEQ_W-1:0]        resolve_expected_seen[P];
+  logic          [WINDOW_GEN_W-1:0] resolve_generation;
+  logic          [WINDOW_GEN_W-1:0] resolve_generation_seen[P];
   logic          [P-1:0]            port_reenable;
   logic          [P-1:0]            port_masked;
   logic          [P-1:0]            port_dead;
@@ -118,6 +120,8 @@ module hmk_mgmt_tb;
   logic                             switch_vote_corrected;
   logic          [P-1:0][SEQ_W-1:0] replay_unknown;
   logic          [P-1:0][SEQ_W-1:0] rx_expected;
+  logic          [P-1:0]            rx_kept;
+  logic          [P-1:0][WINDOW_GEN_W-1:0] window_generation;
 
   logic          [P-1:0]            link_up;
   logic          [P-1:0]            link_dead;
@@ -281,9 +285,12 @@ module hmk_mgmt_tb;
       .repaired       (repaired),
       .replay_unknown (replay_unknown),
       .rx_expected    (rx_expected),
+      .rx_kept        (rx_kept),
+      .window_generation(window_generation),
       .port_resolve   (port_resolve),
       .resolve_known  (resolve_known),
       .resolve_expected(resolve_expected),
+      .resolve_generation(resolve_generation),
       .response       (response_bus),
       .response_credit(response_credit_bus),
       .request        (request_bus),
@@ -301,6 +308,7 @@ module hmk_mgmt_tb;
         resolve_pulses[p]++;
         resolve_known_seen[p]    = resolve_known;
         resolve_expected_seen[p] = resolve_expected;
+        resolve_generation_seen[p] = resolve_generation;
       end
     end
   end
@@ -1335,24 +1343,32 @@ module hmk_mgmt_tb;
     apb_write(port_address(2, O_PORT_CTRL), 32'h2);
     check_read(port_address(2, O_PORT_STATUS), 32'h3, "re-enabled");
 
-    // Unknown replay count and expected number are levels from the link, read-only
+    // Unknown replay count, expected number, kept flag and window generation
+    // are levels from the link, read-only
     for (int p = 0; p < P; p++) begin
       replay_unknown[p] = SEQ_W'($urandom);
       rx_expected[p] = SEQ_W'($urandom);
+      rx_kept[p] = 1'($urandom);
+      window_generation[p] = WINDOW_GEN_W'($urandom);
     end
     step();
     for (int p = 0; p < P; p++) begin
-      check_read(port_address(p, O_REPLAY_UNKNOWN), {16'h0, rx_expected[p], replay_unknown[p]},
+      check_read(port_address(p, O_REPLAY_UNKNOWN), {
+                 8'h0, window_generation[p], 3'b0, rx_kept[p], rx_expected[p], replay_unknown[p]},
                  "replay unknown");
     end
 
-    // A write passes the peer's expected number and known flag to its port
-    // link for one cycle, and the levels read as before
+    // A write passes the peer's expected number, known flag and quoted
+    // generation to its port link for one cycle, and the levels read as before
     for (int p = 0; p < P; p++) resolve_pulses[p] = 0;
-    apb_write(port_address(1, O_REPLAY_UNKNOWN), 32'h0001_5A00);
+    apb_write(port_address(1, O_REPLAY_UNKNOWN), 32'h00B1_5A00);
     step(2);
-    apb_write(port_address(2, O_REPLAY_UNKNOWN), 32'h0000_3300);
+    apb_write(port_address(2, O_REPLAY_UNKNOWN), 32'h0040_3300);
     step(2);
+    if (resolve_generation_seen[1] !== WINDOW_GEN_W'(4'hB)
+        || resolve_generation_seen[2] !== WINDOW_GEN_W'(4'h4))
+      fail($sformatf("resolve writes quoted generations %h and %h, expected B and 4",
+                     resolve_generation_seen[1], resolve_generation_seen[2]));
     for (int p = 0; p < P; p++) begin
       if (resolve_pulses[p] != ((p == 1 || p == 2) ? 1 : 0))
         fail($sformatf("port %0d saw %0d resolve writes", p, resolve_pulses[p]));
@@ -1363,10 +1379,13 @@ module hmk_mgmt_tb;
     if (resolve_known_seen[2] !== 1'b0 || resolve_expected_seen[2] !== SEQ_W'(8'h33))
       fail($sformatf("port 2 resolve write gave known %0d expected %h, expected 0 and 33",
                      resolve_known_seen[2], resolve_expected_seen[2]));
-    check_read(port_address(1, O_REPLAY_UNKNOWN), {16'h0, rx_expected[1], replay_unknown[1]},
+    check_read(port_address(1, O_REPLAY_UNKNOWN), {
+               8'h0, window_generation[1], 3'b0, rx_kept[1], rx_expected[1], replay_unknown[1]},
                "replay unknown kept");
     replay_unknown = '0;
     rx_expected = '0;
+    rx_kept = '0;
+    window_generation = '0;
 
     // Restart of port 3 lasts the stated cycles
     fork
@@ -2001,6 +2020,8 @@ module hmk_mgmt_tb;
     link_dead      = '0;
     replay_unknown = '0;
     rx_expected    = '0;
+    rx_kept        = '0;
+    window_generation = '0;
     clear_events();
     clear_models();
     build_map();
