@@ -645,7 +645,7 @@ task automatic test_death_resolve_stale();
   if (rx_expected[0] != own_expected)
     fail($sformatf("the writes moved the expected number of side 0 from %0d to %0d",
                    own_expected, rx_expected[0]));
-  $display("FIGURE death_resolve_stale generation %0d then %0d, stale write ignored, truncated %0d",
+  $display("FIGURE death_resolve_stale generation %0d then %0d, truncated %0d by the current write",
            old_generation, generation[0], event_count[0][4] - truncated_before);
 
   `SET(0, u_serializer.cut, 0)
