@@ -692,12 +692,13 @@ another link of the group waits behind it there. When the settle timer has
 run out instead, the neighbor's own link left up before any moved packet can
 reach it, and its receiver hold orders the old flits it received. The
 neighbor leaves up on the first INIT from this side, which is sent within
-half a heartbeat period, or at its own death decision, 4 x HEARTBEAT_PERIOD
-+ 16 cycles after the last control word that reached it. A moved packet
-crosses the same serializer, so S needs no more than 5 heartbeat periods and
-the few cycles of the two decisions. S is 8 x HEARTBEAT_PERIOD + 256 cycles, which leaves room for
-a retrain at the largest supported serializer latency, so that a restarted
-port normally comes back before it runs out.
+half a heartbeat period, or at its own death decision, which comes
+4 x HEARTBEAT_PERIOD + 16 cycles after the last control word that reached
+it. A moved packet crosses the same serializer, so S needs no more than 5
+heartbeat periods and the few cycles of the two decisions. S is
+8 x HEARTBEAT_PERIOD + 256 cycles, which leaves room for a retrain at the
+largest supported serializer latency, so that a restarted port normally
+comes back before it runs out.
 
 A port whose settle timer runs out while it is not masked is masked and
 marked dead, and hmk_fault pulses settle_death to its link, which takes it as

@@ -781,10 +781,10 @@ findings are listed below.
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
 | No.  | Failing case                             | Severity | Fix                              | Status         | Test or run                |
 +======+==========================================+==========+==================================+================+============================+
-| B1   | A 3 x HEARTBEAT_PERIOD cut meets a peer  | Medium   | Send INIT and INIT_ACK every H   | Fixed          | link_drop_three_periods_   |
-|      | that is not up. The peer's port restarts |          | as well, counted from the last   |                | restart,                   |
-|      | during the cut, or its INIT_ACK was lost |          | INIT or INIT_ACK requested. The  |                | link_drop_three_periods_   |
-|      | before it, so it sends INIT or INIT_ACK  |          | cadence is not restarted by an   |                | answer_lost                |
+| B1   | A 3 x HEARTBEAT_PERIOD cut meets a peer  | Medium   | Send INIT and INIT_ACK every H   | Fixed          | The restart and            |
+|      | that is not up. The peer's port restarts |          | as well, counted from the last   |                | answer_lost variants of    |
+|      | during the cut, or its INIT_ACK was lost |          | INIT or INIT_ACK requested. The  |                | link_drop_three_periods    |
+|      | before it, so it sends INIT or INIT_ACK  |          | cadence is not restarted by an   |                |                            |
 |      | once per period and the up side can be   |          | ACK, because an answering side   |                |                            |
 |      | silent for 287 cycles and die.           |          | sends heartbeats as well and     |                |                            |
 |      |                                          |          | would then never repeat its      |                |                            |
