@@ -510,6 +510,11 @@
     int unsigned     span;
     logic     [31:0] truncated_before;
     logic     [31:0] truncated_after;
+    logic     [31:0] unresolved_before;
+    logic     [31:0] unresolved_after;
+    logic     [ 3:0] generation_up;
+    logic     [ 3:0] generation;
+    logic     [ 3:0] generation_step;
 
     program_tables();
     rx_model_on = 1;
@@ -525,6 +530,8 @@
     $display("FIGURE small_replay_expected_misses_under_traffic %0d", misses);
 
     // Death of port 7 under traffic
+    apb.read(port_reg(PORT, LINK_REPLAY_UNKNOWN), value);
+    generation_up = value[23:20];
     arm_tracker(PORT);
     risk_port = PORT;
     scoreboard.mark_at_risk(PORT);
@@ -551,6 +558,16 @@
     $display("FIGURE small_replay_expected_dead_window_packets %0d",
              replay_set[SIDE_ROUTER][PORT].size());
 
+    // Generation steps once when the link leaves up and once at the death
+    // decision, and the two may fall in one cycle
+    generation = value[23:20];
+    generation_step = generation - generation_up;
+    $display("SUMMARY replay_expected: port %0d window generation %0d while up, %0d while dead",
+             PORT, generation_up, generation);
+    if (generation_step != 1 && generation_step != 2)
+      fail($sformatf("replay_expected: window generation %0d while up, %0d while dead",
+                     generation_up, generation));
+
     // Resolve the dead window with the endpoint's expected number, as the
     // flight computer does after reading it over another path
     peer_expected = gen_link[PORT].endpoint.link.rx_expected;
@@ -567,8 +584,27 @@
         resolved++;
     end
     apb.read(port_reg(PORT, LINK_REPLAY_TRUNCATED), truncated_before);
+    apb.read(port_reg(PORT, LINK_REPLAY_UNRESOLVED), unresolved_before);
+
+    // Delayed write of the generation before the death
     apb.write(port_reg(PORT, LINK_REPLAY_UNKNOWN),
-              (value & 32'h00F0_0000) | 32'h0001_0000 | (32'(peer_expected) << 8));
+              (32'(generation_up) << 20) | 32'h0001_0000 | (32'(peer_expected) << 8));
+    wait_cycles(WALK_CYCLES + 8);
+    apb.read(port_reg(PORT, LINK_REPLAY_UNKNOWN), value);
+    apb.read(port_reg(PORT, LINK_REPLAY_TRUNCATED), truncated_after);
+    apb.read(port_reg(PORT, LINK_REPLAY_UNRESOLVED), unresolved_after);
+    if (value[23:20] != generation || value[7:0] != replay_set[SIDE_ROUTER][PORT].size() ||
+        truncated_after != truncated_before || unresolved_after != unresolved_before)
+      fail($sformatf(
+           "replay_expected: write of generation %0d taken at generation %0d, %06h, %0d truncated, %0d unresolved",
+           generation_up, generation, value[23:0], truncated_after - truncated_before,
+           unresolved_after - unresolved_before));
+
+    // Write of the generation read while dead
+    $display("SUMMARY replay_expected: resolve write quotes generation %0d and expected number %0d",
+             generation, peer_expected);
+    apb.write(port_reg(PORT, LINK_REPLAY_UNKNOWN),
+              (32'(generation) << 20) | 32'h0001_0000 | (32'(peer_expected) << 8));
     wait_cycles(WALK_CYCLES + 8);
     apb.read(port_reg(PORT, LINK_REPLAY_UNKNOWN), value);
     apb.read(port_reg(PORT, LINK_REPLAY_TRUNCATED), truncated_after);
