@@ -783,12 +783,12 @@ findings are listed below.
 +======+==========================================+==========+==================================+================+============================+
 | B1   | A 3 x HEARTBEAT_PERIOD cut meets a peer  | Medium   | Send INIT and INIT_ACK every H   | Fixed          | The restart and            |
 |      | that is not up. The peer's port restarts |          | as well, counted from the last   |                | answer_lost variants of    |
-|      | during the cut, or its INIT_ACK was lost |          | INIT or INIT_ACK requested. The  |                | link_drop_three_periods    |
-|      | before it, so it sends INIT or INIT_ACK  |          | cadence is not restarted by an   |                |                            |
-|      | once per period and the up side can be   |          | ACK, because an answering side   |                |                            |
-|      | silent for 287 cycles and die.           |          | sends heartbeats as well and     |                |                            |
-|      |                                          |          | would then never repeat its      |                |                            |
-|      |                                          |          | INIT_ACK.                        |                |                            |
+|      | during the cut, or its INIT_ACK was lost |          | INIT or INIT_ACK requested. The  |                | link_drop_three_periods.   |
+|      | before it, so it sends INIT or INIT_ACK  |          | cadence is not restarted by an   |                | At the top level           |
+|      | once per period and the up side can be   |          | ACK, because an answering side   |                | top_link_death,            |
+|      | silent for 287 cycles and die.           |          | sends heartbeats as well and     |                | top_peer_restart,          |
+|      |                                          |          | would then never repeat its      |                | top_port_restart,          |
+|      |                                          |          | INIT_ACK.                        |                | top_drop_short             |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
 | B2   | The requirement's four missed heartbeats | Medium   | Read the requirement as four     | Text fixed     | top_link_death             |
 |      | (256 cycles) no longer matches the text, |          | periods of HEARTBEAT_PERIOD      |                |                            |
@@ -823,8 +823,8 @@ findings are listed below.
 |      | periods had no figure.                   |          | the smallest period.             |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
 | B8   | A delayed LINK_REPLAY_UNKNOWN write      | Medium   | Bits 23:20 read a window         | Fixed          | link_death_resolve_stale,  |
-|      | carries an expected number read before   |          | generation that moves each time  |                | mgmt_port                  |
-|      | the link healed and died again, so       |          | the link leaves up and at each   |                |                            |
+|      | carries an expected number read before   |          | generation that moves each time  |                | mgmt_port,                 |
+|      | the link healed and died again, so       |          | the link leaves up and at each   |                | top_replay_expected        |
 |      | packets of the new window are taken as   |          | death, and a write that quotes   |                |                            |
 |      | received and counted nowhere.            |          | another one is ignored. Bit 16   |                |                            |
 |      |                                          |          | reads the receiver's kept flag.  |                |                            |

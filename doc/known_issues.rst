@@ -586,20 +586,25 @@ without failing.
 |      |                                              | already kept 95 cycles at serializer latencies   |
 |      |                                              | of 32 to 40 (efficiency_sweep). Not fixed.       |
 +------+----------------------------------------------+--------------------------------------------------+
-| K43  | Heartbeat review findings B1 and B8          | INIT and INIT_ACK now follow the heartbeat gap   |
-|      |                                              | H, and link_drop_three_periods_restart and       |
-|      |                                              | link_drop_three_periods_answer_lost pass (make   |
-|      |                                              | test, longest silence 245 and 256 cycles against |
-|      |                                              | the bound of 258). LINK_REPLAY_UNKNOWN carries   |
-|      |                                              | the window generation and the kept flag, and     |
-|      |                                              | link_death_resolve_stale and mgmt_port pass. The |
-|      |                                              | 8-port tests were not run on this change, among  |
-|      |                                              | them top_replay_expected, whose resolve write    |
-|      |                                              | now quotes the generation, and the fabric        |
-|      |                                              | bring-up figure was not measured again. The      |
-|      |                                              | generation counts modulo 16, so a write delayed  |
-|      |                                              | across exactly 16 departures from up of the same |
-|      |                                              | link is still taken.                             |
+| K43  | Window generation counts modulo 16           | The window generation in LINK_REPLAY_UNKNOWN     |
+|      |                                              | bits 23:20 steps each time the link leaves up    |
+|      |                                              | and at each death decision, and both may fall in |
+|      |                                              | one cycle. A resolve write delayed across 8 to   |
+|      |                                              | 16 deaths of the same link can therefore quote   |
+|      |                                              | the current generation again. It is then taken   |
+|      |                                              | and marks packets of the newer window as         |
+|      |                                              | received. On the 8-port bench                    |
+|      |                                              | top_replay_expected read generation 0 before the |
+|      |                                              | death of port 7 and 1 while it was dead. A write |
+|      |                                              | quoting 0 changed nothing, and the write quoting |
+|      |                                              | 1 counted 9 of the 11 packets of the window in   |
+|      |                                              | LINK_REPLAY_TRUNCATED (make test). With INIT and |
+|      |                                              | INIT_ACK sent every H, top_link_death,           |
+|      |                                              | top_peer_restart, top_port_restart,              |
+|      |                                              | top_core_reset, top_retrain_held,                |
+|      |                                              | top_heartbeat_gap, top_drop_exactly_once,        |
+|      |                                              | top_drop_short, top_latency, top_group_death and |
+|      |                                              | top_crc_credit pass (make test).                 |
 +------+----------------------------------------------+--------------------------------------------------+
 | K44  | Group enable on its manifest seed            | top_group_enable fails on seed 142 (make test)   |
 |      |                                              | since the heartbeat is sent every half period.   |

@@ -317,7 +317,14 @@ The tests are listed below.
 |                        | some cycle of the read. Both directions of port 7 are then     |
 |                        | cut. While the link is dead, five reads 400 cycles apart give  |
 |                        | the model's last expected number and, in bits 7:0, the packets |
-|                        | of the router's replay window. After the link returns and      |
+|                        | of the router's replay window. The generation in bits 23:20    |
+|                        | must have moved by one or two since before the cut. A resolve  |
+|                        | write that quotes the generation read before the cut changes   |
+|                        | nothing. A write that quotes the generation read while dead    |
+|                        | and the endpoint's expected number counts in                   |
+|                        | LINK_REPLAY_TRUNCATED the packets whose head lies at or after  |
+|                        | that number and that do not end with an error end mark in the  |
+|                        | window, and bits 7:0 then read 0. After the link returns and   |
 |                        | traffic drains, every port reads no packets and the number     |
 |                        | after the last data word at its receive pins, found from the   |
 |                        | word's CRC-8 context.                                          |
