@@ -1679,7 +1679,7 @@ run (make mutants in the CI run of this tree).
 +------+-------------------------------+-------------------+------------+
 | M003 | hmk_mgmt_engine.sv line 121   | mgmt_regs         | killed     |
 +------+-------------------------------+-------------------+------------+
-| M005 | hmk_mgmt_regs.sv line 161     | mgmt_regs         | killed     |
+| M005 | hmk_mgmt_regs.sv line 166     | mgmt_regs         | killed     |
 +------+-------------------------------+-------------------+------------+
 | M008 | hmk_mgmt_table.sv line 205    | mgmt_table        | killed     |
 +------+-------------------------------+-------------------+------------+
