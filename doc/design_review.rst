@@ -788,7 +788,8 @@ findings are listed below.
 |      | once per period and the up side can be   |          | ACK, because an answering side   |                | top_link_death,            |
 |      | silent for 287 cycles and die.           |          | sends heartbeats as well and     |                | top_peer_restart,          |
 |      |                                          |          | would then never repeat its      |                | top_port_restart,          |
-|      |                                          |          | INIT_ACK.                        |                | top_drop_short             |
+|      |                                          |          | INIT_ACK.                        |                | top_drop_short and the cut |
+|      |                                          |          |                                  |                | fabric runs                |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
 | B2   | The requirement's four missed heartbeats | Medium   | Read the requirement as four     | Text fixed     | top_link_death             |
 |      | (256 cycles) no longer matches the text, |          | periods of HEARTBEAT_PERIOD      |                |                            |

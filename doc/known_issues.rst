@@ -229,17 +229,18 @@ without failing.
 |      |                                              | requests times round trip, summed over the       |
 |      |                                              | routers. Every fabric test prints it beside the  |
 |      |                                              | measured time. On the mixed fabric 639 requests  |
-|      |                                              | took 4,572 cycles against a sum of 25,521 and a  |
-|      |                                              | largest product of one router of 7,155 (159      |
-|      |                                              | requests at a 45-cycle round trip), and on the   |
-|      |                                              | pairs fabric 259 requests took 2,164 cycles      |
-|      |                                              | against 10,897 (fab_update_head_double and       |
+|      |                                              | took 4,794 cycles against a sum of 27,753 and a  |
+|      |                                              | largest product of one router of 7,791 (159      |
+|      |                                              | requests at a 49-cycle round trip), and on the   |
+|      |                                              | pairs fabric 259 requests took 2,354 cycles      |
+|      |                                              | against 11,799 (fab_update_head_double and       |
 |      |                                              | fab_uc2_pairs, make fabric                       |
 |      |                                              | FABRIC_MANIFEST=dv/fabric/ci_tests.txt). The     |
 |      |                                              | five requests of a row write are posted back to  |
 |      |                                              | back, so their round trips overlap, and two      |
-|      |                                              | responses of one router left 6 cycles apart. The |
-|      |                                              | engine still holds one request at a time.        |
+|      |                                              | responses of one router left 5 or 6 cycles       |
+|      |                                              | apart. The engine still holds one request at a   |
+|      |                                              | time.                                            |
 +------+----------------------------------------------+--------------------------------------------------+
 | K14  | Place and route not run                      | No layout has been run. A routing run of         |
 |      |                                              | hmk_link in the OpenROAD flow was started and    |
@@ -589,11 +590,12 @@ without failing.
 | K43  | Window generation counts modulo 16           | The window generation in LINK_REPLAY_UNKNOWN     |
 |      |                                              | bits 23:20 steps each time the link leaves up    |
 |      |                                              | and at each death decision, and both may fall in |
-|      |                                              | one cycle. A resolve write delayed across 8 to   |
-|      |                                              | 16 deaths of the same link can therefore quote   |
-|      |                                              | the current generation again. It is then taken   |
-|      |                                              | and marks packets of the newer window as         |
-|      |                                              | received. On the 8-port bench                    |
+|      |                                              | one cycle. A resolve write delayed until the     |
+|      |                                              | generation has stepped 16 times (as few as 8     |
+|      |                                              | deaths of the same link) quotes the current      |
+|      |                                              | generation again. It is then taken and marks     |
+|      |                                              | packets of the newer window as received. On the  |
+|      |                                              | 8-port bench                                     |
 |      |                                              | top_replay_expected read generation 0 before the |
 |      |                                              | death of port 7 and 1 while it was dead. A write |
 |      |                                              | quoting 0 changed nothing, and the write quoting |
@@ -604,7 +606,9 @@ without failing.
 |      |                                              | top_core_reset, top_retrain_held,                |
 |      |                                              | top_heartbeat_gap, top_drop_exactly_once,        |
 |      |                                              | top_drop_short, top_latency, top_group_death and |
-|      |                                              | top_crc_credit pass (make test).                 |
+|      |                                              | top_crc_credit pass (make test), and the cut     |
+|      |                                              | fabric runs bring the fabric up in the times     |
+|      |                                              | given in K13.                                    |
 +------+----------------------------------------------+--------------------------------------------------+
 | K44  | Group enable on its manifest seed            | top_group_enable fails on seed 142 (make test)   |
 |      |                                              | since the heartbeat is sent every half period.   |

@@ -1036,24 +1036,25 @@ as well, so it has the most requests.
 +===============================================+===========+===========+
 | Requests, all routers                         | 259       | 635       |
 +-----------------------------------------------+-----------+-----------+
-| Fastest round trip, router 0 and routers 1    | 27, 44 to | 26, 42 to |
-| to 3 (cycles)                                 | 50        | 50        |
+| Fastest round trip, router 0 and routers 1    | 29, 48 to | 28, 46 to |
+| to 3 (cycles)                                 | 54        | 54        |
 +-----------------------------------------------+-----------+-----------+
-| Sum of requests times round trip (cycles)     | 10,897    | 25,832    |
+| Sum of requests times round trip (cycles)     | 11,799    | 28,050    |
 +-----------------------------------------------+-----------+-----------+
-| Largest product of one router (cycles)        | 3,200     | 7,900     |
+| Largest product of one router (cycles)        | 3,456     | 8,532     |
 +-----------------------------------------------+-----------+-----------+
-| Bring-up measured (cycles)                    | 2,164     | 4,651     |
+| Bring-up measured (cycles)                    | 2,354     | 4,859     |
 +-----------------------------------------------+-----------+-----------+
 | Closest spacing of two responses (cycles)     | 6         | 6         |
 +-----------------------------------------------+-----------+-----------+
 
 The pairs column is from fab_uc2_pairs and the mixed column from
 fab_uc2_mixed, both from make fabric FABRIC_MANIFEST=dv/fabric/ci_tests.txt.
-The other mixed-fabric tests took 4,572 to 5,139 cycles against sums of
-25,521 to 31,740. The bring-up takes about a fifth of the sum and
+The other mixed-fabric tests took 4,794 to 5,022 cycles against sums of
+27,753 to 29,670. The bring-up takes a sixth to a fifth of the sum and
 less than the largest product of one router, because the five requests of
-a row write are posted back to back and their round trips overlap. Two responses of one router then leave 6 cycles apart. The
+a row write are posted back to back and their round trips overlap. Two
+responses of one router then leave 5 or 6 cycles apart. The
 measured time includes the link training after reset.
 
 Not covered
