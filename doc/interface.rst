@@ -501,11 +501,11 @@ and nothing is lost or repeated. A drop of 4 x HEARTBEAT_PERIOD + 16 cycles or
 more ends in a death at a side that stays up through it. Between the two, the
 outcome depends on where the control words fall.
 
-The bound holds only while the peer is up. INIT and INIT_ACK are sent once
-per HEARTBEAT_PERIOD, so a side that is up and hears a peer in TRAINING or
-answering (a port restart of the peer during the drop, or an INIT_ACK lost to
-a bit error before it) can meet a silence of T + HEARTBEAT_PERIOD + H - 1
-cycles, and a 3 x HEARTBEAT_PERIOD drop can then end in a death.
+The bound also holds when the peer is in TRAINING or answering during the
+drop, for example after a port restart of the peer inside the drop or after
+an INIT_ACK lost to a bit error just before it. Such a peer sends INIT or
+INIT_ACK every H cycles (section `Bring-up and retrain`_), so the side that
+is up meets the same silence of at most T + 2 x H - 1 cycles.
 
 HEARTBEAT_PERIOD must lie between 16 and 255 cycles. Because the heartbeat is
 loaded two cycles before H runs out, an idle link carries one control word in
@@ -535,8 +535,11 @@ Bits     Field        Use in INIT and INIT_ACK
 65:64    credit_vc    INIT_ACK: token of the peer INIT it answers. INIT: zero
 ======== ============ ==========================================================
 
-In TRAINING a side sends an INIT at least once every heartbeat period. Once it
-holds an INIT from the peer, it sends INIT_ACK in place of INIT, echoing the
+In TRAINING a side sends an INIT every H = HEARTBEAT_PERIOD / 2 cycles,
+counted from the last INIT or INIT_ACK it was asked to send, whether by this
+cadence or in answer to a peer INIT. After a core reset or a port restart
+the first INIT is requested at once. Once it holds an INIT from the peer, it
+sends INIT_ACK in place of INIT, echoing the
 token of the last INIT or INIT_ACK received from the peer. It sends no data
 word. It ignores all data words and all ACK, NAK and REPLAY words, including
 their ack fields. A good INIT or INIT_ACK is one whose CRC-8 with context 0
@@ -576,8 +579,8 @@ When either side has lost_state set, both sides act as follows:
 * Pending credits stay pending and are sent after the link is up.
 
 From going up until it accepts the first data word of the peer, a side is
-answering. While answering it sends INIT_ACK at least once every heartbeat
-period, with the contents it came up with, so a lost INIT_ACK cannot hang the
+answering. While answering it sends INIT_ACK on the same cadence of H
+cycles, with the contents it came up with, so a lost INIT_ACK cannot hang the
 bring-up. While up or discarding, a good INIT or INIT_ACK is handled as
 follows:
 
@@ -650,20 +653,30 @@ core reset the peer counts its whole window in LINK_REPLAY_UNRESOLVED and
 nothing in LINK_REPLAY_TRUNCATED.
 
 The expected number of a receiver can be read in LINK_REPLAY_UNKNOWN bits
-15:8 at any time, and it stays there while the link is dead. The packets of a
-window whose link never comes back stay in LINK_REPLAY_UNKNOWN until
-management resolves them. It reads the expected number at the peer, over
-another path, and writes it into bits 15:8 of LINK_REPLAY_UNKNOWN of this
-side with bit 16 set. The side then runs the resolution walk against that
-number, as if it had come in a peer INIT with kept 1, and LINK_REPLAY_UNKNOWN
-reads 0 when the walk is done. When the peer cannot be read, a write with bit
-16 clear counts the whole window in LINK_REPLAY_UNRESOLVED. The write takes
-effect only while the link is not up, the side has lost its state, and no
-walk and no peer INIT are pending. Otherwise it is ignored. It is meant for a
-dead port (PORT_STATUS bit 3). A number read after a core reset of the peer
-must not be written with bit 16 set, because the peer then expects 0 again
-and has lost what it had received. A later bring-up finds the window empty
-and counts nothing more.
+15:8 at any time, and it stays there while the link is dead. Bit 16 reads the
+kept flag of the receiver, 0 from a core reset until the link is first up
+again. Bits 23:20 read the window generation of the side, a count modulo 16
+that moves by one each time the link leaves up and at each death decision.
+A core reset sets it to 0, and a port restart keeps it.
+
+The packets of a window whose link never comes back stay in
+LINK_REPLAY_UNKNOWN until management resolves them. It first reads the
+generation of this side, then reads the expected number and the kept flag
+at the peer over another path. If the peer reads kept 1, it writes the
+generation into bits 23:20, the peer's number into bits 15:8 and sets bit 16.
+The side then runs the resolution walk against that number, as if it had
+come in a peer INIT with kept 1, and LINK_REPLAY_UNKNOWN reads 0 when the
+walk is done. When the peer cannot be read or reads kept 0, a write with bit
+16 clear counts the whole window in LINK_REPLAY_UNRESOLVED. The write never
+changes the expected number of the local receiver.
+
+The write takes effect only while the link is not up, the side has lost its
+state, no walk and no peer INIT are pending, and bits 23:20 equal the current
+generation. Otherwise it is ignored. The generation check drops a delayed
+write whose number was read before the link came up again, carried traffic
+and died again, because that number would mark packets of the newer window
+as received. It is meant for a dead port (PORT_STATUS bit 3). A later
+bring-up finds the window empty and counts nothing more.
 
 Packets
 =======

@@ -39,7 +39,8 @@ exercise them today.
 |                                  | link_death_one_way, link_death_split,         |
 |                                  | link_death_quick_init, link_peer_core_reset,  |
 |                                  | link_death_cut, link_death_resolve,           |
-|                                  | link_death_resolve_unknown, mgmt_port,        |
+|                                  | link_death_resolve_unknown,                   |
+|                                  | link_death_resolve_stale, mgmt_port,          |
 |                                  | fault_link                                    |
 +----------------------------------+-----------------------------------------------+
 | 4. Upsets corrected or contained | prim_secded, prim_regs, inbuf_ecc_single,     |
@@ -69,7 +70,9 @@ exercise them today.
 |                                  | link_drop_two_periods,                        |
 |                                  | link_drop_two_periods_idle,                   |
 |                                  | link_drop_three_periods,                      |
-|                                  | link_drop_three_periods_idle                  |
+|                                  | link_drop_three_periods_idle,                 |
+|                                  | link_drop_three_periods_restart,              |
+|                                  | link_drop_three_periods_answer_lost           |
 +----------------------------------+-----------------------------------------------+
 | 6. Link errors retried           | top_bit_errors, link_random_ber6,             |
 |                                  | link_crc_credit, link_alias, link_both_lose   |
@@ -142,6 +145,19 @@ loses the cut plus 3 cycles of words (D). No side may die, retrain or reload
 its mirror, no receiver may go more than D + 63 cycles without a control word,
 and every flit must be delivered once and in order. The idle variants send traffic after the last cut for the
 delivery check.
+
+link_drop_three_periods_restart and link_drop_three_periods_answer_lost cut
+the words of side 1 for 192 cycles while side 1 is not up, and side 0 must
+neither die nor go more than D + 63 cycles without a control word. In the
+first, the idle link is cut 28 cycles after a control word of side 1, and
+side 1 restarts its port for 8 cycles at one offset from 1 to 65 cycles into
+the cut, 65 cuts in all. In the second, side 0 restarts, its first two
+INIT_ACKs are dropped, and the cut starts at one offset from 0 to 64 cycles
+after side 0 goes up, first of side 1 alone and then of both directions, 130
+cuts in all. At least a quarter of the cuts of each kind must start with
+side 1 still training. Every flit must then be delivered once and in order.
+With INIT and INIT_ACK sent once per HEARTBEAT_PERIOD, side 0 died in both
+tests (277 and 289 silent cycles).
 
 vcalloc_staged runs the staged allocator of the small build (8 inputs, 32
 requesters) against a model written from the allocation rules of
@@ -307,7 +323,14 @@ The tests are listed below.
 |                        | some cycle of the read. Both directions of port 7 are then     |
 |                        | cut. While the link is dead, five reads 400 cycles apart give  |
 |                        | the model's last expected number and, in bits 7:0, the packets |
-|                        | of the router's replay window. After the link returns and      |
+|                        | of the router's replay window. The generation in bits 23:20    |
+|                        | must have moved by one or two since before the cut. A resolve  |
+|                        | write that quotes the generation read before the cut changes   |
+|                        | nothing. A write that quotes the generation read while dead    |
+|                        | and the endpoint's expected number counts in                   |
+|                        | LINK_REPLAY_TRUNCATED the packets whose head lies at or after  |
+|                        | that number and that do not end with an error end mark in the  |
+|                        | window, and bits 7:0 then read 0. After the link returns and   |
 |                        | traffic drains, every port reads no packets and the number     |
 |                        | after the last data word at its receive pins, found from the   |
 |                        | word's CRC-8 context.                                          |
@@ -475,6 +498,16 @@ must not have its head before the expected number unless it was open at the
 peer. Every other lost packet must have been routed toward the dead
 port, and their number must not exceed the IN_TRUNCATION and DROP_NO_PORT
 counts of the router.
+
+link_death_resolve_stale lets side 0 die with one packet in its window, come
+back up, carry ten packets and die again with two. A resolve write that
+quotes the generation and the peer number read after the first death must
+leave both packets unknown and count nothing. A write of the current
+generation and number must count both in LINK_REPLAY_TRUNCATED. Neither may
+move the expected number of side 0, the generation must have moved between
+the deaths, and the peer must read kept 1 while side 0 is dead. mgmt_port
+checks that LINK_REPLAY_UNKNOWN reads the kept flag in bit 16 and the
+generation in bits 23:20, and that a write passes bits 23:20 to its link.
 
 Each test runs a few tens of thousands of cycles, so rare events are reached
 only once or a few times per run. Longer runs with more seeds would add cuts
@@ -1065,24 +1098,25 @@ as well, so it has the most requests.
 +===============================================+===========+===========+
 | Requests, all routers                         | 259       | 635       |
 +-----------------------------------------------+-----------+-----------+
-| Fastest round trip, router 0 and routers 1    | 27, 44 to | 26, 42 to |
-| to 3 (cycles)                                 | 50        | 50        |
+| Fastest round trip, router 0 and routers 1    | 29, 48 to | 28, 46 to |
+| to 3 (cycles)                                 | 54        | 54        |
 +-----------------------------------------------+-----------+-----------+
-| Sum of requests times round trip (cycles)     | 10,897    | 25,832    |
+| Sum of requests times round trip (cycles)     | 11,799    | 28,050    |
 +-----------------------------------------------+-----------+-----------+
-| Largest product of one router (cycles)        | 3,200     | 7,900     |
+| Largest product of one router (cycles)        | 3,456     | 8,532     |
 +-----------------------------------------------+-----------+-----------+
-| Bring-up measured (cycles)                    | 2,164     | 4,651     |
+| Bring-up measured (cycles)                    | 2,354     | 4,859     |
 +-----------------------------------------------+-----------+-----------+
 | Closest spacing of two responses (cycles)     | 6         | 6         |
 +-----------------------------------------------+-----------+-----------+
 
 The pairs column is from fab_uc2_pairs and the mixed column from
 fab_uc2_mixed, both from make fabric FABRIC_MANIFEST=dv/fabric/ci_tests.txt.
-The other mixed-fabric tests took 4,572 to 5,139 cycles against sums of
-25,521 to 31,740. The bring-up takes about a fifth of the sum and
+The other mixed-fabric tests took 4,794 to 5,022 cycles against sums of
+27,753 to 29,670. The bring-up takes a sixth to a fifth of the sum and
 less than the largest product of one router, because the five requests of
-a row write are posted back to back and their round trips overlap. Two responses of one router then leave 6 cycles apart. The
+a row write are posted back to back and their round trips overlap. Two
+responses of one router then leave 5 or 6 cycles apart. The
 measured time includes the link training after reset.
 
 Not covered
@@ -1791,7 +1825,7 @@ run (make mutants in the CI run of this tree).
 +------+-------------------------------+-------------------+------------+
 | M003 | hmk_mgmt_engine.sv line 121   | mgmt_regs         | killed     |
 +------+-------------------------------+-------------------+------------+
-| M005 | hmk_mgmt_regs.sv line 161     | mgmt_regs         | killed     |
+| M005 | hmk_mgmt_regs.sv line 166     | mgmt_regs         | killed     |
 +------+-------------------------------+-------------------+------------+
 | M008 | hmk_mgmt_table.sv line 205    | mgmt_table        | killed     |
 +------+-------------------------------+-------------------+------------+
