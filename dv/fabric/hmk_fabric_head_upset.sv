@@ -24,7 +24,7 @@ module hmk_fabric_head_upset
     input flit_word_t                      arrive_word
 );
 
-  localparam int unsigned STAGES = 2;
+  localparam int unsigned STAGES = 4;
   localparam int unsigned EPOCH_BIT = 32 + 30;
   localparam int unsigned FIRST_BIT = 3;
   localparam int unsigned SECOND_BIT = 50;

@@ -89,7 +89,7 @@ module hmk_inbuf #(
   logic       [NUM_VCS-1:0]              link_write;
   logic       [NUM_VCS-1:0]              arrive_end;
   logic       [NUM_VCS-1:0]              arrive_mark;
-  logic       [NUM_VCS-1:0][        1:0] need;
+  logic       [NUM_VCS-1:0][        2:0] staged;
   logic       [NUM_VCS-1:0][COUNT_W-1:0] fetchable;
   logic       [NUM_VCS-1:0]              front_mark;
   logic       [NUM_VCS-1:0]              stalled;
@@ -263,42 +263,48 @@ module hmk_inbuf #(
   // read is squashed a cycle later when the syndrome is not zero. Reads that
   // need a pop to find room are speculative and are dropped on landing when
   // staging is still full. A rejected landing stops them until the front
-  // moves, except while the front packet holds its output VC, because its
-  // first pop would otherwise find no third flit on the way.
-  logic [NUM_VCS-1:0] eligible;
-  logic [NUM_VCS-1:0] choose;
-  logic [   VC_W-1:0] read_vc;
-  logic               read_end;
-  logic               read_mark;
-  logic               read_successor;
-  logic               read_squash;
+  // moves, or while the large-build switch marks the front packet as holding
+  // its output VC.
+  logic [NUM_VCS-1:0][2:0] need;
+  logic [NUM_VCS-1:0]      eligible;
+  logic [NUM_VCS-1:0]      pick;
+  logic [NUM_VCS-1:0]      choose;
+  logic [   VC_W-1:0]      read_vc;
+  logic                    read_end;
+  logic                    read_mark;
+  logic                    read_successor;
+  logic                    read_squash;
 
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
+      need[v] = staged[v] + 3'(inflight[v] && !port_q.read_squash);
       if (inflight[v]) begin
         eligible[v] = !port_q.read_squash && (fetchable[v] >= COUNT_W'(2)) && !port_q.read_mark;
       end else begin
         eligible[v] = (fetchable[v] != '0) && !front_mark[v];
       end
-      eligible[v] = eligible[v] && !clear
-          && ((need[v] <= 2'd1) || !stalled[v] || front.granted[v]);
+      eligible[v] = eligible[v] && ((need[v] <= 3'd3) || !stalled[v] || front.granted[v]);
     end
   end
 
-  // Fewest staged flits first, then the lowest VC
+  // Fewest staged flits first, then the lowest VC. The pick sees registered
+  // state only, and a clear blocks it afterwards to keep the restart input
+  // off the priority chain.
   always_comb begin
     logic found;
-    choose = '0;
-    found  = 1'b0;
-    for (int level = 0; level < 4; level++) begin
+    pick  = '0;
+    found = 1'b0;
+    for (int level = 0; level < 6; level++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
-        if (!found && eligible[v] && (need[v] == 2'(level))) begin
-          choose[v] = 1'b1;
-          found     = 1'b1;
+        if (!found && eligible[v] && (need[v] == 3'(level))) begin
+          pick[v] = 1'b1;
+          found   = 1'b1;
         end
       end
     end
   end
+
+  assign choose = clear ? '0 : pick;
 
   always_comb begin
     read_issue     = |choose;
@@ -309,7 +315,7 @@ module hmk_inbuf #(
     read_successor = 1'b0;
     read_squash    = 1'b0;
     for (int v = 0; v < NUM_VCS; v++) begin
-      if (choose[v]) begin
+      if (pick[v]) begin
         read_vc = VC_W'(v);
         if (!inflight[v]) begin
           read_slot      = fetch_slot[v];
@@ -358,7 +364,7 @@ module hmk_inbuf #(
         .link_write      (link_write[v]),
         .arrive_end      (arrive_end[v]),
         .arrive_mark     (arrive_mark[v]),
-        .need            (need[v]),
+        .staged          (staged[v]),
         .fetchable       (fetchable[v]),
         .front_mark      (front_mark[v]),
         .stalled         (stalled[v]),

@@ -22,7 +22,7 @@ module hmk_inbuf_vc #(
     output logic                                       link_write,
     output logic                                       arrive_end,
     output logic                                       arrive_mark,
-    output logic                [                 1:0] need,
+    output logic                [                 2:0] staged,
     output logic                [         COUNT_W-1:0] fetchable,
     output logic                                       front_mark,
     output logic                                       stalled,
@@ -72,7 +72,10 @@ module hmk_inbuf_vc #(
 
   import hmk_pkg::*;
 
-  localparam int unsigned STAGES = 2;
+  // Four stages let a VC that waited with its staging full stream from its
+  // first pop. The read issued in the cycle after that pop lands while two
+  // flits are still staged, so next_valid stays set throughout.
+  localparam int unsigned STAGES = 4;
   localparam int unsigned CHECK_W = FLIT_CHECK_W;
   localparam logic [INDEX_W-1:0] INDEX_MAX = '1;
 
@@ -237,8 +240,8 @@ module hmk_inbuf_vc #(
   always_comb begin
     current = state_q;
     if (clear) begin
-      current.stage_valid      = {1'b0, head_left};
-      current.stage_end        = {1'b0, head_left};
+      current.stage_valid      = STAGES'(head_left);
+      current.stage_end        = STAGES'(head_left);
       current.stage_credited   = '0;
       current.fetchable        = '0;
       current.held             = '0;
@@ -256,9 +259,9 @@ module hmk_inbuf_vc #(
     end
   end
 
-  logic [1:0] stage_count;
+  logic [2:0] stage_count;
 
-  assign stage_count = 2'(current.stage_valid[0]) + 2'(current.stage_valid[1]);
+  assign stage_count = 3'($countones(current.stage_valid));
 
   // ---------------------------------------------------------------------------
   // Front
@@ -304,7 +307,7 @@ module hmk_inbuf_vc #(
   // Staging takes an arrival only when every older flit of the VC is
   // already there and a stage is free without counting this cycle's pop.
   assign cut_before = arrive && (current.rx_state == RX_OPEN) && arrive_start;
-  assign bypass_ok  = (stage_count < 2'd2) && (current.fetchable == '0) && !current.front_mark
+  assign bypass_ok  = (stage_count < 3'(STAGES)) && (current.fetchable == '0) && !current.front_mark
       && !land && !cut_before;
   assign place_ok = bypass_ok || slot_ready;
 
@@ -361,29 +364,32 @@ module hmk_inbuf_vc #(
   // ---------------------------------------------------------------------------
 
   // One service per cycle across the port keeps every event count exact
-  logic repair_front;
-  logic repair_next;
-  logic do_repair;
-  logic do_truncate;
-  logic truncate_ready;
-  logic do_close;
-  logic drain_start;
-  logic drain_start_truncate;
-  logic drain_start_abort;
-  logic front_ended;
-  logic popped_head;
+  logic              repair_front;
+  logic [STAGES-1:1] repair_behind;
+  logic [STAGES-1:1] repair_pick;
+  logic              do_repair;
+  logic              do_truncate;
+  logic              truncate_ready;
+  logic              do_close;
+  logic              drain_start;
+  logic              drain_start_truncate;
+  logic              drain_start_abort;
+  logic              front_ended;
+  logic              popped_head;
 
   assign repair_front = current.stage_valid[0] && (stage_single[0] || stage_double[0])
       && !current.draining;
-  assign repair_next = current.stage_valid[1] && stage_single[1];
+  // Behind the front, the stage nearest the front is repaired first
+  assign repair_behind = current.stage_valid[STAGES-1:1] & stage_single[STAGES-1:1];
+  assign repair_pick = repair_behind & ~(repair_behind - 1'b1);
 
   // A timeout waits while an earlier removal drains the VC
   assign truncate_ready = current.truncate_pending && !current.draining;
 
-  assign service_request = !clear && (repair_front || repair_next || truncate_ready
+  assign service_request = !clear && (repair_front || (repair_behind != '0) || truncate_ready
       || current.close_pending || current.close_count);
 
-  assign do_repair = service_grant && (repair_front || repair_next);
+  assign do_repair = service_grant && (repair_front || (repair_behind != '0));
   assign do_truncate = service_grant && !do_repair && truncate_ready && !discard;
   assign do_close    = service_grant && !do_repair && !do_truncate
       && (current.close_pending || current.close_count);
@@ -431,7 +437,7 @@ module hmk_inbuf_vc #(
   logic             remove;
   logic             drain_remove;
   logic             convert;
-  logic       [1:0] room_count;
+  logic       [2:0] room_count;
   logic             mark_place;
   logic             mark_landing;
   logic             mark_land_place;
@@ -447,14 +453,14 @@ module hmk_inbuf_vc #(
       && current.stage_end[0];
   assign drain_remove = current.draining && current.stage_valid[0] && !convert;
   assign remove = (pop && current.stage_valid[0]) || drain_remove;
-  assign room_count = stage_count - 2'(remove);
+  assign room_count = stage_count - 3'(remove);
 
   assign removed_end = remove && current.stage_end[0];
   assign removed_credited = remove && current.stage_credited[0];
 
   // A RAM flit tagged with a preceding error end mark lands as the mark
   // only. The flit itself stays in RAM and is read again.
-  assign room_free = (room_count < 2'd2);
+  assign room_free = (room_count < 3'(STAGES));
   assign mark_landing = land && land_mark;
   assign accept = land && !land_mark && room_free;
   assign mark_land_place = mark_landing && room_free;
@@ -481,6 +487,7 @@ module hmk_inbuf_vc #(
   logic       [STAGES-1:0] work_valid;
   logic       [STAGES-1:0] work_end;
   logic       [STAGES-1:0] work_credited;
+  logic       [STAGES-1:0] insert_at;
 
   always_comb begin
     for (int i = 0; i < STAGES; i++) begin
@@ -499,8 +506,10 @@ module hmk_inbuf_vc #(
     if (do_repair && repair_front && !stage_double[0]) begin
       work_word[0] = stage_fixed[0];
     end
-    if (do_repair && !repair_front) begin
-      work_word[1] = stage_fixed[1];
+    for (int i = 1; i < STAGES; i++) begin
+      if (do_repair && !repair_front && repair_pick[i]) begin
+        work_word[i] = stage_fixed[i];
+      end
     end
 
     // Truncated packet ends here
@@ -510,27 +519,25 @@ module hmk_inbuf_vc #(
 
     // Shift
     if (remove) begin
-      work_word[0]     = work_word[1];
-      work_valid[0]    = work_valid[1];
-      work_end[0]      = work_end[1];
-      work_credited[0] = work_credited[1];
-      work_valid[1]    = 1'b0;
-      work_end[1]      = 1'b0;
-      work_credited[1] = 1'b0;
+      for (int i = 0; i < STAGES - 1; i++) begin
+        work_word[i]     = work_word[i+1];
+        work_valid[i]    = work_valid[i+1];
+        work_end[i]      = work_end[i+1];
+        work_credited[i] = work_credited[i+1];
+      end
+      work_valid[STAGES-1]    = 1'b0;
+      work_end[STAGES-1]      = 1'b0;
+      work_credited[STAGES-1] = 1'b0;
     end
 
-    // Insert
-    if (insert) begin
-      if (!work_valid[0]) begin
-        work_word[0]     = insert_word;
-        work_valid[0]    = 1'b1;
-        work_end[0]      = insert_end;
-        work_credited[0] = insert_credited;
-      end else begin
-        work_word[1]     = insert_word;
-        work_valid[1]    = 1'b1;
-        work_end[1]      = insert_end;
-        work_credited[1] = insert_credited;
+    // Insert behind the last valid stage
+    insert_at = ~work_valid & {work_valid[STAGES-2:0], 1'b1};
+    for (int i = 0; i < STAGES; i++) begin
+      if (insert && insert_at[i]) begin
+        work_word[i]     = insert_word;
+        work_valid[i]    = 1'b1;
+        work_end[i]      = insert_end;
+        work_credited[i] = insert_credited;
       end
     end
 
@@ -708,10 +715,11 @@ module hmk_inbuf_vc #(
   // Fetch status
   // ---------------------------------------------------------------------------
 
-  assign need       = stage_count + 2'(land);
-  assign fetchable  = current.fetchable;
-  assign front_mark = current.front_mark;
-  assign stalled    = current.stalled;
+  // Read selection is blocked during a clear, so it takes registered state
+  assign staged     = 3'($countones(state_q.stage_valid));
+  assign fetchable  = state_q.fetchable;
+  assign front_mark = state_q.front_mark;
+  assign stalled    = state_q.stalled;
   assign fetch_slot = current.fetch_slot;
   assign fetch_end  = current.fetch_end;
   assign fetch_mark = current.fetch_mark;

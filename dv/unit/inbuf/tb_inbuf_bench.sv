@@ -926,6 +926,21 @@ module tb_inbuf_bench
     done = 1'b1;
   endtask
 
+  localparam int STAGING_DEPTH = 4;
+
+  int stage_hits[STAGING_DEPTH];
+
+  // A staging register that holds a flit with a zero syndrome
+  function automatic bit staged_clean(int v, int stage);
+    unique case (v)
+      0: return dut.g_vc[0].u_vc.state_q.stage_valid[stage] && dut.g_vc[0].u_vc.stage_clean[stage];
+      1: return dut.g_vc[1].u_vc.state_q.stage_valid[stage] && dut.g_vc[1].u_vc.stage_clean[stage];
+      2: return dut.g_vc[2].u_vc.state_q.stage_valid[stage] && dut.g_vc[2].u_vc.stage_clean[stage];
+      default:
+      return dut.g_vc[3].u_vc.state_q.stage_valid[stage] && dut.g_vc[3].u_vc.stage_clean[stage];
+    endcase
+  endfunction
+
   // One staging register of a VC, with pops held around it
   task automatic inject_stage(input int v, input int stage, input bit two, input int want,
                               output bit done);
@@ -933,7 +948,7 @@ module tb_inbuf_bench
     flit_word_t              word;
     done = 1'b0;
     if (!front_if.valid[v] || queue_model[v].size() <= stage) return;
-    if (stage == 1 && !front_if.next_valid[v]) return;
+    if (stage > 0 && !(front_if.next_valid[v] && staged_clean(v, stage))) return;
     if (queue_model[v][stage].position < 0 || !wanted(want, queue_model[v][stage].position)) return;
     mask = WORD_W'(flip_mask(WORD_W, two));
     unique case (v)
@@ -959,6 +974,7 @@ module tb_inbuf_bench
     end else begin
       expected[EV_CORRECTED]++;
     end
+    stage_hits[stage]++;
     done = 1'b1;
   endtask
 

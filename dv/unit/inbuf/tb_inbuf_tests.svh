@@ -225,6 +225,63 @@ task automatic test_granted_stream();
   $display("FIGURE inbuf granted stream: %0d flits, %0d cycles lost", popped - start_pops, lost);
 endtask
 
+// The small build gives no grant hint, so each packet of VC 2 waits with
+// its staging full and stalled until the switch takes it. Once its head
+// leaves, the packet must leave one flit per cycle.
+task automatic test_stalled_stream();
+  int     lengths[] = '{12, 3, 8, 32, 2, 5, 16, 4, 9, 24};
+  int     lost_total;
+  int     worst;
+  longint first;
+  longint start_pops;
+  pop_enable  = 1'b0;
+  send_enable = 1'b0;
+  foreach (lengths[i]) begin
+    send_packet(2, next_pid, lengths[i], lengths[i]);
+    next_pid++;
+  end
+
+  pop_mask      = 4'b0100;
+  pop_rate      = 100;
+  pipelined_pop = 1'b0;
+  lost_total    = 0;
+  worst         = 0;
+  foreach (lengths[i]) begin
+    int lost;
+
+    // Wait with staging full
+    wait_cycles(12);
+    require(front_if.valid[2] && front_if.next_valid[2] && out_index[2] == 0, $sformatf(
+            "packet %0d not waiting with two staged flits", i));
+    if (queue_model[2].size() > STAGING_DEPTH) begin
+      require(dut.stalled[2], $sformatf("VC 2 not stalled before packet %0d", i));
+    end
+
+    // Pop until the end flit leaves
+    pop_enable = 1'b1;
+    start_pops = popped;
+    while (popped == start_pops) begin
+      step();
+    end
+    first = cycle;
+    while (out_index[2] != 0) begin
+      step();
+    end
+    pop_enable = 1'b0;
+    require(popped - start_pops == lengths[i], $sformatf(
+            "packet %0d left with %0d flits, expected %0d", i, popped - start_pops, lengths[i]));
+    lost = int'(cycle - first + 1) - lengths[i];
+    lost_total += lost;
+    worst = (lost > worst) ? lost : worst;
+  end
+  require(lost_total == 0, $sformatf(
+          "stalled VC lost %0d cycles over %0d packets, at most %0d in one", lost_total,
+          lengths.size(), worst));
+  drain(5000);
+  check_events(1'b1);
+  $display("FIGURE inbuf stalled stream: %0d packets, %0d cycles lost", lengths.size(), lost_total);
+endtask
+
 // -----------------------------------------------------------------------------
 // Route discard
 // -----------------------------------------------------------------------------
@@ -252,6 +309,7 @@ task automatic build_queue(input int v);
 endtask
 
 int vote_target = 0;
+int stage_target = 0;
 
 task automatic inject_one(input int kind, input bit two, input int want);
   bit done;
@@ -271,10 +329,13 @@ task automatic inject_one(input int kind, input bit two, input int want);
         pop_mask = '1;
       end
       2: begin
+        build_queue(v);
         pop_hold = 4;
         step();
-        for (int offset = 0; offset < 2 * NUM_VCS && !done; offset++) begin
-          inject_stage((v + offset / 2) % NUM_VCS, offset % 2, two, want, done);
+        inject_stage(v, stage_target % STAGING_DEPTH, two, want, done);
+        pop_mask = '1;
+        if (done) begin
+          stage_target++;
         end
       end
       3: begin
@@ -313,6 +374,9 @@ task automatic test_ecc(input bit two);
   drain(20000);
   check_events(1'b0);
   check_aborts();
+  foreach (stage_hits[stage]) begin
+    require(stage_hits[stage] > 0, $sformatf("no upset placed in stage %0d", stage));
+  end
   if (two) begin
     require(
         expected[EV_HEAD_DISCARD] > 0 && expected[EV_BODY_ERROR] > 0 && flushes > 0 && vote_target >= 6,
@@ -785,6 +849,7 @@ task automatic run_test();
     "inbuf_bypass":        test_bypass();
     "inbuf_stream":        test_stream();
     "inbuf_granted_stream": test_granted_stream();
+    "inbuf_stalled_stream": test_stalled_stream();
     "inbuf_discard":       test_discard();
     "inbuf_ecc_single":    test_ecc(1'b0);
     "inbuf_ecc_double":    test_ecc(1'b1);
