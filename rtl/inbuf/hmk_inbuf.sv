@@ -287,18 +287,18 @@ module hmk_inbuf #(
     end
   end
 
-  // Fewest staged flits first, then the lowest VC. The pick sees registered
-  // state only, and a clear blocks it afterwards to keep the restart input
-  // off the priority chain.
+  // Fewest staged flits first, then the lowest VC. Every pair is compared at
+  // once instead of walking the levels, to keep the pick shallow. The pick
+  // sees registered state only, and a clear blocks it afterwards to keep the
+  // restart input off the comparison.
   always_comb begin
-    logic found;
-    pick  = '0;
-    found = 1'b0;
-    for (int level = 0; level < 6; level++) begin
-      for (int v = 0; v < NUM_VCS; v++) begin
-        if (!found && eligible[v] && (need[v] == 3'(level))) begin
-          pick[v] = 1'b1;
-          found   = 1'b1;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      pick[v] = eligible[v];
+      for (int u = 0; u < NUM_VCS; u++) begin
+        if (u < v) begin
+          pick[v] = pick[v] && !(eligible[u] && (need[u] <= need[v]));
+        end else if (u > v) begin
+          pick[v] = pick[v] && !(eligible[u] && (need[u] < need[v]));
         end
       end
     end

@@ -170,7 +170,7 @@ module hmk_inbuf_vc #(
   /* verilator lint_off UNUSEDSIGNAL */
   logic       [STAGES-1:0] stage_double;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       [STAGES-1:0] stage_clean;
+  logic       [       1:0] stage_clean;
   flit_word_t              stage_fixed  [STAGES];
 
   for (genvar i = 0; i < STAGES; i++) begin : g_syndrome
@@ -192,7 +192,11 @@ module hmk_inbuf_vc #(
     assign stage_fixed[i].check = stage_q[i].check ^ (($countones(
         syndrome
     ) == 1) ? syndrome : CHECK_W'(0));
-    assign stage_clean[i] = (syndrome == '0);
+
+    // Only the front and the next flit are shown to the switch
+    if (i < 2) begin : g_clean
+      assign stage_clean[i] = (syndrome == '0);
+    end
   end
 
   // ---------------------------------------------------------------------------

@@ -933,11 +933,18 @@ module tb_inbuf_bench
   // A staging register that holds a flit with a zero syndrome
   function automatic bit staged_clean(int v, int stage);
     unique case (v)
-      0: return dut.g_vc[0].u_vc.state_q.stage_valid[stage] && dut.g_vc[0].u_vc.stage_clean[stage];
-      1: return dut.g_vc[1].u_vc.state_q.stage_valid[stage] && dut.g_vc[1].u_vc.stage_clean[stage];
-      2: return dut.g_vc[2].u_vc.state_q.stage_valid[stage] && dut.g_vc[2].u_vc.stage_clean[stage];
+      0:
+      return dut.g_vc[0].u_vc.state_q.stage_valid[stage] && !dut.g_vc[0].u_vc.stage_single[stage]
+          && !dut.g_vc[0].u_vc.stage_double[stage];
+      1:
+      return dut.g_vc[1].u_vc.state_q.stage_valid[stage] && !dut.g_vc[1].u_vc.stage_single[stage]
+          && !dut.g_vc[1].u_vc.stage_double[stage];
+      2:
+      return dut.g_vc[2].u_vc.state_q.stage_valid[stage] && !dut.g_vc[2].u_vc.stage_single[stage]
+          && !dut.g_vc[2].u_vc.stage_double[stage];
       default:
-      return dut.g_vc[3].u_vc.state_q.stage_valid[stage] && dut.g_vc[3].u_vc.stage_clean[stage];
+      return dut.g_vc[3].u_vc.state_q.stage_valid[stage] && !dut.g_vc[3].u_vc.stage_single[stage]
+          && !dut.g_vc[3].u_vc.stage_double[stage];
     endcase
   endfunction
 
