@@ -108,7 +108,7 @@ and make large has not run on the final tree.
 | Non-minimal against minimal routing, mixed four-router fabric | 1.66 times | 1.5 | fab_uc2_mixed_full (make fabric) |
 | In-band bring-up of the mixed four-router fabric, 635 requests | 4,651 cycles, against 25,832 for requests times round trip | | fab_uc2_mixed (make fabric FABRIC_MANIFEST=dv/fabric/ci_tests.txt) |
 | RTL coverage, unit testbenches, exclusions in dv/coverage/exclusions.txt | 99.5% of lines, 98.4% of branches | 90% | make coverage |
-| Mutant table, 54 one-line RTL faults | 51 killed, 3 proved equivalent by SymbiYosys miters (M019, M022, M054), none waived or surviving | at most two waived | make mutants |
+| Mutant table, 54 one-line RTL faults | 50 killed, 3 proved equivalent by SymbiYosys miters (M019, M022, M054), 1 waived (M038), none surviving. The eleven inbuf rows were rerun after the change to four staging registers, and the other rows were not. | at most two waived | make mutants (inbuf rows by scripts/mutants.py run) |
 
 Synthesis without placement (slow corner, outside CI) gives the worst setup
 slack below. The slack of every pipeline stage is tabled in
