@@ -40,7 +40,7 @@ hmk_link      one per link port                  Link words, CRC-8 and CRC-16, g
                                                  128-word replay buffer, credit return, heartbeat,
                                                  bring-up
 hmk_inbuf     one per link port, a small one     4 KiB shared input buffer, per-VC linked lists,
-              for port 0                         SEC-DED, cut-through bypass, two staging registers
+              for port 0                         SEC-DED, cut-through bypass, four staging registers
                                                  per VC
 hmk_route     one per port                       Route of the head at the front of each VC, path
                                                  stripping, port and class selection, VC0 hold
@@ -475,10 +475,16 @@ shared pool of 384. Each stored flit carries SEC-DED over the flit and its
 kind. The port 0 buffer is smaller (64 slots, 8 reserved per VC, 32 shared)
 because it holds only management responses.
 
-Each VC has two staging registers at the front of its queue. A flit that
+Each VC has four staging registers at the front of its queue. A flit that
 arrives at a VC with an empty queue goes straight into staging, which is the
 cut-through bypass. Flits reach the crossbar only from staging, and the second
-register lets a VC win back-to-back grants.
+register lets a VC win back-to-back grants. A read of the buffer RAM that
+would find staging full is dropped when it lands, and the VC then reads no
+more until its front moves or the large-build switch marks its front packet
+as holding an output VC. A VC whose head waits for its output VC therefore
+holds four flits, and the read issued in the cycle after its first pop lands
+while two of them are still staged, so the packet leaves one flit per cycle
+from its head on.
 
 Credits
 -------
@@ -857,11 +863,9 @@ and such a pick yields to other bulk flits of the input. An end flit that
 loses the output stage is tried again two cycles later.
 
 A VC that moved a flit other than its last in the previous cycle may be picked
-once more while its staging is empty. The input buffer stops its reads while
-both staging registers of a waiting VC are full, so when the VC starts to send
-from the buffer RAM its third flit reaches staging a cycle late. The extra pick
-lets that flit leave in the cycle it arrives, which limits the loss to one
-cycle per packet. A pick made this way that finds no flit is lost, and no
+once more while its staging is empty, because its next flit may be landing
+from the buffer RAM in that cycle. The extra pick lets that flit leave in the
+cycle it arrives. A pick made this way that finds no flit is lost, and no
 further extra pick is made until the VC moves again. The ordinary pick of the
 VC resumes as soon as a flit is in staging. The arriving flit may be a body
 flit or the tail, and only a tail, single flit or error end mark that wins the

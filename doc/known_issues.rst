@@ -78,9 +78,16 @@ without failing.
 |      |                                              | tabled in doc/architecture.rst. The 32-port      |
 |      |                                              | router was not synthesized.                      |
 +------+----------------------------------------------+--------------------------------------------------+
-| K4   | hmk_inbuf at the margin                      | Slack -12 ps before placement (make synth        |
-|      |                                              | UNIT=hmk_inbuf), mostly one unbuffered RAM       |
-|      |                                              | address net. Not rerun since.                    |
+| K4   | hmk_inbuf margin before placement            | make synth UNIT=hmk_inbuf gives a worst setup    |
+|      |                                              | slack of +42.3 ps with four staging registers    |
+|      |                                              | per VC (22,563 cells, 2,748 flops), against      |
+|      |                                              | +195.4 ps with two (15,260 cells, 2,076 flops).  |
+|      |                                              | The worst paths start at the restart input and   |
+|      |                                              | end at front_next_valid and timeout_busy. The    |
+|      |                                              | restart and flush net reaches every staging      |
+|      |                                              | register and is a chain of buffers until         |
+|      |                                              | placement, so its delay grows with the staging.  |
+|      |                                              | No layout has timed the net.                     |
 +------+----------------------------------------------+--------------------------------------------------+
 | K5   | Large-build part of the switch pipeline not  | The small build runs the staged switch of        |
 |      | built                                        | doc/architecture.rst and its idle VC0 head takes |

@@ -87,7 +87,10 @@ exercise them today.
 |                                  | from the next head on one output VC, and      |
 |                                  | switch_reroute that a route changed in its    |
 |                                  | grant cycle and then aborted frees only its   |
-|                                  | own output VC                                 |
+|                                  | own output VC. inbuf_stalled_stream checks    |
+|                                  | that an input VC whose staging filled while   |
+|                                  | its head waited sends one flit per cycle from |
+|                                  | its head on                                   |
 +----------------------------------+-----------------------------------------------+
 | Staged VC allocator and early    | vcalloc_staged, vcalloc_staged_s2,            |
 | lookup, unit level               | route_early                                   |

@@ -84,9 +84,9 @@ and make large has not run on the final tree.
 | Figure | Result | Limit | Test |
 |---|---|---|---|
 | Idle VC0 head latency, receive pin to transmit pin | 8 cycles | 9 | top_latency |
-| VC0 8-flit tail, 100% bulk load and 10% VC0 per port | mean 16.0, p99 24, max 32 cycles | 60 | top_vc0_load |
-| Same, bit error rate 1e-6 on every link | p99 25, max 36 cycles | 60 plus one replay round trip | top_bit_errors |
-| Seven inputs sending VC0 to one output at 85% load | p99 66, max 77 cycles; output busy 90.7% when saturated | | top_hotspot |
+| VC0 8-flit tail, 100% bulk load and 10% VC0 per port | mean 15.7, p99 23, max 30 cycles | 60 | top_vc0_load |
+| Same, bit error rate 1e-6 on every link | p99 24, max 35 cycles | 60 plus one replay round trip | top_bit_errors |
+| Seven inputs sending VC0 to one output at 85% load | p99 45, max 57 cycles; output busy 92.6% when saturated | | top_hotspot |
 | Word error rate 1e-3 on every link | nothing lost or duplicated, every CRC failure counted | | top_ber_stress |
 | Bit error rate 1e-4 on every link (word error rate 0.008) | 1,050 packets, none lost or duplicated, 129 of 129 check failures counted, 82 of them on words carrying credits | | top_ber_stress_1e4 |
 | Forced single and double upsets under traffic in input buffer, pointers, free list, table rows, crossbar words, voted registers, output-queue state and output staging words | singles corrected and counted once, doubles contained and counted | | top_upset_inbuf, top_upset_next_double, top_upset_free_double, top_upset_table, top_upset_xbar, top_upset_voted, top_upset_outq, outq_stage_upset, outq_check_held |
@@ -113,10 +113,12 @@ and make large has not run on the final tree.
 Synthesis without placement (slow corner, outside CI) gives the worst setup
 slack below. The slack of every pipeline stage is tabled in
 doc/architecture.rst, and the failing paths are listed in
-doc/known_issues.rst (K3). The 32-port router has not been synthesized.
+doc/known_issues.rst (K3). The 32-port router has not been synthesized, and
+the whole-router row predates the four staging registers of the input buffer.
 
 | Block | Worst slack | Cells | Make target |
 |---|---|---|---|
+| Input buffer, one port | +42.3 ps (restart input to front_next_valid) | 22,563 | `make synth UNIT=hmk_inbuf` |
 | Switch core, 8-port build | +71.2 ps | 63,407 | `make synth UNIT=hmk_switch` |
 | Whole 8-port router, timed flat | -1,164.8 ps (buffer pointers in cycles 1 and 5) | 713,690 | `make synth UNIT=hmk_router SYNTH_HIERARCHICAL=1` |
 
