@@ -255,13 +255,17 @@ without failing.
 |      |                                              | committed.                                       |
 +------+----------------------------------------------+--------------------------------------------------+
 | K15  | Output VC handoff at the top level           | Seven inputs sending VC0 to one output keep it   |
-|      |                                              | busy 90.3% of the time (top_hotspot), and the    |
-|      |                                              | VC0 tail at 85% load is at most 68 cycles. One   |
-|      |                                              | idle cycle per packet remains, because an input  |
-|      |                                              | VC that waited with both staging registers full  |
-|      |                                              | refills its third flit a cycle late. The         |
-|      |                                              | input-buffer change that removes it is not       |
-|      |                                              | built.                                           |
+|      |                                              | busy 92.6% of the time (top_hotspot), against    |
+|      |                                              | 90.7% with two staging registers per input VC,   |
+|      |                                              | and the VC0 tail at 85% load is at most 57       |
+|      |                                              | cycles. An input VC that waited with its staging |
+|      |                                              | full now sends its packet one flit per cycle     |
+|      |                                              | from the head (inbuf_stalled_stream), so the     |
+|      |                                              | idle cycle per packet from a late third flit is  |
+|      |                                              | gone. The output is still idle in 7.4% of the    |
+|      |                                              | cycles. About one cycle in 32 is expected to go  |
+|      |                                              | to the heartbeat words of the link, and the rest |
+|      |                                              | is not traced.                                   |
 +------+----------------------------------------------+--------------------------------------------------+
 | K16  | Large-build uniform throughput               | large_uniform (make large) reaches a mean of     |
 |      |                                              | 0.711 of link rate over the 31 outputs, lowest   |
@@ -620,4 +624,21 @@ without failing.
 |      |                                              | own figure. Delivery and VC0 order hold. The     |
 |      |                                              | test passes on seeds 143 and 7 and on the tree   |
 |      |                                              | before the heartbeat change.                     |
++------+----------------------------------------------+--------------------------------------------------+
+| K45  | Flush that only closes a packet              | top_upset_flush_close fails (make test) since    |
+|      |                                              | the input buffer has four staging registers per  |
+|      |                                              | VC. The test flips every free-list word of port  |
+|      |                                              | 1 once the head of its 32-flit packet has left   |
+|      |                                              | and expects the flush to close the packet while  |
+|      |                                              | its tail is still arriving. The competing stream |
+|      |                                              | from port 3 no longer loses a cycle per packet,  |
+|      |                                              | so the head of port 1 now waits for the whole    |
+|      |                                              | packet ahead of it. By the time the head reaches |
+|      |                                              | the transmit pins, where the test flips the free |
+|      |                                              | list, its own tail has arrived. No slot is taken |
+|      |                                              | after the flip, the free list is not read, and   |
+|      |                                              | the port is not flushed (IN_FLUSH 0,             |
+|      |                                              | IN_LINK_CLOSE 0, packet delivered whole). The    |
+|      |                                              | test needs traffic that lets the head leave      |
+|      |                                              | while the packet still arrives.                  |
 +------+----------------------------------------------+--------------------------------------------------+
