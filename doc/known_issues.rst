@@ -255,14 +255,14 @@ without failing.
 |      |                                              | committed.                                       |
 +------+----------------------------------------------+--------------------------------------------------+
 | K15  | Output VC handoff at the top level           | Seven inputs sending VC0 to one output keep it   |
-|      |                                              | busy 92.6% of the time (top_hotspot), against    |
-|      |                                              | 90.7% with two staging registers per input VC,   |
-|      |                                              | and the VC0 tail at 85% load is at most 57       |
-|      |                                              | cycles. An input VC that waited with its staging |
-|      |                                              | full now sends its packet one flit per cycle     |
-|      |                                              | from the head (inbuf_stalled_stream), so the     |
-|      |                                              | idle cycle per packet from a late third flit is  |
-|      |                                              | gone. The output is still idle in 7.4% of the    |
+|      |                                              | busy 92.6% of the time (top_hotspot in make      |
+|      |                                              | test), against 90.7% with two staging registers  |
+|      |                                              | per input VC, and the VC0 tail at 85% load is at |
+|      |                                              | most 57 cycles. An input VC that waited with its |
+|      |                                              | staging full now sends its packet one flit per   |
+|      |                                              | cycle from the head (inbuf_stalled_stream), so   |
+|      |                                              | the idle cycle per packet from a late third flit |
+|      |                                              | is gone. The output is still idle in 7.4% of the |
 |      |                                              | cycles. About one cycle in 32 is expected to go  |
 |      |                                              | to the heartbeat words of the link, and the rest |
 |      |                                              | is not traced.                                   |
