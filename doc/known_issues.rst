@@ -625,20 +625,3 @@ without failing.
 |      |                                              | test passes on seeds 143 and 7 and on the tree   |
 |      |                                              | before the heartbeat change.                     |
 +------+----------------------------------------------+--------------------------------------------------+
-| K45  | Flush that only closes a packet              | top_upset_flush_close fails (make test) since    |
-|      |                                              | the input buffer has four staging registers per  |
-|      |                                              | VC. The test flips every free-list word of port  |
-|      |                                              | 1 once the head of its 32-flit packet has left   |
-|      |                                              | and expects the flush to close the packet while  |
-|      |                                              | its tail is still arriving. The competing stream |
-|      |                                              | from port 3 no longer loses a cycle per packet,  |
-|      |                                              | so the head of port 1 now waits for the whole    |
-|      |                                              | packet ahead of it. By the time the head reaches |
-|      |                                              | the transmit pins, where the test flips the free |
-|      |                                              | list, its own tail has arrived. No slot is taken |
-|      |                                              | after the flip, the free list is not read, and   |
-|      |                                              | the port is not flushed (IN_FLUSH 0,             |
-|      |                                              | IN_LINK_CLOSE 0, packet delivered whole). The    |
-|      |                                              | test needs traffic that lets the head leave      |
-|      |                                              | while the packet still arrives.                  |
-+------+----------------------------------------------+--------------------------------------------------+

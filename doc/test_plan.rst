@@ -383,8 +383,9 @@ The tests are listed below.
 |                        | pin low for 20 cycles and checks that PREADY and every         |
 |                        | link_tx_valid stay low until the stretched reset ends.         |
 +------------------------+----------------------------------------------------------------+
-| top_upset_flush_close  | Port 1 sends one 32-flit packet to port 2 while port 3 streams |
-|                        | to port 2 on VC3, so the packet's later flits are stored in    |
+| top_upset_flush_close  | Port 1 sends one 32-flit packet to port 2 while port 3 sends   |
+|                        | 4-flit VC0 packets to port 2 every 8 cycles, so the packet     |
+|                        | leaves at about half rate and its later flits are stored in    |
 |                        | the buffer. When its head has left on the transmit pins, two   |
 |                        | bits are flipped in every free-list word of port 1, and the    |
 |                        | next slot read flushes the port. The flush closes the packet   |

@@ -105,11 +105,13 @@
   // Flush that only closes a packet
   // ---------------------------------------------------------------------------
 
-  // Port 1 sends one long packet to port 2 while port 3 streams to port 2 on
-  // another VC, so the packet's later flits are stored. Once its head has left
-  // the router, two bits are flipped in every free-list word of port 1, and
-  // the next slot read flushes the port. The flush closes the packet and
-  // discards nothing, and FLUSH must still be raised.
+  // Port 1 sends one long packet to port 2 while port 3 sends short VC0
+  // packets to port 2, which take about half of its cycles. The packet then
+  // leaves at about half rate once its head has gone, so its later flits are
+  // stored. Once its head has left the router, two bits are flipped in every
+  // free-list word of port 1, and the next slot read flushes the port. The
+  // flush closes the packet and discards nothing, and FLUSH must still be
+  // raised.
   task automatic test_flush_close();
     localparam int unsigned PORT = 1;
     localparam int unsigned TARGET = 2;
@@ -135,8 +137,15 @@
     $display("FIGURE flush_close_free_list_words %0d", listed);
     if (listed < 8) fail($sformatf("flush_close: free list holds %0d words, 8 needed", listed));
 
-    // The competing stream, then the packet
-    for (int n = 0; n < 20; n++) send(make_packet(STREAM, VC_ADAPTIVE_B, hop_to(TARGET), 32));
+    // The competing VC0 packets, then the packet. A bulk stream would keep
+    // the head back until its own packet ends, and by then the whole packet
+    // may have arrived.
+    fork
+      for (int n = 0; n < 40; n++) begin
+        send(make_packet(STREAM, VC_CONTROL, hop_to(TARGET), 4));
+        wait_cycles(8);
+      end
+    join_none
     wait_cycles(100);
     apb.write(IRQ_STATUS, 32'h7F);
     arm_tracker(PORT);
