@@ -78,9 +78,16 @@ without failing.
 |      |                                              | tabled in doc/architecture.rst. The 32-port      |
 |      |                                              | router was not synthesized.                      |
 +------+----------------------------------------------+--------------------------------------------------+
-| K4   | hmk_inbuf at the margin                      | Slack -12 ps before placement (make synth        |
-|      |                                              | UNIT=hmk_inbuf), mostly one unbuffered RAM       |
-|      |                                              | address net. Not rerun since.                    |
+| K4   | hmk_inbuf margin before placement            | make synth UNIT=hmk_inbuf gives a worst setup    |
+|      |                                              | slack of +42.3 ps with four staging registers    |
+|      |                                              | per VC (22,563 cells, 2,748 flops), against      |
+|      |                                              | +195.4 ps with two (15,260 cells, 2,076 flops).  |
+|      |                                              | The worst paths start at the restart input and   |
+|      |                                              | end at front_next_valid and timeout_busy. The    |
+|      |                                              | restart and flush net reaches every staging      |
+|      |                                              | register and is a chain of buffers until         |
+|      |                                              | placement, so its delay grows with the staging.  |
+|      |                                              | No layout has timed the net.                     |
 +------+----------------------------------------------+--------------------------------------------------+
 | K5   | Large-build part of the switch pipeline not  | The small build runs the staged switch of        |
 |      | built                                        | doc/architecture.rst and its idle VC0 head takes |
@@ -268,13 +275,17 @@ without failing.
 |      |                                              | committed.                                       |
 +------+----------------------------------------------+--------------------------------------------------+
 | K15  | Output VC handoff at the top level           | Seven inputs sending VC0 to one output keep it   |
-|      |                                              | busy 90.3% of the time (top_hotspot), and the    |
-|      |                                              | VC0 tail at 85% load is at most 68 cycles. One   |
-|      |                                              | idle cycle per packet remains, because an input  |
-|      |                                              | VC that waited with both staging registers full  |
-|      |                                              | refills its third flit a cycle late. The         |
-|      |                                              | input-buffer change that removes it is not       |
-|      |                                              | built.                                           |
+|      |                                              | busy 92.6% of the time (top_hotspot in make      |
+|      |                                              | test), against 90.7% with two staging registers  |
+|      |                                              | per input VC, and the VC0 tail at 85% load is at |
+|      |                                              | most 57 cycles. An input VC that waited with its |
+|      |                                              | staging full now sends its packet one flit per   |
+|      |                                              | cycle from the head (inbuf_stalled_stream), so   |
+|      |                                              | the idle cycle per packet from a late third flit |
+|      |                                              | is gone. The output is still idle in 7.4% of the |
+|      |                                              | cycles. About one cycle in 32 is expected to go  |
+|      |                                              | to the heartbeat words of the link, and the rest |
+|      |                                              | is not traced.                                   |
 +------+----------------------------------------------+--------------------------------------------------+
 | K16  | Large-build uniform throughput               | large_uniform (make test) reaches a mean of      |
 |      |                                              | 0.724 of link rate over the 31 outputs, lowest   |

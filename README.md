@@ -85,9 +85,9 @@ switch repairs. make large has not run in full on the final tree.
 | Figure | Result | Limit | Test |
 |---|---|---|---|
 | Idle VC0 head latency, receive pin to transmit pin | 8 cycles | 9 | top_latency |
-| VC0 8-flit tail, 100% bulk load and 10% VC0 per port | mean 16.0, p99 24, max 32 cycles | 60 | top_vc0_load |
-| Same, bit error rate 1e-6 on every link | p99 25, max 36 cycles | 60 plus one replay round trip | top_bit_errors |
-| Seven inputs sending VC0 to one output at 85% load | p99 66, max 77 cycles; output busy 90.7% when saturated | | top_hotspot |
+| VC0 8-flit tail, 100% bulk load and 10% VC0 per port | mean 15.7, p99 23, max 30 cycles | 60 | top_vc0_load |
+| Same, bit error rate 1e-6 on every link | p99 24, max 35 cycles | 60 plus one replay round trip | top_bit_errors |
+| Seven inputs sending VC0 to one output at 85% load | p99 45, max 57 cycles; output busy 92.6% when saturated | | top_hotspot |
 | Word error rate 1e-3 on every link | nothing lost or duplicated, every CRC failure counted | | top_ber_stress |
 | Bit error rate 1e-4 on every link (word error rate 0.008) | 1,050 packets, none lost or duplicated, 129 of 129 check failures counted, 82 of them on words carrying credits | | top_ber_stress_1e4 |
 | Forced single and double upsets under traffic in input buffer, pointers, free list, table rows, crossbar words, voted registers, output-queue state and output staging words | singles corrected and counted once, doubles contained and counted | | top_upset_inbuf, top_upset_next_double, top_upset_free_double, top_upset_table, top_upset_xbar, top_upset_voted, top_upset_outq, outq_stage_upset, outq_check_held |
@@ -110,15 +110,17 @@ switch repairs. make large has not run in full on the final tree.
 | Non-minimal against minimal routing, mixed four-router fabric | 1.66 times | 1.5 | fab_uc2_mixed_full (make fabric) |
 | In-band bring-up of the mixed four-router fabric, 635 requests | 4,859 cycles, against 28,050 for requests times round trip | | fab_uc2_mixed (make fabric FABRIC_MANIFEST=dv/fabric/ci_tests.txt) |
 | RTL coverage, unit testbenches, exclusions in dv/coverage/exclusions.txt | 99.5% of lines, 98.4% of branches | 90% | make coverage |
-| Mutant table, 54 one-line RTL faults | 51 killed, 3 proved equivalent by SymbiYosys miters (M019, M022, M054), none waived or surviving | at most two waived | make mutants |
+| Mutant table, 54 one-line RTL faults | 50 killed, 3 proved equivalent by SymbiYosys miters (M019, M022, M054), 1 waived (M038), none surviving. The eleven inbuf rows were rerun after the change to four staging registers, and the other rows were not. | at most two waived | make mutants (inbuf rows by scripts/mutants.py run) |
 
 Synthesis without placement (slow corner, outside CI) gives the worst setup
 slack below. The slack of every pipeline stage is tabled in
 doc/architecture.rst, and the failing paths are listed in
-doc/known_issues.rst (K3). The 32-port router has not been synthesized.
+doc/known_issues.rst (K3). The 32-port router has not been synthesized, and
+the whole-router row predates the four staging registers of the input buffer.
 
 | Block | Worst slack | Cells | Make target |
 |---|---|---|---|
+| Input buffer, one port | +42.3 ps (restart input to front_next_valid) | 22,563 | `make synth UNIT=hmk_inbuf` |
 | Switch core, 8-port build | +71.2 ps | 63,407 | `make synth UNIT=hmk_switch` |
 | Whole 8-port router, timed flat | -1,164.8 ps (buffer pointers in cycles 1 and 5) | 713,690 | `make synth UNIT=hmk_router SYNTH_HIERARCHICAL=1` |
 
