@@ -3,6 +3,7 @@
 // same folder and left an unusable precompiled header.
 --hierarchical
 -CFLAGS -O0
++incdir+dv/fabric
 --build-jobs 1
 dv/fabric/hmk_fabric_tb.vlt
 -f rtl/hmk_small.f

@@ -339,51 +339,140 @@ module hmk_fabric_tb;
     return excess > SHARED_POOL;
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Words a receiver accepts on a watched link
+  // ---------------------------------------------------------------------------
+
+  // A link that a test cuts carries replays and retrains, so its flits and
+  // credits are taken where the peer accepts them: a data word that passes
+  // the CRC-8 with the expected number of the receiver. Each number passes
+  // once, so a replayed word is taken once.
+  bit              watched         [BENCH_SLOTS];
+  int unsigned     rx_expected     [BENCH_SLOTS];
+  int              tx_token        [BENCH_SLOTS];
+  int              rx_token        [BENCH_SLOTS];
+  bit              credit_blind    [BENCH_SLOTS];
+  longint unsigned init_arrival    [BENCH_SLOTS];
+  bit              retrain_allowed;
+
+  // VC0 heads of table packets per transmit slot and test phase
+  localparam int unsigned PHASES = 3;
+  int unsigned     vc0_heads       [BENCH_SLOTS] [PHASES];
+  longint unsigned first_vc0_head  [BENCH_SLOTS] [PHASES];
+  int unsigned     phase;
+
+  function automatic logic [7:0] crc8(input logic [7:0] context_value, input logic [71:0] body);
+    logic [79:0] message;
+    logic [7:0]  crc;
+    message = {context_value, body};
+    crc = '0;
+    for (int i = 79; i >= 0; i--) crc = {crc[6:0], 1'b0} ^ ((crc[7] ^ message[i]) ? CRC_POLY : 8'h00);
+    return crc;
+  endfunction
+
+  function automatic void take_credit(input int unsigned slot, input int unsigned vc);
+    if (credit_blind[slot]) return;
+    outstanding[slot][vc]--;
+    if (outstanding[slot][vc] < 0)
+      fail($sformatf("slot %0d vc %0d: credit returned with no flit outstanding", slot, vc));
+  endfunction
+
+  function automatic void take_flit(input int unsigned slot, input link_word_t word);
+    flit_t flit;
+    sent_cycles[slot][word.vc].push_back(cycle);
+    if (!credit_blind[slot]) begin
+      outstanding[slot][word.vc]++;
+      if (outstanding[slot][word.vc] > VC_RESERVED && over_rule(slot))
+        fail($sformatf("router %0d port %0d sent vc %0d beyond the credit rule", router_of(slot),
+                       port_of(slot), word.vc));
+    end
+    if (word.vc == VC_CONTROL && (word.kind == KIND_HEAD || word.kind == KIND_SINGLE) &&
+        word.payload[31] && !word.payload[63]) begin
+      vc0_heads[slot][phase]++;
+      if (first_vc0_head[slot][phase] == NO_CYCLE) first_vc0_head[slot][phase] = cycle;
+    end
+    flit.data = word.payload;
+    flit.kind = word.kind;
+    fabric.hop(router_of(slot), port_of(slot), word.vc, flit);
+  endfunction
+
+  // An INIT or INIT_ACK with a new training token reaches the receiver after
+  // every word the sender sent before its retrain, and the packets the
+  // sender had open on the link are then gone at both ends
+  function automatic void take_accepted(input int unsigned slot, input link_word_t word);
+    int unsigned sender;
+    init_msg_t   init;
+    sender = peer_slot[slot];
+    init = word.payload;
+    if (word.kind == KIND_CONTROL && (init.ctype == CTRL_INIT || init.ctype == CTRL_INIT_ACK) &&
+        rx_token[slot] != int'(word.vc)) begin
+      rx_token[slot] = int'(word.vc);
+      for (int v = 0; v < NUM_VCS; v++) fabric.link_open[sender][v] = 0;
+    end
+    if (word.kind > KIND_ERROR || word.crc != crc8(8'(rx_expected[slot]), word[LINK_BODY_W-1:0]))
+      return;
+    rx_expected[slot] = (rx_expected[slot] + 1) % (1 << SEQ_W);
+    if (word.credit_valid) take_credit(slot, word.credit_vc);
+    if (word.kind != KIND_NULL) take_flit(sender, word);
+  endfunction
+
+  function automatic void watch_training(input int unsigned slot, input link_word_t word);
+    init_msg_t init;
+    init = word.payload;
+    if (init.ctype != CTRL_INIT && init.ctype != CTRL_INIT_ACK) return;
+    if (tx_token[slot] == int'(word.vc)) return;
+    tx_token[slot] = int'(word.vc);
+    if (!links_settled) return;
+    note($sformatf("router %0d port %0d trains with token %0d", router_of(slot), port_of(slot),
+                   word.vc));
+    if (!retrain_allowed)
+      fail($sformatf("router %0d port %0d retrained", router_of(slot), port_of(slot)));
+
+    // The bench sees neither count load, so the credit terms of the link stop
+    credit_blind[slot] = 1;
+    credit_blind[peer_slot[slot]] = 1;
+  endfunction
+
   always @(posedge clk) begin
     link_word_t word;
     ctrl_msg_t  message;
-    flit_t      flit;
+    init_msg_t  init;
     if (rst_core_n && fabric != null) begin
       for (int s = 0; s < BENCH_SLOTS; s++) begin
         if (port_of(s) == 0) continue;
 
-        // Credits back to the router on its receive pins
+        // Credits back to the router on its receive pins, and the first
+        // cycle of each head from an endpoint
         if (router_rx_valid[s]) begin
           word = router_rx_word[s];
           if (word.kind >= KIND_BODY && word.kind <= KIND_ERROR) last_pin_flit = cycle;
-          if (word.kind <= KIND_ERROR && word.credit_valid) begin
-            outstanding[s][word.credit_vc]--;
-            if (outstanding[s][word.credit_vc] < 0)
-              fail($sformatf(
-                   "slot %0d vc %0d: credit returned with no flit outstanding", s, word.credit_vc));
+          if (watched[s]) begin
+            take_accepted(s, word);
+            init = word.payload;
+            if (links_settled && word.kind == KIND_CONTROL && init.ctype == CTRL_INIT &&
+                init_arrival[s] == NO_CYCLE)
+              init_arrival[s] = cycle;
+          end else if (word.kind <= KIND_ERROR && word.credit_valid) begin
+            take_credit(s, word.credit_vc);
           end
+          if (!is_link(s) && (word.kind == KIND_HEAD || word.kind == KIND_SINGLE) &&
+              word.payload[31] && fabric.packets.exists(word.payload[31:0]) &&
+              fabric.packets[word.payload[31:0]].rx_pin_cycle == NO_CYCLE)
+            fabric.packets[word.payload[31:0]].rx_pin_cycle = cycle;
         end
 
         if (!router_tx_valid[s]) continue;
         word = router_tx_word[s];
         if (word.kind >= KIND_BODY && word.kind <= KIND_ERROR) begin
           last_pin_flit = cycle;
-          sent_cycles[s][word.vc].push_back(cycle);
-          outstanding[s][word.vc]++;
-          if (outstanding[s][word.vc] > VC_RESERVED && over_rule(s))
-            fail($sformatf(
-                 "router %0d port %0d sent vc %0d beyond the credit rule",
-                 router_of(
-                     s
-                 ),
-                 port_of(
-                     s
-                 ),
-                 word.vc
-                 ));
-          flit.data = word.payload;
-          flit.kind = word.kind;
-          fabric.hop(router_of(s), port_of(s), word.vc, flit);
+          if (!watched[s]) take_flit(s, word);
         end else if (word.kind == KIND_CONTROL) begin
           message = word.payload;
-          // INIT_ACK goes on until the peer's first data word, so it is allowed
-          if (links_settled && (message.ctype == CTRL_NAK || message.ctype == CTRL_REPLAY ||
-                                message.ctype == CTRL_INIT))
+          if (watched[s]) watch_training(s, word);
+          // INIT_ACK goes on until the peer's first data word, so it is allowed.
+          // A watched link may retry, and retrain where the test allows it.
+          else if (links_settled && (message.ctype == CTRL_NAK || message.ctype == CTRL_REPLAY ||
+                                     message.ctype == CTRL_INIT))
             fail($sformatf(
                  "router %0d port %0d sent control type %0d on an error-free link",
                  router_of(
@@ -743,8 +832,11 @@ module hmk_fabric_tb;
     wait_cycles(200);
     for (int s = 0; s < BENCH_SLOTS; s++) begin
       if (port_of(s) == 0) continue;
+      if (credit_blind[s])
+        $display("SUMMARY %s: router %0d port %0d retrained with lost state, credits not summed after it",
+                 label, router_of(s), port_of(s));
       for (int v = 0; v < NUM_VCS; v++) begin
-        if (outstanding[s][v] != 0)
+        if (outstanding[s][v] != 0 && !credit_blind[s])
           fail($sformatf(
                "%s: router %0d port %0d vc %0d has %0d credits out at rest",
                label,
@@ -1328,6 +1420,8 @@ module hmk_fabric_tb;
       fail("update: no VC0 head was held past PACKET_TIMEOUT, so the hold is untested");
   endfunction
 
+`include "hmk_fabric_group_tests.svh"
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -1360,6 +1454,21 @@ module hmk_fabric_tb;
     traffic_on = 0;
     sampling = 0;
     links_settled = 0;
+    retrain_allowed = 0;
+    phase = 0;
+    for (int s = 0; s < BENCH_SLOTS; s++) begin
+      watched[s] = 0;
+      rx_expected[s] = 0;
+      tx_token[s] = -1;
+      rx_token[s] = -1;
+      credit_blind[s] = 0;
+      init_arrival[s] = NO_CYCLE;
+      for (int k = 0; k < PHASES; k++) begin
+        vc0_heads[s][k] = 0;
+        first_vc0_head[s][k] = NO_CYCLE;
+      end
+    end
+    if (test_name.substr(0, 8) == "fab_group") watch_group();
 
     rst_core_n = 1'b0;
     endpoint_rst_n = 1'b0;
@@ -1373,6 +1482,9 @@ module hmk_fabric_tb;
       "fab_uc2_mixed", "fab_uc2_mixed_full": test_permutation(TOPOLOGY_MIXED);
       "fab_update", "fab_update_full", "fab_update_wrap", "fab_update_head_double":
       test_update(updates);
+      "fab_group_death": test_group(GROUP_DEATH);
+      "fab_group_oneway": test_group(GROUP_ONEWAY);
+      "fab_group_short": test_group(GROUP_SHORT);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
