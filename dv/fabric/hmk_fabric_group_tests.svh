@@ -292,6 +292,11 @@
     if (kind != GROUP_SHORT) begin
       mark_group_risk();
       group_risk = 1;
+
+      // From here on VC0 of the group may leave on either link, and the
+      // order check decides
+      fabric.router_model[GROUP_NEAR].flap_port = GROUP_FIRST;
+      fabric.router_model[GROUP_FAR].flap_port = GROUP_FIRST;
     end
     queued_sum = queued_from_first(GROUP_NEAR) + queued_from_first(GROUP_FAR);
     $display("SUMMARY %s: %0d and %0d VC0 packets inside routers 0 and 1 from the first link at the cut",

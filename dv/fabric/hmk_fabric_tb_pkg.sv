@@ -330,7 +330,7 @@ package hmk_fabric_tb_pkg;
       saved_epoch = model.active_epoch;
       model.half[row_epoch][row] = entry;
       model.active_epoch = epoch;
-      model.predict_now(probe);
+      model.predict(probe);
       model.half[row_epoch][row] = saved;
       model.active_epoch = saved_epoch;
 
