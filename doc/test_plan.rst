@@ -632,6 +632,16 @@ A monitor on the transmit pins of every router checks each flit as follows.
   returned, counted at the pins, never go below zero and are zero on every VC
   of every link once the fabric is idle.
 
+On a link that a test cuts, the monitor takes each flit and credit where the
+peer accepts it, that is from a data word whose CRC-8 passes with the expected
+number of the receiver, which the monitor counts from reset. A replayed word
+is therefore taken once. When an INIT or INIT_ACK with a new training token
+reaches the peer, every packet the sender had open on that link is closed in
+the monitor. After such a retrain the credits of the link are no longer
+summed, because neither count load can be seen at the pins, and the link is
+left out of the check at rest. On every other link a NAK, REPLAY or INIT
+after bring-up fails the test.
+
 The endpoints check that each packet arrives once, intact, at the endpoint it
 was addressed to, and that VC0 packets of one source and destination keep
 their order. At the end of an update test the epoch counters of every router
@@ -779,6 +789,41 @@ update, are listed in dv/fabric/ci_tests.txt and run by
 |                    | fab_update_timer_cut depends on the timeout of 512     |
 |                    | cycles. Every check of fab_update applies.             |
 +--------------------+--------------------------------------------------------+
+| fab_group_death    | Mixed topology with PACKET_TIMEOUT 512. The six        |
+|                    | endpoints of routers 0 and 1 send 1- to 8-flit VC0     |
+|                    | packets to random endpoints of the other router, and   |
+|                    | each holds back half of its VC0 credits, so VC0 queues |
+|                    | up in both routers behind port 4, the VC0 port of      |
+|                    | every row across the group. After 2,000 cycles both    |
+|                    | directions of the port 4 link are cut. Both ports must |
+|                    | be masked, with packets in a replay window, and VC0    |
+|                    | must reach port 5 of each router within 272 + 16 +     |
+|                    | max(S, PACKET_TIMEOUT + 62) + 6 cycles of the cut,     |
+|                    | plus 200 cycles of slack. The cut is lifted 600 cycles |
+|                    | after that bound. The link must retrain to up and      |
+|                    | masked with LINK_REPLAY_UNKNOWN at 0, and after a      |
+|                    | re-enable at both ends VC0 must return to port 4.      |
+|                    | LINK_DEATH of port 4 must read 1 at both ends. VC0 per |
+|                    | source and destination must keep its order, a packet   |
+|                    | may be lost or cut only if it crossed the group and    |
+|                    | was queued before the bound, and the loss counters of  |
+|                    | both routers must sum to at least the packets lost or  |
+|                    | cut. The VC0 packets on each group link before, during |
+|                    | and after the outage, and the longest and mean VC0     |
+|                    | wait from the ingress pins to the tail, are printed.   |
++--------------------+--------------------------------------------------------+
+| fab_group_oneway   | fab_group_death with only the direction from router 0  |
+|                    | to router 1 cut. Router 1 must decide the death        |
+|                    | (LINK_DEATH 1) and router 0 must mask port 4 S cycles  |
+|                    | after the INIT of router 1 reached it, with LINK_DEATH |
+|                    | at 0. The bound for VC0 on port 5 is S cycles longer.  |
++--------------------+--------------------------------------------------------+
+| fab_group_short    | fab_group_death with both directions cut for 152       |
+|                    | cycles, below 3 x HEARTBEAT_PERIOD. Port 4 must stay   |
+|                    | live at both ends, no retrain may start, a replay must |
+|                    | be counted, no VC0 packet may take port 5, and nothing |
+|                    | may be lost or counted as lost.                        |
++--------------------+--------------------------------------------------------+
 
 The lengths of both versions are given below.
 
@@ -804,6 +849,10 @@ The lengths of both versions are given below.
 | fab_update\        | Cut version only          | Window 2,000 cycles,      |
 | _default\          |                           | one update                |
 | _timeout           |                           |                           |
++--------------------+---------------------------+---------------------------+
+| fab_group_death,   | Cut version only          | 2,000 cycles before the   |
+| fab_group_oneway,  |                           | cut and 2,000 after the   |
+| fab_group_short    |                           | link is back              |
 +--------------------+---------------------------+---------------------------+
 
 The full-length runs carry the suffix _full in their names.
@@ -1094,9 +1143,9 @@ it flips two data bits of that packet's head in the RAM word or staging
 register that stored it, in the falling half of the storing cycle. Only a head
 whose epoch bit reads 0 is hit, and the packet is sent with the bit set, so
 the copy at the ingress edge port is passed over and the copy stamped with
-epoch 0 is hit at the next router. Link deaths and bit errors on fabric links are not run. The pin
-monitor stops the test on a NAK, REPLAY or INIT after bring-up, because it
-counts each word once.
+epoch 0 is hit at the next router. Bit errors on fabric links, a port
+restart, PORT_ENABLE and LINK_GROUP changes under fabric traffic, and link
+deaths outside the group of routers 0 and 1 are not run.
 
 Large build
 ===========

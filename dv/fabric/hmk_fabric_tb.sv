@@ -176,13 +176,25 @@ module hmk_fabric_tb;
     end
   end
 
+  // Links that a test cuts, and what the pin monitor knows of their receivers
+  bit              watched         [BENCH_SLOTS];
+  int unsigned     rx_expected     [BENCH_SLOTS];
+  int              tx_token        [BENCH_SLOTS];
+  int              rx_token        [BENCH_SLOTS];
+  bit              credit_blind    [BENCH_SLOTS];
+  longint unsigned init_arrival    [BENCH_SLOTS];
+  bit              retrain_allowed;
+
   // ---------------------------------------------------------------------------
   // Credit monitors, one per link
   // ---------------------------------------------------------------------------
 
   // The routers are built as separate blocks, so only their pins are seen.
   // A router side counts its flits and credits from its pins, and a link
-  // between two routers is checked from the port with the lower slot.
+  // between two routers is checked from the port with the lower slot. A link
+  // that a test lets retrain is not checked, because the monitor cannot see
+  // the count loads of a lost state and would keep the credits of the
+  // discarded replay buffers.
   logic [3:0] core_sync;
   logic       router_in_reset;
 
@@ -218,7 +230,7 @@ module hmk_fabric_tb;
 
       always_comb begin
         endpoint = peer_slot[SLOT] < 0 && p <= ENDPOINT_PORTS;
-        enable = endpoint || (peer_slot[SLOT] > int'(SLOT));
+        enable = endpoint || (peer_slot[SLOT] > int'(SLOT) && !(watched[SLOT] && retrain_allowed));
         tx_valid[0] = router_tx_valid[SLOT];
         tx_word[0] = router_tx_word[SLOT];
         rx_valid[0] = router_rx_valid[SLOT];
@@ -343,24 +355,16 @@ module hmk_fabric_tb;
   // Words a receiver accepts on a watched link
   // ---------------------------------------------------------------------------
 
-  // A link that a test cuts carries replays and retrains, so its flits and
-  // credits are taken where the peer accepts them: a data word that passes
-  // the CRC-8 with the expected number of the receiver. Each number passes
-  // once, so a replayed word is taken once.
-  bit              watched         [BENCH_SLOTS];
-  int unsigned     rx_expected     [BENCH_SLOTS];
-  int              tx_token        [BENCH_SLOTS];
-  int              rx_token        [BENCH_SLOTS];
-  bit              credit_blind    [BENCH_SLOTS];
-  longint unsigned init_arrival    [BENCH_SLOTS];
-  bit              retrain_allowed;
-
   // VC0 heads of table packets per transmit slot and test phase
   localparam int unsigned PHASES = 3;
   int unsigned     vc0_heads       [BENCH_SLOTS] [PHASES];
   longint unsigned first_vc0_head  [BENCH_SLOTS] [PHASES];
   int unsigned     phase;
 
+  // A link that a test cuts carries replays and retrains, so its flits and
+  // credits are taken where the peer accepts them: a data word that passes
+  // the CRC-8 with the expected number of the receiver. Each number passes
+  // once, so a replayed word is taken once.
   function automatic logic [7:0] crc8(input logic [7:0] context_value, input logic [71:0] body);
     logic [79:0] message;
     logic [7:0]  crc;
@@ -1468,7 +1472,10 @@ module hmk_fabric_tb;
         first_vc0_head[s][k] = NO_CYCLE;
       end
     end
-    if (test_name.substr(0, 8) == "fab_group") watch_group();
+    if (test_name.substr(0, 8) == "fab_group") begin
+      watch_group();
+      retrain_allowed = test_name != "fab_group_short";
+    end
 
     rst_core_n = 1'b0;
     endpoint_rst_n = 1'b0;
