@@ -102,15 +102,29 @@ without failing.
 |      |                                              | it held on a link that left up have left         |
 |      |                                              | (fault_inflow, top_group_oneway,                 |
 |      |                                              | top_group_far_death). The order guarantee needs  |
-|      |                                              | a peer that applies the same rules and takes its |
-|      |                                              | own death decision within 5 heartbeat periods of |
-|      |                                              | the last control word that reached it, which is  |
-|      |                                              | argued from the link rules and not measured. No  |
-|      |                                              | fabric run with a link group has checked it. A   |
+|      |                                              | a peer that applies the same rules.              |
+|      |                                              | fab_group_death, fab_group_oneway and            |
+|      |                                              | fab_group_short (make fabric                     |
+|      |                                              | FABRIC_MANIFEST=dv/fabric/ci_tests.txt) pass     |
+|      |                                              | with routers 0 and 1 of the mixed fabric as that |
+|      |                                              | pair, VC0 running from their six endpoints       |
+|      |                                              | across their group of two links in both          |
+|      |                                              | directions. A cut of both directions and a cut   |
+|      |                                              | of one direction, each followed by a retrain and |
+|      |                                              | a re-enable at both ends, and a 152-cycle cut    |
+|      |                                              | recovered by retry kept VC0 in order per source  |
+|      |                                              | and destination, and the loss counters of the    |
+|      |                                              | two routers covered every packet lost or cut.    |
+|      |                                              | Each test runs one seed with one cut, and each   |
+|      |                                              | watchdog death was masked 280 cycles after the   |
+|      |                                              | cut, so a peer that decides later is still       |
+|      |                                              | argued from the link rules and not measured. A   |
 |      |                                              | held head has no running timer, so VC0 toward a  |
 |      |                                              | group can wait up to S cycles after a link       |
 |      |                                              | leaves up, and longer while a packet committed   |
-|      |                                              | to the port waits for its packet timer.          |
+|      |                                              | to the port waits for its packet timer. In these |
+|      |                                              | runs VC0 reached the second link 1,049 to 1,130  |
+|      |                                              | cycles after the cut.                            |
 +------+----------------------------------------------+--------------------------------------------------+
 | K7   | Epoch accounting after head loss             | A packet destroyed without a readable head is    |
 |      |                                              | not attributed to an epoch, and the table-update |

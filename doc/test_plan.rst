@@ -1095,6 +1095,82 @@ these lookups but do not require any, and the counts are not split by half.
 | fab_update_head_double  | 0              | 0              | 9           |
 +-------------------------+----------------+----------------+-------------+
 
+Link group results
+------------------
+
+fab_group_death, fab_group_oneway and fab_group_short were run from one build
+of the bench by ``make fabric FABRIC_MANIFEST=dv/fabric/ci_tests.txt``,
+together with fab_update_default_timeout, which passed again with the figures
+given above. The three group tests pass. Their figures are listed below, with
+routers 0 and 1 given in that order. The phases are split at the cut and at
+the cycle in which both ends read port 4 live again.
+
++-----------------------------------------+-----------------+-----------------+-----------------+
+| Figure                                  | fab_group_death | fab_group\      | fab_group_short |
+|                                         |                 | _oneway         |                 |
++=========================================+=================+=================+=================+
+| Cycles from reset to the end            | 17,028          | 18,007          | 16,585          |
++-----------------------------------------+-----------------+-----------------+-----------------+
+| VC0 packets sent, delivered and cut     | 2,000, 1,995    | 2,209, 2,186    | 1,880, 1,880    |
+|                                         | and 2           | and 2           | and 0           |
++-----------------------------------------+-----------------+-----------------+-----------------+
+| VC0 packets inside each router that     | 94 and 84       | 100 and 87      | 92 and 92       |
+| arrived on port 4, at the cut           |                 |                 |                 |
++-----------------------------------------+-----------------+-----------------+-----------------+
+| Packets in the replay window of port 4  | 2 and 2         | 0 and 2         | No death        |
+| at the death (LINK_REPLAY_UNKNOWN)      |                 |                 |                 |
++-----------------------------------------+-----------------+-----------------+-----------------+
+| Cut to port 4 masked, read by APB       | 280 and 280     | 1,128 and 280   | Never masked    |
++-----------------------------------------+-----------------+-----------------+-----------------+
+| INIT of router 1 at router 0 to port 4  |                 | 781 (S is 768)  |                 |
+| masked there                            |                 |                 |                 |
++-----------------------------------------+-----------------+-----------------+-----------------+
+| Cut to the first VC0 packet on port 5   | 1,049 and 1,049 | 1,130 and 1,053 | None            |
+| (bound)                                 | (1,262)         | (2,030)         |                 |
++-----------------------------------------+-----------------+-----------------+-----------------+
+| Cut lifted to port 4 up and masked      | 160             | 176             |                 |
++-----------------------------------------+-----------------+-----------------+-----------------+
+| VC0 packets on router 0 port 4 before,  | 290, 1 and 502  | 296, 1 and 521  | 301, 136 and    |
+| during and after the outage             |                 |                 | 509             |
++-----------------------------------------+-----------------+-----------------+-----------------+
+| Same, router 0 port 5                   | 0, 194 and 0    | 0, 267 and 1    | 0, 0 and 0      |
++-----------------------------------------+-----------------+-----------------+-----------------+
+| Same, router 1 port 4                   | 302, 1 and 510  | 308, 1 and 501  | 300, 138 and    |
+|                                         |                 |                 | 496             |
++-----------------------------------------+-----------------+-----------------+-----------------+
+| Same, router 1 port 5                   | 0, 196 and 1    | 0, 291 and 1    | 0, 0 and 0      |
++-----------------------------------------+-----------------+-----------------+-----------------+
+| Longest and mean VC0 wait, ingress pins | 3,954 and 2,507 | 3,800 and 2,594 | 3,670 and 2,541 |
+| to tail (cycles)                        |                 |                 |                 |
++-----------------------------------------+-----------------+-----------------+-----------------+
+| Packets lost or cut, loss counters      | 5 and 6         | 23 and 25       | 0 and 0         |
+| summed over both routers                |                 |                 |                 |
++-----------------------------------------+-----------------+-----------------+-----------------+
+| LINK_DEATH of port 4                    | 1 and 1         | 0 and 1         | 0 and 0         |
++-----------------------------------------+-----------------+-----------------+-----------------+
+| LINK_REPLAY of port 4                   | 0 and 0         | 1 and 0         | 1 and 1         |
++-----------------------------------------+-----------------+-----------------+-----------------+
+
+The waits are set by the endpoints, which return half of their VC0 credits,
+so VC0 queues up deep in both routers. fab_group_short, whose link never
+leaves up, has the same mean wait as the two tests with a death.
+
+In fab_group_death the loss counters read IN_TRUNCATION 1 on ports 1 and 2
+of router 0 and on ports 1 and 3 of router 1, and IN_LINK_CLOSE 1 on port 4
+of each router. Three packets were never delivered and two arrived cut with
+an error end mark, so one packet is counted twice, as the interface
+specification allows for a packet cut by its timer after its head had left.
+Both replay windows resolved to packets before the expected number of the
+peer, and LINK_REPLAY_TRUNCATED stayed at 0. In fab_group_oneway router 0
+counted 19 packets in LINK_REPLAY_TRUNCATED, the packets it sent into the
+cut after the last word router 1 accepted, and one in DROP_NO_PORT.
+
+The packet counted on port 4 of each router during the outage in the two
+death tests was accepted by the peer after the cut, because the monitor
+counts a packet where its head is accepted. At most one VC0 packet per router
+was counted on port 5 after the return. It left after the poll had found
+port 4 live at both ends, and it kept its order.
+
 Bring-up time
 -------------
 
