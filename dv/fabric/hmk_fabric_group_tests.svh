@@ -45,6 +45,7 @@
 
   bit              group_risk;
   int unsigned     group_sources[$];
+  longint unsigned phase_start  [PHASES];
 
   // ---------------------------------------------------------------------------
   // Set-up and traffic
@@ -175,7 +176,7 @@
 
   function automatic void report_links(input string label);
     string phase_names[PHASES];
-    phase_names = '{"before the cut", "cut to re-enable", "after the re-enable"};
+    phase_names = '{"before the cut", "from the cut to the return of the link", "after the return"};
     for (int r = GROUP_NEAR; r <= GROUP_FAR; r++)
       for (int p = GROUP_FIRST; p <= GROUP_SECOND; p++) begin
         int unsigned s;
@@ -191,34 +192,48 @@
       end
   endfunction
 
-  // Longest VC0 wait from the ingress pins to the tail at the endpoint
+  // Longest VC0 wait from the ingress pins to the tail at the endpoint, for
+  // all packets and by the phase in which they entered
   function automatic void report_waits(input string label);
-    longint unsigned longest;
+    longint unsigned longest      [PHASES + 1];
     longint unsigned sum;
-    int unsigned     count;
+    int unsigned     count        [PHASES + 1];
     hmk_top_packet   slowest;
-    longest = 0;
+    string           phase_names  [PHASES];
+    phase_names = '{"before_cut", "cut_to_return", "after_return"};
+    for (int k = 0; k <= PHASES; k++) begin
+      longest[k] = 0;
+      count[k] = 0;
+    end
     sum = 0;
-    count = 0;
     slowest = null;
     foreach (fabric.sent[i]) begin
       hmk_top_packet   packet;
       longint unsigned waited;
+      int unsigned     entered;
       packet = fabric.sent[i];
       if (!crosses_group(packet) || packet.delivered != 1 || packet.truncated ||
           packet.rx_pin_cycle == NO_CYCLE)
         continue;
       waited = fabric.track[packet.id].delivered_cycle - packet.rx_pin_cycle;
+      entered = 0;
+      for (int k = 1; k < PHASES; k++) if (packet.rx_pin_cycle >= phase_start[k]) entered = k;
       sum += waited;
-      count++;
-      if (waited > longest) begin
-        longest = waited;
+      count[PHASES]++;
+      count[entered]++;
+      if (waited > longest[entered]) longest[entered] = waited;
+      if (waited > longest[PHASES]) begin
+        longest[PHASES] = waited;
         slowest = packet;
       end
     end
-    $display("FIGURE %s_vc0_delivered %0d", label, count);
-    $display("FIGURE %s_vc0_longest_wait_cycles %0d", label, longest);
-    if (count != 0) $display("FIGURE %s_vc0_mean_wait_cycles %0.1f", label, real'(sum) / count);
+    $display("FIGURE %s_vc0_delivered %0d", label, count[PHASES]);
+    $display("FIGURE %s_vc0_longest_wait_cycles %0d", label, longest[PHASES]);
+    if (count[PHASES] != 0)
+      $display("FIGURE %s_vc0_mean_wait_cycles %0.1f", label, real'(sum) / count[PHASES]);
+    for (int k = 0; k < PHASES; k++)
+      $display("FIGURE %s_vc0_longest_wait_entered_%s_cycles %0d (%0d packets)", label,
+               phase_names[k], longest[k], count[k]);
     if (slowest != null)
       $display("SUMMARY %s: longest VC0 wait %s, entered at cycle %0d", label, slowest.describe(),
                slowest.rx_pin_cycle);
@@ -276,6 +291,7 @@
     for (int s = 0; s < BENCH_SLOTS; s++) permutation[s] = -1;
     retrain_allowed = kind != GROUP_SHORT;
     group_risk = 0;
+    phase_start[0] = 0;
     bring_up(0, packet_timeout);
     for (int r = GROUP_NEAR; r <= GROUP_FAR; r++) begin
       local_read(r, port_reg(GROUP_FIRST, LINK_DEATH), value);
@@ -289,6 +305,7 @@
 
     // Cut
     phase = 1;
+    phase_start[1] = cycle;
     if (kind != GROUP_SHORT) begin
       mark_group_risk();
       group_risk = 1;
@@ -319,6 +336,7 @@
             fail($sformatf("short cut: router %0d port %0d status %08h", r, GROUP_FIRST, value));
         end
       phase = 2;
+      phase_start[2] = cycle;
     end else begin
       fork
         wait_status(GROUP_NEAR, PORT_STATUS_MASKED,
@@ -409,6 +427,7 @@
         if (live_again[r] == NO_CYCLE)
           fail($sformatf("re-enable: router %0d port %0d not live", r, GROUP_FIRST));
       phase = 2;
+      phase_start[2] = cycle;
     end
 
     wait_cycles(window_cycles);
