@@ -675,6 +675,16 @@ A monitor on the transmit pins of every router checks each flit as follows.
   returned, counted at the pins, never go below zero and are zero on every VC
   of every link once the fabric is idle.
 
+On a link that a test cuts, the monitor takes each flit and credit where the
+peer accepts it, that is from a data word whose CRC-8 passes with the expected
+number of the receiver, which the monitor counts from reset. A replayed word
+is therefore taken once. When an INIT or INIT_ACK with a new training token
+reaches the peer, every packet the sender had open on that link is closed in
+the monitor. After such a retrain the credits of the link are no longer
+summed, because neither count load can be seen at the pins, and the link is
+left out of the check at rest. On every other link a NAK, REPLAY or INIT
+after bring-up fails the test.
+
 The endpoints check that each packet arrives once, intact, at the endpoint it
 was addressed to, and that VC0 packets of one source and destination keep
 their order. At the end of an update test the epoch counters of every router
@@ -822,6 +832,42 @@ update, are listed in dv/fabric/ci_tests.txt and run by
 |                    | fab_update_timer_cut depends on the timeout of 512     |
 |                    | cycles. Every check of fab_update applies.             |
 +--------------------+--------------------------------------------------------+
+| fab_group_death    | Mixed topology with PACKET_TIMEOUT 512. The six        |
+|                    | endpoints of routers 0 and 1 send 1- to 8-flit VC0     |
+|                    | packets to random endpoints of the other router, and   |
+|                    | each holds back half of its VC0 credits, so VC0 queues |
+|                    | up in both routers behind port 4, the VC0 port of      |
+|                    | every row across the group. After 2,000 cycles both    |
+|                    | directions of the port 4 link are cut. Both ports must |
+|                    | be masked, with packets in a replay window, and VC0    |
+|                    | must reach port 5 of each router within 272 + 16 +     |
+|                    | max(S, PACKET_TIMEOUT + 62) + 6 cycles of the cut,     |
+|                    | plus 200 cycles of slack. The cut is lifted 600 cycles |
+|                    | after that bound. The link must retrain to up and      |
+|                    | masked with LINK_REPLAY_UNKNOWN at 0, and after a      |
+|                    | re-enable at both ends VC0 must return to port 4.      |
+|                    | LINK_DEATH of port 4 must read 1 at both ends. VC0 per |
+|                    | source and destination must keep its order, a packet   |
+|                    | may be lost or cut only if it crossed the group and    |
+|                    | was queued before the bound, and the loss counters of  |
+|                    | both routers must sum to at least the packets lost or  |
+|                    | cut. The VC0 packets on each group link before, during |
+|                    | and after the outage, and the longest and mean VC0     |
+|                    | wait from the ingress pins to the tail, also by the    |
+|                    | phase in which each packet entered, are printed.       |
++--------------------+--------------------------------------------------------+
+| fab_group_oneway   | fab_group_death with only the direction from router 0  |
+|                    | to router 1 cut. Router 1 must decide the death        |
+|                    | (LINK_DEATH 1) and router 0 must mask port 4 S cycles  |
+|                    | after the INIT of router 1 reached it, with LINK_DEATH |
+|                    | at 0. The bound for VC0 on port 5 is S cycles longer.  |
++--------------------+--------------------------------------------------------+
+| fab_group_short    | fab_group_death with both directions cut for 152       |
+|                    | cycles, below 3 x HEARTBEAT_PERIOD. Port 4 must stay   |
+|                    | live at both ends, no retrain may start, a replay must |
+|                    | be counted, no VC0 packet may take port 5, and nothing |
+|                    | may be lost or counted as lost.                        |
++--------------------+--------------------------------------------------------+
 
 The lengths of both versions are given below.
 
@@ -847,6 +893,10 @@ The lengths of both versions are given below.
 | fab_update\        | Cut version only          | Window 2,000 cycles,      |
 | _default\          |                           | one update                |
 | _timeout           |                           |                           |
++--------------------+---------------------------+---------------------------+
+| fab_group_death,   | Cut version only          | 2,000 cycles before the   |
+| fab_group_oneway,  |                           | cut and 2,000 after the   |
+| fab_group_short    |                           | link is back              |
 +--------------------+---------------------------+---------------------------+
 
 The full-length runs carry the suffix _full in their names.
@@ -1089,6 +1139,89 @@ these lookups but do not require any, and the counts are not split by half.
 | fab_update_head_double  | 0              | 0              | 9           |
 +-------------------------+----------------+----------------+-------------+
 
+Link group results
+------------------
+
+fab_group_death, fab_group_oneway and fab_group_short were run from one build
+of the bench by ``make fabric FABRIC_MANIFEST=dv/fabric/ci_tests.txt``,
+together with fab_update_default_timeout, which passed again with the figures
+given above. Each took 3 to 4 minutes of simulation after a build of 11
+minutes. The three group tests pass. Their figures are listed below, with
+routers 0 and 1 given in that order. The phases are split at the cut and at
+the cycle in which both ends read port 4 live again.
+
++-----------------------------------------+-----------------+-----------------+-----------------+
+| Figure                                  | fab_group_death | fab_group\      | fab_group_short |
+|                                         |                 | _oneway         |                 |
++=========================================+=================+=================+=================+
+| Cycles from reset to the end            | 17,028          | 18,007          | 16,585          |
++-----------------------------------------+-----------------+-----------------+-----------------+
+| VC0 packets sent, delivered and cut     | 2,000, 1,995    | 2,209, 2,186    | 1,880, 1,880    |
+|                                         | and 2           | and 2           | and 0           |
++-----------------------------------------+-----------------+-----------------+-----------------+
+| VC0 packets inside each router that     | 94 and 84       | 100 and 87      | 92 and 92       |
+| arrived on port 4, at the cut           |                 |                 |                 |
++-----------------------------------------+-----------------+-----------------+-----------------+
+| Packets in the replay window of port 4  | 2 and 2         | 0 and 2         | No death        |
+| at the death (LINK_REPLAY_UNKNOWN)      |                 |                 |                 |
++-----------------------------------------+-----------------+-----------------+-----------------+
+| Cut to port 4 masked, read by APB       | 280 and 280     | 1,128 and 280   | Never masked    |
++-----------------------------------------+-----------------+-----------------+-----------------+
+| INIT of router 1 at router 0 to port 4  |                 | 781 (S is 768)  |                 |
+| masked there                            |                 |                 |                 |
++-----------------------------------------+-----------------+-----------------+-----------------+
+| Cut to the first VC0 packet on port 5   | 1,049 and 1,049 | 1,130 and 1,053 | None            |
+| (bound)                                 | (1,262)         | (2,030)         |                 |
++-----------------------------------------+-----------------+-----------------+-----------------+
+| Cut lifted to port 4 up and masked      | 160             | 176             |                 |
++-----------------------------------------+-----------------+-----------------+-----------------+
+| VC0 packets on router 0 port 4 before,  | 290, 1 and 502  | 296, 1 and 521  | 301, 136 and    |
+| during and after the outage             |                 |                 | 509             |
++-----------------------------------------+-----------------+-----------------+-----------------+
+| Same, router 0 port 5                   | 0, 194 and 0    | 0, 267 and 1    | 0, 0 and 0      |
++-----------------------------------------+-----------------+-----------------+-----------------+
+| Same, router 1 port 4                   | 302, 1 and 510  | 308, 1 and 501  | 300, 138 and    |
+|                                         |                 |                 | 496             |
++-----------------------------------------+-----------------+-----------------+-----------------+
+| Same, router 1 port 5                   | 0, 196 and 1    | 0, 291 and 1    | 0, 0 and 0      |
++-----------------------------------------+-----------------+-----------------+-----------------+
+| Longest and mean VC0 wait, ingress pins | 3,954 and 2,507 | 3,800 and 2,594 | 3,670 and 2,541 |
+| to tail (cycles)                        |                 |                 |                 |
++-----------------------------------------+-----------------+-----------------+-----------------+
+| Longest VC0 wait of packets that        | 3,954, 3,860    | 3,800, 3,703    | 3,642, 3,667    |
+| entered before, during and after the    | and 3,859       | and 3,710       | and 3,670       |
+| outage (cycles)                         |                 |                 |                 |
++-----------------------------------------+-----------------+-----------------+-----------------+
+| Packets lost or cut, loss counters      | 5 and 6         | 23 and 25       | 0 and 0         |
+| summed over both routers                |                 |                 |                 |
++-----------------------------------------+-----------------+-----------------+-----------------+
+| LINK_DEATH of port 4                    | 1 and 1         | 0 and 1         | 0 and 0         |
++-----------------------------------------+-----------------+-----------------+-----------------+
+| LINK_REPLAY of port 4                   | 0 and 0         | 1 and 0         | 1 and 1         |
++-----------------------------------------+-----------------+-----------------+-----------------+
+
+The waits are set by the endpoints, which return half of their VC0 credits,
+so VC0 queues up deep in both routers. fab_group_short, whose link never
+leaves up, has the same mean wait as the two tests with a death, and in no
+test did packets that entered during the outage wait longer than those that
+entered before the cut.
+
+In fab_group_death the loss counters read IN_TRUNCATION 1 on ports 1 and 2
+of router 0 and on ports 1 and 3 of router 1, and IN_LINK_CLOSE 1 on port 4
+of each router. Three packets were never delivered and two arrived cut with
+an error end mark, so one packet is counted twice, as the interface
+specification allows for a packet cut by its timer after its head had left.
+Both replay windows resolved to packets before the expected number of the
+peer, and LINK_REPLAY_TRUNCATED stayed at 0. In fab_group_oneway router 0
+counted 19 packets in LINK_REPLAY_TRUNCATED, the packets it sent into the
+cut after the last word router 1 accepted, and one in DROP_NO_PORT.
+
+The packet counted on port 4 of each router during the outage in the two
+death tests was accepted by the peer after the cut, because the monitor
+counts a packet where its head is accepted. At most one VC0 packet per router
+was counted on port 5 after the return. It left after the poll had found
+port 4 live at both ends, and it kept its order.
+
 Bring-up time
 -------------
 
@@ -1138,9 +1271,9 @@ it flips two data bits of that packet's head in the RAM word or staging
 register that stored it, in the falling half of the storing cycle. Only a head
 whose epoch bit reads 0 is hit, and the packet is sent with the bit set, so
 the copy at the ingress edge port is passed over and the copy stamped with
-epoch 0 is hit at the next router. Link deaths and bit errors on fabric links are not run. The pin
-monitor stops the test on a NAK, REPLAY or INIT after bring-up, because it
-counts each word once.
+epoch 0 is hit at the next router. Bit errors on fabric links, a port
+restart, PORT_ENABLE and LINK_GROUP changes under fabric traffic, and link
+deaths outside the group of routers 0 and 1 are not run.
 
 Large build
 ===========
