@@ -598,19 +598,3 @@ without failing.
 |      |                                              | again, and the packets of the new window are     |
 |      |                                              | then counted nowhere. Neither case has a test.   |
 +------+----------------------------------------------+--------------------------------------------------+
-| K44  | Group enable on its manifest seed            | top_group_enable fails on seed 142 (make test)   |
-|      |                                              | since the heartbeat is sent every half period.   |
-|      |                                              | Packet 800003be, a VC0 packet of the row from    |
-|      |                                              | port 1, reached the router in cycle 8039, port 5 |
-|      |                                              | was cleared in PORT_ENABLE in cycle 8586, and    |
-|      |                                              | the packet left port 5 in cycle 8721, 135 cycles |
-|      |                                              | later, where the test allows 100. The endpoint   |
-|      |                                              | of port 5 withholds 85% of its VC0 credits, and  |
-|      |                                              | doc/interface.rst keeps every packet committed   |
-|      |                                              | to a port cleared in PORT_ENABLE, so the packet  |
-|      |                                              | may have been committed before the change. That  |
-|      |                                              | is not traced, and the 100 cycles are the test's |
-|      |                                              | own figure. Delivery and VC0 order hold. The     |
-|      |                                              | test passes on seeds 143 and 7 and on the tree   |
-|      |                                              | before the heartbeat change.                     |
-+------+----------------------------------------------+--------------------------------------------------+

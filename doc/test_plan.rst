@@ -232,7 +232,11 @@ The tests are listed below.
 |                        | port 6 while port 5 is disabled and on port 5 afterwards, in   |
 |                        | order, with no packet lost, every loss counter at zero and no  |
 |                        | packet of a flow leaving before an older one has left the      |
-|                        | endpoint of the other link.                                    |
+|                        | endpoint of the other link. The endpoint of port 5 must have   |
+|                        | held no VC0 flit in some cycle between the write and the open. |
+|                        | A table-addressed VC0 packet that leaves port 5 while it is    |
+|                        | disabled must have reached the router before the write, and    |
+|                        | its head must leave before the group opens.                    |
 +------------------------+----------------------------------------------------------------+
 | top_group_far_death    | Only the direction from the router to port 5 is cut under the  |
 |                        | traffic of top_group_move. The endpoint decides the death and  |

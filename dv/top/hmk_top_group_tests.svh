@@ -434,16 +434,53 @@
     apb.write(PORT_ENABLE, enables);
   endtask
 
+  // VC0 packets that left the first link while it was disabled. Only a packet
+  // committed to the port before the write may still leave there, on the
+  // credits that the endpoint returns. Its head must therefore have reached
+  // the router before the write, and it must leave before the group opens,
+  // because the port is settled only when no VC0 packet is committed to it.
+  function automatic int unsigned disabled_departures(
+      input string label, input longint unsigned written, input longint unsigned opened,
+      input longint unsigned on, output longint unsigned latest);
+    int unsigned count;
+    count  = 0;
+    latest = written;
+    foreach (scoreboard.sent[i]) begin
+      hmk_top_packet packet;
+      packet = scoreboard.sent[i];
+      if (packet.vc != VC_CONTROL || packet.data[0][32+H_PATH] || packet.delivered != 1 ||
+          packet.out_port != GROUP_FIRST || packet.tx_head_cycle == NO_CYCLE ||
+          packet.tx_head_cycle < written || packet.tx_head_cycle >= on)
+        continue;
+      count++;
+      if (packet.tx_head_cycle > latest) latest = packet.tx_head_cycle;
+      if (packet.rx_pin_cycle >= written)
+        fail($sformatf("%s: %s reached the router in cycle %0d, after the write in cycle %0d, and left the disabled port %0d in cycle %0d",
+                       label, packet.describe(), packet.rx_pin_cycle, written, GROUP_FIRST,
+                       packet.tx_head_cycle));
+      else if (packet.tx_head_cycle >= opened)
+        fail($sformatf("%s: %s left the disabled port %0d in cycle %0d, after the group opened in cycle %0d",
+                       label, packet.describe(), GROUP_FIRST, packet.tx_head_cycle, opened));
+    end
+    return count;
+  endfunction
+
   // The endpoint of the first link withholds most VC0 credits, so VC0 packets
   // wait on that link when it is disabled. The group opens once the endpoint
-  // has returned every VC0 credit, and only then does VC0 move. Nothing is
-  // lost or counted, and VC0 keeps its order in both moves.
+  // has returned every VC0 credit, and only then does VC0 move. The endpoint
+  // counts the flits whose credits it holds, so the bench sees the first
+  // cycle in which it holds none, and the open must not come before it.
+  // Nothing is lost or counted, and VC0 keeps its order in both moves.
   task automatic test_group_enable();
     longint unsigned off;
+    longint unsigned written;
+    longint unsigned released;
     longint unsigned opened;
     longint unsigned on;
+    longint unsigned latest;
     int unsigned     away;
     int unsigned     back;
+    int unsigned     late;
     logic     [15:0] none[$];
 
     group_setup(GROUP_FIRST, GROUP_SECOND);
@@ -457,17 +494,28 @@
     $display("FIGURE small_group_enable_endpoint_vc0_held_flits %0d",
              endpoint_buffered[GROUP_FIRST][VC_CONTROL]);
     set_port_enable(GROUP_FIRST, 0);
-    wait_cycles(4);
+    written = cycle;
+
+    // Wait for the open, and note when the endpoint first holds no VC0 flit
+    released = NO_CYCLE;
     opened = NO_CYCLE;
     while (opened == NO_CYCLE && cycle < off + 40000) begin
       @(posedge clk);
-      if (!dut.cfg_bus.vc0_closing[GROUP_FIRST]) opened = cycle;
+      if (released == NO_CYCLE && endpoint_buffered[GROUP_FIRST][VC_CONTROL] == 0)
+        released = cycle;
+      if (cycle > written + 4 && !dut.cfg_bus.vc0_closing[GROUP_FIRST]) opened = cycle;
     end
     if (opened == NO_CYCLE) begin
       fail("group_enable: the group did not open after PORT_ENABLE was cleared");
       return;
     end
     $display("FIGURE small_group_enable_disable_to_open_cycles %0d", opened - off);
+    if (released == NO_CYCLE) begin
+      fail($sformatf("group_enable: the group opened in cycle %0d while the endpoint of port %0d still held VC0 flits",
+                     opened, GROUP_FIRST));
+      return;
+    end
+    $display("FIGURE small_group_enable_write_to_endpoint_release_cycles %0d", released - written);
     wait_cycles(1500);
     on = cycle;
     set_port_enable(GROUP_FIRST, 1);
@@ -484,20 +532,9 @@
     $display("FIGURE small_group_enable_vc0_back_on_first_link %0d", back);
     if (away == 0) fail("group_enable: VC0 for the row did not move to the second link");
     if (back == 0) fail("group_enable: VC0 for the row did not return to the first link");
-    if (left_on(GROUP_FIRST, off + 100, on) != 0) begin
-      fail("group_enable: VC0 for the row left on the disabled port");
-      foreach (scoreboard.sent[i]) begin
-        hmk_top_packet packet;
-        packet = scoreboard.sent[i];
-        if (packet.vc == VC_CONTROL && !packet.data[0][32+H_PATH] &&
-            packet.data[0][59:48] == GROUP_ROW && packet.delivered == 1 &&
-            packet.out_port == GROUP_FIRST && packet.tx_head_cycle != NO_CYCLE &&
-            packet.tx_head_cycle >= off + 100 && packet.tx_head_cycle < on)
-          $display("NOTE  %0d: group_enable: %s reached the router in cycle %0d and left port %0d in cycle %0d, the port was disabled in cycle %0d",
-                   cycle, packet.describe(), packet.rx_pin_cycle, GROUP_FIRST,
-                   packet.tx_head_cycle, off);
-      end
-    end
+    late = disabled_departures("group_enable", written, opened, on, latest);
+    $display("FIGURE small_group_enable_vc0_left_disabled_port %0d", late);
+    $display("FIGURE small_group_enable_write_to_last_departure_cycles %0d", latest - written);
     check_vc0_order("group_enable");
     $display("FIGURE small_group_enable_overtaken_at_neighbor %0d",
              peer_order_violations("group_enable"));

@@ -14,8 +14,8 @@ group under one close-and-settle rule. A per-cycle credit monitor checks the
 credit invariant on every link of the top-level benches. The switch core
 allocates in three registered stages and meets 600 MHz on its own before
 placement, but the whole router does not, because paths cross units within
-one cycle (K3). One 8-port top-level test (top_group_enable) fails on its manifest seed, listed
-with its reason in dv/known_issues.txt and doc/known_issues.rst. The 32-port
+one cycle (K3). Failing tests are listed with their reasons in
+dv/known_issues.txt and doc/known_issues.rst. The 32-port
 build has its hierarchical crossbar of sixteen 8x8 subswitches and follows
 the same dead-output rule. Three of its tests run in CI. Its uniform
 throughput misses its target (K16), so it is not offered as a product yet.
