@@ -379,6 +379,8 @@ module tb_inbuf_bench
   bit                  direct_valid = 1'b0;
   bit                  direct_pop = 1'b0;
   int                  direct_pop_vc;
+  bit                  direct_discard = 1'b0;
+  int                  direct_discard_vc;
   int                  flushes = 0;
   int                  direct_vc;
   flit_t               direct_flit;
@@ -496,6 +498,12 @@ module tb_inbuf_bench
           front_if.discard_vc = VC_W'(pick);
           discard_vc          = pick;
         end
+      end
+      if (direct_discard) begin
+        front_if.discard    = 1'b1;
+        front_if.discard_vc = VC_W'(direct_discard_vc);
+        discard_vc          = direct_discard_vc;
+        direct_discard      = 1'b0;
       end
 
       // Switch

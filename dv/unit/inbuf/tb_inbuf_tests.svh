@@ -839,6 +839,236 @@ task automatic test_flush_edge();
 endtask
 
 // -----------------------------------------------------------------------------
+// Staging landings
+// -----------------------------------------------------------------------------
+
+// The first read of a full VC is dropped when it lands. The read issued in
+// that cycle must be cancelled, or a pop in the next cycle would let the
+// successor into staging ahead of the dropped flit.
+task automatic test_land_drop();
+  bit     reached = 1'b0;
+  bit     cancelled = 1'b0;
+  longint land_cycle = 0;
+  pop_enable = 1'b0;
+  fork
+    begin
+      while (!reached) begin
+        @(negedge clk);
+        #2;
+        if (dut.land[2] && !dut.accept[2] && dut.read_issue && (dut.read_vc == VC_W'(2))) begin
+          reached       = 1'b1;
+          land_cycle    = cycle;
+          direct_pop    = 1'b1;
+          direct_pop_vc = 2;
+          @(negedge clk);
+          #2;
+          cancelled = front_if.pop && dut.port_q.read_valid && dut.port_q.read_squash
+              && (dut.port_q.read_vc == VC_W'(2)) && !dut.land[2];
+        end
+      end
+    end
+  join_none
+  send_packet(2, next_pid, 12, 12);
+  next_pid++;
+  wait_cycles(10);
+  require(reached, "no landing dropped with a read issued in its cycle");
+  require(cancelled, "read issued with a dropped landing was not cancelled before the pop");
+  $display("REACHED inbuf_land_drop: landing dropped in cycle %0d with a read issued, pop in cycle %0d, that read cancelled",
+           land_cycle, land_cycle + 1);
+  drain(2000);
+  check_events(1'b1);
+endtask
+
+// A read is in flight when its packet is removed. A restart blocks the
+// landing, and a truncation or route discard drains the landed flit.
+task automatic test_land_removed();
+  bit     reached = 1'b0;
+  bit     blocked = 1'b0;
+  longint restart_cycle = 0;
+  int     drained_landings [2];
+
+  // Restart in the landing cycle
+  pop_enable    = 1'b0;
+  send_packet(1, next_pid, 16, 16);
+  next_pid++;
+  pop_mask   = 4'b0010;
+  pop_rate   = 100;
+  pop_enable = 1'b1;
+  fork
+    begin
+      while (!reached) begin
+        @(negedge clk);
+        #2;
+        if (dut.read_issue && (dut.read_vc == VC_W'(1)) && !restart) begin
+          reached       = 1'b1;
+          restart       = 1'b1;
+          restart_cycle = cycle + 1;
+          @(negedge clk);
+          #2;
+          blocked = ctrl_if.restart && dut.port_q.read_valid && !dut.port_q.read_squash
+              && (dut.port_q.read_vc == VC_W'(1)) && !dut.land[1];
+        end
+      end
+    end
+  join_none
+  wait_cycles(20);
+  pop_enable = 1'b0;
+  abandon_packets();
+  wait_cycles(8);
+  restart = 1'b0;
+  require(reached && blocked, "restart did not meet a landing read");
+  send_packet(1, next_pid, 6, 6);
+  next_pid++;
+  drain(2000);
+
+  // Truncation and route discard with reads landing during the drain
+  for (int kind = 0; kind < 2; kind++) begin
+    int     v;
+    longint start;
+    v = 2 + kind;
+    drained_landings[kind] = 0;
+    pop_enable = 1'b0;
+    send_packet(v, next_pid, 20, 20);
+    send_packet(v, next_pid + 1, 3, 3);
+    next_pid += 2;
+    wait_cycles(4);
+    if (kind == 0) begin
+      pop_front(v);
+      pop_front(v);
+      truncate_vc(v);
+    end else begin
+      direct_discard    = 1'b1;
+      direct_discard_vc = v;
+      step();
+    end
+    start = cycle;
+    while (cycle < start + 40) begin
+      @(negedge clk);
+      #2;
+      unique case (v)
+        2: if (dut.g_vc[2].u_vc.state_q.draining && dut.accept[2]) drained_landings[kind]++;
+        default: if (dut.g_vc[3].u_vc.state_q.draining && dut.accept[3]) drained_landings[kind]++;
+      endcase
+    end
+    require(drained_landings[kind] > 0, $sformatf(
+            "no read landed while VC %0d was drained", v));
+    drain(2000);
+  end
+  check_events(1'b1);
+  check_aborts();
+  $display("REACHED inbuf_land_removed: restart in cycle %0d blocked a landing read, %0d reads landed during a truncation drain and %0d during a discard drain",
+           restart_cycle, drained_landings[0], drained_landings[1]);
+endtask
+
+// A flit arrives at a VC with one free stage in the cycle in which a read of
+// that VC lands. It must go to RAM behind the landed flit.
+task automatic test_land_bypass();
+  bit     reached = 1'b0;
+  bit     met = 1'b0;
+  longint meet_cycle = 0;
+  flit_t  late_flit;
+  pop_enable = 1'b0;
+  send_packet(1, next_pid, 12, 5);
+  wait_cycles(6);
+  late_flit = make_flit(1, next_pid, 5, 12);
+  fork
+    begin
+      while (!reached) begin
+        @(negedge clk);
+        #2;
+        if (dut.read_issue && (dut.read_vc == VC_W'(1)) && (dut.staged[1] == 3'd3)) begin
+          reached      = 1'b1;
+          direct_valid = 1'b1;
+          direct_vc    = 1;
+          direct_flit  = late_flit;
+          @(negedge clk);
+          #2;
+          meet_cycle = cycle;
+          met = in_if.valid && dut.land[1] && dut.accept[1] && (dut.staged[1] == 3'd3)
+              && dut.to_ram[1] && !front_if.pop;
+        end
+      end
+    end
+  join_none
+  pop_front(1);
+  wait_cycles(6);
+  require(reached && met, "arrival did not meet a landing with one free stage");
+  for (int position = 6; position < 12; position++) begin
+    send_direct(1, make_flit(1, next_pid, position, 12));
+  end
+  next_pid++;
+  $display("REACHED inbuf_land_bypass: arrival and landing met in cycle %0d with three flits staged",
+           meet_cycle);
+  drain(2000);
+  check_events(1'b1);
+endtask
+
+// -----------------------------------------------------------------------------
+// Read port sharing
+// -----------------------------------------------------------------------------
+
+// One VC waits with four flits staged and four in RAM. Another VC sends a
+// packet that leaves just before the first VC is granted, and its next
+// packet waits in RAM. The first VC is popped as a pipelined switch would,
+// and its idle cycles are counted. With starve set, the reads of the other
+// VC are held off while its packet leaves, as if other VCs took the read
+// port, so that its staging is empty when the first VC is granted.
+task automatic share_reads(input int stream_vc, input int fill_vc, input bit starve,
+                           output int idle);
+  longint first;
+  pop_enable = 1'b0;
+  send_packet(fill_vc, next_pid, 4, 4);
+  send_packet(fill_vc, next_pid + 1, 6, 6);
+  send_packet(stream_vc, next_pid + 2, 8, 8);
+  next_pid += 3;
+  wait_cycles(10);
+  require(dut.staged[stream_vc] == 3'd4 && dut.stalled[stream_vc], "streaming VC not waiting full");
+
+  if (starve) begin
+    unique case (fill_vc)
+      1: force dut.fetchable[1] = '0;
+      default: force dut.fetchable[3] = '0;
+    endcase
+  end
+  for (int i = 0; i < 4; i++) begin
+    pop_front(fill_vc);
+  end
+  if (starve) begin
+    require(dut.staged[fill_vc] == 3'd0, "other VC staging not empty at the grant");
+    unique case (fill_vc)
+      1: release dut.fetchable[1];
+      default: release dut.fetchable[3];
+    endcase
+  end
+  pop_mask      = '0;
+  pop_mask[stream_vc] = 1'b1;
+  pipelined_pop = 1'b1;
+  pop_enable    = 1'b1;
+  step();
+  require(last_pop && last_pop_vc == stream_vc, "streaming VC not popped after the other tail");
+  first = cycle;
+  while (out_index[stream_vc] != 0 && cycle < first + 40) begin
+    step();
+  end
+  idle = int'(cycle - first) + 1 - 8;
+  pop_enable    = 1'b0;
+  pipelined_pop = 1'b0;
+  pop_mask      = '1;
+  drain(2000);
+endtask
+
+task automatic test_read_share();
+  int idle[2][2];
+  for (int starve = 0; starve < 2; starve++) begin
+    share_reads(2, 3, starve[0], idle[starve][0]);
+    share_reads(2, 1, starve[0], idle[starve][1]);
+  end
+  check_events(1'b1);
+  $display("FIGURE inbuf read sharing: streaming VC 2 idle cycles in 8 flits, VC 3 filling %0d, VC 1 filling %0d, and with the other staging empty at the grant %0d and %0d",
+           idle[0][0], idle[0][1], idle[1][0], idle[1][1]);
+endtask
+
+// -----------------------------------------------------------------------------
 // Selection
 // -----------------------------------------------------------------------------
 
@@ -860,6 +1090,10 @@ task automatic run_test();
     "inbuf_restart_count": test_restart_count();
     "inbuf_free_double":   test_free_double();
     "inbuf_flush_edge":    test_flush_edge();
+    "inbuf_land_drop":     test_land_drop();
+    "inbuf_land_removed":  test_land_removed();
+    "inbuf_land_bypass":   test_land_bypass();
+    "inbuf_read_share":    test_read_share();
     default:               fail($sformatf("unknown test %s", test_name));
   endcase
 endtask
