@@ -201,12 +201,18 @@ Cycle Stage                                    Group      hmk_switch   hmk_route
 7     Transmit register                        link_tx    --           -273.2
 ===== ======================================== ========== ============ ============
 
+The hmk_router column was measured with two staging registers per input VC
+and has not been rerun with four. With four, the pop granted by the switch
+output stage also steers the shift of staging and the insert position of a
+landing or bypass flit. The launch select still reads one fixed front
+register per VC.
+
 The switch core meets 1.667 ns on its own with 71.2 ps to spare, with a
 fifth of the period left at each port. In the whole router the worst paths
-cross units within one cycle. The syndrome check that makes a staging word
-valid feeds the switch output stage, and the pop it grants goes on into the
-pointer RAM write of the input buffer (2.78 ns in all). The failing stages
-are listed in doc/known_issues.rst.
+cross units within one cycle. With two staging registers, the syndrome check
+that makes a staging word valid fed the switch output stage, and the pop it
+granted went on into the pointer RAM write of the input buffer (2.78 ns in
+all). The failing stages are listed in doc/known_issues.rst.
 
 Early lookup
 ~~~~~~~~~~~~
@@ -477,16 +483,62 @@ shared pool of 384. Each stored flit carries SEC-DED over the flit and its
 kind. The port 0 buffer is smaller (64 slots, 8 reserved per VC, 32 shared)
 because it holds only management responses.
 
-Each VC has four staging registers at the front of its queue. A flit that
+Each VC has four staging registers at the front of its queue, kept as a
+shift register. The front register is fixed, each register has its own
+syndrome check, and a pop shifts the others forward by one. A flit that
 arrives at a VC with an empty queue goes straight into staging, which is the
-cut-through bypass. Flits reach the crossbar only from staging, and the second
-register lets a VC win back-to-back grants. A read of the buffer RAM that
-would find staging full is dropped when it lands, and the VC then reads no
-more until its front moves or the large-build switch marks its front packet
-as holding an output VC. A VC whose head waits for its output VC therefore
-holds four flits, and the read issued in the cycle after its first pop lands
-while two of them are still staged, so the packet leaves one flit per cycle
-from its head on.
+cut-through bypass. Flits reach the crossbar only from staging, and staging
+lets a VC win back-to-back grants.
+
+A RAM read issued in cycle c lands in staging in cycle c+1 and is visible in
+c+2. The port issues one read per cycle. A VC streams by issuing its next read
+in the landing cycle of the previous one, with the address taken from the
+next-pointer RAM output. The VC with the fewest flits staged or in flight is
+read first, and the lowest VC wins a tie. A read that would find staging full
+is dropped when it lands, and the VC then reads no more until its front moves
+or the large-build switch marks its front packet as holding an output VC. A
+VC whose head waits for its output VC therefore holds four flits, and the
+read issued in the cycle after its first pop lands while two of them are
+still staged, so the packet leaves one flit per cycle from its head on while
+no other VC needs the read port.
+
+Landings and arrivals meet by the following rules. inbuf_land_drop checks
+rule 2, inbuf_land_removed checks rule 3 with a restart, a truncation and a
+route discard, and inbuf_land_bypass checks rule 4.
+
+1. A landing counts the pop of its own cycle, so it finds room when the front
+   pops in that cycle.
+2. A dropped landing cancels the read issued in its cycle, which is the read
+   of its successor. The fetch pointer moves only when a landing is taken, so
+   the next read of the VC is the dropped flit again.
+3. A flush or restart blocks a landing in its cycle, and no read is issued in
+   that cycle. A truncation, route discard or head discard drains staging
+   from the front in list order, so a flit of the removed packet that lands
+   during the drain is drained with it.
+4. An arrival takes the bypass only when the VC has no flit in RAM and no
+   landing in the cycle. A flit counts as in RAM until its read lands, so a
+   read in flight keeps the queue non-empty and a flit that arrives in a
+   landing cycle is written to RAM behind it.
+
+The large-build mark is a level. While it is set, the VC keeps reading with
+staging full. A read issued in the cycle before the first pop or in the pop
+cycle then finds room, and the refill starts one or two cycles earlier than
+after a stop. The stream figures are the same without the mark
+(inbuf_granted_stream and inbuf_stalled_stream lose no cycle either way).
+While a marked VC waits for credits with staging full, its reads keep landing
+on full staging and are dropped. Such a read takes the port only when no VC
+with fewer flits staged or in flight is eligible.
+
+Because the port reads one flit per cycle for the four VCs, a read given to a
+VC that fills staging for a waiting head can cost a streaming VC a cycle. inbuf_read_share streams an 8-flit packet from four staged flits while
+another VC fills its staging for its next packet. When the other VC refilled
+as its previous packet left, the stream loses no cycle. When the other VC's
+staging is empty at the first pop, the stream is idle for 2 cycles, or 3 when
+the filling VC is the lower one. The pick gives no priority to a VC whose
+packet holds its output VC. Such a priority adds a class compare ahead of the
+need compare on a path with 42.3 ps of slack (make synth UNIT=hmk_inbuf), and
+a streaming bulk VC would then hold off the reads of a VC0 head in RAM for
+the rest of its packet. The loss is listed with K15 in doc/known_issues.rst.
 
 Credits
 -------

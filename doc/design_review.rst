@@ -929,3 +929,54 @@ the wait bound W. The findings are listed below.
 |      | claim_rotate and large_escape_hold all   |          |                                  |                |                            |
 |      | assume VC1 alone after ESCAPE_WAIT.      |          |                                  |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+
+Review of the four staging registers
+====================================
+
+The change from two to four staging registers per input VC was reviewed from
+the requirements and the documents only. The review was made after the RTL
+was written and before it landed. The cases worked that did not fail were a
+VC granted every cycle from four staged flits, a short packet followed by the
+next packet on the same VC, the bypass with staging partly full, the credit
+balance with staged flits, a flush, restart, timeout, truncation or error end
+mark with flits staged, and single and double upsets in a staged flit behind
+the front. The findings are listed below.
+
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| No.  | Failing case                             | Severity | Fix                              | Status         | Test or run                |
++======+==========================================+==========+==================================+================+============================+
+| T1   | The whole-router timing figures and the  | Medium   | Staging is a shift register with | Text fixed,    | None                       |
+|      | failing path through the staging         |          | a fixed front register and a     | timing not     |                            |
+|      | syndrome, the output stage and the       |          | syndrome per register. The       | rerun          |                            |
+|      | pointer RAM write were measured with two |          | hmk_router figures are marked as |                |                            |
+|      | staging registers, and the text did not  |          | measured with two registers, to  |                |                            |
+|      | say how the front of four is formed.     |          | be rerun with make synth.        |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| T2   | A VC that streams from four staged flits | Medium   | The read pick (fewest flits      | Measured, not  | inbuf_read_share: 2 idle   |
+|      | shares the read port with a VC whose     |          | staged or in flight first) is    | changed        | cycles in 8 flits, 3 with  |
+|      | staging is empty for its next packet,    |          | stated. No priority for the      |                | the filling VC lower, 0    |
+|      | and the stream is idle for some cycles.  |          | streaming VC, because it would   |                | when it refilled in time   |
+|      |                                          |          | hold off a VC0 head in RAM and   |                |                            |
+|      |                                          |          | lengthen the pick path. The loss |                |                            |
+|      |                                          |          | is listed with K15.              |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| T3   | The large-build mark was thought to      | Low      | A landing counts the pop of its  | Text fixed     | inbuf_granted_stream,      |
+|      | waste a read, since the read issued on   |          | own cycle, so the read finds     |                | inbuf_stalled_stream       |
+|      | the mark would land on full staging.     |          | room when it lands in the pop    |                |                            |
+|      |                                          |          | cycle. The mark is a level and   |                |                            |
+|      |                                          |          | is kept, and the text says what  |                |                            |
+|      |                                          |          | it does and what it costs.       |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| T4   | A read issued in the cycle of a dropped  | Low      | The RTL already cancels the read | Text fixed,    | inbuf_land_drop,           |
+|      | landing, a read in flight when its       |          | issued with a dropped landing,   | RTL unchanged  | inbuf_land_removed,        |
+|      | packet is removed, and a bypass flit in  |          | blocks a landing in a flush or   |                | inbuf_land_bypass          |
+|      | a landing cycle were not ruled on in the |          | restart cycle, drains a landing  |                |                            |
+|      | text.                                    |          | of a truncated or discarded      |                |                            |
+|      |                                          |          | packet, and keeps a VC with a    |                |                            |
+|      |                                          |          | read in flight off the bypass.   |                |                            |
+|      |                                          |          | The rules are stated.            |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| T5   | The input buffer text still said that    | Low      | Reworded for staging as a whole. | Text fixed     | None                       |
+|      | the second register lets a VC win        |          |                                  |                |                            |
+|      | back-to-back grants.                     |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+

@@ -300,6 +300,16 @@ without failing.
 |      |                                              | cycles. About one cycle in 32 is expected to go  |
 |      |                                              | to the heartbeat words of the link, and the rest |
 |      |                                              | is not traced.                                   |
+|      |                                              | The read port is shared by the four VCs of an    |
+|      |                                              | input. A VC that streams a packet from four      |
+|      |                                              | staged flits while another VC fills its empty    |
+|      |                                              | staging is idle for 2 cycles in an 8-flit        |
+|      |                                              | packet, or 3 when the filling VC is the lower    |
+|      |                                              | one (inbuf_read_share in                         |
+|      |                                              | make test). The read pick gives no priority to   |
+|      |                                              | the streaming VC, because a streaming bulk VC    |
+|      |                                              | would then hold off the reads of a VC0 head in   |
+|      |                                              | RAM.                                             |
 +------+----------------------------------------------+--------------------------------------------------+
 | K16  | Large-build uniform throughput               | large_uniform (make test) reaches a mean of      |
 |      |                                              | 0.724 of link rate over the 31 outputs, lowest   |
