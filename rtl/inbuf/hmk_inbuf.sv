@@ -333,6 +333,8 @@ module hmk_inbuf #(
             read_mark = tail_mark[v];
           end
           read_successor = (fetchable[v] >= COUNT_W'(3));
+          // A dropped landing cancels the successor read issued beside it,
+          // or a pop in the next cycle would stage the successor first
           read_squash    = !accept[v] || (port_q.read_successor && (next_syndrome != '0));
         end
       end
