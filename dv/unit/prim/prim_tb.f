@@ -4,6 +4,9 @@ rtl/assert/hmk_prim_chk_fifo.sv
 rtl/assert/hmk_prim_chk_arb.sv
 rtl/assert/hmk_prim_chk_ram.sv
 rtl/assert/hmk_prim_bind.sv
+rtl/assert/hmk_prim_chk_tmr.sv
+rtl/assert/hmk_prim_chk_ecc.sv
+rtl/assert/hmk_prim_bind_regs.sv
 dv/unit/prim/tb_regs.sv
 dv/unit/prim/secded_width_check.sv
 dv/unit/prim/secded_prefix_check.sv
