@@ -1367,12 +1367,37 @@ number of cycles after reset.
 | hmk_age_arb_n6          |                                  | requesters,       | while a requester that arrived in an earlier      |
 |                         |                                  | unbounded         | cycle is requesting.                              |
 +-------------------------+----------------------------------+-------------------+---------------------------------------------------+
-| hmk_secded_pointer      | rtl/hmk_pkg.sv,                  | 9 data bits (free | No flip gives a zero syndrome and no flag. Any    |
-|                         | rtl/prim/hmk_secded_enc.sv,      | list), 11 bits    | single flip of data or check bits is flagged as   |
-|                         | rtl/prim/hmk_secded_dec.sv       | (next pointer)    | single and corrected. Any double flip is flagged  |
-|                         |                                  | for the prefix,   | as double only. The code is linear, and the       |
-|                         |                                  | combinational     | 11-bit code of a zero-extended 9-bit word equals  |
-|                         |                                  |                   | its 9-bit code.                                   |
+| hmk_secded_pointer,     | rtl/hmk_pkg.sv,                  | 9 data bits (free | No flip gives a zero syndrome and no flag. Any    |
+| hmk_secded_wide         | rtl/prim/hmk_secded_enc.sv,      | list) with 11     | single flip of data or check bits is flagged as   |
+|                         | rtl/prim/hmk_secded_dec.sv       | bits (next        | single and corrected. Any double flip is flagged  |
+|                         |                                  | pointer) for the  | as double only. The code is linear, and the       |
+|                         |                                  | prefix, 32 data   | long code of a zero-extended short word equals    |
+|                         |                                  | bits with 57 for  | its short code.                                   |
+|                         |                                  | the prefix,       |                                                   |
+|                         |                                  | combinational     |                                                   |
++-------------------------+----------------------------------+-------------------+---------------------------------------------------+
+| hmk_tmr_reg_width1,     | rtl/prim/hmk_tmr_reg.sv          | 1 and 16 bits,    | From any state in which at most one copy differs, |
+| hmk_tmr_reg_width16     |                                  | unbounded         | q equals the value last written (or reset), and   |
+|                         |                                  |                   | mismatch is high exactly while a copy differs.    |
+|                         |                                  |                   | One cycle later the three copies agree.           |
++-------------------------+----------------------------------+-------------------+---------------------------------------------------+
+| hmk_ecc_reg_width4,     | rtl/hmk_pkg.sv,                  | 4 and 11 bits,    | From any state with at most one flipped bit, q    |
+| hmk_ecc_reg_width11     | rtl/prim/hmk_secded_enc.sv,      | unbounded         | equals the value last written, and mismatch and   |
+|                         | rtl/prim/hmk_secded_dec.sv,      |                   | corrected are high exactly while a bit is         |
+|                         | rtl/prim/hmk_ecc_reg.sv          |                   | flipped. One cycle later the stored word is the   |
+|                         |                                  |                   | codeword of that value. Two flipped bits raise    |
+|                         |                                  |                   | uncorrectable and mismatch without corrected, and |
+|                         |                                  |                   | the data as read is then kept as a clean word.    |
++-------------------------+----------------------------------+-------------------+---------------------------------------------------+
+| hmk_link_replay_depth4, | rtl/hmk_pkg.sv (buffer and       | 4 words (3-bit    | Every word replayed and not cancelled is the word |
+| hmk_link_replay_depth8  | sequence number cut),            | numbers) and 8    | written under the transmitter's replay number, so |
+|                         | rtl/prim/hmk_secded_enc.sv,      | words (4-bit      | words leave in order, none is skipped or sent     |
+|                         | rtl/prim/hmk_secded_dec.sv,      | numbers),         | twice in one round, and a full window of          |
+|                         | rtl/prim/hmk_tmr_reg.sv,         | unbounded         | unacknowledged words is never overwritten. A      |
+|                         | rtl/prim/hmk_ram_1r1w.sv,        |                   | replay that is due presents a word within 3       |
+|                         | rtl/link/hmk_link_replay.sv      |                   | cycles. No word is cancelled and no correction,   |
+|                         |                                  |                   | loss or double error is reported without an       |
+|                         |                                  |                   | upset.                                            |
 +-------------------------+----------------------------------+-------------------+---------------------------------------------------+
 | hmk_inbuf_alloc         | rtl/hmk_pkg.sv,                  | 4 slots,          | A slot offered is never one the buffer holds.     |
 |                         | rtl/prim/hmk_secded_enc.sv,      | unbounded         | ready is low while every slot is held, and high   |
@@ -1413,6 +1438,24 @@ not pushed when full without a pop. The allocator is taken only while ready,
 released only for slots the buffer holds, and neither is done during a flush.
 A VC allocator requester asks with a non-zero VC mask and only while it holds
 no VC, and only a busy VC is released.
+
+The register proofs start from an unconstrained state, which is restricted in
+the first cycle to one differing copy, or to at most two flipped bits of a
+codeword. Reset and writes are free. The start set holds every clean state,
+so the proofs cover an upset in any cycle.
+
+For the replay buffer, the wrapper keeps the pointers of hmk_link_tx on a link
+that stays up: next number, acknowledge point, replay cursor and rewind
+register. A data word is sent only while no replay is due and fewer than
+REPLAY_DEPTH words are unacknowledged, and it is written a cycle later. An ACK
+or NAK is taken only inside the window, a NAK or an ACK past the cursor
+rewinds it a cycle later, and a word is taken only while a replay is due and
+no rewind is pending. Death walks, resolution and rebase are held off. One
+sequence number is watched, and the body last written under it is kept. Only
+the lowest body bit varies, the buffer starts at zero and the voted copies
+are merged, so that the check trees fold away. A word read from the wrong
+place still shows, because the solver can give the watched word a body that
+no other word has.
 
 For the credit assigner, the wrapper keeps the owner and next owner of each
 output VC as hmk_vcalloc does. Only VC0 and VC1 take a next owner, and a
@@ -1469,11 +1512,23 @@ are listed below.
 | Holder size              | rtl/assert/hmk_subswitch_chk.sv     | Holder over its size (already        |
 |                          |                                     | present)                             |
 +--------------------------+-------------------------------------+--------------------------------------+
+| Voted register repair    | rtl/assert/hmk_prim_chk_tmr.sv      | tmr_value, tmr_mismatch,             |
+|                          |                                     | tmr_repaired                         |
++--------------------------+-------------------------------------+--------------------------------------+
+| Coded register repair    | rtl/assert/hmk_prim_chk_ecc.sv      | ecc_clean, ecc_single, ecc_double,   |
+|                          |                                     | ecc_repaired                         |
++--------------------------+-------------------------------------+--------------------------------------+
+| Replay order and window  | rtl/assert/hmk_link_replay_chk.sv   | replay_window_limit,                 |
+|                          |                                     | replay_in_window, replay_in_order    |
++--------------------------+-------------------------------------+--------------------------------------+
 
 The arbiter checks stop when prim_arb forces the pointer or the order matrix,
 because their reference state no longer follows the arbiter after that. The
 free slot check stops from a double error in the free list until the flush
-that follows it. The SEC-DED properties are combinational and are checked in
+that follows it. The register checkers are bound in the primitive bench
+only (hmk_prim_bind_regs.sv in dv/unit/prim/prim_tb.f), and the replay
+checker in the link bench only (dv/unit/link/link_tb.f). The other benches
+do not run them. The SEC-DED properties are combinational and are checked in
 simulation by prim_secded, not by concurrent SVA. The credit assignment
 properties other than the holder size have no concurrent SVA yet.
 
@@ -1519,6 +1574,31 @@ it must.
 | hmk_credit_assign_bmc   | Property allows no cycle before the recall                 | Unused credits       |
 |                         |                                                            | recalled             |
 +-------------------------+------------------------------------------------------------+----------------------+
+| hmk_tmr_reg_width16     | Copies rewritten from copy 0 instead of the vote           | q equals the value   |
+|                         |                                                            | written              |
++-------------------------+------------------------------------------------------------+----------------------+
+| hmk_ecc_reg_width11     | Data written back as read, without correction              | q equals the value,  |
+|                         |                                                            | stored word clean    |
++-------------------------+------------------------------------------------------------+----------------------+
+| hmk_link_replay_depth4  | A rewind does not restart the read                         | Word sent equals     |
+|                         |                                                            | word written         |
++-------------------------+------------------------------------------------------------+----------------------+
+| hmk_link_replay_depth4  | Read pointer never advances                                | Word sent equals     |
+|                         |                                                            | word written         |
++-------------------------+------------------------------------------------------------+----------------------+
+| hmk_link_replay_depth4  | Next word fetched while the current one is held            | Replay gap           |
++-------------------------+------------------------------------------------------------+----------------------+
+| hmk_link_replay_depth4  | Write address loses its top bit (half the buffer)          | Word sent equals     |
+|                         |                                                            | word written         |
++-------------------------+------------------------------------------------------------+----------------------+
+
+Four other changes to hmk_link_replay left the proof passing, and each is
+equivalent under the transmitter's rules: the write collision guard removed,
+the fetched word kept after it is taken, the read pointer advanced on a take
+without a fetch, and the fix register bypassed. The first three only change
+the word fetched ahead while no replay is due, and every replay starts with a
+rewind that discards it. The fix register is used only after a correction,
+and the proof places no upset in the buffer.
 
 The concurrent assertions were checked the same way in simulation, with the
 unit changed in a scratch copy. Each run below stopped on the assertion
@@ -1538,6 +1618,11 @@ named.
 | Open mask ignores a full next-owner slot       | vcalloc_random, | busy_into_open_slot         |
 |                                                | switch_handoff  |                             |
 +------------------------------------------------+-----------------+-----------------------------+
+| Copies rewritten from copy 0 instead of the    | prim_regs       | tmr_value                   |
+| vote                                           |                 |                             |
++------------------------------------------------+-----------------+-----------------------------+
+| Coded data written back without correction     | prim_regs       | ecc_repaired                |
++------------------------------------------------+-----------------+-----------------------------+
 
 A lost fresh slot does not show in inbuf_fill, because the credits keep the
 RAM below 512 flits while the staging registers hold flits. The proof finds it.
@@ -1547,13 +1632,22 @@ Not proved
 
 The SEC-DED proof at the flit width (67 data bits, 8 check bits) and its
 prefix against the crossbar word were not decided by abc pdr, yices or
-bitwuzla within 150 s to 400 s, so only the 9-bit and 11-bit sizes are in the
-target. hmk_tmr_reg and hmk_ecc_reg are not proved, because an upset cannot be
-applied through their ports. abc pdr did not decide hmk_vcalloc within 400 s,
+bitwuzla within 150 s to 400 s. The target proves the 9-bit code with its
+11-bit prefix and the 32-bit code with its 57-bit prefix, which has 7 check
+bits. abc pdr did not decide hmk_vcalloc within 400 s,
 but its properties are 2-inductive, so smtbmc proves them by k-induction. abc
 pdr did not decide hmk_credit_assign within 1,200 s, and its credit counts are
 not k-inductive without invariants on the assigner state, so that proof stays
-bounded. The replay window of hmk_link_replay has no proof yet.
+bounded.
+
+The replay buffer proof covers a link that stays up. The death walk, the
+resolution walk and rebase are not proved, and neither is the correction path
+through the fix register, because the proof places no upset in the buffer.
+The window limit itself is kept by hmk_link_tx, which the proof assumes and
+the link bench checks (replay_window_limit). Without the constant body bits
+folded away, abc pdr did not decide the 4-word proof within 300 s,
+and abc bmc3 reached 14 cycles in 14 s, each further cycle taking about twice
+as long.
 
 Mutants
 =======

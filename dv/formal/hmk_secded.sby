@@ -5,6 +5,7 @@
 
 [tasks]
 pointer
+wide
 
 [options]
 mode prove
@@ -14,6 +15,7 @@ abc pdr
 
 [script]
 pointer: read_slang -DFORMAL -G DATA_W=9 -G LONG_W=11 --top hmk_secded_prop hmk_pkg.sv hmk_secded_enc.sv hmk_secded_dec.sv hmk_secded_prop.sv
+wide: read_slang -DFORMAL -G DATA_W=32 -G LONG_W=57 --top hmk_secded_prop hmk_pkg.sv hmk_secded_enc.sv hmk_secded_dec.sv hmk_secded_prop.sv
 prep -top hmk_secded_prop
 
 [files]
