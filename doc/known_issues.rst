@@ -208,10 +208,12 @@ without failing.
 |      |                                              | points bound in the top-level benches are not    |
 |      |                                              | counted. make formal runs in CI, but the SEC-DED |
 |      |                                              | proof at the flit width was undecided within 400 |
-|      |                                              | s and is proved at 9 and 11 bits only, the       |
-|      |                                              | credit assigner proof is bounded at 15 cycles,   |
-|      |                                              | and hmk_link_replay, hmk_tmr_reg and hmk_ecc_reg |
-|      |                                              | have no proof.                                   |
+|      |                                              | s and is proved at 9 and 32 data bits only, and  |
+|      |                                              | the credit assigner proof is bounded at 15       |
+|      |                                              | cycles. The hmk_link_replay proof holds for a    |
+|      |                                              | link that stays up, with no upset in the buffer, |
+|      |                                              | so the death and resolution walks and the fix    |
+|      |                                              | register are not proved.                         |
 +------+----------------------------------------------+--------------------------------------------------+
 | K12  | Uncounted large-build repairs                | The link, output-queue and small-build switch    |
 |      |                                              | state is voted and its repairs are counted in    |

@@ -1596,8 +1596,8 @@ Four other changes to hmk_link_replay left the proof passing, and each is
 equivalent under the transmitter's rules: the write collision guard removed,
 the fetched word kept after it is taken, the read pointer advanced on a take
 without a fetch, and the fix register bypassed. The first three only change
-the word fetched ahead while no replay is due, and every replay starts with a
-rewind that discards it. The fix register is used only after a correction,
+the word fetched ahead after a replay round has ended, and every round starts
+with a rewind that discards it. The fix register is used only after a correction,
 and the proof places no upset in the buffer.
 
 The concurrent assertions were checked the same way in simulation, with the

@@ -12,6 +12,8 @@ rtl/link/hmk_link_train.sv
 rtl/link/hmk_link.sv
 rtl/assert/hmk_link_chk.sv
 rtl/assert/hmk_link_bind.sv
+rtl/assert/hmk_link_replay_chk.sv
+rtl/assert/hmk_link_replay_bind.sv
 +incdir+dv/unit/link
 dv/common/hmk_link_bfm_pkg.sv
 dv/common/hmk_serializer_model.sv
