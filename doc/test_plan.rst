@@ -1586,10 +1586,13 @@ it must.
 | hmk_link_replay_depth4  | Read pointer never advances                                | Word sent equals     |
 |                         |                                                            | word written         |
 +-------------------------+------------------------------------------------------------+----------------------+
-| hmk_link_replay_depth4  | Next word fetched while the current one is held            | Replay gap           |
+| hmk_link_replay_depth4  | Next word fetched while the current one is held            | Word sent equals     |
+|                         |                                                            | word written         |
 +-------------------------+------------------------------------------------------------+----------------------+
 | hmk_link_replay_depth4  | Write address loses its top bit (half the buffer)          | Word sent equals     |
 |                         |                                                            | word written         |
++-------------------------+------------------------------------------------------------+----------------------+
+| hmk_link_replay_depth4  | Every word taken marks the buffer broken                   | Replay gap           |
 +-------------------------+------------------------------------------------------------+----------------------+
 
 Four other changes to hmk_link_replay left the proof passing, and each is

@@ -58,7 +58,7 @@ module hmk_link_replay_prop
   assign nak_ok = nak_valid && (SEQ_W'(nak_in - ack_q) <= window);
   assign replay_active = cursor_q != next_q;
 
-  assign send_new = send && !replay_active && !rewind_q && (window < SEQ_W'(REPLAY_DEPTH));
+  assign send_new = send && !replay_active && (window < SEQ_W'(REPLAY_DEPTH));
   assign take = slot_free && replay_active && !rewind_q && present_valid;
   assign sent = take && !present_cancel;
 
