@@ -1330,12 +1330,17 @@ else, and asserts the properties with immediate assertions. Reference state
 (queues, holders, wait counts, arrival order) is kept in registers of the
 wrapper, because the proof flow reads no SVA sequences. The properties are
 written from the port lists, the architecture document and the interface
-specification, not from the unit bodies.
+specification, not from the unit bodies. The register proofs are the exception in
+that they read the copies and the stored word inside the unit, because an
+upset cannot be applied through the ports. The replay wrapper follows the
+cycle timing of the hmk_link_tx pointers, which the interface specification
+does not give.
 
-Every task has a limit of 900 s (FORMAL_TIMEOUT). The longest task took 92 s
-(hmk_inbuf_alloc) and all eleven took 134 s in ``make formal`` on two cores
-of a loaded host, so the limit leaves room for the other CI targets running
-beside it. A task that ends in an error, an undecided result or the limit
+Every task has a limit of 900 s (FORMAL_TIMEOUT). The longest task took 72 s
+(hmk_link_replay_depth8) and all eighteen took 102 s in ``make formal`` on two
+cores of a loaded host. hmk_link_replay_depth8 took 104 s when run beside
+other proofs, and the eleven tasks before it took 134 s on a busier host, so
+the limit leaves room for the other CI targets running beside it. A task that ends in an error, an undecided result or the limit
 fails the target, and so does a failed assertion, unless the task is named in
 dv/formal/expected_fail.txt.
 That list is empty. A listed task that passes also fails the target, so that
@@ -1886,7 +1891,7 @@ well above what an idle two-core machine takes.
 | Builds of the same 18 unit benches with coverage,   | 4,966 s   | scripts/run_tests.py, unit manifests as    |
 | summed                                              |           | --coverage-manifest                        |
 +-----------------------------------------------------+-----------+--------------------------------------------+
-| Every proof task                                    | 134 s     | make formal                                |
+| Every proof task                                    | 102 s     | make formal                                |
 +-----------------------------------------------------+-----------+--------------------------------------------+
 | Top-level bench build inside the CI run             | 3,107 s   | .ci/run at 8cb937c (make test)             |
 +-----------------------------------------------------+-----------+--------------------------------------------+
