@@ -6,16 +6,16 @@
 module hmk_link_replay_prop
   import hmk_pkg::*;
 (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   send,
-    input logic                   write_bit,
-    input logic                   ack_valid,
-    input logic [      SEQ_W-1:0] ack_in,
-    input logic                   nak_valid,
-    input logic [      SEQ_W-1:0] nak_in,
-    input logic                   slot_free,
-    input logic [      SEQ_W-1:0] watch_in
+    input logic             clk,
+    input logic             rst_n,
+    input logic             send,
+    input logic             write_bit,
+    input logic             ack_valid,
+    input logic [SEQ_W-1:0] ack_in,
+    input logic             nak_valid,
+    input logic [SEQ_W-1:0] nak_in,
+    input logic             slot_free,
+    input logic [SEQ_W-1:0] watch_in
 );
 
   // ---------------------------------------------------------------------------
@@ -24,24 +24,24 @@ module hmk_link_replay_prop
 
   // The wrapper keeps the pointers of hmk_link_tx for a link that stays up:
   // next number, acknowledge point, replay cursor and the rewind register.
-  logic [SEQ_W-1:0] next_q;
-  logic [SEQ_W-1:0] ack_q;
-  logic [SEQ_W-1:0] cursor_q;
-  logic             rewind_q;
-  logic [SEQ_W-1:0] rewind_seq_q;
-  logic             write_q;
-  logic [SEQ_W-1:0] write_seq_q;
+  logic [      SEQ_W-1:0] next_q;
+  logic [      SEQ_W-1:0] ack_q;
+  logic [      SEQ_W-1:0] cursor_q;
+  logic                   rewind_q;
+  logic [      SEQ_W-1:0] rewind_seq_q;
+  logic                   write_q;
+  logic [      SEQ_W-1:0] write_seq_q;
 
-  logic [SEQ_W-1:0] window;
-  logic             ack_ok;
-  logic             nak_ok;
-  logic             replay_active;
-  logic             send_new;
-  logic             take;
-  logic             sent;
-  logic             ack_skip;
-  logic             rewind_now;
-  logic [SEQ_W-1:0] rewind_target;
+  logic [      SEQ_W-1:0] window;
+  logic                   ack_ok;
+  logic                   nak_ok;
+  logic                   replay_active;
+  logic                   send_new;
+  logic                   take;
+  logic                   sent;
+  logic                   ack_skip;
+  logic                   rewind_now;
+  logic [      SEQ_W-1:0] rewind_target;
 
   // Only the lowest body bit varies. One bit is enough, because the solver
   // can give the watched word a value that every other word lacks.

@@ -35,7 +35,7 @@ module hmk_tmr_reg_prop #(
 
   // The copies start unconstrained, so the first cycle stands for any clean
   // state and any state a single upset can leave behind.
-  logic [WIDTH-1:0] copy[3];
+  logic [WIDTH-1:0] copy           [3];
   logic             started = 1'b0;
   logic             agree_01;
   logic             agree_12;

@@ -34,7 +34,7 @@ module hmk_link_replay_chk
   // Bodies by sequence number
   // ---------------------------------------------------------------------------
 
-  logic [LINK_BODY_W-1:0] body_q[2**SEQ_W];
+  logic [LINK_BODY_W-1:0] body_q        [2**SEQ_W];
   logic [      SEQ_W-1:0] window;
   logic [      SEQ_W-1:0] replay_offset;
 
@@ -60,7 +60,7 @@ module hmk_link_replay_chk
   replay_in_order :
   assert property (@(posedge clk) disable iff (!checking)
       send_replay && !replay_cancel |-> replay_body == body_q[send_seq])
-  else $error("hmk_link: replay of %0d sent %h, written %h", send_seq, replay_body,
-              body_q[send_seq]);
+  else
+    $error("hmk_link: replay of %0d sent %h, written %h", send_seq, replay_body, body_q[send_seq]);
 
 endmodule

@@ -34,10 +34,10 @@ module hmk_prim_chk_ecc #(
   // Distance from the codeword of the written value
   // ---------------------------------------------------------------------------
 
-  logic [      WIDTH-1:0] expected_q;
-  logic [    CHECK_W-1:0] expected_check;
-  int unsigned            flips;
-  logic                   single_q;
+  logic        [  WIDTH-1:0] expected_q;
+  logic        [CHECK_W-1:0] expected_check;
+  int unsigned               flips;
+  logic                      single_q;
 
   hmk_secded_enc #(
       .DATA_W (WIDTH),
@@ -64,8 +64,10 @@ module hmk_prim_chk_ecc #(
   ecc_clean :
   assert property (@(posedge clk) disable iff (!checking)
       flips == 0 |-> q == expected_q && !mismatch && !corrected && !uncorrectable)
-  else $error("hmk_ecc_reg: clean word read as %h, flags %b%b%b", q, mismatch, corrected,
-              uncorrectable);
+  else
+    $error(
+        "hmk_ecc_reg: clean word read as %h, flags %b%b%b", q, mismatch, corrected, uncorrectable
+    );
 
   ecc_single :
   assert property (@(posedge clk) disable iff (!checking)
