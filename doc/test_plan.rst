@@ -1631,6 +1631,9 @@ named.
 +------------------------------------------------+-----------------+-----------------------------+
 | Coded data written back without correction     | prim_regs       | ecc_repaired                |
 +------------------------------------------------+-----------------+-----------------------------+
+| Replay read skips the word after each one      | link_replay_rtt | replay_in_order             |
+| taken                                          |                 |                             |
++------------------------------------------------+-----------------+-----------------------------+
 
 A lost fresh slot does not show in inbuf_fill, because the credits keep the
 RAM below 512 flits while the staging registers hold flits. The proof finds it.
