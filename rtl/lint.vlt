@@ -8,6 +8,10 @@ lint_off -rule UNUSEDPARAM -file "*rtl/hmk_pkg.sv"
 // reserved word only for C++ and causes no clash in the generated model.
 lint_off -rule SYMRSVDWORD -file "*rtl/if/hmk_front_if.sv"
 
+// The VC allocator port of the same strobe has the same name. Verilator
+// reports it once the large build gives the allocators one parameter set.
+lint_off -rule SYMRSVDWORD -file "*rtl/switch/hmk_vcalloc.sv" -match "*abort*"
+
 // Checkers hold a simulation-only flag that starts clear and is set by the
 // first reset, so they stay quiet while the design state is still random.
 lint_off -rule PROCASSINIT -file "*rtl/assert/*"

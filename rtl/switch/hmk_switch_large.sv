@@ -326,8 +326,10 @@ module hmk_switch_large
     // cleared belongs to the packet behind it, which may hold a VC of
     // another port or another VC of this one, and it must not release or
     // empty the slot of the packet still in the crossbar.
+    //
+    // PORT is left at its default. The allocator reads it only in an
+    // elaboration check, and one module then serves every output in synthesis.
     hmk_vcalloc #(
-        .PORT       (o),
         .NUM_INPUTS (NUM_PORTS),
         .NEXT_OWNER (1'b1),
         .ABORT_BY_VC(1'b1)
