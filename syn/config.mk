@@ -38,6 +38,11 @@ export SDC_FILE        = $(HMK_SYN_DIR)/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 
+# Instances with equal parameters share one elaborated module, so that each
+# unique module is synthesized once. By default read_slang gives every
+# instance a module of its own, over 8,000 in the 32-port router.
+export SYNTH_SLANG_ARGS   = --disable-instance-caching=false
+
 # Adders go through the generic mapping and ABC instead of the platform
 # full-adder cells.
 export ADDER_MAP_FILE     =
