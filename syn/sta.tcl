@@ -82,7 +82,8 @@ foreach path_end $path_ends {
 
 # Start and end points are named by the register group they sit in, so that
 # the paths of one pipeline stage fall into one row. The first pattern that
-# matches wins, and ports match none.
+# matches wins, and ports match none. The groups from request to assign are
+# found in the large build only.
 set register_groups {
   rx_word     {u_rx[./].*word_q}
   link_rx     {u_link[./]u_rx}
@@ -98,6 +99,14 @@ set register_groups {
   vcalloc     {u_vcalloc}
   pick        {u_swalloc[./].*u_pick}
   swalloc     {u_swalloc}
+  request     {u_switch[./](.*u_request|route_valid_q)}
+  record      {u_switch[./].*(u_record|u_claim)}
+  input       {u_switch[./](.*u_age|.*u_slots|u_launch|launch_word_q)}
+  sub_bus     {u_subswitch[./](u_bus|bus_word_q)}
+  sub_read    {u_subswitch[./](u_out[./]|out_word_q|out_age_q)}
+  subswitch   {u_subswitch}
+  column      {u_column}
+  assign      {u_xbar[./].*u_assign}
   launch      {u_xbar[./].*(launch_q|u_select)}
   xbar_out    {u_xbar}
   outq_flag   {u_outq[./].*(u_available|u_free)}
