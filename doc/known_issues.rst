@@ -76,7 +76,7 @@ without failing.
 |      |                                              | the switch pipeline, so the miss stands with     |
 |      |                                              | these best figures. The slack of every stage is  |
 |      |                                              | tabled in doc/architecture.rst. The 32-port      |
-|      |                                              | router was not synthesized.                      |
+|      |                                              | router is listed in K45.                         |
 +------+----------------------------------------------+--------------------------------------------------+
 | K4   | hmk_inbuf at the margin                      | Slack -12 ps before placement (make synth        |
 |      |                                              | UNIT=hmk_inbuf), mostly one unbuffered RAM       |
@@ -613,4 +613,29 @@ without failing.
 |      |                                              | own figure. Delivery and VC0 order hold. The     |
 |      |                                              | test passes on seeds 143 and 7 and on the tree   |
 |      |                                              | before the heartbeat change.                     |
++------+----------------------------------------------+--------------------------------------------------+
+| K45  | 32-port router not timed                     | make synth UNIT=hmk_router LARGE=1               |
+|      |                                              | SYNTH_HIERARCHICAL=1 has not finished, so the    |
+|      |                                              | 32-port build has no slack, cell or flop         |
+|      |                                              | figures. By default read_slang gives every       |
+|      |                                              | instance a module of its own, 8,169 modules and  |
+|      |                                              | 1.37 million word-level cells after elaboration, |
+|      |                                              | and that run was stopped after 3.5 hours in the  |
+|      |                                              | Yosys passes that follow technology mapping.     |
+|      |                                              | syn/config.mk now lets instances with equal      |
+|      |                                              | parameters share one module, which leaves 218    |
+|      |                                              | modules and 0.65 million cells and cuts          |
+|      |                                              | read_slang from 178 s to 64 s. The 32 VC         |
+|      |                                              | allocators of hmk_switch_large used their port   |
+|      |                                              | number only in an elaboration check, so they now |
+|      |                                              | keep the default and form one module, and 186    |
+|      |                                              | modules remain. The 32 copies each of hmk_route  |
+|      |                                              | and hmk_outq remain, because their logic depends |
+|      |                                              | on the port number. The run with both changes    |
+|      |                                              | reached ABC after 43 minutes and took about 64 s |
+|      |                                              | there for each copy of hmk_route. It was stopped |
+|      |                                              | after 97 minutes, with 95 modules mapped and     |
+|      |                                              | hmk_subswitch, hmk_switch_large, hmk_vcalloc and |
+|      |                                              | hmk_xbar_hier still to go. The whole run is      |
+|      |                                              | estimated at 2.5 hours with one Yosys process.   |
 +------+----------------------------------------------+--------------------------------------------------+

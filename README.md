@@ -113,7 +113,12 @@ and make large has not run on the final tree.
 Synthesis without placement (slow corner, outside CI) gives the worst setup
 slack below. The slack of every pipeline stage is tabled in
 doc/architecture.rst, and the failing paths are listed in
-doc/known_issues.rst (K3). The 32-port router has not been synthesized.
+doc/known_issues.rst (K3). A whole router is synthesized with
+SYNTH_HIERARCHICAL=1, so that each unique module is synthesized once, and its
+netlist is then timed flat. read_slang lets instances with equal parameters
+share one module (syn/config.mk). The 32-port run,
+`make synth UNIT=hmk_router LARGE=1 SYNTH_HIERARCHICAL=1`, has not finished
+(K45).
 
 | Block | Worst slack | Cells | Make target |
 |---|---|---|---|
