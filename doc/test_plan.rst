@@ -99,11 +99,12 @@ exercise them today.
 +----------------------------------+-----------------------------------------------+
 | Input buffer staging rules       | inbuf_land_drop, inbuf_land_removed and       |
 |                                  | inbuf_land_bypass force the landing rules of  |
-|                                  | the four staging registers (a dropped landing, |
-|                                  | a landing of a removed packet, a landing beside |
-|                                  | a bypass arrival) and check order and content. |
-|                                  | inbuf_read_share prints the idle cycles of a  |
-|                                  | streaming VC while another VC fills its staging |
+|                                  | the four staging registers (a dropped         |
+|                                  | landing, a landing of a removed packet, a     |
+|                                  | landing beside a bypass arrival) and check    |
+|                                  | order and content. inbuf_read_share prints    |
+|                                  | the idle cycles of a streaming VC while       |
+|                                  | another VC fills its staging                  |
 +----------------------------------+-----------------------------------------------+
 | Staged VC allocator and early    | vcalloc_staged, vcalloc_staged_s2,            |
 | lookup, unit level               | route_early                                   |
