@@ -1601,7 +1601,7 @@ Its longest tests run for about 30 s.
 |                      | table in turn, in a random subswitch or output. A flip in a voted |
 |                      | copy gives exactly one pulse on the corrected output at the next  |
 |                      | rising edge, any other flip none. A flipped word in use (row-bus, |
-|                      | slot, output register or column register) leaves once with that  |
+|                      | slot, output register or column register) leaves once with that   |
 |                      | one bit wrong and nothing else changed, for the output check to   |
 |                      | correct. Every other check of xbar_hier_random holds.             |
 +----------------------+-------------------------------------------------------------------+
