@@ -44,7 +44,7 @@ throughput misses its target (K16), so it is not offered as a product yet.
   restart state as the peer requires.
 - Input buffer: 4 KiB per port shared by four VCs as linked lists, 32 flits
   reserved per VC, SEC-DED on data, next pointers and free list, voted control
-  state, cut-through bypass into two staging registers per VC.
+  state, cut-through bypass into four staging registers per VC.
 - Routing: logical addressing through a two-epoch SEC-DED route table with a
   scrubber and clone walk, path addressing with hop stripping, link groups,
   adaptive minimal and non-minimal selection by a shared cost-order matrix,
