@@ -313,35 +313,37 @@ without failing.
 |      |                                              | would then hold off the reads of a VC0 head in   |
 |      |                                              | RAM.                                             |
 +------+----------------------------------------------+--------------------------------------------------+
-| K16  | Large-build uniform throughput               | large_uniform (make test) reaches a mean of      |
-|      |                                              | 0.724 of link rate over the 31 outputs, lowest   |
-|      |                                              | 0.567, against 0.80. This is the third attempt   |
-|      |                                              | at the figure, and the miss stays listed. The    |
-|      |                                              | cause is the uneven demand of FIFO input VCs. An |
-|      |                                              | input offers only the heads of its three bulk    |
-|      |                                              | VCs, so at any time some outputs have three      |
-|      |                                              | owners with a full subswitch buffer behind each  |
-|      |                                              | while others have none. The bench model of the   |
-|      |                                              | crossbar unit (xbar_uniform, make test           |
-|      |                                              | TESTS=xbar_uniform) shows an input whose         |
-|      |                                              | allocated VCs all lack a subswitch credit in     |
-|      |                                              | about 0.20 of its cycles, and one with no bulk   |
-|      |                                              | allocation in about 0.04. That model grants in   |
-|      |                                              | one cycle and has no route time, and it reaches  |
-|      |                                              | 0.76 under the present input rule. Round-robin   |
-|      |                                              | input order, a limit of two bulk records per     |
-|      |                                              | input and 8-flit subswitch buffers each change   |
-|      |                                              | it by less than 0.02. A bulk VC that offers its  |
-|      |                                              | first two packets to VC allocation instead of    |
-|      |                                              | its head alone reaches 0.84, also with a grant   |
-|      |                                              | delay of 2 cycles and a route delay of 3 added.  |
-|      |                                              | That needs two route lookups per VC and an input |
-|      |                                              | buffer that can send a packet other than its     |
-|      |                                              | oldest, and it is not built. The test plan lists |
-|      |                                              | the model figures.                               |
+| K16  | | Large-build uniform throughput | | | | | | | large_uniform (make test) reaches a mean of      |
+|      | | | | | | | | | | | | | | | | | | | |        | 0.708 of link rate over the 31 outputs, lowest   |
+|      |                                              | 0.546 (port 23), against 0.80, on the tree with  |
+|      |                                              | four staging registers per input VC. The best    |
+|      |                                              | figure, 0.724 with lowest 0.567, was measured    |
+|      |                                              | before that change. This is the third attempt at |
+|      |                                              | the figure, and the miss stays listed. The cause |
+|      |                                              | is the uneven demand of FIFO input VCs. An input |
+|      |                                              | offers only the heads of its three bulk VCs, so  |
+|      |                                              | at any time some outputs have three owners with  |
+|      |                                              | a full subswitch buffer behind each while others |
+|      |                                              | have none. The bench model of the crossbar unit  |
+|      |                                              | (xbar_uniform, make test TESTS=xbar_uniform)     |
+|      |                                              | shows an input whose allocated VCs all lack a    |
+|      |                                              | subswitch credit in about 0.20 of its cycles,    |
+|      |                                              | and one with no bulk allocation in about 0.04.   |
+|      |                                              | That model grants in one cycle and has no route  |
+|      |                                              | time, and it reaches 0.76 under the present      |
+|      |                                              | input rule. Round-robin input order, a limit of  |
+|      |                                              | two bulk records per input and 8-flit subswitch  |
+|      |                                              | buffers each change it by less than 0.02. A bulk |
+|      |                                              | VC that offers its first two packets to VC       |
+|      |                                              | allocation instead of its head alone reaches     |
+|      |                                              | 0.84, also with a grant delay of 2 cycles and a  |
+|      |                                              | route delay of 3 added. That needs two route     |
+|      |                                              | lookups per VC and an input buffer that can send |
+|      |                                              | a packet other than its oldest, and it is not    |
+|      |                                              | built. The test plan lists the model figures.    |
 +------+----------------------------------------------+--------------------------------------------------+
-| K17  | Build time of the top-level benches          | Both top-level benches are compiled at -O0. On   |
-|      |                                              | two pinned cores of the loaded host the 8-port   |
+| K17  | | Build time of the top-level benches | | |  | Both top-level benches are compiled at -O0. On   |
+|      | | | | | | | | | | | | | | | | |              | two pinned cores of the loaded host the 8-port   |
 |      |                                              | bench built in 626 s (5.1 GB peak) against 2,620 |
 |      |                                              | s at -O1, and the 32-port bench in 2,299 s (4.4  |
 |      |                                              | GB peak), both measured by make test JOBS=2      |
@@ -359,7 +361,14 @@ without failing.
 |      |                                              | boundaries and by the references of the upset    |
 |      |                                              | tests into the units. The fabric bench builds in |
 |      |                                              | 6 to 12 minutes and stays outside CI (make       |
-|      |                                              | fabric).                                         |
+|      |                                              | fabric). Every build of a run now compiles       |
+|      |                                              | through one ccache folder in the build           |
+|      |                                              | directory, so the Verilator runtime and          |
+|      |                                              | unchanged model files are compiled once per run  |
+|      |                                              | (a repeated unit bench build took 1 s against 14 |
+|      |                                              | s). The whole .ci/run took 2,752 s on the eight  |
+|      |                                              | cores of this host, against 3,016 s before, and  |
+|      |                                              | has not been run on two cores.                   |
 +------+----------------------------------------------+--------------------------------------------------+
 | K19  | Spurious credit refund in the small build    | Fixed. The small-build crossbar carries the      |
 |      |                                              | spend of each grant to hmk_outq as the paid bit, |

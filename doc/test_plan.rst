@@ -1492,11 +1492,12 @@ The other two gave the figures of the ``make test`` run below, except a worst
 VC0 tail of 40 cycles.
 
 ``make test`` runs large_latency, large_vc0_load and large_uniform on the
-same seeds and lengths. On this release large_latency passed with 248 pairs,
-worst 13 cycles and mean 12.33. large_vc0_load passed with 1,172 VC0 tails,
-mean 22.4, 99th percentile 32 and worst 38 cycles, and 5,225 packets
-delivered. large_uniform failed with a mean output load of 0.720, lowest
-0.550 (port 1), and nothing lost.
+same seeds and lengths. In the CI run of this release large_latency passed
+with 248 pairs, worst 13 cycles and mean 12.33. large_vc0_load passed with
+1,172 VC0 tails, mean 20.8, 99th percentile 29 and worst 36 cycles.
+large_uniform failed with a mean output load of 0.708, lowest 0.546 (port
+23), and nothing lost. Before the four staging registers it reached 0.724,
+lowest 0.567.
 
 The dominant cause that holds large_uniform below its target is the uneven
 demand of FIFO input VCs. An input offers only the heads of its three bulk
@@ -1629,7 +1630,7 @@ The loads below were measured with the binary of ``make test
 TESTS=xbar_uniform`` on seeds 21, 22 and 23. The 8-flit rows come from a
 copy whose subswitch buffers and bench slot count were raised from 4 to 8
 flits. The top-level large_uniform reached 0.724 on the RTL under the present
-rule.
+rule before the four staging registers, and 0.708 after.
 
 =================================== ========= ============= ==================
 Rule of the model                   Mean load Lowest output Input idle, every

@@ -85,7 +85,7 @@ switch repairs. make large has not run in full on the final tree.
 | Figure | Result | Limit | Test |
 |---|---|---|---|
 | Idle VC0 head latency, receive pin to transmit pin | 8 cycles | 9 | top_latency |
-| VC0 8-flit tail, 100% bulk load and 10% VC0 per port | mean 15.7, p99 23, max 30 cycles | 60 | top_vc0_load |
+| VC0 8-flit tail, 100% bulk load and 10% VC0 per port | mean 15.6, p99 22, max 29 cycles | 60 | top_vc0_load |
 | Same, bit error rate 1e-6 on every link | p99 24, max 35 cycles | 60 plus one replay round trip | top_bit_errors |
 | Seven inputs sending VC0 to one output at 85% load | p99 45, max 57 cycles; output busy 92.6% when saturated | | top_hotspot |
 | Word error rate 1e-3 on every link | nothing lost or duplicated, every CRC failure counted | | top_ber_stress |
@@ -103,14 +103,14 @@ switch repairs. make large has not run in full on the final tree.
 | VC0 flit past blocked bulk, launch to column register, 32-port crossbar unit | 4 cycles | | xbar_hier_vc0_first |
 | Output VC handed between packets, 32-port crossbar unit | at most 1 idle cycle in 94 handoffs | | xbar_hier_handoff |
 | Idle VC0 head latency, 32-port build, worst of 248 port pairs | 13 cycles, mean 12.33 | 14 | large_latency (make test) |
-| VC0 8-flit tail, 32-port build, 100% bulk load and 10% VC0 per port, 3,000 cycles | mean 22.4, p99 32, max 40 cycles | 60 | large_vc0_load (make test) |
-| Uniform random bulk, 32-port build, 8 of 31 permutations | mean 0.724, lowest output 0.567 of link rate (fails) | 0.80 mean | large_uniform (make test) |
+| VC0 8-flit tail, 32-port build, 100% bulk load and 10% VC0 per port, 3,000 cycles | mean 20.8, p99 29, max 36 cycles | 60 | large_vc0_load (make test) |
+| Uniform random bulk, 32-port build, 8 of 31 permutations | mean 0.708, lowest output 0.546 of link rate (fails; best so far 0.724 before the four staging registers) | 0.80 mean | large_uniform (make test) |
 | One input VC through one subswitch, 32-port build | 1.000 flit per cycle within packets, 0.913 with handoffs | 0.99 | large_stream (make large) |
 | Packet committed to a dead port, 32-port build | held at its input, cut 2,002 cycles after the link cut | PACKET_TIMEOUT (2,048) after its last forwarded flit, plus 62 | large_death_hold (make large) |
 | Non-minimal against minimal routing, mixed four-router fabric | 1.66 times | 1.5 | fab_uc2_mixed_full (make fabric) |
 | In-band bring-up of the mixed four-router fabric, 635 requests | 4,859 cycles, against 28,050 for requests times round trip | | fab_uc2_mixed (make fabric FABRIC_MANIFEST=dv/fabric/ci_tests.txt) |
 | RTL coverage, unit testbenches, exclusions in dv/coverage/exclusions.txt | 99.5% of lines, 98.4% of branches | 90% | make coverage |
-| Mutant table, 54 one-line RTL faults | 50 killed, 3 proved equivalent by SymbiYosys miters (M019, M022, M054), 1 waived (M038), none surviving. The eleven inbuf rows were rerun after the change to four staging registers, and the other rows were not. | at most two waived | make mutants (inbuf rows by scripts/mutants.py run) |
+| Mutant table, 54 one-line RTL faults | 50 killed, 3 proved equivalent by SymbiYosys miters (M019, M022, M054), 1 waived (M038, whose stall of speculative reads no longer delays a flit with four staging registers), none surviving | at most two waived | make mutants |
 
 Synthesis without placement (slow corner, outside CI) gives the worst setup
 slack below. The slack of every pipeline stage is tabled in
