@@ -167,10 +167,10 @@ without failing.
 |      |                                              | before e is still closed at the peer in          |
 |      |                                              | IN_LINK_CLOSE, which is not a loss counter.      |
 +------+----------------------------------------------+--------------------------------------------------+
-| K9   | Use cases 2 and 5 at full length             | make fabric built the bench on the current RTL,  |
-|      |                                              | and the cut manifest ran from that build. The    |
-|      |                                              | mixed fabric gives 1.66 times the minimal        |
-|      |                                              | throughput (fab_uc2_mixed), and 1.66 at full     |
+| K9   | | Use cases 2 and 5 at full length | | | | | | make fabric built the bench on the current RTL,  |
+|      | | | | | | | | | | | | | | | | | | | | | | |  | and the cut manifest ran from that build. The    |
+|      | | | | | | | | | | | | | | | | | | | | | | |  | mixed fabric gives 1.66 times the minimal        |
+|      | | | | | | | | | | | | | | | | | | | | | |    | throughput (fab_uc2_mixed), and 1.66 at full     |
 |      |                                              | length in an earlier run (fab_uc2_mixed_full,    |
 |      |                                              | 0.320 and 0.531 flits per cycle per endpoint).   |
 |      |                                              | The requirement fabric gives 1.01                |
@@ -223,21 +223,29 @@ without failing.
 |      |                                              | that port is one of its adaptive ports, was      |
 |      |                                              | reviewed before any RTL and not taken (Design    |
 |      |                                              | Review, section Review of the escape rule        |
-|      |                                              | change). Without new double-win and              |
-|      |                                              | next-owner-slot rules in the allocators of both  |
-|      |                                              | builds the head would still have been committed  |
-|      |                                              | to VC1 in this case (E1 and E2). On the present  |
-|      |                                              | RTL the same seed cuts a 3-flit VC1 packet from  |
-|      |                                              | the endpoint of router 1 port 3 instead, whose   |
-|      |                                              | head had already left on port 6, and the same    |
-|      |                                              | update with PACKET_TIMEOUT at its reset value of |
-|      |                                              | 2,048 cycles delivers all 10,928 packets with no |
-|      |                                              | cut (fab_update_default_timeout, make fabric     |
-|      |                                              | with the cut manifest). On this seed the cut     |
+|      |                                              | change). Without new double-win and next-owner-  |
+|      |                                              | slot rules in the allocators of both builds the  |
+|      |                                              | head would still have been committed to VC1 in   |
+|      |                                              | this case (E1 and E2). On the present RTL the    |
+|      |                                              | same seed cuts a 3-flit VC1 packet from the      |
+|      |                                              | endpoint of router 1 port 3 instead, whose head  |
+|      |                                              | had already left on port 6, and the same update  |
+|      |                                              | with PACKET_TIMEOUT at its reset value of 2,048  |
+|      |                                              | cycles delivers all 10,928 packets with no cut   |
+|      |                                              | (fab_update_default_timeout, make fabric with    |
+|      |                                              | the cut manifest). On this seed the cut          |
 |      |                                              | therefore depends on the shortened timeout. The  |
 |      |                                              | lookups that meet a row rewrite are counted, and |
 |      |                                              | no test requires one that tells the old row from |
-|      |                                              | the new.                                         |
+|      |                                              | the new. On the tree of this release             |
+|      |                                              | fab_update_timer_cut passed with no timer cut    |
+|      |                                              | (make fabric                                     |
+|      |                                              | FABRIC_MANIFEST=dv/fabric/ci_tests.txt, nine of  |
+|      |                                              | ten tests passed, fab_uc2_pairs known), after it |
+|      |                                              | had failed on the two trees before, so the cut   |
+|      |                                              | depends on the timing of the traffic, and it has |
+|      |                                              | left dv/known_issues.txt. The missing bound      |
+|      |                                              | stays a weakness.                                |
 +------+----------------------------------------------+--------------------------------------------------+
 | K10  | Coverage of the top level, formal gaps       | make coverage measures the unit testbenches only |
 |      |                                              | (99.5% of lines and 98.4% of branches), because  |

@@ -1049,8 +1049,11 @@ fab_uc2_pairs_full, fab_uc2_mixed_full and fab_update_full were not rerun.
 +-------------------------+----------------+-----------------------------------+
 | fab_update_head_double  | 205            | Pass                              |
 +-------------------------+----------------+-----------------------------------+
-| fab_update_timer_cut    | 206            | Fail, one bulk packet cut by its  |
-|                         |                | timer and counted (listed)        |
+| fab_update_timer_cut    | 206            | Failed on the two trees before    |
+|                         |                | this release with one bulk packet |
+|                         |                | cut by its timer and counted;     |
+|                         |                | passes on this release with no    |
+|                         |                | cut                               |
 +-------------------------+----------------+-----------------------------------+
 
 On the earlier RTL the cut fab_update (seed 203) retired the old epoch with a
