@@ -719,3 +719,20 @@ without failing.
 |      |                                              | hmk_xbar_hier still to go. The whole run is      |
 |      |                                              | estimated at 2.5 hours with one Yosys process.   |
 +------+----------------------------------------------+--------------------------------------------------+
+| K46  | Link return in the 32-port build             | large_death_return fails on the tree of this     |
+|      |                                              | release (make large). The test cuts the link of  |
+|      |                                              | port 13 until its death and then restores it. 7  |
+|      |                                              | cycles after the router port loaded its count    |
+|      |                                              | again (cycle 1,493), its status read 0000000e    |
+|      |                                              | where the test expects the link up and masked,   |
+|      |                                              | and the endpoint loaded its count again, before  |
+|      |                                              | it was up, in cycle 1,610. A 32-flit VC2 packet  |
+|      |                                              | that was at risk was then lost or cut. The test  |
+|      |                                              | passed on the 32-port branch before its merge,   |
+|      |                                              | and make large had not run in full since. The    |
+|      |                                              | tree now also sends INIT and INIT_ACK every half |
+|      |                                              | heartbeat period and holds four staging          |
+|      |                                              | registers per input VC. Whether the bench checks |
+|      |                                              | too early or the bring- up takes a second        |
+|      |                                              | attempt is not traced.                           |
++------+----------------------------------------------+--------------------------------------------------+

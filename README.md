@@ -78,9 +78,9 @@ Each figure below is printed by `make test` (the test name is given) on the
 is named. Every 8-port top-level test runs on one shared build of the
 top-level bench with a random stream of its own. The 32-port rows marked
 make test are the cut runs of CI on the final tree. The rows marked make
-large come from the 32-port branch before its merge with the staged switch,
-except large_upset, which ran alone on the tree that counts the 32-port
-switch repairs. make large has not run in full on the final tree.
+large come from one run of make large on the final tree, in which
+large_uniform (K16) and large_death_return (K46) failed and the others
+named below passed.
 
 | Figure | Result | Limit | Test |
 |---|---|---|---|
