@@ -538,8 +538,9 @@ Bits     Field        Use in INIT and INIT_ACK
 In TRAINING a side sends an INIT every H = HEARTBEAT_PERIOD / 2 cycles,
 counted from the last INIT or INIT_ACK it was asked to send, whether by this
 cadence or in answer to a peer INIT. After a core reset or a port restart
-the first INIT is requested at once. Once it holds an INIT from the peer, it
-sends INIT_ACK in place of INIT, echoing the
+the first INIT is requested at once. After a death or a retrain from up, the
+first INIT is requested within H cycles of leaving up. Once it holds an INIT
+from the peer, it sends INIT_ACK in place of INIT, echoing the
 token of the last INIT or INIT_ACK received from the peer. It sends no data
 word. It ignores all data words and all ACK, NAK and REPLAY words, including
 their ack fields. A good INIT or INIT_ACK is one whose CRC-8 with context 0
