@@ -741,8 +741,9 @@ count is 6 or 7. Path packets are not stamped, keep their VC and are not held
 by the VC0 ingress hold.
 
 A port is live when it is enabled in PORT_ENABLE, its link is up and it is not
-masked. Port 0 is always live. A path packet, or a VC0 or escape route, may
-leave on the port the packet arrived on. The adaptive sets exclude it.
+masked. Port 0 is live while bit 0 of PORT_ENABLE is set. A path packet, or a
+VC0 or escape route, may leave on the port the packet arrived on. The adaptive
+sets exclude it.
 
 Logical addressing
 ------------------
