@@ -770,12 +770,20 @@ VC2, VC3       VC2 or VC3 on a live port of the minimal mask, or on a live port 
                arrival port, or VC1 on the escape port
 ============== ====================================================================
 
+The cost of a port is the flits held downstream divided by 8 plus its
+neighbor's hint shifted left by COST_SHIFT. A waiting head adds one to its
+minimal cost for every 4 cycles it has waited. The cheapest port of each set
+is taken, the lower number on a tie, and the non-minimal one only when no
+minimal port is left or the minimal cost exceeds its cost plus
+NONMINIMAL_BIAS.
+
 Taking a non-minimal port sets misroute, so a packet takes at most one
-non-minimal hop. A bulk head that has waited ESCAPE_WAIT cycles without an
-adaptive output VC moves to VC1 on the escape port, and it stays on VC1 to its
-destination because VC1 arrivals are routed on the escape port. When neither
-adaptive set has a port left, the head takes the escape port at once. A packet
-that has no legal output at all is dropped and counted (drop_no_port).
+non-minimal hop. A port in both masks counts as minimal. A bulk head that has
+waited ESCAPE_WAIT cycles without an adaptive output VC moves to VC1 on the
+escape port, and it stays on VC1 to its destination because VC1 arrivals are
+routed on the escape port. When neither adaptive set has a port left, the head
+takes the escape port at once. A packet that has no legal output at all is
+dropped and counted (drop_no_port).
 
 Each link port belongs to a link group (LINK_GROUP), the set of parallel links
 to one neighbor. When the VC0 port or the escape port named by the table is
