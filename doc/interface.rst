@@ -1283,9 +1283,10 @@ cycle
 In-band requests from several ports     Served in the order they reach port 0. The order between ports is free.
 Configuration write and packets in      Heads routed after the write use the new value. A packet that already
 flight                                  holds its output VC continues on its port.
-VC0 packets from several inputs to one  Output VC0 passes from packet to packet in round-robin order of the
-output                                  inputs, and each head follows the tail before it with no idle cycle. The
-                                        order between inputs is free.
+VC0 packets from several inputs to one  Output VC0 serves every input that holds a waiting VC0 head at least
+output                                  once in any P consecutive packets. Each head follows the tail before it
+                                        with no idle cycle in the small build and after at most one idle cycle
+                                        in the large build.
 Retrain and a packet in progress        The packet resumes without loss when neither side lost its state.
                                         Otherwise its received part is closed with an error end mark and its rest
                                         is dropped at the sender.
