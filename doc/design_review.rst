@@ -17,7 +17,7 @@ the requirements and the plan. They worked concrete cases through it, with
 requests meeting on the same state, full queues, errors and resets in
 mid-operation, and recomputed its budgets. Each fault below was shown with a
 failing case, and the architecture was changed to fix it. R14 was found while
-the plan was written. The faults, their fixes and the tests that cover them
+the plan was written, and it has no fix. The faults, their fixes and the tests that cover them
 are listed below. A test named as passing passed on the small build.
 
 +------+----------------------------------------------+----------+------------------------------------+----------------------------------+
@@ -130,11 +130,13 @@ are listed below. A test named as passing passed on the small build.
 |      | for the scrubber, management writes or the   |          | uses an idle bank and forces a     | lookup load, lookup rates        |
 |      | 8,192-cycle clone walk.                      |          | cycle only after a wait.           | printed).                        |
 +------+----------------------------------------------+----------+------------------------------------+----------------------------------+
-| R14  | The fabric first stated for use case 2, four | High     | The fabric test keeps four fully   | fab_uc2_mixed and fab_uc2_pairs  |
-|      | routers with two links per pair, leaves one  |          | connected small-build routers and  | (make fabric) are written and    |
-|      | endpoint per router, so no permutation can   |          | the 1.5x target, with two links on | have not yet run to a verdict.   |
-|      | gain over minimal routing.                   |          | two pairs, one on the other four   |                                  |
-|      |                                              |          | and three endpoints per router.    |                                  |
+| R14  | The fabric first stated for use case 2, four | High     | None, because a target is not      | fab_uc2_pairs fails with 1.01    |
+|      | routers with two links per pair, leaves one  |          | moved. The 1.5x target stays on    | and fab_uc2_pairs_full with 1.00 |
+|      | endpoint per router, so no permutation can   |          | this fabric and its miss is a      | (listed). fab_uc2_mixed_full     |
+|      | gain over minimal routing.                   |          | known issue. A fabric with two     | gives 1.66 (make fabric).        |
+|      |                                              |          | links on two pairs, one on the     |                                  |
+|      |                                              |          | other four and three endpoints per |                                  |
+|      |                                              |          | router is measured as well.        |                                  |
 +------+----------------------------------------------+----------+------------------------------------+----------------------------------+
 
 Specification review

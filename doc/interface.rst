@@ -1320,12 +1320,19 @@ Table update under traffic                          Each packet routed on one ep
                                                     reordering
 =================================================== =========================================================
 
-The fabric for the permutation test has four small-build routers, fully
-connected, with two links between routers 1 and 2 and between routers 3 and 4,
-one link on each of the other four pairs, and three endpoints on each router.
-The permutation sends all traffic of each endpoint across a pair with one
-link. Throughput tests use packets of 8 to 32 flits, and the VC0 test prints
-the measured distribution of tail latency.
+The fabric for the permutation target has four small-build routers, fully
+connected, with two links on every pair and one endpoint on each router. In
+the permutation the endpoints of routers 1 and 2 send to each other, and so do
+those of routers 3 and 4. This fabric misses the target with a ratio of 1.00
+at full length (fab_uc2_pairs_full, make fabric) and 1.01 in the cut run
+(fab_uc2_pairs, make fabric FABRIC_MANIFEST=dv/fabric/ci_tests.txt), because
+the two minimal links of a pair already carry the whole load of one endpoint.
+The miss is a known issue. A further fabric has two links between routers 1
+and 2 and between routers 3 and 4, one link on each of the other four pairs,
+and three endpoints on each router. Its permutation sends all traffic of each
+endpoint across a pair with one link, and it reaches 1.66 (fab_uc2_mixed_full,
+make fabric). Throughput tests use packets of 8 to 32 flits, and the VC0 test
+prints the measured distribution of tail latency.
 
 The timeouts and their values after reset are listed below.
 

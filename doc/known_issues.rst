@@ -167,10 +167,10 @@ without failing.
 |      |                                              | before e is still closed at the peer in          |
 |      |                                              | IN_LINK_CLOSE, which is not a loss counter.      |
 +------+----------------------------------------------+--------------------------------------------------+
-| K9   | | Use cases 2 and 5 at full length | | | | | | make fabric built the bench on the current RTL,  |
-|      | | | | | | | | | | | | | | | | | | | | | | |  | and the cut manifest ran from that build. The    |
-|      | | | | | | | | | | | | | | | | | | | | | | |  | mixed fabric gives 1.66 times the minimal        |
-|      | | | | | | | | | | | | | | | | | | | | | |    | throughput (fab_uc2_mixed), and 1.66 at full     |
+| K9   | Use cases 2 and 5 at full length             | make fabric built the bench on the current RTL,  |
+|      |                                              | and the cut manifest ran from that build. The    |
+|      |                                              | mixed fabric gives 1.66 times the minimal        |
+|      |                                              | throughput (fab_uc2_mixed), and 1.66 at full     |
 |      |                                              | length in an earlier run (fab_uc2_mixed_full,    |
 |      |                                              | 0.320 and 0.531 flits per cycle per endpoint).   |
 |      |                                              | The requirement fabric gives 1.01                |
@@ -178,8 +178,9 @@ without failing.
 |      |                                              | (fab_uc2_pairs_full), because its two minimal    |
 |      |                                              | links per pair already carry the load of its one |
 |      |                                              | endpoint per router. The interface specification |
-|      |                                              | therefore states the 1.5 target for the mixed    |
-|      |                                              | fabric (section Figures for verification).       |
+|      |                                              | states the 1.5 target for the requirement fabric |
+|      |                                              | and the mixed fabric as a further measurement    |
+|      |                                              | (section Figures for verification).              |
 |      |                                              | fab_update passes on seeds 203, 207 and 208. A   |
 |      |                                              | bulk packet can be cut by its timer during an    |
 |      |                                              | update (fab_update_timer_cut, seed 206). In an   |
