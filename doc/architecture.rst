@@ -65,7 +65,11 @@ hmk_mgmt      one                                APB slave, in-band request engi
 hmk_vcalloc, hmk_swalloc and hmk_xbar sit inside one wrapper, hmk_switch. The
 small build uses a single allocator for the 8x8 crossbar. Shared primitives
 (RAM wrappers, SEC-DED encoder and decoder, CRC, voted registers, arbiters,
-FIFOs and the reset synchronizer) are placed in rtl/prim.
+FIFOs and the reset synchronizer) are placed in rtl/prim. Two of them,
+hmk_fifo and hmk_ecc_reg, are instantiated by neither build. hmk_fifo shows
+its oldest entry while it is not empty, and its full, empty and count outputs
+follow from the entries held. hmk_ecc_reg reads RESET_VALUE after reset, takes
+d at a clock edge with we high, and raises no flag without an upset.
 
 Data path
 =========
