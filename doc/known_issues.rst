@@ -251,17 +251,25 @@ without failing.
 | K10  | Coverage of the top level, formal gaps       | make coverage measures the unit testbenches only |
 |      |                                              | (99.5% of lines and 98.4% of branches), because  |
 |      |                                              | the coverage builds of the top-level benches do  |
-|      |                                              | not fit the CI budget. hmk_router and hmk_link   |
-|      |                                              | are therefore excluded, and the event cover      |
-|      |                                              | points bound in the top-level benches are not    |
-|      |                                              | counted. make formal runs in CI, but the SEC-DED |
-|      |                                              | proof at the flit width was undecided within 400 |
-|      |                                              | s and is proved at 9 and 32 data bits only, and  |
-|      |                                              | the credit assigner proof is bounded at 15       |
-|      |                                              | cycles. The hmk_link_replay proof holds for a    |
-|      |                                              | link that stays up, with no upset in the buffer, |
-|      |                                              | so the death and resolution walks and the fix    |
-|      |                                              | register are not proved.                         |
+|      |                                              | not fit the CI budget. hmk_router, hmk_link and  |
+|      |                                              | hmk_switch_large are therefore excluded, and the |
+|      |                                              | event cover points bound in the top-level        |
+|      |                                              | benches are not counted. Measured once outside   |
+|      |                                              | CI, large_latency and large_vc0_load cover 132   |
+|      |                                              | of 132 lines and 19 of 19 branches of            |
+|      |                                              | hmk_switch_large (scripts/run_tests.py           |
+|      |                                              | --coverage --manifest dv/top/large_ci_tests.txt, |
+|      |                                              | then scripts/coverage.py --exclusions /dev/null  |
+|      |                                              | --scope rtl/switch/hmk_switch_large.sv).         |
+|      |                                              | large_uniform leaves no data, because it stops   |
+|      |                                              | at its missed target (K16). make formal runs in  |
+|      |                                              | CI, but the SEC-DED proof at the flit width was  |
+|      |                                              | undecided within 400 s and is proved at 9 and 32 |
+|      |                                              | data bits only, and the credit assigner proof is |
+|      |                                              | bounded at 15 cycles. The hmk_link_replay proof  |
+|      |                                              | holds for a link that stays up, with no upset in |
+|      |                                              | the buffer, so the death and resolution walks    |
+|      |                                              | and the fix register are not proved.             |
 +------+----------------------------------------------+--------------------------------------------------+
 | K12  | Link valid registers not voted               | The link, output-queue and switch state of both  |
 |      |                                              | builds is voted and its repairs are counted in   |

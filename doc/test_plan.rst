@@ -2148,12 +2148,12 @@ and checks the RTL against the targets of 90% of lines and 90% of branches
 (scripts/coverage.py). A point counts as hit when any instance of its module
 hit it. Files and functions left out are listed, each with its reason, in
 dv/coverage/exclusions.txt: the checkers, the SRAM macro models, interfaces
-and packages, functions evaluated only at elaboration, and the two tops
-(hmk_router and hmk_link) that only the top-level benches reach. A design file
-with no data and no exclusion fails the target. ``make test`` builds the unit
-testbenches with coverage, so their verdicts and the coverage data come from
-one run. ``make coverage`` runs ``make test`` before the check, and in CI the
-check reads the data of the CI test run.
+and packages, functions evaluated only at elaboration, and the three tops
+(hmk_router, hmk_link and hmk_switch_large) that only the top-level benches
+reach. A design file with no data and no exclusion fails the target.
+``make test`` builds the unit testbenches with coverage, so their verdicts and
+the coverage data come from one run. ``make coverage`` runs ``make test``
+before the check, and in CI the check reads the data of the CI test run.
 
 The coverage builds of the top-level benches take longer to compile than the
 CI budget allows, so the top-level tests are not measured. The cover points
