@@ -323,8 +323,10 @@ accepted words are unacknowledged, and K cycles after the last control word
 when any accepted word is unacknowledged. The ACK cadence K is 32 words, and
 it is shortened on long links as given in section `Link rate and round
 trip`_. When the transmitter has sent data
-words and then has nothing more to send, it sends one ACK in the next free
-cycle. A lost last word is then found by that ACK, whose context no longer
+words and then has nothing more to send, it sends one ACK two cycles after its
+last data word, or three cycles after it when the slot was held for a flit
+that the output queue announced and did not send. A NAK, REPLAY or INIT_ACK
+due in that slot is sent instead of the ACK. A lost last word is then found by that ACK, whose context no longer
 matches, rather than by the next heartbeat.
 
 Link rate and round trip
@@ -755,7 +757,10 @@ port mask. The packet is dropped at routing and counted when dest is not below
 the number of table rows (drop_range), when the half is not valid
 (drop_invalid) or when the half has an uncorrectable error
 (drop_uncorrectable). Table contents are not cleared by any reset, so software
-must write a row before packets are sent to it.
+must write a row before packets are sent to it. The scrubber reads every row,
+so a half never written is seen with whatever the RAM held at power-up. It can
+count in SCRUB_UNCORRECTABLE and set UNCORRECTABLE, be corrected and written
+back, or read as valid. Software writes every row after power-up.
 
 The output port and VC follow from the VC on which the packet arrived, as
 below.
