@@ -43,6 +43,18 @@ interface hmk_top_apb_if (
   bit                     checking_waits;
   int unsigned            expected_waits;
 
+  // Access left by the host in a chosen cycle
+  longint unsigned        leave_cycle;
+  bit                     left;
+
+  // Back-to-back reads of one register, setup cycle and data of each
+  bit                     polling;
+  logic            [15:0] poll_address;
+  longint unsigned        poll_start;
+  bit                     poll_access;
+  longint unsigned        poll_setup       [$];
+  logic            [31:0] poll_data        [$];
+
   initial begin
     psel = 1'b0;
     penable = 1'b0;
@@ -55,6 +67,10 @@ interface hmk_top_apb_if (
     finished = 1'b0;
     checking_waits = 1'b0;
     expected_waits = 4;
+    leave_cycle = '1;
+    left = 1'b0;
+    polling = 1'b0;
+    poll_access = 1'b0;
   end
 
   // ---------------------------------------------------------------------------
@@ -67,13 +83,25 @@ interface hmk_top_apb_if (
   // the setup phase does not depend on process order within an edge.
   always @(posedge clk) begin
     bit start;
+    bit poll;
     start = 1'b0;
+    poll  = 1'b0;
     case (state)
-      BUS_IDLE: start = request && request_cycle < cycle;
+      BUS_IDLE: begin
+        start = request && request_cycle < cycle;
+        poll  = !start && polling && cycle + 1 >= poll_start;
+      end
       BUS_SETUP: begin
-        penable <= 1'b1;
-        waits = 0;
-        state <= BUS_ACCESS;
+        if (cycle + 1 == leave_cycle) begin
+          psel <= 1'b0;
+          penable <= 1'b0;
+          left = 1'b1;
+          state <= BUS_IDLE;
+        end else begin
+          penable <= 1'b1;
+          waits = 0;
+          state <= BUS_ACCESS;
+        end
       end
       default: begin
         if (dropped) begin
@@ -81,29 +109,49 @@ interface hmk_top_apb_if (
           penable <= 1'b0;
           state <= BUS_IDLE;
         end else if (pready === 1'b1) begin
-          response_data = prdata;
-          response_error = pslverr;
-          last_waits = waits;
-          finished = 1'b1;
+          if (poll_access) begin
+            poll_setup.push_back(last_setup_cycle);
+            poll_data.push_back(prdata);
+          end else begin
+            response_data = prdata;
+            response_error = pslverr;
+            last_waits = waits;
+            finished = 1'b1;
+          end
           start = request && request_cycle < cycle;
-          if (!start) begin
+          poll  = !start && polling;
+          if (!start && !poll) begin
             psel <= 1'b0;
             penable <= 1'b0;
             state <= BUS_IDLE;
           end
+        end else if (cycle + 1 == leave_cycle) begin
+          psel <= 1'b0;
+          penable <= 1'b0;
+          left = 1'b1;
+          state <= BUS_IDLE;
         end else begin
           waits++;
         end
       end
     endcase
-    if (start) begin
+
+    // Host reset in the cycle the setup phase was due
+    if (start && cycle + 1 == leave_cycle) begin
+      start   = 1'b0;
+      request = 1'b0;
+      left    = 1'b1;
+    end
+
+    if (start || poll) begin
       psel <= 1'b1;
       penable <= 1'b0;
-      pwrite <= request_write;
-      paddr <= request_address;
-      pwdata <= request_data;
+      pwrite <= start ? request_write : 1'b0;
+      paddr <= start ? request_address : poll_address;
+      pwdata <= start ? request_data : '0;
       last_setup_cycle = cycle + 1;
-      request = 1'b0;
+      poll_access = poll;
+      if (start) request = 1'b0;
       state <= BUS_SETUP;
     end
     dropped = 1'b0;
@@ -181,5 +229,22 @@ interface hmk_top_apb_if (
     dropped = 1'b1;
     @(posedge clk);
   endtask
+
+  // Start a transfer that the host leaves in cycle leave_after of it, counted
+  // from its setup cycle (0), when its own reset hits. The caller posts it
+  // between edges, so the setup phase falls two cycles after the current one.
+  function automatic longint unsigned post_and_leave(input bit is_write, input logic [15:0] address,
+                                                     input logic [31:0] wdata,
+                                                     input int unsigned leave_after);
+    request_write = is_write;
+    request_address = address;
+    request_data = wdata;
+    finished = 1'b0;
+    left = 1'b0;
+    request_cycle = cycle;
+    leave_cycle = cycle + 2 + leave_after;
+    request = 1'b1;
+    return leave_cycle;
+  endfunction
 
 endinterface

@@ -168,7 +168,9 @@ module hmk_top_endpoint
     return excess < SHARED_LIMIT;
   endfunction
 
+  // A held VC offers no new flit, also in the middle of a packet
   function automatic bit has_flit(input int unsigned vc);
+    if (endpoint_hold[SLOT][vc]) return 1'b0;
     return current[vc] != null || tx_queue[SLOT][vc].size() != 0;
   endfunction
 

@@ -666,6 +666,7 @@ package hmk_top_tb_pkg;
   bit endpoint_idle[BENCH_SLOTS];
   bit endpoint_up[BENCH_SLOTS];
   bit endpoint_restart[BENCH_SLOTS];
+  bit endpoint_hold[BENCH_SLOTS][NUM_VCS];
 
   // Packets queued while risk_port is set may be lost: -1 every port, -2 none
   int risk_port;
@@ -688,6 +689,7 @@ package hmk_top_tb_pkg;
         tx_queue[p][v].delete();
         credit_hold_percent[p][v] = 0;
         credit_freeze[p][v] = 0;
+        endpoint_hold[p][v] = 0;
       end
       for (int d = 0; d < 2; d++) begin
         serdes_latency[d][p] = 2;
