@@ -736,3 +736,13 @@ without failing.
 |      |                                              | too early or the bring- up takes a second        |
 |      |                                              | attempt is not traced.                           |
 +------+----------------------------------------------+--------------------------------------------------+
+| K60  | IN_FLITS misses dropped and cut flits        | top_in_flits_drop fails. IN_FLITS of port 1      |
+|      |                                              | rises by 4 for a 6-flit VC2 packet dropped at a  |
+|      |                                              | table half that is not valid, by 3 for a 6-flit  |
+|      |                                              | path packet dropped for hop0 8 and by 3 for one  |
+|      |                                              | dropped for count 6. It rises by 6 for a 32-flit |
+|      |                                              | packet cut by its timer, whose later 26 flits    |
+|      |                                              | are dropped at the input uncounted. IN_PACKETS,  |
+|      |                                              | the drop counters and the credits are right.     |
+|      |                                              | IN_FLITS must count every flit received.         |
++------+----------------------------------------------+--------------------------------------------------+

@@ -467,6 +467,18 @@ The tests are listed below.
 |                        | each time (LINK_RETRAIN), without a death, and the ledger      |
 |                        | holds.                                                         |
 +------------------------+----------------------------------------------------------------+
+| top_in_flits_drop      | Port 1 sends one 6-flit VC2 packet to a row, one to a row      |
+|                        | whose half is not valid, a path packet with hop0 8 and a path  |
+|                        | packet with count 6. Each time IN_PACKETS rises by 1, IN_FLITS |
+|                        | by the 6 flits that the endpoint handed to its link, the drop  |
+|                        | counter of the case by 1, and every credit comes back. A       |
+|                        | 32-flit packet whose endpoint stops after a few flits is then  |
+|                        | cut by a packet timer of 64 cycles, and the rest that follows  |
+|                        | is counted in IN_FLITS too (IN_TRUNCATION 1, one error end     |
+|                        | mark at port 3). A packet stopped in the same way and cut by a |
+|                        | restart of port 1 counts its received flits and IN_LINK_CLOSE  |
+|                        | 1.                                                             |
++------------------------+----------------------------------------------------------------+
 
 The tail bound of top_group_move follows from the link group rule of
 doc/interface.rst. The test takes the death decision D from the APB poll that

@@ -1,0 +1,262 @@
+// =============================================================================
+// hmk_top_counter_tests.svh
+// Flit counter tests
+// =============================================================================
+
+  localparam int unsigned COUNT_PORT = 1;
+  localparam int unsigned COUNT_TARGET = 3;
+  localparam int unsigned COUNT_ROW = 40;
+  localparam int unsigned INVALID_ROW = 41;
+  localparam int unsigned CREDIT_LIMIT = 600;
+  localparam int unsigned SHORT_TIMEOUT = 64;
+  localparam int unsigned HOLD_CYCLES = 400;
+
+  // ---------------------------------------------------------------------------
+  // Flits handed to the link by the endpoint of the counted port
+  // ---------------------------------------------------------------------------
+
+  int unsigned count_flits_sent;
+
+  initial count_flits_sent = 0;
+
+  always @(posedge clk)
+    if (gen_link[COUNT_PORT].endpoint.tx_flit.valid && gen_link[COUNT_PORT].endpoint.tx_flit.ready)
+      count_flits_sent++;
+
+  task automatic read_port(input int unsigned port, input logic [15:0] offset,
+                           output logic [31:0] value);
+    apb.read(port_reg(port, offset), value);
+  endtask
+
+  // Counters of the counted port and the target, in this order
+  localparam int unsigned COUNTER_SET = 10;
+  localparam logic [15:0] COUNT_OFFSETS[COUNTER_SET] = '{
+      IN_FLITS,
+      IN_PACKETS,
+      DROP_INVALID,
+      DROP_NO_PORT,
+      IN_TRUNCATION,
+      IN_LINK_CLOSE,
+      IN_FLUSH,
+      IN_PROTOCOL_ERROR,
+      DROP_RANGE,
+      OUT_ERROR_END
+  };
+
+  task automatic read_counter_set(output logic [31:0] values[COUNTER_SET]);
+    for (int k = 0; k < COUNTER_SET; k++)
+      read_port(COUNT_OFFSETS[k] == OUT_ERROR_END ? COUNT_TARGET : COUNT_PORT, COUNT_OFFSETS[k],
+                values[k]);
+  endtask
+
+  // Every counter of the set moves by the given step and no other
+  task automatic expect_counter_steps(input string label,
+                                      input logic [31:0] start_values[COUNTER_SET],
+                                      input int unsigned steps[COUNTER_SET]);
+    logic [31:0] end_values[COUNTER_SET];
+    read_counter_set(end_values);
+    for (int k = 0; k < COUNTER_SET; k++)
+      if (end_values[k] - start_values[k] != steps[k])
+        fail($sformatf(
+             "%s: counter %02h of port %0d rose by %0d, expected %0d",
+             label,
+             COUNT_OFFSETS[k],
+             COUNT_OFFSETS[k] == OUT_ERROR_END ? COUNT_TARGET : COUNT_PORT,
+             end_values[k] - start_values[k],
+             steps[k]
+             ));
+    $display("SUMMARY in_flits_drop %s: IN_FLITS +%0d, IN_PACKETS +%0d (expected +%0d, +%0d)",
+             label, end_values[0] - start_values[0], end_values[1] - start_values[1], steps[0],
+             steps[1]);
+  endtask
+
+  // Every credit of the counted port is back at its endpoint
+  task automatic wait_credits(input string label);
+    int unsigned waited;
+    bit          owed;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+      owed = 0;
+      for (int v = 0; v < NUM_VCS; v++) if (endpoint_count[COUNT_PORT][v] != 0) owed = 1;
+    end while (owed && waited < CREDIT_LIMIT);
+    if (owed)
+      fail($sformatf(
+           "%s: credits of port %0d not back after %0d cycles (%0d %0d %0d %0d)",
+           label,
+           COUNT_PORT,
+           CREDIT_LIMIT,
+           endpoint_count[COUNT_PORT][0],
+           endpoint_count[COUNT_PORT][1],
+           endpoint_count[COUNT_PORT][2],
+           endpoint_count[COUNT_PORT][3]
+           ));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // IN_FLITS for dropped and cut packets
+  // ---------------------------------------------------------------------------
+
+  // One packet from the counted port, then its counters against the bench's
+  // own count of the flits its endpoint sent
+  task automatic counted_packet(input string label, input hmk_top_packet packet,
+                                input int unsigned steps[COUNTER_SET]);
+    logic [31:0] start_values[COUNTER_SET];
+    int unsigned sent;
+    read_counter_set(start_values);
+    sent = count_flits_sent;
+    send(packet);
+    wait_cycles(200);
+    wait_credits(label);
+    if (count_flits_sent - sent != packet.length())
+      fail($sformatf(
+           "%s: endpoint sent %0d flits of a %0d-flit packet",
+           label,
+           count_flits_sent - sent,
+           packet.length()
+           ));
+    steps[0] = count_flits_sent - sent;
+    expect_counter_steps(label, start_values, steps);
+  endtask
+
+  // A long VC2 packet whose endpoint stops after a few flits
+  task automatic start_held_packet(input string label, output hmk_top_packet packet,
+                                   output int unsigned sent_before);
+    sent_before = count_flits_sent;
+    packet = make_packet(COUNT_PORT, VC_ADAPTIVE_A, logical_header(0, 0, 12'(COUNT_ROW), 16'h0),
+                         MAX_PACKET_FLITS);
+    packet.at_risk = 1;
+    send(packet);
+    while (count_flits_sent - sent_before < 5) @(negedge clk);
+    endpoint_hold[COUNT_PORT][VC_ADAPTIVE_A] = 1;
+    wait_cycles(40);
+    note($sformatf(
+         "%s: endpoint holds %s after %0d flits",
+         label,
+         packet.describe(),
+         count_flits_sent - sent_before
+         ));
+  endtask
+
+  task automatic test_in_flits_drop();
+    route_entry_t         entry;
+    int unsigned          hops         [  PATH_HOPS];
+    int unsigned          steps        [COUNTER_SET];
+    logic          [31:0] start_values [COUNTER_SET];
+    hmk_top_packet        packet;
+    int unsigned          sent_before;
+    int unsigned          total_before;
+    logic          [31:0] value;
+    logic          [31:0] flits_before;
+
+    // One row to the target on every class, one row with both halves invalid
+    entry = '0;
+    entry.valid = 1'b1;
+    entry.vc0_port = PORT_W'(COUNT_TARGET);
+    entry.escape_port = PORT_W'(COUNT_TARGET);
+    entry.minimal[COUNT_TARGET] = 1'b1;
+    write_row(COUNT_ROW, 0, entry);
+    write_row(COUNT_ROW, 1, entry);
+    entry.valid = 1'b0;
+    write_row(INVALID_ROW, 0, entry);
+    write_row(INVALID_ROW, 1, entry);
+    wait_cycles(100);
+    read_port(COUNT_PORT, IN_FLITS, flits_before);
+    total_before = count_flits_sent;
+
+    // Delivered packet
+    foreach (steps[k]) steps[k] = 0;
+    steps[1] = 1;
+    counted_packet("delivered", make_packet(
+                   COUNT_PORT, VC_ADAPTIVE_A, logical_header(0, 0, 12'(COUNT_ROW), 16'h0), 6),
+                   steps);
+
+    // Table half not valid
+    foreach (steps[k]) steps[k] = 0;
+    steps[1] = 1;
+    steps[2] = 1;
+    counted_packet("invalid half", make_packet(
+                   COUNT_PORT, VC_ADAPTIVE_A, logical_header(0, 0, 12'(INVALID_ROW), 16'h0), 6),
+                   steps);
+
+    // Path packet with hop0 beyond the ports
+    for (int h = 0; h < PATH_HOPS; h++) hops[h] = 0;
+    hops[0] = NUM_PORTS;
+    foreach (steps[k]) steps[k] = 0;
+    steps[1] = 1;
+    steps[3] = 1;
+    counted_packet("hop0 beyond the ports", make_packet(
+                   COUNT_PORT, VC_ADAPTIVE_A, path_header(1, hops), 6), steps);
+
+    // Path packet with count 6
+    hops[0] = COUNT_TARGET;
+    foreach (steps[k]) steps[k] = 0;
+    steps[1] = 1;
+    steps[3] = 1;
+    counted_packet("path count 6", make_packet(COUNT_PORT, VC_ADAPTIVE_A, path_header(6, hops), 6),
+                   steps);
+
+    // Rest of a packet cut by its timer, dropped as it arrives
+    apb.write(PACKET_TIMEOUT, SHORT_TIMEOUT);
+    read_counter_set(start_values);
+    start_held_packet("timer", packet, sent_before);
+    wait_cycles(HOLD_CYCLES);
+    endpoint_hold[COUNT_PORT][VC_ADAPTIVE_A] = 0;
+    wait_cycles(200);
+    wait_credits("timer");
+    if (count_flits_sent - sent_before != MAX_PACKET_FLITS)
+      fail($sformatf(
+           "timer: endpoint sent %0d flits of a %0d-flit packet",
+           count_flits_sent - sent_before,
+           MAX_PACKET_FLITS
+           ));
+    if (!packet.truncated) fail($sformatf("timer: %s not cut at its output", packet.describe()));
+    foreach (steps[k]) steps[k] = 0;
+    steps[0] = count_flits_sent - sent_before;
+    steps[1] = 1;
+    steps[4] = 1;
+    steps[9] = 1;
+    expect_counter_steps("timer", start_values, steps);
+    apb.write(PACKET_TIMEOUT, TIMEOUT_CYCLES);
+
+    // Packet cut by a port restart, once every word sent has been acknowledged
+    read_counter_set(start_values);
+    start_held_packet("restart", packet, sent_before);
+    wait_cycles(200);
+    risk_port = COUNT_PORT;
+    apb.write(port_reg(COUNT_PORT, PORT_CTRL), PORT_CTRL_RESTART);
+    wait_cycles(4 * RESTART_CYCLES);
+    wait_links_up("restart");
+    wait_port_live(COUNT_PORT, "restart");
+    endpoint_hold[COUNT_PORT][VC_ADAPTIVE_A] = 0;
+    recovered_cycle = cycle;
+    risk_port = -2;
+    wait_cycles(300);
+    wait_credits("restart");
+    if (!packet.truncated) fail($sformatf("restart: %s not cut at its output", packet.describe()));
+    foreach (steps[k]) steps[k] = 0;
+    steps[0] = count_flits_sent - sent_before;
+    steps[1] = 1;
+    steps[5] = 1;
+    steps[9] = 1;
+    expect_counter_steps("restart", start_values, steps);
+
+    // Whole run against the bench's count
+    read_port(COUNT_PORT, IN_FLITS, value);
+    $display("SUMMARY in_flits_drop: IN_FLITS of port %0d rose by %0d, its endpoint sent %0d flits",
+             COUNT_PORT, value - flits_before, count_flits_sent - total_before);
+    if (value - flits_before != count_flits_sent - total_before)
+      fail($sformatf(
+           "in_flits_drop: IN_FLITS rose by %0d for %0d flits sent",
+           value - flits_before,
+           count_flits_sent - total_before
+           ));
+
+    drain("in_flits_drop");
+    check_delivery("in_flits_drop", lost_total);
+    if (scoreboard.truncated_count != 2)
+      fail($sformatf("in_flits_drop: %0d packets cut, expected 2", scoreboard.truncated_count));
+  endtask
+
+  `HMK_TOP_TEST("top_in_flits_drop", test_in_flits_drop())
