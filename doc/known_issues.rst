@@ -746,3 +746,14 @@ without failing.
 |      |                                              | the drop counters and the credits are right.     |
 |      |                                              | IN_FLITS must count every flit received.         |
 +------+----------------------------------------------+--------------------------------------------------+
+| K61  | APB host leaving at an APB reset             | top_apb_reset_leave fails. A write accepted in   |
+|      |                                              | its first access cycle is left by the host when  |
+|      |                                              | rst_apb_n falls in access cycle 3, 4 or 5, with  |
+|      |                                              | PSEL and PENABLE low in that cycle. The engine   |
+|      |                                              | completes the access in its fifth access cycle   |
+|      |                                              | with PREADY high and PSEL low, and               |
+|      |                                              | a_ready_in_access stops the run. The writes      |
+|      |                                              | themselves take effect as specified, and no      |
+|      |                                              | checker fires when the pin falls in the setup    |
+|      |                                              | cycle or in access cycle 1 or 2.                 |
++------+----------------------------------------------+--------------------------------------------------+

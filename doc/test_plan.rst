@@ -113,7 +113,8 @@ exercise them today.
 |                                  | top_port_restart, link_core_reset,            |
 |                                  | mgmt_apb_reset, mgmt_core_reset,              |
 |                                  | prim_rst_sync, prim_rst_sync_core,            |
-|                                  | top_upset_reset_sync, inbuf_flush_edge        |
+|                                  | top_upset_reset_sync, inbuf_flush_edge,       |
+|                                  | top_apb_reset_leave                           |
 +----------------------------------+-----------------------------------------------+
 | Large-build crossbar, unit level | xbar_hier_random, xbar_hier_random_s2,        |
 |                                  | xbar_hier_hotspot, xbar_hier_stream,          |
@@ -478,6 +479,17 @@ The tests are listed below.
 |                        | mark at port 3). A packet stopped in the same way and cut by a |
 |                        | restart of port 1 counts its received flits and IN_LINK_CLOSE  |
 |                        | 1.                                                             |
++------------------------+----------------------------------------------------------------+
+| top_apb_reset_leave    | Under background traffic the host starts a write or a read and |
+|                        | leaves it when rst_apb_n falls, in the setup cycle or in one   |
+|                        | of the five access cycles, with the pin and PSEL low in the    |
+|                        | same cycle. Four configuration registers are written twice at  |
+|                        | each phase and read, with ID, at each phase. The access in the |
+|                        | first cycle after each APB reset reads the register with four  |
+|                        | wait states. A write whose first access cycle was seen (pin    |
+|                        | falling in access cycle 2 or later) reads back the new value,  |
+|                        | any other the old one. No checker may fire, and nothing is     |
+|                        | lost.                                                          |
 +------------------------+----------------------------------------------------------------+
 
 The tail bound of top_group_move follows from the link group rule of

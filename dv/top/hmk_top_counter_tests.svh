@@ -1,6 +1,6 @@
 // =============================================================================
 // hmk_top_counter_tests.svh
-// Flit counter tests
+// Flit counter and APB reset tests
 // =============================================================================
 
   localparam int unsigned COUNT_PORT = 1;
@@ -259,4 +259,102 @@
       fail($sformatf("in_flits_drop: %0d packets cut, expected 2", scoreboard.truncated_count));
   endtask
 
+  // ---------------------------------------------------------------------------
+  // APB host that leaves its access when the APB reset pin falls
+  // ---------------------------------------------------------------------------
+
+  // The pin falls in cycle phase of the access (0 is the setup cycle), and
+  // the host drops PSEL and PENABLE in that cycle. A write accepted in the
+  // first access cycle must take effect.
+  task automatic apb_leave(input bit write, input logic [15:0] address, input logic [31:0] data,
+                           input int unsigned phase, input logic [31:0] expected,
+                           input string label);
+    longint unsigned        leave;
+    longint unsigned        rise;
+    logic            [31:0] value;
+    bit                     slverr;
+
+    @(negedge clk);
+    leave = apb.post_and_leave(write, address, data, phase);
+    while (cycle < leave) @(negedge clk);
+    rst_apb_n = 1'b0;
+    wait_cycles(RESET_CYCLES);
+    if (!apb.left || apb.finished)
+      fail($sformatf("%s: host left %0d, access finished %0d", label, apb.left, apb.finished));
+    rst_apb_n <= 1'b1;
+    rise = cycle + 1;
+
+    // Setup phase in the first cycle after the reset ends
+    while (cycle < rise) @(posedge clk);
+    apb.access(1'b0, address, '0, value, slverr);
+    if (apb.last_setup_cycle != rise + 2)
+      fail($sformatf("bench: APB setup in cycle %0d, expected %0d", apb.last_setup_cycle, rise + 2
+           ));
+    if (slverr || value !== expected || apb.last_waits != APB_WAIT_STATES)
+      fail($sformatf(
+           "%s: first access read %04h = %08h slverr %0d after %0d wait states, expected %08h after %0d",
+           label,
+           address,
+           value,
+           slverr,
+           apb.last_waits,
+           expected,
+           APB_WAIT_STATES
+           ));
+    $display("SUMMARY apb_reset_leave %s: pin fell in cycle %0d of the access, read back %08h",
+             label, phase, value);
+    wait_cycles(100 + $urandom % 50);
+  endtask
+
+  localparam int unsigned LEAVE_PHASES = APB_WAIT_STATES + 2;
+  localparam int unsigned LEAVE_TARGETS = 4;
+  localparam logic [15:0] LEAVE_WRITTEN[LEAVE_TARGETS] = '{
+      ESCAPE_WAIT,
+      NONMINIMAL_BIAS,
+      SCRUB_INTERVAL,
+      MAINT_WAIT
+  };
+  localparam logic [31:0] LEAVE_RESET_VALUE[LEAVE_TARGETS] = '{32'd64, 32'd8, 32'd1024, 32'd16};
+
+  task automatic test_apb_reset_leave();
+    logic        [31:0] current[LEAVE_TARGETS];
+    logic        [31:0] data;
+    int unsigned        target;
+
+    program_tables();
+    for (int t = 0; t < LEAVE_TARGETS; t++) begin
+      current[t] = LEAVE_RESET_VALUE[t];
+      apb.read_expect(LEAVE_WRITTEN[t], current[t], "reset value");
+    end
+    start_background();
+    wait_cycles(1500);
+
+    // Writes, two registers at each phase
+    for (int phase = 0; phase < LEAVE_PHASES; phase++)
+      for (int k = 0; k < 2; k++) begin
+        target = (2 * phase + k) % LEAVE_TARGETS;
+        data   = 32'(20 + 8 * phase + k);
+        if (phase >= 2) current[target] = data;
+        apb_leave(1'b1, LEAVE_WRITTEN[target], data, phase, current[target], $sformatf(
+                  "write %04h = %0d", LEAVE_WRITTEN[target], data));
+      end
+
+    // Reads, which must change nothing
+    for (int phase = 0; phase < LEAVE_PHASES; phase++) begin
+      target = phase % LEAVE_TARGETS;
+      apb_leave(1'b0, LEAVE_WRITTEN[target], '0, phase, current[target], $sformatf(
+                "read %04h", LEAVE_WRITTEN[target]));
+      apb_leave(1'b0, ID, '0, phase, ID_VALUE, "read ID");
+    end
+    for (int t = 0; t < LEAVE_TARGETS; t++)
+      apb.read_expect(LEAVE_WRITTEN[t], current[t], "final value");
+
+    wait_cycles(1500);
+    drain("apb_reset_leave");
+    check_delivery("apb_reset_leave", lost_total);
+    if (lost_total != 0) fail($sformatf("apb_reset_leave: %0d packets lost", lost_total));
+    check_counters("apb_reset_leave", 1);
+  endtask
+
   `HMK_TOP_TEST("top_in_flits_drop", test_in_flits_drop())
+  `HMK_TOP_TEST("top_apb_reset_leave", test_apb_reset_leave())
