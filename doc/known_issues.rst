@@ -757,3 +757,16 @@ without failing.
 |      |                                              | checker fires when the pin falls in the setup    |
 |      |                                              | cycle or in access cycle 1 or 2.                 |
 +------+----------------------------------------------+--------------------------------------------------+
+| K62  | Link death after 256 silent cycles           | top_death_gap fails. With port 4 up and idle,    |
+|      |                                              | gaps of 257, 258 and 264 cycles between good     |
+|      |                                              | control words at its receive pins leave it live, |
+|      |                                              | with LINK_DEATH 0 and no INIT sent. The router   |
+|      |                                              | declares death after 4 x HEARTBEAT_PERIOD + 16   |
+|      |                                              | silent cycles, as the section on heartbeat and   |
+|      |                                              | link death of the interface specification still  |
+|      |                                              | states. The test checks use case 3 of the        |
+|      |                                              | requirements instead: dead after four silent     |
+|      |                                              | heartbeat periods (256 cycles) and masked no     |
+|      |                                              | later than 272 cycles after the last good        |
+|      |                                              | control word.                                    |
++------+----------------------------------------------+--------------------------------------------------+

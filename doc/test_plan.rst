@@ -41,7 +41,7 @@ exercise them today.
 |                                  | link_death_cut, link_death_resolve,           |
 |                                  | link_death_resolve_unknown,                   |
 |                                  | link_death_resolve_stale, mgmt_port,          |
-|                                  | fault_link                                    |
+|                                  | fault_link, top_death_gap                     |
 +----------------------------------+-----------------------------------------------+
 | 4. Upsets corrected or contained | prim_secded, prim_regs, inbuf_ecc_single,     |
 |                                  | inbuf_ecc_double, table_ecc, outq_check,      |
@@ -490,6 +490,18 @@ The tests are listed below.
 |                        | falling in access cycle 2 or later) reads back the new value,  |
 |                        | any other the old one. No checker may fire, and nothing is     |
 |                        | lost.                                                          |
++------------------------+----------------------------------------------------------------+
+| top_death_gap          | Port 4 is up and idle. Its serializer drops the peer's words   |
+|                        | after a good control word and puts the peer's latest control   |
+|                        | word on the receive pins exactly 248, 255, 256, 257, 258 and   |
+|                        | 264 cycles later. PORT_STATUS is read back to back, one read   |
+|                        | accepted 272 cycles after the last good word. Gaps up to 256   |
+|                        | leave the port live with no death, retrain or INIT. Gaps of    |
+|                        | 257 and more (256 silent cycles, four heartbeat periods) must  |
+|                        | count one LINK_DEATH and read masked in that read. The gap,    |
+|                        | the first reads that show dead and masked and the first INIT   |
+|                        | are printed. The link retrains and is re-enabled between       |
+|                        | cases.                                                         |
 +------------------------+----------------------------------------------------------------+
 
 The tail bound of top_group_move follows from the link group rule of

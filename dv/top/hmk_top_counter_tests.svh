@@ -1,6 +1,6 @@
 // =============================================================================
 // hmk_top_counter_tests.svh
-// Flit counter and APB reset tests
+// Flit counter, APB reset and link death time tests
 // =============================================================================
 
   localparam int unsigned COUNT_PORT = 1;
@@ -356,5 +356,246 @@
     check_counters("apb_reset_leave", 1);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Link death after a given gap between good control words
+  // ---------------------------------------------------------------------------
+
+  // Dead after four silent heartbeat periods, masked 16 cycles later
+  localparam int unsigned GAP_PORT = 4;
+  localparam int unsigned SILENT_LIMIT = 4 * DEFAULT_HEARTBEAT_PERIOD;
+  localparam int unsigned MASK_LIMIT = SILENT_LIMIT + 16;
+  localparam int unsigned APB_READ_CYCLES = APB_WAIT_STATES + 2;
+
+  link_word_t      gap_peer_word;
+  longint unsigned gap_peer_cycle;
+  longint unsigned gap_rx_last;
+  longint unsigned gap_measure_from;
+  longint unsigned gap_measured;
+
+  initial begin
+    gap_peer_cycle = NO_CYCLE;
+    gap_rx_last = NO_CYCLE;
+    gap_measure_from = NO_CYCLE;
+    gap_measured = NO_CYCLE;
+  end
+
+  // Good for the watchdog: CRC-16 and ctype, whatever the CRC-8 context
+  function automatic bit good_control(input link_word_t word);
+    ctrl_msg_t message;
+    message = word.payload;
+    return word.kind == KIND_CONTROL && message.crc16 == crc16(
+        word.payload[47:0]
+    ) && message.ctype <= CTRL_INIT_ACK;
+  endfunction
+
+  // Last good control word of the peer at the serializer input, and at the
+  // router receive pins
+  always @(posedge clk) begin
+    if (gen_link[GAP_PORT].endpoint_tx_valid && good_control(
+            gen_link[GAP_PORT].endpoint_tx_word
+        )) begin
+      gap_peer_word  = gen_link[GAP_PORT].endpoint_tx_word;
+      gap_peer_cycle = cycle;
+    end
+    if (link_rx_valid[GAP_PORT] && good_control(link_rx_word[GAP_PORT])) begin
+      if (gap_rx_last == gap_measure_from && gap_measured == NO_CYCLE)
+        gap_measured = cycle - gap_rx_last;
+      gap_rx_last = cycle;
+    end
+  end
+
+  // The serializer drops the peer's words after one good control word and
+  // puts the peer's latest one on the pins exactly gap cycles later. PORT_STATUS
+  // is read back to back, aligned so that one read is accepted in the cycle
+  // MASK_LIMIT after the last good control word.
+  task automatic death_gap_case(input int unsigned gap);
+    longint unsigned        entry;
+    longint unsigned        last_good;
+    longint unsigned        first_accept;
+    longint unsigned        accept;
+    longint unsigned        dead_at;
+    longint unsigned        masked_at;
+    longint unsigned        before_dead;
+    longint unsigned        before_masked;
+    longint unsigned        poll_end;
+    int unsigned            latency;
+    bit                     fatal;
+    bit                     limit_read;
+    logic            [31:0] status;
+    logic            [31:0] deaths_before;
+    logic            [31:0] deaths_after;
+    logic            [31:0] retrains_before;
+    logic            [31:0] retrains_after;
+    string                  label;
+
+    label   = $sformatf("gap %0d", gap);
+    fatal   = gap > SILENT_LIMIT;
+    latency = serdes_latency[0][GAP_PORT];
+    read_port(GAP_PORT, LINK_DEATH, deaths_before);
+    read_port(GAP_PORT, LINK_RETRAIN, retrains_before);
+    first_init_cycle[GAP_PORT] = NO_CYCLE;
+    apb.poll_setup.delete();
+    apb.poll_data.delete();
+
+    // Cut in the cycle after a good control word enters the serializer
+    do @(negedge clk); while (gap_peer_cycle != cycle - 1);
+    serdes_cut[0][GAP_PORT] = 1;
+    entry = cycle - 1;
+    last_good = entry + latency;
+
+    // Back-to-back reads from a few cycles after the last good word
+    first_accept = last_good + MASK_LIMIT -
+        APB_READ_CYCLES * ((MASK_LIMIT - 2 * APB_READ_CYCLES) / APB_READ_CYCLES);
+    apb.poll_address = port_reg(GAP_PORT, PORT_STATUS);
+    apb.poll_start = first_accept - 1;
+    apb.polling = 1;
+
+    while (cycle < last_good + 1) @(negedge clk);
+    if (gap_rx_last != last_good)
+      fail($sformatf(
+           "%s: bench: last good control word at the pins in cycle %0d, expected %0d",
+           label,
+           gap_rx_last,
+           last_good
+           ));
+    gap_measured = NO_CYCLE;
+    gap_measure_from = last_good;
+
+    // The peer's latest word, held back, leaves exactly gap cycles later
+    while (cycle < last_good + gap - 2) @(negedge clk);
+    inject(GAP_PORT, last_good + gap, gap_peer_word);
+    while (cycle < entry + gap + 1) @(negedge clk);
+    serdes_cut[0][GAP_PORT] = 0;
+
+    poll_end = last_good + (gap > MASK_LIMIT ? gap : MASK_LIMIT) + 8 * APB_READ_CYCLES;
+    while (cycle < poll_end) @(negedge clk);
+    apb.polling = 0;
+    wait_cycles(2 * APB_READ_CYCLES);
+    if (gap_measured != gap)
+      fail($sformatf(
+           "%s: bench: next good control word at the pins %0d cycles after the last",
+           label,
+           gap_measured
+           ));
+
+    // The reads: each shows the status of its acceptance cycle
+    dead_at = NO_CYCLE;
+    masked_at = NO_CYCLE;
+    before_dead = last_good;
+    before_masked = last_good;
+    limit_read = 0;
+    foreach (apb.poll_setup[i]) begin
+      accept = apb.poll_setup[i] + 1;
+      status = apb.poll_data[i];
+      if (accept == last_good + MASK_LIMIT) begin
+        limit_read = 1;
+        if (fatal && !status[PORT_STATUS_MASKED])
+          fail($sformatf(
+               "%s: port %0d not masked %0d cycles after the last good control word, status %08h",
+               label,
+               GAP_PORT,
+               MASK_LIMIT,
+               status
+               ));
+      end
+      if (status[PORT_STATUS_DEAD] && dead_at == NO_CYCLE) dead_at = accept;
+      if (status[PORT_STATUS_MASKED] && masked_at == NO_CYCLE) masked_at = accept;
+      if (dead_at == NO_CYCLE) before_dead = accept;
+      if (masked_at == NO_CYCLE) before_masked = accept;
+      if ((status[PORT_STATUS_DEAD] || status[PORT_STATUS_MASKED]) && accept <= last_good + SILENT_LIMIT - 1)
+        fail($sformatf(
+             "%s: status %08h %0d cycles after the last good control word",
+             label,
+             status,
+             accept - last_good
+             ));
+      if (!fatal && (!status[PORT_STATUS_LIVE] || status[PORT_STATUS_DEAD]))
+        fail($sformatf(
+             "%s: status %08h %0d cycles after the last good control word",
+             label,
+             status,
+             accept - last_good
+             ));
+    end
+    if (!limit_read || apb.poll_setup.size() < (poll_end - first_accept) / APB_READ_CYCLES)
+      fail($sformatf(
+           "%s: bench: %0d status reads, the one %0d cycles after the last good word %s",
+           label,
+           apb.poll_setup.size(),
+           MASK_LIMIT,
+           limit_read ? "made" : "missing"
+           ));
+
+    read_port(GAP_PORT, LINK_DEATH, deaths_after);
+    read_port(GAP_PORT, LINK_RETRAIN, retrains_after);
+    $display(
+        "SUMMARY death_gap: gap %0d (%0d silent cycles), last good control word in cycle %0d, dead seen %s, masked seen %s, first INIT sent %s, LINK_DEATH +%0d",
+        gap, gap - 1, last_good, dead_at == NO_CYCLE ? "never" : $sformatf
+        ("+%0d (after +%0d)", dead_at - last_good, before_dead - last_good),
+        masked_at == NO_CYCLE ? "never" : $sformatf("+%0d (after +%0d)", masked_at - last_good,
+                                                    before_masked - last_good),
+        first_init_cycle[GAP_PORT] == NO_CYCLE ? "never" : $sformatf
+        ("+%0d", first_init_cycle[GAP_PORT] - last_good), deaths_after - deaths_before);
+    if (fatal) begin
+      if (deaths_after - deaths_before != 1)
+        fail($sformatf("%s: LINK_DEATH rose by %0d, expected 1", label, deaths_after - deaths_before
+             ));
+      if (masked_at == NO_CYCLE || masked_at > last_good + MASK_LIMIT)
+        fail($sformatf(
+             "%s: not masked within %0d cycles of the last good control word", label, MASK_LIMIT));
+    end else begin
+      if (deaths_after != deaths_before || retrains_after != retrains_before)
+        fail($sformatf(
+             "%s: LINK_DEATH rose by %0d and LINK_RETRAIN by %0d, expected 0",
+             label,
+             deaths_after - deaths_before,
+             retrains_after - retrains_before
+             ));
+      if (first_init_cycle[GAP_PORT] != NO_CYCLE)
+        fail($sformatf(
+             "%s: router sent INIT %0d cycles after the last good control word",
+             label,
+             first_init_cycle[GAP_PORT] - last_good
+             ));
+    end
+
+    // A dead link retrains, and the port is enabled again once it is up
+    read_port(GAP_PORT, PORT_STATUS, status);
+    if (!status[PORT_STATUS_LIVE]) begin
+      int unsigned tries;
+      tries = 0;
+      while (!status[PORT_STATUS_LINK_UP] && tries < 400) begin
+        read_port(GAP_PORT, PORT_STATUS, status);
+        tries++;
+      end
+      apb.write(port_reg(GAP_PORT, PORT_CTRL), PORT_CTRL_REENABLE);
+      wait_port_live(GAP_PORT, label);
+      gap_port_loop();
+    end
+    wait_cycles(300);
+  endtask
+
+  // One packet each way, so that neither side of the link is still answering
+  task automatic gap_port_loop();
+    int unsigned hops[PATH_HOPS];
+    for (int h = 0; h < PATH_HOPS; h++) hops[h] = 0;
+    hops[0] = GAP_PORT;
+    send(make_packet(GAP_PORT, VC_ESCAPE, path_header(1, hops), 4));
+    wait_cycles(300);
+    if (!endpoint_idle[GAP_PORT]) fail("death_gap: bench: endpoint not idle");
+  endtask
+
+  localparam int unsigned GAPS = 6;
+  localparam int unsigned GAP_CYCLES[GAPS] = '{248, 255, 256, 257, 258, 264};
+
+  task automatic test_death_gap();
+    gap_port_loop();
+    for (int k = 0; k < GAPS; k++) death_gap_case(GAP_CYCLES[k]);
+    drain("death_gap");
+    check_delivery("death_gap", lost_total);
+    if (lost_total != 0) fail($sformatf("death_gap: %0d packets lost", lost_total));
+  endtask
+
   `HMK_TOP_TEST("top_in_flits_drop", test_in_flits_drop())
   `HMK_TOP_TEST("top_apb_reset_leave", test_apb_reset_leave())
+  `HMK_TOP_TEST("top_death_gap", test_death_gap())
