@@ -43,6 +43,22 @@
       OUT_ERROR_END
   };
 
+  function automatic string counter_name(input logic [15:0] offset);
+    case (offset)
+      IN_FLITS: return "IN_FLITS";
+      IN_PACKETS: return "IN_PACKETS";
+      DROP_INVALID: return "DROP_INVALID";
+      DROP_NO_PORT: return "DROP_NO_PORT";
+      IN_TRUNCATION: return "IN_TRUNCATION";
+      IN_LINK_CLOSE: return "IN_LINK_CLOSE";
+      IN_FLUSH: return "IN_FLUSH";
+      IN_PROTOCOL_ERROR: return "IN_PROTOCOL_ERROR";
+      DROP_RANGE: return "DROP_RANGE";
+      OUT_ERROR_END: return "OUT_ERROR_END";
+      default: return $sformatf("counter %02h", offset);
+    endcase
+  endfunction
+
   task automatic read_counter_set(output logic [31:0] values[COUNTER_SET]);
     for (int k = 0; k < COUNTER_SET; k++)
       read_port(COUNT_OFFSETS[k] == OUT_ERROR_END ? COUNT_TARGET : COUNT_PORT, COUNT_OFFSETS[k],
@@ -58,9 +74,11 @@
     for (int k = 0; k < COUNTER_SET; k++)
       if (end_values[k] - start_values[k] != steps[k])
         fail($sformatf(
-             "%s: counter %02h of port %0d rose by %0d, expected %0d",
+             "%s: %s of port %0d rose by %0d, expected %0d",
              label,
-             COUNT_OFFSETS[k],
+             counter_name(
+                 COUNT_OFFSETS[k]
+             ),
              COUNT_OFFSETS[k] == OUT_ERROR_END ? COUNT_TARGET : COUNT_PORT,
              end_values[k] - start_values[k],
              steps[k]
