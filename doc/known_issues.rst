@@ -745,3 +745,37 @@ without failing.
 |      |                                              | too early or the bring- up takes a second        |
 |      |                                              | attempt is not traced.                           |
 +------+----------------------------------------------+--------------------------------------------------+
+| K60  | IN_FLITS misses dropped and cut flits        | top_in_flits_drop fails. IN_FLITS of port 1      |
+|      |                                              | rises by 4 for a 6-flit VC2 packet dropped at a  |
+|      |                                              | table half that is not valid, by 3 for a 6-flit  |
+|      |                                              | path packet dropped for hop0 8 and by 3 for one  |
+|      |                                              | dropped for count 6. It rises by 6 for a 32-flit |
+|      |                                              | packet cut by its timer, whose later 26 flits    |
+|      |                                              | are dropped at the input uncounted. IN_PACKETS,  |
+|      |                                              | the drop counters and the credits are right.     |
+|      |                                              | IN_FLITS must count every flit received.         |
++------+----------------------------------------------+--------------------------------------------------+
+| K61  | APB host leaving at an APB reset             | top_apb_reset_leave fails. A write accepted in   |
+|      |                                              | its first access cycle is left by the host when  |
+|      |                                              | rst_apb_n falls in access cycle 3, 4 or 5, with  |
+|      |                                              | PSEL and PENABLE low in that cycle. The engine   |
+|      |                                              | completes the access in its fifth access cycle   |
+|      |                                              | with PREADY high and PSEL low, and               |
+|      |                                              | a_ready_in_access stops the run. The writes      |
+|      |                                              | themselves take effect as specified, and no      |
+|      |                                              | checker fires when the pin falls in the setup    |
+|      |                                              | cycle or in access cycle 1 or 2.                 |
++------+----------------------------------------------+--------------------------------------------------+
+| K62  | Link death after 256 silent cycles           | top_death_gap fails. With port 4 up and idle,    |
+|      |                                              | gaps of 257, 258 and 264 cycles between good     |
+|      |                                              | control words at its receive pins leave it live, |
+|      |                                              | with LINK_DEATH 0 and no INIT sent. The router   |
+|      |                                              | declares death after 4 x HEARTBEAT_PERIOD + 16   |
+|      |                                              | silent cycles, as the section on heartbeat and   |
+|      |                                              | link death of the interface specification still  |
+|      |                                              | states. The test checks use case 3 of the        |
+|      |                                              | requirements instead: dead after four silent     |
+|      |                                              | heartbeat periods (256 cycles) and masked no     |
+|      |                                              | later than 272 cycles after the last good        |
+|      |                                              | control word.                                    |
++------+----------------------------------------------+--------------------------------------------------+

@@ -41,7 +41,7 @@ exercise them today.
 |                                  | link_death_cut, link_death_resolve,           |
 |                                  | link_death_resolve_unknown,                   |
 |                                  | link_death_resolve_stale, mgmt_port,          |
-|                                  | fault_link                                    |
+|                                  | fault_link, top_death_gap                     |
 +----------------------------------+-----------------------------------------------+
 | 4. Upsets corrected or contained | prim_secded, prim_regs, inbuf_ecc_single,     |
 |                                  | inbuf_ecc_double, table_ecc, outq_check,      |
@@ -113,7 +113,8 @@ exercise them today.
 |                                  | top_port_restart, link_core_reset,            |
 |                                  | mgmt_apb_reset, mgmt_core_reset,              |
 |                                  | prim_rst_sync, prim_rst_sync_core,            |
-|                                  | top_upset_reset_sync, inbuf_flush_edge        |
+|                                  | top_upset_reset_sync, inbuf_flush_edge,       |
+|                                  | top_apb_reset_leave                           |
 +----------------------------------+-----------------------------------------------+
 | Large-build crossbar, unit level | xbar_hier_random, xbar_hier_random_s2,        |
 |                                  | xbar_hier_hotspot, xbar_hier_stream,          |
@@ -466,6 +467,41 @@ The tests are listed below.
 |                        | The first INIT_ACK of the router is lost. The link retrains    |
 |                        | each time (LINK_RETRAIN), without a death, and the ledger      |
 |                        | holds.                                                         |
++------------------------+----------------------------------------------------------------+
+| top_in_flits_drop      | Port 1 sends one 6-flit VC2 packet to a row, one to a row      |
+|                        | whose half is not valid, a path packet with hop0 8 and a path  |
+|                        | packet with count 6. Each time IN_PACKETS rises by 1, IN_FLITS |
+|                        | by the 6 flits that the endpoint handed to its link, the drop  |
+|                        | counter of the case by 1, and every credit comes back. A       |
+|                        | 32-flit packet whose endpoint stops after a few flits is then  |
+|                        | cut by a packet timer of 64 cycles, and the rest that follows  |
+|                        | is counted in IN_FLITS too (IN_TRUNCATION 1, one error end     |
+|                        | mark at port 3). A packet stopped in the same way and cut by a |
+|                        | restart of port 1 counts its received flits and IN_LINK_CLOSE  |
+|                        | 1.                                                             |
++------------------------+----------------------------------------------------------------+
+| top_apb_reset_leave    | Under background traffic the host starts a write or a read and |
+|                        | leaves it when rst_apb_n falls, in the setup cycle or in one   |
+|                        | of the five access cycles, with the pin and PSEL low in the    |
+|                        | same cycle. Four configuration registers are written twice at  |
+|                        | each phase and read, with ID, at each phase. The access in the |
+|                        | first cycle after each APB reset reads the register with four  |
+|                        | wait states. A write whose first access cycle was seen (pin    |
+|                        | falling in access cycle 2 or later) reads back the new value,  |
+|                        | any other the old one. No checker may fire, and nothing is     |
+|                        | lost.                                                          |
++------------------------+----------------------------------------------------------------+
+| top_death_gap          | Port 4 is up and idle. Its serializer drops the peer's words   |
+|                        | after a good control word and puts the peer's latest control   |
+|                        | word on the receive pins exactly 248, 255, 256, 257, 258 and   |
+|                        | 264 cycles later. PORT_STATUS is read back to back, one read   |
+|                        | accepted 272 cycles after the last good word. Gaps up to 256   |
+|                        | leave the port live with no death, retrain or INIT. Gaps of    |
+|                        | 257 and more (256 silent cycles, four heartbeat periods) must  |
+|                        | count one LINK_DEATH and read masked in that read. The gap,    |
+|                        | the first reads that show dead and masked and the first INIT   |
+|                        | are printed. The link retrains and is re-enabled between       |
+|                        | cases.                                                         |
 +------------------------+----------------------------------------------------------------+
 
 The tail bound of top_group_move follows from the link group rule of
