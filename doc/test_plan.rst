@@ -532,6 +532,34 @@ at every phase of a packet and of a replay, upsets on every state group at
 every pipeline phase, error rates down to 1e-6 for millions of cycles with a
 measured tail distribution, and deaths of several links of one group.
 
+Top-level route tests
+=====================
+
+The route tests of the small build run in the top-level testbench
+(dv/top/hmk_top_route_tests.svh) with the bound checkers and the credit
+monitor on. They are listed below.
+
++------------------------+----------------------------------------------------------------+
+| Test                   | Stimulus and checks                                            |
++========================+================================================================+
+| top_live_drop_restart, | Rows 6 and 7 name port 1 and port 6 as their VC0, escape and   |
+| top_live_drop_enable   | minimal port. Every link port keeps two table-addressed        |
+|                        | packets of one or two flits queued on each VC, for the two     |
+|                        | rows in turn. 120 to 220 cycles after port 6 is live again it  |
+|                        | stops being live, 100 times by a restart written to PORT_CTRL  |
+|                        | (top_live_drop_restart) or 160 times by clearing its           |
+|                        | PORT_ENABLE bit and setting it again 0 to 60 cycles later      |
+|                        | (top_live_drop_enable). Every packet must leave once,          |
+|                        | uninterleaved, on an output and VC of its own row, and VC0     |
+|                        | keeps its order for each source and row. Only packets of row 7 |
+|                        | may be lost, and after a restart also packets from port 6.     |
+|                        | With PORT_ENABLE, DROP_NO_PORT of each input equals its lost   |
+|                        | packets and every other loss counter stays 0. After restarts   |
+|                        | the packets lost or cut must not exceed DROP_NO_PORT,          |
+|                        | IN_FLUSH, IN_LINK_CLOSE and LINK_REPLAY_TRUNCATED of port 6    |
+|                        | and the losses that its endpoint counts.                       |
++------------------------+----------------------------------------------------------------+
+
 Credit invariant monitor
 ========================
 

@@ -1552,6 +1552,7 @@ module hmk_top_tb;
 `include "hmk_top_fault_tests.svh"
 `include "hmk_top_group_tests.svh"
 `include "hmk_top_guard_tests.svh"
+`include "hmk_top_route_tests.svh"
 `endif
 `include "hmk_top_large_tests.svh"
 
