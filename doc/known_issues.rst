@@ -752,3 +752,13 @@ without failing.
 |      |                                              | again and dropped and counted, and the next head |
 |      |                                              | of its input VC must be routed on its own row.   |
 +------+----------------------------------------------+--------------------------------------------------+
+| K48  | Idle cycles between VC0 packets at one       | top_vc0_handover_idle fails (make test). Six     |
+|      | output                                       | link ports send VC0 packets of 1 to 8 flits to   |
+|      |                                              | port 4, whose endpoint returns every credit at   |
+|      |                                              | once. In 4,000 cycles, 13 of 795 hand-overs from |
+|      |                                              | a VC0 tail to the next VC0 head on the pins of   |
+|      |                                              | port 4 leave two cycles with no word, where only |
+|      |                                              | control words may lie (section Requests that     |
+|      |                                              | meet of the interface specification). The output |
+|      |                                              | carries a flit in 0.928 of the cycles.           |
++------+----------------------------------------------+--------------------------------------------------+

@@ -559,6 +559,14 @@ monitor on. They are listed below.
 |                        | IN_FLUSH, IN_LINK_CLOSE and LINK_REPLAY_TRUNCATED of port 6    |
 |                        | and the losses that its endpoint counts.                       |
 +------------------------+----------------------------------------------------------------+
+| top_vc0_handover_idle  | Row 30 names port 4. Every other link port keeps four VC0      |
+|                        | packets of 1 to 8 flits queued to it, and the endpoint of port |
+|                        | 4 returns each credit at once. For 4,000 cycles after a        |
+|                        | warm-up of 300, every cycle between a VC0 tail and the next    |
+|                        | VC0 head on the transmit pins of port 4 must carry a control   |
+|                        | word. The test prints the hand-overs, those with idle cycles   |
+|                        | and the share of cycles that carry a flit.                     |
++------------------------+----------------------------------------------------------------+
 
 Credit invariant monitor
 ========================

@@ -11,6 +11,12 @@
   localparam int unsigned LIVE_GAP_MIN = 120;
   localparam int unsigned LIVE_GAP_SPAN = 101;
   localparam int unsigned ENABLE_OFF_SPAN = 61;
+  localparam int unsigned HANDOVER_PORT = 4;
+  localparam int unsigned HANDOVER_ROW = 30;
+  localparam int unsigned HANDOVER_QUEUED = 4;
+  localparam int unsigned HANDOVER_WARMUP = 300;
+  localparam int unsigned HANDOVER_WINDOW = 4000;
+  localparam int unsigned HANDOVER_SHOWN = 12;
 
   // ---------------------------------------------------------------------------
   // Heads waiting for a port that stops being live
@@ -232,5 +238,138 @@
     check_vc0_order(label);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // VC0 hand-over at one output
+  // ---------------------------------------------------------------------------
+
+  bit              handover_watch = 0;
+  bit              handover_after_tail;
+  int unsigned     handover_gap;
+  int unsigned     handover_gap_control;
+  int unsigned     handover_cycles;
+  int unsigned     handover_flits;
+  int unsigned     handover_count;
+  int unsigned     handover_idle;
+  int unsigned     handover_idle_cycles;
+  int unsigned     handover_peer_most;
+  int unsigned     handover_last_id;
+  longint unsigned handover_tail_cycle;
+
+  // A cycle between a VC0 tail and the next VC0 head that carries no word,
+  // or a null word, has no flit and no control word in it
+  always @(posedge clk) begin
+    link_word_t word;
+    bit         carried;
+    if (handover_watch) begin
+      word = link_tx_word[HANDOVER_PORT];
+      carried = link_tx_valid[HANDOVER_PORT] && word.kind != KIND_NULL;
+      handover_cycles++;
+      if (endpoint_buffered[HANDOVER_PORT][VC_CONTROL] > handover_peer_most)
+        handover_peer_most = endpoint_buffered[HANDOVER_PORT][VC_CONTROL];
+      if (!carried && handover_after_tail) handover_gap++;
+      if (carried && word.kind == KIND_CONTROL && handover_after_tail) handover_gap_control++;
+      if (carried && word.kind != KIND_CONTROL) begin
+        handover_flits++;
+        if (word.vc == VC_W'(VC_CONTROL) && word.kind inside {KIND_HEAD, KIND_SINGLE}) begin
+          if (handover_after_tail) begin
+            handover_count++;
+            if (handover_gap != 0) begin
+              handover_idle++;
+              handover_idle_cycles += handover_gap;
+              if (handover_idle <= HANDOVER_SHOWN)
+                note($sformatf(
+                     "handover: port %0d, tail of %s in cycle %0d, head of %s in cycle %0d, %0d idle and %0d control cycles between",
+                     HANDOVER_PORT, packet_name(handover_last_id), handover_tail_cycle,
+                     packet_name(32'(word.payload[31:0])), cycle, handover_gap,
+                     handover_gap_control));
+            end
+          end
+          handover_after_tail = 0;
+        end
+        if (word.vc == VC_W'(VC_CONTROL) && word.kind inside {KIND_TAIL, KIND_SINGLE}) begin
+          handover_after_tail = 1;
+          handover_gap = 0;
+          handover_gap_control = 0;
+          handover_tail_cycle = cycle;
+          handover_last_id = word.kind == KIND_SINGLE ? 32'(word.payload[31:0]) :
+              32'(word.payload[63:32]);
+        end
+      end
+    end
+  end
+
+  function automatic string packet_name(input int unsigned id);
+    if (!scoreboard.packets.exists(id)) return $sformatf("unknown packet %08h", id);
+    return $sformatf("packet %08h from port %0d", id, scoreboard.packets[id].source);
+  endfunction
+
+  // Four VC0 packets of 1 to 8 flits queued at every other link port
+  task automatic handover_stream(input int unsigned source);
+    while (traffic_on) begin
+      while (queued_packets(source, VC_CONTROL) < HANDOVER_QUEUED)
+        send(make_packet(source, VC_CONTROL,
+                         logical_header(0, 0, 12'(HANDOVER_ROW), 16'($urandom)),
+                         1 + $urandom % 8));
+      @(posedge clk);
+    end
+  endtask
+
+  // Every other link port sends VC0 to one row whose VC0 port is the
+  // measured output, and the endpoint there returns each credit at once.
+  // Output VC0 must pass from packet to packet with only control words
+  // between a tail and the next head.
+  task automatic test_vc0_handover_idle();
+    route_entry_t entry;
+    entry = '0;
+    entry.valid = 1'b1;
+    entry.vc0_port = PORT_W'(HANDOVER_PORT);
+    entry.escape_port = PORT_W'(HANDOVER_PORT);
+    entry.minimal[HANDOVER_PORT] = 1'b1;
+    write_row(HANDOVER_ROW, 0, entry);
+
+    traffic_on = 1;
+    for (int p = 1; p < NUM_PORTS; p++) begin
+      if (p == HANDOVER_PORT) continue;
+      fork
+        automatic int unsigned source = p;
+        handover_stream(source);
+      join_none
+    end
+    wait_cycles(HANDOVER_WARMUP);
+
+    // Measurement window
+    handover_after_tail = 0;
+    handover_gap = 0;
+    handover_gap_control = 0;
+    handover_cycles = 0;
+    handover_flits = 0;
+    handover_count = 0;
+    handover_idle = 0;
+    handover_idle_cycles = 0;
+    handover_peer_most = 0;
+    handover_watch = 1;
+    wait_cycles(HANDOVER_WINDOW);
+    handover_watch = 0;
+
+    stop_traffic();
+    drain("vc0_handover_idle");
+    check_delivery("vc0_handover_idle", lost_total);
+    if (lost_total != 0) fail($sformatf("vc0_handover_idle: %0d packets lost", lost_total));
+    check_counters("vc0_handover_idle", 1);
+
+    $display("FIGURE small_vc0_handover_count %0d", handover_count);
+    $display("FIGURE small_vc0_handover_idle %0d", handover_idle);
+    $display("FIGURE small_vc0_handover_idle_cycles %0d", handover_idle_cycles);
+    $display("FIGURE small_vc0_handover_flit_share %0.3f",
+             real'(handover_flits) / real'(handover_cycles));
+    $display("FIGURE small_vc0_handover_peer_most_held %0d", handover_peer_most);
+    if (handover_count == 0) fail("vc0_handover_idle: no hand-over seen");
+    if (handover_idle != 0)
+      fail($sformatf(
+           "vc0_handover_idle: %0d of %0d hand-overs at port %0d had idle cycles, %0d in all",
+           handover_idle, handover_count, HANDOVER_PORT, handover_idle_cycles));
+  endtask
+
   `HMK_TOP_TEST("top_live_drop_restart", live_drop("live_drop_restart", 1, 100))
   `HMK_TOP_TEST("top_live_drop_enable", live_drop("live_drop_enable", 0, 160))
+  `HMK_TOP_TEST("top_vc0_handover_idle", test_vc0_handover_idle())
