@@ -778,4 +778,29 @@ without failing.
 |      |                                              | heartbeat periods (256 cycles) and masked no     |
 |      |                                              | later than 272 cycles after the last good        |
 |      |                                              | control word.                                    |
+| K47  | Heads waiting for a port that stops being    | top_live_drop_restart and top_live_drop_enable   |
+|      | live                                         | fail (make test). Rows 6 and 7 send every VC to  |
+|      |                                              | port 1 and port 6, and port 6 stops being live   |
+|      |                                              | by a restart or a PORT_ENABLE clear while heads  |
+|      |                                              | of other inputs wait for its output VCs. The     |
+|      |                                              | bound checker of the route unit                  |
+|      |                                              | (ack_needs_valid, route 3 vc 0: ack without a    |
+|      |                                              | route) stops the restart run in cycle 926, two   |
+|      |                                              | cycles after the first restart, and the          |
+|      |                                              | PORT_ENABLE run in cycle 1,181, as the second    |
+|      |                                              | clear (written from cycle 1,175) takes effect. A |
+|      |                                              | head that waited for the port must be granted it |
+|      |                                              | before the port stops being live, or be routed   |
+|      |                                              | again and dropped and counted, and the next head |
+|      |                                              | of its input VC must be routed on its own row.   |
++------+----------------------------------------------+--------------------------------------------------+
+| K48  | Idle cycles between VC0 packets at one       | top_vc0_handover_idle fails (make test). Six     |
+|      | output                                       | link ports send VC0 packets of 1 to 8 flits to   |
+|      |                                              | port 4, whose endpoint returns every credit at   |
+|      |                                              | once. In 4,000 cycles, 13 of 795 hand-overs from |
+|      |                                              | a VC0 tail to the next VC0 head on the pins of   |
+|      |                                              | port 4 leave two cycles with no word, where only |
+|      |                                              | control words may lie (section Requests that     |
+|      |                                              | meet of the interface specification). The output |
+|      |                                              | carries a flit in 0.928 of the cycles.           |
 +------+----------------------------------------------+--------------------------------------------------+

@@ -1553,6 +1553,7 @@ module hmk_top_tb;
 `include "hmk_top_group_tests.svh"
 `include "hmk_top_guard_tests.svh"
 `include "hmk_top_counter_tests.svh"
+`include "hmk_top_route_tests.svh"
 `endif
 `include "hmk_top_large_tests.svh"
 
