@@ -26,13 +26,22 @@ always @(posedge clk) begin
   end
 end
 
-// Cuts of a number of periods at every offset from 0 to one period after a
-// control word of the side whose words are cut, first in both directions and
-// then in each direction alone. The cut also empties the serializer line, so
-// a receiver loses latency - 1 cycles of words more than the cut lasts. No
-// side may die, retrain or restart its mirror, nothing may be lost or
-// repeated, and no receiver may go longer than the lost cycles plus one
-// period less one cycle without a control word.
+// A cut also empties the serializer line, so a receiver loses latency - 1
+// cycles of words more than the cut lasts. This gives the cut that loses
+// the given number of cycles at the receiver with the longer line.
+function automatic int cut_losing(int lost);
+  int longest;
+  longest = int'(g_side[0].u_serializer.latency);
+  if (int'(g_side[1].u_serializer.latency) > longest) longest = int'(g_side[1].u_serializer.latency);
+  return lost - longest + 1;
+endfunction
+
+// Cuts that lose a number of periods of words, at every offset from 0 to one
+// period after a control word of the side whose words are cut, first in both
+// directions and then in each direction alone. No side may die, retrain or
+// restart its mirror, nothing may be lost or repeated, and no receiver may go
+// longer than the lost cycles plus one period less one cycle without a
+// control word.
 task automatic test_drop_sweep(int periods, bit loaded);
   localparam int PERIOD = int'(DEFAULT_HEARTBEAT_PERIOD);
   localparam int OFFSETS = PERIOD + 1;
@@ -44,7 +53,7 @@ task automatic test_drop_sweep(int periods, bit loaded);
   int    deaths;
   length_name = (periods == 2) ? "two" : "three";
   load_name = loaded ? "loaded" : "idle";
-  cut = periods * PERIOD;
+  cut = cut_losing(periods * PERIOD);
   for (int s = 0; s < SIDES; s++)
     bound[s] = cut + int'(`PICK(1 - s, u_serializer.latency)) - 1 + PERIOD - 1;
   wait_up();
@@ -78,7 +87,7 @@ task automatic test_drop_sweep(int periods, bit loaded);
   $display(
       "FIGURE link_drop_%s_periods %s: longest silence %0d and %0d cycles after %0d cuts of %0d cycles, bound %0d and %0d, death after %0d",
       length_name, load_name, silence_peak[0], silence_peak[1],
-      3 * OFFSETS, cut, bound[0], bound[1], 4 * PERIOD + 16);
+      3 * OFFSETS, cut, bound[0], bound[1], 4 * PERIOD);
   for (int s = 0; s < SIDES; s++)
     if (silence_peak[s] < cut) fail($sformatf("side %0d never saw the cut", s));
   if (!loaded) begin
@@ -113,7 +122,7 @@ task automatic test_drop_three_periods_restart();
   int cut;
   int bound;
   int deaths;
-  cut   = 3 * PERIOD;
+  cut   = cut_losing(3 * PERIOD);
   bound = cut + int'(g_side[1].u_serializer.latency) - 1 + PERIOD - 1;
   wait_up();
   traffic(1, 40);
@@ -138,7 +147,7 @@ task automatic test_drop_three_periods_restart();
   silence_on = 0;
   $display(
       "FIGURE link_drop_three_periods_restart: longest silence at side 0 %0d cycles after %0d cuts of %0d cycles, bound %0d, death after %0d",
-      silence_peak[0], PERIOD + 1, cut, bound, 4 * PERIOD + 16);
+      silence_peak[0], PERIOD + 1, cut, bound, 4 * PERIOD);
   traffic(1, 60);
   wait_cycles(2000);
   drain_and_check();
@@ -158,7 +167,7 @@ task automatic test_drop_three_periods_answer_lost();
   int    lost;
   int    deaths;
   int    training[2];
-  cut   = 3 * PERIOD;
+  cut   = cut_losing(3 * PERIOD);
   bound = cut + int'(g_side[1].u_serializer.latency) - 1 + PERIOD - 1;
   wait_up();
   traffic(1, 40);
@@ -188,7 +197,7 @@ task automatic test_drop_three_periods_answer_lost();
   silence_on = 0;
   $display(
       "FIGURE link_drop_three_periods_answer_lost: longest silence at side 0 %0d cycles after %0d cuts of %0d cycles, %0d and %0d with side 1 training, bound %0d, death after %0d",
-      silence_peak[0], 2 * (PERIOD + 1), cut, training[0], training[1], bound, 4 * PERIOD + 16);
+      silence_peak[0], 2 * (PERIOD + 1), cut, training[0], training[1], bound, 4 * PERIOD);
   for (int pattern = 0; pattern < 2; pattern++)
     if (4 * training[pattern] < PERIOD + 1)
       fail($sformatf("side 1 trained at the start of only %0d cuts of %s", training[pattern],

@@ -344,7 +344,7 @@ task automatic test_drop_three_beats();
   traffic(1, 100);
   wait_cycles(700);
   for (int phase = 0; phase < 4; phase++) begin
-    cut_and_restore(0, 1, 0, THREE_BEAT_CUT);
+    cut_and_restore(0, 1, 0, cut_losing(THREE_BEAT_CUT));
     wait_cycles(600 + 16 * phase);
   end
   drain_and_check();
