@@ -25,6 +25,12 @@ module hmk_serializer_model #(
   real         insert_rate = 0.0;
   bit          cut = 0;
 
+  // Pin override. While hold is set no word reaches the pins, and while
+  // inject is set inject_word is shown on them instead of the line.
+  bit          hold = 0;
+  bit          inject = 0;
+  link_word_t  inject_word = '0;
+
   // ---------------------------------------------------------------------------
   // Directed faults
   // ---------------------------------------------------------------------------
@@ -116,8 +122,8 @@ module hmk_serializer_model #(
     end
   end
 
-  assign out_valid = line_valid[latency-1];
-  assign out_word  = line_word[latency-1];
+  assign out_valid = inject || (line_valid[latency-1] && !hold);
+  assign out_word  = inject ? inject_word : line_word[latency-1];
 
   always @(posedge clk) begin
     logic       valid;

@@ -46,11 +46,6 @@ module hmk_link_rx
 
   localparam int unsigned NAK_TIMER_W = $clog2(NAK_TIMEOUT);
   localparam int unsigned WATCHDOG_W = 11;
-
-  // Control words leave at most half a period apart, so a drop that loses D
-  // cycles of words leaves at most D + P - 1 cycles without one. A drop of
-  // three periods then ends 17 cycles inside the death time.
-  localparam int unsigned DEATH_SLACK = 16;
   localparam logic [NAK_TIMER_W-1:0] NAK_LAST = NAK_TIMER_W'(NAK_TIMEOUT - 1);
 
   typedef struct packed {
@@ -207,7 +202,12 @@ module hmk_link_rx
   logic                  death_now;
 
   assign nak_expired = state_q.discard && (state_q.nak_timer == NAK_LAST);
-  assign watchdog_limit = {1'b0, heartbeat_period, 2'b00} + WATCHDOG_W'(DEATH_SLACK);
+
+  // Death after four periods without a good control word. Control words
+  // leave at most half a period apart, so a drop that loses D cycles of words
+  // leaves at most D + P - 1 cycles without one, and a drop of three periods
+  // ends one cycle inside the death time.
+  assign watchdog_limit = {1'b0, heartbeat_period, 2'b00};
   assign watchdog_expired = (state_q.watchdog >= watchdog_limit);
   assign death_now        = !restart && link_up && !good_control && !alive && !watchdog_expired
       && (state_q.watchdog + WATCHDOG_W'(1) >= watchdog_limit);

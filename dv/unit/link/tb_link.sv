@@ -501,11 +501,12 @@ module tb_link;
   // reached the peer before this point, so those not delivered are gone for
   // good. Credits that the peer put on its old words and that never arrived
   // were dropped with its replay buffer.
+  // A side in training records an INIT_ACK that its peer sends while still
+  // answering and loads from it. It loads again from the INIT_ACK that
+  // brings it up, which the peer sends after it left UP, so the bases wait
+  // for that load.
   function automatic void reload_bases(int s);
-    if (!put_ready[1-s]) begin
-      fail($sformatf("side %0d restarted its mirror before side %0d left UP", s, 1 - s));
-      return;
-    end
+    if (!put_ready[1-s]) return;
     for (int v = 0; v < NUM_VCS; v++) begin
       flight_base[s][v] = accepted[s][v] - delivered[s][v];
       dropped_credits[s][v] = put_old[1-s][v] - credited[s][v];
@@ -727,6 +728,7 @@ module tb_link;
   // ---------------------------------------------------------------------------
 
   `include "tb_link_drop_bound.svh"
+  `include "tb_link_death_gap.svh"
   `include "tb_link_tests.svh"
 
   initial begin

@@ -1048,6 +1048,7 @@ task automatic run_test(string name);
     "restart_draining":   test_restart_draining();
     "init_ack_lost":      test_init_ack_lost();
     "death_resolve_stale": test_death_resolve_stale();
+    "death_gap":          test_death_gap();
     "drop_three_periods_restart": test_drop_three_periods_restart();
     "drop_three_periods_answer_lost": test_drop_three_periods_answer_lost();
     "stale_ack":          test_stale_ack();
