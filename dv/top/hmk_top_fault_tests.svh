@@ -7,8 +7,9 @@
   localparam int unsigned SIDE_ROUTER = 0;
   localparam int unsigned SIDE_ENDPOINT = 1;
   localparam int unsigned SEQ_SPACE = 256;
-  localparam int unsigned DEATH_CYCLES = 272;
+  localparam int unsigned DEATH_CYCLES = 4 * int'(DEFAULT_HEARTBEAT_PERIOD);
   localparam int unsigned MASK_CYCLES = 16;
+  localparam int unsigned RETRY_CUT_CYCLES = 3 * int'(DEFAULT_HEARTBEAT_PERIOD);
   localparam int unsigned TIMEOUT_CYCLES = 2048;
   localparam int unsigned TIMEOUT_RESOLUTION = 62;
   localparam int unsigned APB_POLL_CYCLES = 2 * (APB_WAIT_STATES + 2);
@@ -462,6 +463,19 @@
            ));
     if (!status[PORT_STATUS_DEAD] || status[PORT_STATUS_LIVE])
       fail($sformatf("%s: status %08h after the mask", label, status));
+
+    // Live bit against the last control word at the receive pin
+    if (live_fall_cycle[port] == NO_CYCLE || live_fall_cycle[port] < cut) begin
+      fail($sformatf("%s: no fall of the live bit of port %0d after the cut", label, port));
+      return;
+    end
+    $display("FIGURE %s_control_to_mask_cycles %0d", label,
+             live_fall_cycle[port] - rx_control_cycle[port]);
+    if (live_fall_cycle[port] - rx_control_cycle[port] <= DEATH_CYCLES ||
+        live_fall_cycle[port] - rx_control_cycle[port] > DEATH_CYCLES + MASK_CYCLES)
+      fail($sformatf("%s: live bit fell %0d cycles after the last control word, expected %0d to %0d",
+                     label, live_fall_cycle[port] - rx_control_cycle[port], DEATH_CYCLES + 1,
+                     DEATH_CYCLES + MASK_CYCLES));
   endtask
 
   // The router side goes up only after its resolution walk, one word of its
@@ -2113,5 +2127,5 @@
   `HMK_TOP_TEST("top_ber_vc0_bound", test_ber_vc0_bound())
   `HMK_TOP_TEST("top_crc_credit", test_crc_credit())
   `HMK_TOP_TEST("top_retrain_held", test_retrain_held())
-  `HMK_TOP_TEST("top_drop_exactly_once", drop_exactly_once("drop_exactly_once", 200))
+  `HMK_TOP_TEST("top_drop_exactly_once", drop_exactly_once("drop_exactly_once", RETRY_CUT_CYCLES))
   `HMK_TOP_TEST("top_drop_short", drop_exactly_once("drop_short", 100))

@@ -19,7 +19,8 @@
   localparam int unsigned DEATH_FILLER = 25;
   localparam int unsigned DEATH_OTHER = 14;
   localparam int unsigned DEATH_SENT_FLITS = 8;
-  localparam int unsigned DEATH_DECISION_CYCLES = 272;
+  localparam int unsigned DEATH_DECISION_CYCLES = 4 * int'(DEFAULT_HEARTBEAT_PERIOD);
+  localparam int unsigned DEATH_MASK_CYCLES = 16;
   localparam int unsigned DEATH_HOLD_CYCLES = 400;
   localparam int unsigned TIMER_SLACK_CYCLES = 62;
   localparam int unsigned POLL_SLACK_CYCLES = 40;
@@ -1006,6 +1007,21 @@
     dead_cycle = apb.last_setup_cycle;
     if (!status[PORT_STATUS_DEAD]) fail($sformatf("%s: port %0d not dead after the cut", label, DEATH_PORT));
     $display("FIGURE %s_cut_to_dead_cycles %0d", label, dead_cycle - cut);
+
+    // Live bit and status read against the last control word at the pin
+    if (live_fall_cycle[DEATH_PORT] == NO_CYCLE || live_fall_cycle[DEATH_PORT] < cut)
+      fail($sformatf("%s: no fall of the live bit of port %0d after the cut", label, DEATH_PORT));
+    else begin
+      $display("FIGURE %s_control_to_mask_cycles %0d (live bit), %0d (PORT_STATUS read)", label,
+               live_fall_cycle[DEATH_PORT] - rx_control_cycle[DEATH_PORT],
+               dead_cycle - rx_control_cycle[DEATH_PORT]);
+      if (live_fall_cycle[DEATH_PORT] - rx_control_cycle[DEATH_PORT] <= DEATH_DECISION_CYCLES ||
+          live_fall_cycle[DEATH_PORT] - rx_control_cycle[DEATH_PORT] >
+          DEATH_DECISION_CYCLES + DEATH_MASK_CYCLES)
+        fail($sformatf("%s: live bit fell %0d cycles after the last control word, expected %0d to %0d",
+                       label, live_fall_cycle[DEATH_PORT] - rx_control_cycle[DEATH_PORT],
+                       DEATH_DECISION_CYCLES + 1, DEATH_DECISION_CYCLES + DEATH_MASK_CYCLES));
+    end
     model.link_up[DEATH_PORT] = 0;
   endtask
 

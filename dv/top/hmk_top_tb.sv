@@ -167,6 +167,35 @@ module hmk_top_tb;
     end
   end
 
+  // Last control word of a checked type at each receive pin, and the last
+  // fall of each live bit. The live bit is the mask that the route units
+  // apply to every adaptive set.
+  longint unsigned      rx_control_cycle[NUM_PORTS];
+  longint unsigned      live_fall_cycle [NUM_PORTS];
+  logic [NUM_PORTS-1:0] live_last;
+
+  initial begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      rx_control_cycle[p] = NO_CYCLE;
+      live_fall_cycle[p]  = NO_CYCLE;
+    end
+    live_last = '0;
+  end
+
+  always @(posedge clk) begin
+    link_word_t word;
+    ctrl_msg_t  message;
+    for (int p = 1; p < NUM_PORTS; p++) begin
+      word    = link_rx_word[p];
+      message = word.payload;
+      if (link_rx_valid[p] && word.kind == KIND_CONTROL
+          && message.ctype inside {CTRL_ACK, CTRL_NAK, CTRL_REPLAY, CTRL_INIT, CTRL_INIT_ACK})
+        rx_control_cycle[p] = cycle;
+      if (live_last[p] && !dut.cfg_bus.port_live[p]) live_fall_cycle[p] = cycle;
+    end
+    live_last = dut.cfg_bus.port_live;
+  end
+
   // ---------------------------------------------------------------------------
   // Checks every cycle
   // ---------------------------------------------------------------------------
@@ -1420,7 +1449,7 @@ module hmk_top_tb;
   task automatic test_link_death();
     localparam int unsigned PORT = 5;
     localparam int unsigned PARTNER = 6;
-    localparam int unsigned DEATH_CYCLES = 272;
+    localparam int unsigned DEATH_CYCLES = 4 * int'(DEFAULT_HEARTBEAT_PERIOD);
     localparam int unsigned MASK_CYCLES = 16;
     localparam int unsigned RESOLVE_CYCLES = 260;
     logic            [31:0] status;
@@ -1465,6 +1494,23 @@ module hmk_top_tb;
              ));
       if (!status[PORT_STATUS_DEAD] || status[PORT_STATUS_LIVE])
         fail($sformatf("link death: status %08h after the mask", status));
+
+      // Live bit against the last control word at the receive pin
+      if (live_fall_cycle[PORT] == NO_CYCLE || live_fall_cycle[PORT] < cut
+          || rx_control_cycle[PORT] == NO_CYCLE)
+        fail("link death: no fall of the live bit after the cut");
+      else begin
+        $display("FIGURE small_link_death_control_to_mask_cycles %0d",
+                 live_fall_cycle[PORT] - rx_control_cycle[PORT]);
+        if (live_fall_cycle[PORT] - rx_control_cycle[PORT] <= DEATH_CYCLES ||
+            live_fall_cycle[PORT] - rx_control_cycle[PORT] > DEATH_CYCLES + MASK_CYCLES)
+          fail($sformatf(
+               "link death: live bit fell %0d cycles after the last control word, expected %0d to %0d",
+               live_fall_cycle[PORT] - rx_control_cycle[PORT],
+               DEATH_CYCLES + 1,
+               DEATH_CYCLES + MASK_CYCLES
+               ));
+      end
     end
     model.link_up[PORT] = 0;
 
