@@ -10,7 +10,7 @@
   localparam int unsigned GROUP_FIRST = 4;
   localparam int unsigned GROUP_SECOND = 5;
 
-  localparam int unsigned DEATH_CYCLES = 4 * int'(DEFAULT_HEARTBEAT_PERIOD) + 16;
+  localparam int unsigned DEATH_CYCLES = 4 * int'(DEFAULT_HEARTBEAT_PERIOD);
   localparam int unsigned SETTLE_CYCLES = 8 * int'(DEFAULT_HEARTBEAT_PERIOD) + 256;
   localparam int unsigned MASK_CYCLES = 16;
   localparam int unsigned OPEN_CYCLES = 2 + 4;
