@@ -422,7 +422,7 @@ is waiting. Credits are replayed with their words and taken only from accepted
 words, so each is counted once.
 
 A control word goes out at least once every half heartbeat period, and a
-link that hears no good control word for 4 x HEARTBEAT_PERIOD + 16 cycles is
+link that hears no good control word for 4 x HEARTBEAT_PERIOD cycles is
 declared dead, so a drop of three periods is recovered by retry. INIT and
 INIT_ACK keep the same half-period cadence in training and while answering,
 which extends the bound to a drop against a peer that restarts its port or
@@ -447,6 +447,23 @@ peer's INIT, and the peer closes the packets it holds open. The rule is given
 once, in section Replay window after a lost state of the interface
 specification. Old words are never replayed after recovery, so VC0 order
 holds when the port comes back.
+
+The path of a link death from the receive pins to the adaptive sets is the
+same in both builds. Its stages are listed below, counted from the
+receive-pin cycle c of the last good control word, with P = HEARTBEAT_PERIOD.
+
+======================== ==========================================================
+Cycle                    Stage
+======================== ==========================================================
+c + 4 x P + 1            Watchdog decision in hmk_link_rx
+c + 4 x P + 2            Registered death (link_dead and the LINK_DEATH event)
+c + 4 x P + 3            Link leaves UP, masked and dead registers of hmk_fault
+c + 4 x P + 4            Voted live register, applied to every adaptive set
+c + 4 x P + 5            Route choice register, and the allocator's live copy
+======================== ==========================================================
+
+The live bit therefore falls 12 cycles inside the mask time of the
+interface specification (4 x P + 16 cycles after c).
 
 The retry, credit and retrain protocol is model-checked in Murphi (dv/model,
 run by make model, 13 configurations of at most 300 s each). The message model
@@ -751,7 +768,7 @@ run out instead, the neighbor's own link left up before any moved packet can
 reach it, and its receiver hold orders the old flits it received. The
 neighbor leaves up on the first INIT from this side, which is sent within
 half a heartbeat period, or at its own death decision, which comes
-4 x HEARTBEAT_PERIOD + 16 cycles after the last control word that reached
+4 x HEARTBEAT_PERIOD + 1 cycles after the last control word that reached
 it. A moved packet crosses the same serializer, so S needs no more than 5
 heartbeat periods and the few cycles of the two decisions. S is
 8 x HEARTBEAT_PERIOD + 256 cycles, which leaves room for a retrain at the
@@ -878,7 +895,7 @@ registers, written each cycle from the owner update and the live port mask,
 together with a copy of the live bit. The live mask and the vote of the owner
 state are therefore off the grant path. A dead port stops receiving heads one
 cycle after its live bit falls, and a grant registered in that cycle is still
-applied, which stays within the 16 cycles allowed for masking. The
+applied, which is within the mask time of section `Link layer`_. The
 allocation record of an input VC is written from the request that was
 granted: the output port and rewrite of the route result of the grant cycle,
 which the grant register keeps, and the VC of the grant. The route unit
@@ -1340,7 +1357,8 @@ Double-bit error in input-buffer pointers or free list    Port flushed and resta
 Link error detected by CRC                                Go-back-N replay, counted
 Uncorrectable error in the replay buffer                  Link retrained with lost state, packets in the replay
                                                           buffer counted by the replay-window rule
-Link death                                                Port masked within 16 cycles of the decision
+Link death                                                Port masked by 4 x HEARTBEAT_PERIOD + 16 cycles after the
+                                                          last good control word
 Packet forwards no flit for PACKET_TIMEOUT                Truncated, rest dropped at the input, error end mark on
                                                           its output VC, counted
 Link dies with a packet half received                     Packet closed with an error end mark, counted

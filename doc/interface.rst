@@ -448,20 +448,21 @@ credits only, and the peer's load from it makes the sum exact again.
 Heartbeat and link death
 ------------------------
 
-A side whose link is up declares the link dead when it has received no good
-control word for 4 x HEARTBEAT_PERIOD + 16 cycles (272 cycles after reset).
-The requirement of four missed heartbeats (256 cycles) is read as four
-periods of HEARTBEAT_PERIOD without a good control word, and the 16 cycles of
-slack cover jitter of the serializer latency. The port is therefore masked no
-later than 4 x HEARTBEAT_PERIOD + 32 cycles after the last good control word.
-top_link_death cuts a link and checks that the port is masked within
-4 x HEARTBEAT_PERIOD + 32 cycles of the cut, plus the time of its register
-poll.
+A side whose link is up declares the link dead when 4 x HEARTBEAT_PERIOD
+cycles in a row (256 cycles after reset) pass at its receive pins without a
+good control word. A link therefore survives a gap of up to
+4 x HEARTBEAT_PERIOD cycles between two good control words, and a gap of one
+cycle more kills it. Counting the cycle of the last good control word at the
+pins as cycle 0, the decision is taken in cycle 4 x HEARTBEAT_PERIOD + 1. The
+link reports it in the next cycle, as the event that LINK_DEATH counts, and
+leaves UP one cycle later.
+The port is masked no later than cycle 4 x HEARTBEAT_PERIOD + 16 in both
+builds. From then on its live bit is clear and it is no longer a choice in
+any adaptive set or for any route.
 For this count a control word is good when its CRC-16 passes and its ctype is
 ACK, NAK, REPLAY, INIT or INIT_ACK, whatever its CRC-8 context, because such a
 word shows that the peer is sending. A word that fails its context check in UP
-still sends the receiver to UP_DISCARD. Within 16 cycles of the decision the
-port is masked and is no longer a choice for any route.
+still sends the receiver to UP_DISCARD.
 
 After death the side retrains with lost_state set. It closes its open
 packets at once, as listed for a bring-up that lost state, and holds the
@@ -496,9 +497,9 @@ first one after it each lie within H cycles of it. With
 H = HEARTBEAT_PERIOD / 2 this is at most T + HEARTBEAT_PERIOD - 1 cycles. A
 drop of at most 3 x HEARTBEAT_PERIOD cycles (192 cycles at the reset period),
 in one direction or both, therefore leaves at most 4 x HEARTBEAT_PERIOD - 1
-silent cycles, 17 fewer than the death time. It is recovered by retry alone,
-and nothing is lost or repeated. A drop of 4 x HEARTBEAT_PERIOD + 16 cycles or
-more ends in a death at a side that stays up through it. Between the two, the
+silent cycles, one fewer than the death time. It is recovered by retry alone,
+and nothing is lost or repeated. A drop of 4 x HEARTBEAT_PERIOD cycles or more
+ends in a death at a side that stays up through it. Between the two, the
 outcome depends on where the control words fall.
 
 The bound also holds when the peer is in TRAINING or answering during the
@@ -507,10 +508,24 @@ an INIT_ACK lost to a bit error just before it. Such a peer sends INIT or
 INIT_ACK every H cycles (section `Bring-up and retrain`_), so the side that
 is up meets the same silence of at most T + 2 x H - 1 cycles.
 
+A port restart of the peer keeps its transmitter silent for the 16 cycles of
+the restart and the transmit register after it. When such a restart ends a
+drop, the first control word after the drop can come up to H + 17 cycles
+after the last one before it. The bound is therefore
+T + max(2 x H, H + 17) - 1 cycles. Below a HEARTBEAT_PERIOD of 34, retry
+alone recovers a drop that ends in a peer restart only when it lasts at most
+4 x HEARTBEAT_PERIOD - H - 17 cycles.
+
 HEARTBEAT_PERIOD must lie between 16 and 255 cycles. Because the heartbeat is
 loaded two cycles before H runs out, an idle link carries one control word in
 H - 1 cycles, which at the smallest period (H = 8) leaves 6 cycles in 7 for
 data words. Only the reset value of 64 is tested.
+
+Each side times the death by its own HEARTBEAT_PERIOD but hears control words
+at the spacing H of its peer, and the bounds above assume equal periods at
+both ends. An idle link stays up only while 4 x HEARTBEAT_PERIOD of each side
+is at least the H of its peer plus one. A new period is therefore written one
+router at a time, in steps that keep this true on every link.
 
 Bring-up and retrain
 --------------------
@@ -1323,9 +1338,10 @@ Timeout                 After reset        Condition
 ======================= ================== ===============================================
 Heartbeat gap H         32 cycles          HEARTBEAT_PERIOD / 2, longest gap between
                                            control words sent while the link is up
-Link death              272 cycles         4 x HEARTBEAT_PERIOD + 16 cycles without a
-                                           good control word
-Port mask               16 cycles          From the death decision to the port being masked
+Link death              256 cycles         4 x HEARTBEAT_PERIOD cycles without a good
+                                           control word
+Port mask               272 cycles         4 x HEARTBEAT_PERIOD + 16 cycles from the last
+                                           good control word to the port being masked
 Packet truncation       2,048 to 2,110     PACKET_TIMEOUT plus up to 62 cycles of timer
                         cycles             resolution
 Escape                  64 cycles          ESCAPE_WAIT, bulk head waiting for an adaptive VC

@@ -432,9 +432,10 @@ without failing.
 |      |                                              | top_drop_exactly_once failed because the         |
 |      |                                              | watchdog expired at four heartbeat periods, when |
 |      |                                              | the fourth heartbeat after a 200-cycle cut was   |
-|      |                                              | due. Death now needs four missed heartbeats (272 |
-|      |                                              | silent cycles), and top_drop_short shows the     |
-|      |                                              | 100-cycle cut that retry alone always recovers.  |
+|      |                                              | due. Its cut is now three heartbeat periods (192 |
+|      |                                              | cycles), the longest drop that retry alone       |
+|      |                                              | always recovers, and top_drop_short shows a      |
+|      |                                              | 100-cycle cut.                                   |
 +------+----------------------------------------------+--------------------------------------------------+
 | K30  | Cost of waiting for the packet timer at a    | A packet committed to a dead port blocks its     |
 |      | dead port                                    | input VC for up to PACKET_TIMEOUT plus 62 cycles |
@@ -604,7 +605,7 @@ without failing.
 |      |                                              | test 269 silent cycles against its bound of 258. |
 |      |                                              | The heartbeat is now sent every HEARTBEAT_PERIOD |
 |      |                                              | / 2 cycles, so the bound is D + 63 cycles and a  |
-|      |                                              | drop of three periods ends 17 cycles inside the  |
+|      |                                              | drop of three periods ends one cycle inside the  |
 |      |                                              | death time. The 192-cycle sweeps now read at     |
 |      |                                              | most 254 silent cycles idle and 248 loaded, the  |
 |      |                                              | 128-cycle sweeps 190 and 186, with no death,     |
@@ -615,9 +616,9 @@ without failing.
 |      |                                              | (96.8%) and, through K42,                        |
 |      |                                              | link_efficiency_one_way_40 2.1 points (94.9%).   |
 |      |                                              | On the 8-port bench top_drop_short,              |
-|      |                                              | top_drop_exactly_once (a 200-cycle cut),         |
+|      |                                              | top_drop_exactly_once (a 192-cycle cut),         |
 |      |                                              | top_latency (8 cycles), top_link_death (cut to   |
-|      |                                              | mask 274 cycles) and top_heartbeat_gap (1,546    |
+|      |                                              | mask 258 cycles) and top_heartbeat_gap (1,546    |
 |      |                                              | quiet gaps, none outside 31 to 32 cycles,        |
 |      |                                              | longest gap 32) pass.                            |
 +------+----------------------------------------------+--------------------------------------------------+

@@ -40,8 +40,8 @@ exercise them today.
 |                                  | link_death_quick_init, link_peer_core_reset,  |
 |                                  | link_death_cut, link_death_resolve,           |
 |                                  | link_death_resolve_unknown,                   |
-|                                  | link_death_resolve_stale, mgmt_port,          |
-|                                  | fault_link                                    |
+|                                  | link_death_resolve_stale, link_death_gap,     |
+|                                  | mgmt_port, fault_link                         |
 +----------------------------------+-----------------------------------------------+
 | 4. Upsets corrected or contained | prim_secded, prim_regs, inbuf_ecc_single,     |
 |                                  | inbuf_ecc_double, table_ecc, outq_check,      |
@@ -147,23 +147,48 @@ Under random announced flits no gap exceeds 32 cycles, a gap with no data
 word lies between 31 and 32 cycles, and a flit announced after an empty cycle
 always leaves in the cycle it is offered.
 
-link_drop_two_periods and link_drop_three_periods cut a linked pair for 128
-and 192 cycles under traffic, and their idle variants do the same on an idle
-link. Each cut starts at one offset from 0 to 64 cycles after a control word
+link_death_gap keeps a linked pair idle and, after a control word reaches
+side 0, withholds every word of side 1 from the receive pins of side 0. It
+then shows a copy of that control word on the pins, which is still a good
+control word because the context of side 1 has not moved. For gaps of 248,
+255 and 256 cycles between the two words, side 0 must neither die nor
+retrain. For gaps of 257, 258 and 264 cycles it must report exactly one death,
+4 x HEARTBEAT_PERIOD + 2 = 258 cycles after the first word. The bench checks
+each gap at the pins, side 1 must never die, and traffic sent afterwards must
+be delivered once and in order.
+
+The top-level tests that cut both directions of a link until it dies
+(top_link_death, top_death_escape, top_death_escape_return, top_group_death,
+top_group_vc0_order, top_group_move, top_replay_expected and, on the 32-port
+build, large_death_hold) also watch the live bit of the dead port in the
+router, which is the mask that every route unit applies to its adaptive sets.
+It must fall more than 4 x HEARTBEAT_PERIOD and at most
+4 x HEARTBEAT_PERIOD + 16 cycles after the last control word seen at the
+receive pin of the port. top_drop_exactly_once cuts both directions for
+three periods, the longest drop that retry alone recovers. With the death
+time of 4 x HEARTBEAT_PERIOD, the link and fault unit manifests pass, and
+every test listed here reads 260 cycles from that control word to the live
+bit, in both builds. The fabric group tests were not run on it.
+
+link_drop_two_periods and link_drop_three_periods cut a linked pair so that
+a receiver loses 128 and 192 cycles of words (D) under traffic, and their
+idle variants do the same on an idle link. The unit serializer empties its
+line at a cut, so at its default latency of 4 cycles the cut lasts D - 3
+cycles. Each cut starts at one offset from 0 to 64 cycles after a control word
 of the side whose words are cut, and every offset is run with both directions
-cut, then with each direction cut alone, 195 cuts in all. The unit serializer
-empties its line at a cut, so at its default latency of 4 cycles a receiver
-loses the cut plus 3 cycles of words (D). No side may die, retrain or reload
-its mirror, no receiver may go more than D + 63 cycles without a control word,
-and every flit must be delivered once and in order. The idle variants send traffic after the last cut for the
-delivery check.
+cut, then with each direction cut alone, 195 cuts in all. No side may die,
+retrain or reload its mirror, no receiver may go more than D + 63 cycles
+without a control word, and every flit must be delivered once and in order.
+The idle variants send traffic after the last cut for the delivery check.
+link_drop_three_beats cuts a loaded pair four times with the same loss of
+192 cycles.
 
 link_drop_three_periods_restart and link_drop_three_periods_answer_lost cut
-the words of side 1 for 192 cycles while side 1 is not up, and side 0 must
-neither die nor go more than D + 63 cycles without a control word. In the
-first, the idle link is cut 28 cycles after a control word of side 1, and
-side 1 restarts its port for 8 cycles at one offset from 1 to 65 cycles into
-the cut, 65 cuts in all. In the second, side 0 restarts, its first two
+the words of side 1 so that side 0 loses 192 cycles of them while side 1 is
+not up, and side 0 must neither die nor go more than D + 63 cycles without a
+control word. In the first, the idle link is cut 28 cycles after a control
+word of side 1, and side 1 restarts its port for 8 cycles at one offset from
+1 to 65 cycles into the cut, 65 cuts in all. In the second, side 0 restarts, its first two
 INIT_ACKs are dropped, and the cut starts at one offset from 0 to 64 cycles
 after side 0 goes up, first of side 1 alone and then of both directions, 130
 cuts in all. At least a quarter of the cuts of each kind must start with
@@ -222,7 +247,8 @@ The tests are listed below.
 |                        | once no VC1 flit has left for 64 cycles and a VC1 packet from  |
 |                        | the endpoint is open at the router input. 150 cycles after the |
 |                        | cut the port is down and not dead, and DROP_NO_PORT of port 5  |
-|                        | has not moved. Mask within 256 + 16 cycles of the cut. The     |
+|                        | has not moved. The live bit of port 5 falls 257 to 272 cycles  |
+|                        | after the last control word at its receive pin. The            |
 |                        | held packet is open on the port and at the endpoint at its     |
 |                        | death, and LINK_REPLAY_UNKNOWN while dead equals the packets   |
 |                        | in the replay window. In top_death_escape the link stays dead, |
@@ -457,9 +483,10 @@ The tests are listed below.
 |                        | credit violation is counted. The credit rule is checked at     |
 |                        | every flit by the endpoints.                                   |
 +------------------------+----------------------------------------------------------------+
-| top_drop_exactly_once  | R2. A 100-cycle cut of both directions, a lost data word in    |
-|                        | each direction and four lost ACKs, under traffic. Nothing      |
-|                        | lost, repeated or counted, and no death.                       |
+| top_drop_exactly_once  | R2. A cut of both directions for three heartbeat periods (192  |
+|                        | cycles), a lost data word in each direction and four lost      |
+|                        | ACKs, under traffic. Nothing lost, repeated or counted, and no |
+|                        | death. top_drop_short is the same with a 100-cycle cut.        |
 +------------------------+----------------------------------------------------------------+
 | top_peer_restart       | R3. The endpoint of port 6 restarts, idle and then under       |
 |                        | traffic, so the router receives an INIT expecting 0 while up.  |
@@ -853,7 +880,7 @@ update, are listed in dv/fabric/ci_tests.txt and run by
 |                    | every row across the group. After 2,000 cycles both    |
 |                    | directions of the port 4 link are cut. Both ports must |
 |                    | be masked, with packets in a replay window, and VC0    |
-|                    | must reach port 5 of each router within 272 + 16 +     |
+|                    | must reach port 5 of each router within 256 + 16 +     |
 |                    | max(S, PACKET_TIMEOUT + 62) + 6 cycles of the cut,     |
 |                    | plus 200 cycles of slack. The cut is lifted 600 cycles |
 |                    | after that bound. The link must retrain to up and      |
@@ -1360,12 +1387,14 @@ listed below with their default and +full lengths.
 |                     | behind A escapes to port 14 in the same    |                                    |                      |
 |                     | column                                     |                                    |                      |
 +---------------------+--------------------------------------------+------------------------------------+----------------------+
-| large_death_hold    | Packet A (input 26, VC2) committed to port | A still committed 400 cycles after | Same                 |
-|                     | 13 and stopped on credits after 8 flits,   | the death, IN_TRUNCATION[26] 0,    |                      |
-|                     | packet B behind it for port 14, then the   | then exactly 1 by the packet       |                      |
-|                     | link of port 13 cut both ways and left cut | timeout after the cut, B delivered |                      |
-|                     |                                            | after it, all other traffic        |                      |
-|                     |                                            | delivered                          |                      |
+| large_death_hold    | Packet A (input 26, VC2) committed to port | Live bit of port 13 cleared 257 to | Same                 |
+|                     | 13 and stopped on credits after 8 flits,   | 272 cycles after the last control  |                      |
+|                     | packet B behind it for port 14, then the   | word at its receive pin. A still   |                      |
+|                     | link of port 13 cut both ways and left cut | committed 400 cycles after the     |                      |
+|                     |                                            | death, IN_TRUNCATION[26] 0, then   |                      |
+|                     |                                            | exactly 1 by the packet timeout    |                      |
+|                     |                                            | after the cut, B delivered after   |                      |
+|                     |                                            | it, all other traffic delivered    |                      |
 +---------------------+--------------------------------------------+------------------------------------+----------------------+
 | large_death_return  | As large_death_hold with PACKET_TIMEOUT    | A held while dead as above, then   | Same                 |
 |                     | 4,096, and the link restored 400 cycles    | B delivered and A's input VC freed |                      |
@@ -1472,9 +1501,11 @@ the default lengths. Every failing test is listed in dv/known_issues.txt.
 | large_escape_hold     | Pass    | Escape packet delivered 84 cycles after its head arrived |
 |                       |         | (limit 264) while A is stopped                           |
 +-----------------------+---------+----------------------------------------------------------+
-| large_death_hold      | Pass    | Port dead 234 cycles after the cut, A held at its input, |
-|                       |         | cut 2,002 cycles after the cut (IN_TRUNCATION[26] 1), B  |
-|                       |         | out 37 cycles after that                                 |
+| large_death_hold      | Pass    | Port dead 242 cycles after the cut, live bit cleared 260 |
+|                       |         | cycles after the last control word at the receive pin    |
+|                       |         | (limit 272), A held at its input, cut 2,002 cycles after |
+|                       |         | the cut (IN_TRUNCATION[26] 1), B out 33 cycles after     |
+|                       |         | that                                                     |
 +-----------------------+---------+----------------------------------------------------------+
 | large_death_return    | Pass    | Port dead 258 cycles after the cut, link up again 762    |
 |                       |         | cycles after it, B out 39 cycles after that,             |
@@ -1489,7 +1520,9 @@ the default lengths. Every failing test is listed in dv/known_issues.txt.
 |                       |         | ports 5, 17 and 26                                       |
 +-----------------------+---------+----------------------------------------------------------+
 
-large_upset was run later, with large_latency and large_vc0_load, on the RTL
+large_death_hold was run again alone on the death time of
+4 x HEARTBEAT_PERIOD (``make large TESTS=large_death_hold``), which gave its
+row. large_upset was run later, with large_latency and large_vc0_load, on the RTL
 that counts the large-build repairs (``make large TESTS='^large_(upset|latency|vc0_load)$'``).
 The other two gave the figures of the ``make test`` run below, except a worst
 VC0 tail of 40 cycles.
