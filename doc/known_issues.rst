@@ -587,15 +587,16 @@ without failing.
 +------+----------------------------------------------+--------------------------------------------------+
 | K39  | Drops of three heartbeat periods             | link_drop_three_periods and                      |
 |      |                                              | link_drop_three_periods_idle pass (make test).   |
-|      |                                              | They cut a linked pair for 192 cycles at every   |
+|      |                                              | They cut a linked pair for 189 cycles at every   |
 |      |                                              | offset from 0 to 64 cycles after a control word, |
 |      |                                              | in both directions and in each direction alone,  |
 |      |                                              | and the unit serializer empties its line at the  |
-|      |                                              | cut, so a receiver loses 195 cycles of words.    |
+|      |                                              | cut, so a receiver loses 192 cycles of words.    |
 |      |                                              | The transmitter used to send a control word at   |
 |      |                                              | least once per HEARTBEAT_PERIOD, so a drop of D  |
 |      |                                              | cycles could leave a receiver D + 127 silent     |
-|      |                                              | cycles, 322 here against the death time of 272.  |
+|      |                                              | cycles, 322 at a 195-cycle loss against the      |
+|      |                                              | death time of 272 of that time.                  |
 |      |                                              | Traces of the idle sweep showed that the control |
 |      |                                              | words keep their spacing across the cut and that |
 |      |                                              | nothing after it delays the first one. The worst |
@@ -606,9 +607,9 @@ without failing.
 |      |                                              | The heartbeat is now sent every HEARTBEAT_PERIOD |
 |      |                                              | / 2 cycles, so the bound is D + 63 cycles and a  |
 |      |                                              | drop of three periods ends one cycle inside the  |
-|      |                                              | death time. The 192-cycle sweeps now read at     |
-|      |                                              | most 254 silent cycles idle and 248 loaded, the  |
-|      |                                              | 128-cycle sweeps 190 and 186, with no death,     |
+|      |                                              | death time. The three-period sweeps now read at  |
+|      |                                              | most 223 silent cycles idle and 248 loaded, the  |
+|      |                                              | two-period sweeps 159 and 186, with no death,    |
 |      |                                              | retrain or mirror reload and every flit          |
 |      |                                              | delivered once. link_heartbeat_gap reads quiet   |
 |      |                                              | gaps of 31 cycles and held ones of 32. The extra |
