@@ -510,11 +510,11 @@ is up meets the same silence of at most T + 2 x H - 1 cycles.
 
 A port restart of the peer keeps its transmitter silent for the 16 cycles of
 the restart and the transmit register after it. When such a restart ends a
-drop, the first control word after the drop can come up to H + 17 cycles
-after the last one before it. The bound is therefore
-T + max(2 x H, H + 17) - 1 cycles. Below a HEARTBEAT_PERIOD of 34, retry
-alone recovers a drop that ends in a peer restart only when it lasts at most
-4 x HEARTBEAT_PERIOD - H - 17 cycles.
+drop, the first control word after the drop can come up to 17 cycles after
+its end, so the bound is T + max(2 x H, H + 17) - 1 cycles. Below a
+HEARTBEAT_PERIOD of 34, retry alone therefore recovers a drop that ends in a
+peer restart only when it lasts at most 4 x HEARTBEAT_PERIOD - H - 17
+cycles.
 
 HEARTBEAT_PERIOD must lie between 16 and 255 cycles. Because the heartbeat is
 loaded two cycles before H runs out, an idle link carries one control word in
