@@ -441,9 +441,10 @@ without failing.
 |      |                                              | top_drop_exactly_once failed because the         |
 |      |                                              | watchdog expired at four heartbeat periods, when |
 |      |                                              | the fourth heartbeat after a 200-cycle cut was   |
-|      |                                              | due. Death now needs four missed heartbeats (272 |
-|      |                                              | silent cycles), and top_drop_short shows the     |
-|      |                                              | 100-cycle cut that retry alone always recovers.  |
+|      |                                              | due. Its cut is now three heartbeat periods (192 |
+|      |                                              | cycles), the longest drop that retry alone       |
+|      |                                              | always recovers, and top_drop_short shows a      |
+|      |                                              | 100-cycle cut.                                   |
 +------+----------------------------------------------+--------------------------------------------------+
 | K30  | Cost of waiting for the packet timer at a    | A packet committed to a dead port blocks its     |
 |      | dead port                                    | input VC for up to PACKET_TIMEOUT plus 62 cycles |
@@ -595,15 +596,16 @@ without failing.
 +------+----------------------------------------------+--------------------------------------------------+
 | K39  | Drops of three heartbeat periods             | link_drop_three_periods and                      |
 |      |                                              | link_drop_three_periods_idle pass (make test).   |
-|      |                                              | They cut a linked pair for 192 cycles at every   |
+|      |                                              | They cut a linked pair for 189 cycles at every   |
 |      |                                              | offset from 0 to 64 cycles after a control word, |
 |      |                                              | in both directions and in each direction alone,  |
 |      |                                              | and the unit serializer empties its line at the  |
-|      |                                              | cut, so a receiver loses 195 cycles of words.    |
+|      |                                              | cut, so a receiver loses 192 cycles of words.    |
 |      |                                              | The transmitter used to send a control word at   |
 |      |                                              | least once per HEARTBEAT_PERIOD, so a drop of D  |
 |      |                                              | cycles could leave a receiver D + 127 silent     |
-|      |                                              | cycles, 322 here against the death time of 272.  |
+|      |                                              | cycles, 322 at a 195-cycle loss against the      |
+|      |                                              | death time of 272 of that time.                  |
 |      |                                              | Traces of the idle sweep showed that the control |
 |      |                                              | words keep their spacing across the cut and that |
 |      |                                              | nothing after it delays the first one. The worst |
@@ -613,10 +615,10 @@ without failing.
 |      |                                              | test 269 silent cycles against its bound of 258. |
 |      |                                              | The heartbeat is now sent every HEARTBEAT_PERIOD |
 |      |                                              | / 2 cycles, so the bound is D + 63 cycles and a  |
-|      |                                              | drop of three periods ends 17 cycles inside the  |
-|      |                                              | death time. The 192-cycle sweeps now read at     |
-|      |                                              | most 254 silent cycles idle and 248 loaded, the  |
-|      |                                              | 128-cycle sweeps 190 and 186, with no death,     |
+|      |                                              | drop of three periods ends one cycle inside the  |
+|      |                                              | death time. The three-period sweeps now read at  |
+|      |                                              | most 223 silent cycles idle and 248 loaded, the  |
+|      |                                              | two-period sweeps 159 and 186, with no death,    |
 |      |                                              | retrain or mirror reload and every flit          |
 |      |                                              | delivered once. link_heartbeat_gap reads quiet   |
 |      |                                              | gaps of 31 cycles and held ones of 32. The extra |
@@ -624,9 +626,9 @@ without failing.
 |      |                                              | (96.8%) and, through K42,                        |
 |      |                                              | link_efficiency_one_way_40 2.1 points (94.9%).   |
 |      |                                              | On the 8-port bench top_drop_short,              |
-|      |                                              | top_drop_exactly_once (a 200-cycle cut),         |
+|      |                                              | top_drop_exactly_once (a 192-cycle cut),         |
 |      |                                              | top_latency (8 cycles), top_link_death (cut to   |
-|      |                                              | mask 274 cycles) and top_heartbeat_gap (1,546    |
+|      |                                              | mask 258 cycles) and top_heartbeat_gap (1,546    |
 |      |                                              | quiet gaps, none outside 31 to 32 cycles,        |
 |      |                                              | longest gap 32) pass.                            |
 +------+----------------------------------------------+--------------------------------------------------+

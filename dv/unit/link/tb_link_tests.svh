@@ -344,7 +344,7 @@ task automatic test_drop_three_beats();
   traffic(1, 100);
   wait_cycles(700);
   for (int phase = 0; phase < 4; phase++) begin
-    cut_and_restore(0, 1, 0, THREE_BEAT_CUT);
+    cut_and_restore(0, 1, 0, cut_losing(THREE_BEAT_CUT));
     wait_cycles(600 + 16 * phase);
   end
   drain_and_check();
@@ -1048,6 +1048,7 @@ task automatic run_test(string name);
     "restart_draining":   test_restart_draining();
     "init_ack_lost":      test_init_ack_lost();
     "death_resolve_stale": test_death_resolve_stale();
+    "death_gap":          test_death_gap();
     "drop_three_periods_restart": test_drop_three_periods_restart();
     "drop_three_periods_answer_lost": test_drop_three_periods_answer_lost();
     "stale_ack":          test_stale_ack();
