@@ -113,7 +113,16 @@ exercise them today.
 |                                  | top_port_restart, link_core_reset,            |
 |                                  | mgmt_apb_reset, mgmt_core_reset,              |
 |                                  | prim_rst_sync, prim_rst_sync_core,            |
-|                                  | top_upset_reset_sync, inbuf_flush_edge        |
+|                                  | top_upset_reset_sync, inbuf_flush_edge.       |
+|                                  | mgmt_apb_leave drops the APB reset pin,       |
+|                                  | through the synchronizer of hmk_router, in    |
+|                                  | each cycle of a write and of a read, from     |
+|                                  | setup to the completing cycle, with the host  |
+|                                  | leaving its access in that cycle. A write     |
+|                                  | whose first access cycle came before the fall |
+|                                  | must take effect, no checker may fire, and an |
+|                                  | access started in the first cycle after the   |
+|                                  | pin rises must return its own result.         |
 +----------------------------------+-----------------------------------------------+
 | Large-build crossbar, unit level | xbar_hier_random, xbar_hier_random_s2,        |
 |                                  | xbar_hier_hotspot, xbar_hier_stream,          |

@@ -47,9 +47,28 @@ module hmk_mgmt_chk
 
   default disable iff (!checking);
 
-  // Completion only inside an access phase, never in reset
-  a_ready_in_access :
-  assert property (pready |-> psel && penable && apb_rst_n);
+  // A host reset by rst_apb_n leaves its access at once, and PREADY may take
+  // any value outside an access phase, so the response of an access accepted
+  // before the reset can show with PSEL low. A completion must still answer
+  // an access taken from the access phase in progress.
+  logic access_taken;
+
+  always @(posedge clk) begin
+    if (!rst_n || !apb_rst_n || !psel || pready) begin
+      access_taken <= 1'b0;
+    end else if (grant_apb) begin
+      access_taken <= 1'b1;
+    end
+  end
+
+  a_ready_in_reset :
+  assert property (pready |-> apb_rst_n);
+
+  a_complete_taken :
+  assert property (psel && penable && pready |-> access_taken);
+
+  a_grant_in_access :
+  assert property (grant_apb |-> psel && penable && apb_rst_n);
 
   // One access in the engine at a time
   a_one_grant :

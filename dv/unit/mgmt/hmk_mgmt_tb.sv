@@ -297,6 +297,20 @@ module hmk_mgmt_tb;
       .request_credit (request_credit_bus)
   );
 
+  // The unit's APB reset comes straight from the bench, or from a pin through
+  // the synchronizer that hmk_router places in front of it
+  logic apb_direct_n;
+  logic apb_pin_n;
+  logic apb_synced_n;
+
+  hmk_rst_sync_voted u_apb_sync (
+      .clk     (clk),
+      .rst_in_n(apb_pin_n),
+      .rst_n   (apb_synced_n)
+  );
+
+  assign apb_rst_n = apb_direct_n && apb_synced_n;
+
   // ---------------------------------------------------------------------------
   // Clock, watchdog, helpers
   // ---------------------------------------------------------------------------
@@ -1888,10 +1902,10 @@ module hmk_mgmt_tb;
       penable      = 1'b1;
       first_access = cycle;
       step(trial);
-      reset_cycle = cycle;
-      apb_rst_n   = 1'b0;
-      psel        = 1'b0;
-      penable     = 1'b0;
+      reset_cycle  = cycle;
+      apb_direct_n = 1'b0;
+      psel         = 1'b0;
+      penable      = 1'b0;
       for (int c = 0; c < 3; c++) begin
         #1;
         if (pready !== 1'b0) fail("pready high during APB reset");
@@ -1899,7 +1913,7 @@ module hmk_mgmt_tb;
       end
 
       // Access in the first cycle after the reset
-      apb_rst_n = 1'b1;
+      apb_direct_n = 1'b1;
       if (reset_cycle > first_access) expected = value;
       apb_read(A_SCRUB_INTERVAL, rdata);
       if (rdata !== expected)
@@ -1915,6 +1929,77 @@ module hmk_mgmt_tb;
     for (int p = 1; p < P; p++)
       check_read(port_address(p, O_PORT_STATUS), 32'h3, "ports after APB reset");
     check_read(A_PACKET_TIMEOUT, 32'd2048, "config after APB reset");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test: host leaves its access as the APB reset pin falls
+  // ---------------------------------------------------------------------------
+
+  // Phase 0 is the setup cycle and phase k the k-th access cycle, the last
+  // one being the cycle that completes an undisturbed access
+  localparam int unsigned ACCESS_CYCLES = WAIT_STATES + 1;
+  localparam int unsigned PIN_LOW_CYCLES = 4;
+  localparam int unsigned RESET_ENTRY = 3;
+  localparam int unsigned RESET_EXIT = 2;
+
+  // The pin falls in the given phase, and the host drops PSEL and PENABLE in
+  // that cycle. The access was accepted when its first access cycle came
+  // before the fall, and then a write still takes effect. The host starts
+  // its next access in the first cycle with the pin high again.
+  task automatic leave_access(input bit write, input int unsigned phase, input logic [31:0] value,
+                              inout logic [31:0] expected);
+    logic  [31:0] rdata;
+    bit           error;
+    string        what;
+    what = $sformatf("%s left in phase %0d", write ? "write" : "read", phase);
+
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = write ? A_ESCAPE_WAIT : A_SCRUB_INTERVAL;
+    pwdata  = value;
+    for (int k = 0; k < phase; k++) begin
+      step();
+      penable = 1'b1;
+    end
+
+    apb_pin_n = 1'b0;
+    psel      = 1'b0;
+    penable   = 1'b0;
+    for (int c = 0; c < PIN_LOW_CYCLES; c++) begin
+      #1;
+      if (c >= RESET_ENTRY && pready !== 1'b0) fail($sformatf("%s: pready high in reset", what));
+      step();
+    end
+    if (write && phase >= 2) expected = value;
+
+    apb_pin_n = 1'b1;
+    fork
+      apb(1'b0, A_ESCAPE_WAIT, '0, rdata, error);
+      for (int c = 0; c < RESET_EXIT; c++) begin
+        #1;
+        if (pready !== 1'b0) fail($sformatf("%s: pready high before the reset ends", what));
+        step();
+      end
+    join
+    if (error !== 1'b0) fail($sformatf("%s: pslverr on the next access", what));
+    if (rdata !== expected)
+      fail($sformatf("%s: next access read %0d, expected %0d", what, rdata, expected));
+    step(8);
+  endtask
+
+  task automatic test_apb_leave();
+    logic [31:0] expected;
+    link_up = '1;
+    apb_write(A_SCRUB_INTERVAL, 32'd777);
+    apb_write(A_ESCAPE_WAIT, 32'd50);
+    expected = 32'd50;
+    for (int phase = 0; phase <= ACCESS_CYCLES; phase++) begin
+      leave_access(1'b1, phase, 32'd300 + 32'(phase), expected);
+      leave_access(1'b0, phase, '0, expected);
+    end
+    check_read(A_SCRUB_INTERVAL, 32'd777, "after the left accesses");
+    check_waits("access after the left accesses");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -2010,7 +2095,8 @@ module hmk_mgmt_tb;
     void'($urandom(seed));
 
     rst_n          = 1'b0;
-    apb_rst_n      = 1'b0;
+    apb_direct_n   = 1'b0;
+    apb_pin_n      = 1'b1;
     psel           = 1'b0;
     penable        = 1'b0;
     pwrite         = 1'b0;
@@ -2026,8 +2112,8 @@ module hmk_mgmt_tb;
     clear_models();
     build_map();
     step(5);
-    rst_n     = 1'b1;
-    apb_rst_n = 1'b1;
+    rst_n        = 1'b1;
+    apb_direct_n = 1'b1;
 
     unique case (test_name)
       "mgmt_regs":       test_regs();
@@ -2042,6 +2128,7 @@ module hmk_mgmt_tb;
       "mgmt_inband":     test_inband();
       "mgmt_order":      test_order();
       "mgmt_apb_reset":  test_apb_reset();
+      "mgmt_apb_leave":  test_apb_leave();
       "mgmt_core_reset": test_core_reset();
       "mgmt_repair":     test_repair();
 `ifndef HMK_MGMT_REAL_TABLE
