@@ -95,7 +95,17 @@ exercise them today.
 |                                  | own output VC. inbuf_stalled_stream checks    |
 |                                  | that an input VC whose staging filled while   |
 |                                  | its head waited sends one flit per cycle from |
-|                                  | its head on                                   |
+|                                  | its head on.                                  |
+|                                  | outq_vc0_stream and outq_vc0_stream_large     |
+|                                  | send VC0 packets of 1 to 8 flits without a    |
+|                                  | break through the output queue of each build, |
+|                                  | with the pick stage of the switch and the     |
+|                                  | grant to queue delay of that build, while the |
+|                                  | link takes heartbeats and runs of up to four  |
+|                                  | control words. Every link cycle free of a     |
+|                                  | control word must carry a flit, so a head     |
+|                                  | follows the tail before it with only control  |
+|                                  | words between.                                |
 +----------------------------------+-----------------------------------------------+
 | Input buffer staging rules       | inbuf_land_drop, inbuf_land_removed and       |
 |                                  | inbuf_land_bypass force the landing rules of  |
@@ -114,7 +124,16 @@ exercise them today.
 |                                  | mgmt_apb_reset, mgmt_core_reset,              |
 |                                  | prim_rst_sync, prim_rst_sync_core,            |
 |                                  | top_upset_reset_sync, inbuf_flush_edge,       |
-|                                  | top_apb_reset_leave                           |
+|                                  | top_apb_reset_leave. mgmt_apb_leave drops the |
+|                                  | APB reset pin, through the synchronizer of    |
+|                                  | hmk_router, in each cycle of a write and of a |
+|                                  | read, from setup to the completing cycle,     |
+|                                  | with the host leaving its access in that      |
+|                                  | cycle. A write whose first access cycle came  |
+|                                  | before the fall must take effect, no checker  |
+|                                  | may fire, and an access started in the first  |
+|                                  | cycle after the pin rises must return its own |
+|                                  | result.                                       |
 +----------------------------------+-----------------------------------------------+
 | Large-build crossbar, unit level | xbar_hier_random, xbar_hier_random_s2,        |
 |                                  | xbar_hier_hotspot, xbar_hier_stream,          |
