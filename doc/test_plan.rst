@@ -95,7 +95,17 @@ exercise them today.
 |                                  | own output VC. inbuf_stalled_stream checks    |
 |                                  | that an input VC whose staging filled while   |
 |                                  | its head waited sends one flit per cycle from |
-|                                  | its head on                                   |
+|                                  | its head on.                                  |
+|                                  | outq_vc0_stream and outq_vc0_stream_large     |
+|                                  | send VC0 packets of 1 to 8 flits without a    |
+|                                  | break through the output queue of each build, |
+|                                  | with the pick stage of the switch and the     |
+|                                  | grant to queue delay of that build, while the |
+|                                  | link takes heartbeats and runs of up to four  |
+|                                  | control words. Every link cycle free of a     |
+|                                  | control word must carry a flit, so a head     |
+|                                  | follows the tail before it with only control  |
+|                                  | words between.                                |
 +----------------------------------+-----------------------------------------------+
 | Input buffer staging rules       | inbuf_land_drop, inbuf_land_removed and       |
 |                                  | inbuf_land_bypass force the landing rules of  |

@@ -10,8 +10,8 @@ module hmk_outq #(
     parameter int unsigned SHARED     = (PORT == hmk_pkg::MGMT_PORT) ? hmk_pkg::MGMT_SHARED_POOL
                                                                    : hmk_pkg::SHARED_POOL,
     parameter int unsigned FIFO_DEPTH = 8,
-    parameter int unsigned LANE_DEPTH = 4,
-    parameter int unsigned IN_FLIGHT = 3
+    parameter int unsigned LANE_DEPTH = hmk_pkg::OUTQ_LANE_DEPTH,
+    parameter int unsigned IN_FLIGHT = hmk_pkg::OUTQ_IN_FLIGHT
 ) (
     input  logic                                            clk,
     input  logic                                            rst_n,
@@ -45,8 +45,8 @@ module hmk_outq #(
   localparam int unsigned SOURCE_CONTROL = 0;
   localparam int unsigned SOURCE_BULK = 1;
 
-  if (FIFO_DEPTH <= IN_FLIGHT || LANE_DEPTH <= IN_FLIGHT) begin : g_depth_check
-    $error("hmk_outq: queue depths must exceed the crossbar flight");
+  if (FIFO_DEPTH < 2 * IN_FLIGHT || LANE_DEPTH < 2 * IN_FLIGHT) begin : g_depth_check
+    $error("hmk_outq: queue depths must be at least 2 * IN_FLIGHT");
   end
 
   typedef struct packed {

@@ -50,7 +50,9 @@ module hmk_outq_tb;
   logic                          vote_corrected;
 
   hmk_outq #(
-      .PORT(PORT)
+      .PORT      (PORT),
+      .LANE_DEPTH(OUTQ_LANE_DEPTH),
+      .IN_FLIGHT (OUTQ_IN_FLIGHT)
   ) dut (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -190,7 +192,13 @@ module hmk_outq_tb;
   // ---------------------------------------------------------------------------
 
   // One grant per cycle to a VC with a credit, spent at the grant; the flit
-  // reaches the queue in the next cycle, as through the crossbar.
+  // reaches the queue FLIGHT cycles later, as through the crossbar. A test
+  // can lengthen the flight to that of the build, and add the pick stage of
+  // the switch, which picks a flit of an open packet on the flag of the
+  // cycle before its grant. A head is picked without a credit.
+  bit                 pick_stage;
+  logic [NUM_VCS-1:0] flag_before;
+
   task automatic drive();
     item_t item;
     bit    granted;
@@ -225,13 +233,15 @@ module hmk_outq_tb;
         int v;
         v = (k == 0 && stream[VC_CONTROL].size() > 0) ? VC_CONTROL : (start + k) % NUM_VCS;
         if (stream[v].size() > 0) begin
-          item = stream[v][0];
+          bit picked;
+          item   = stream[v][0];
+          picked = !pick_stage || is_start(item.kind) || flag_before[v];
           if (item.spend && use_parked && parked[v] > 0) begin
             void'(stream[v].pop_front());
             item.parked = 1;
             parked[v]--;
             granted = 1;
-          end else if (credit.available[v] || (!item.spend && credit.dead)) begin
+          end else if ((credit.available[v] && picked) || (!item.spend && credit.dead)) begin
             void'(stream[v].pop_front());
             if (item.kind != KIND_ERROR) packet_granted[item.packet]++;
             credit.spend    = item.spend;
@@ -241,6 +251,7 @@ module hmk_outq_tb;
         end
       end
     end
+    flag_before = credit.available;
     flight.push_back(item);
     flight_valid.push_back(granted);
 
@@ -251,7 +262,8 @@ module hmk_outq_tb;
     if (allow_stalls && stall_left == 0 && $urandom_range(0, 999) < 8) begin
       stall_left = $urandom_range(1, 40);
     end
-    tx.ready = (stall_left == 0) && ($urandom_range(0, 99) < ready_rate) && !quiet && !hold_tx;
+    tx.ready = (stall_left == 0) && ($urandom_range(0, 99) < ready_rate) && !quiet && !hold_tx &&
+        !(link_words && control_word());
     if (stall_left > 0) stall_left--;
 
     rx_credit.valid = 1'b0;
@@ -269,6 +281,39 @@ module hmk_outq_tb;
       end
     end
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Link control words
+  // ---------------------------------------------------------------------------
+
+  // A cycle in which the transmitter sends a control word and takes no flit.
+  // The heartbeat leaves 31 cycles after the control word before it, and an
+  // error can queue NAK, REPLAY, INIT_ACK and ACK back to back.
+  localparam int unsigned HEARTBEAT_GAP = DEFAULT_HEARTBEAT_PERIOD / 2 - 1;
+  localparam int unsigned CONTROL_RUN = 4;
+
+  bit          link_words;
+  int          control_left;
+  int          since_control;
+  int unsigned control_runs  [CONTROL_RUN];
+
+  function automatic bit control_word();
+    if (control_left == 0) begin
+      if (since_control + 1 >= HEARTBEAT_GAP) begin
+        control_left = 1;
+      end else if ($urandom_range(0, 99) < 2) begin
+        control_left = $urandom_range(1, CONTROL_RUN);
+      end
+      if (control_left > 0) control_runs[control_left-1]++;
+    end
+    if (control_left > 0) begin
+      control_left--;
+      since_control = 0;
+      return 1;
+    end
+    since_control++;
+    return 0;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Downstream buffer and scoreboard
@@ -337,6 +382,32 @@ module hmk_outq_tb;
     if (is_end(flit.kind)) packet_done[id] = 1;
   endtask
 
+  // Link cycles free of control words, and the idle ones among them. A
+  // handover is idle when a free cycle passes between a tail and the next head.
+  bit          measuring;
+  bit          handover_open;
+  bit          handover_idle;
+  int unsigned free_cycles;
+  int unsigned idle_cycles;
+  int unsigned handovers;
+  int unsigned idle_handovers;
+
+  function automatic void measure_link();
+    if (!tx.ready) return;
+    free_cycles++;
+    if (!tx.valid) begin
+      idle_cycles++;
+      if (handover_open) handover_idle = 1;
+      return;
+    end
+    if (handover_open && is_start(tx.flit.kind)) begin
+      handovers++;
+      if (handover_idle) idle_handovers++;
+    end
+    handover_open = is_end(tx.flit.kind);
+    handover_idle = 0;
+  endfunction
+
   task automatic sample ();
     corrected_events += events.ecc_corrected;
     xbar_error_events += events.xbar_error;
@@ -352,6 +423,7 @@ module hmk_outq_tb;
     last_tx_packet  = last_tx ? int'(tx.flit.data[31:16]) : -1;
     last_in_control = in.valid && (in.word.flit.vc == VC_W'(VC_CONTROL));
     if (last_tx && tx.vc == VC_W'(VC_CONTROL)) last_tx_packet = int'(tx.flit.data[31:16]);
+    if (measuring) measure_link();
     if (tx.valid && tx.ready) receive(int'(tx.vc), tx.flit);
     if (rx_credit.valid) down_count[int'(rx_credit.vc)]--;
     void'(flight.pop_front());
@@ -572,6 +644,50 @@ module hmk_outq_tb;
       end
     end
     settle(cycle + 5000);
+  endtask
+
+  // VC0 packets of 1 to 8 flits wait upstream without a break, the peer
+  // takes every flit at once, and the link sends its control words between
+  // them. Every cycle free of a control word must carry a flit, so a head
+  // follows the tail before it with only control words between.
+  task automatic test_vc0_stream();
+    localparam int unsigned WARM_UP = 300;
+    localparam int unsigned MEASURE = 4000;
+    allow_stalls = 0;
+    ready_rate   = 100;
+    credit_rate  = 100;
+    link_words   = 1;
+
+    // Pick and grant to queue as in the build
+    pick_stage = 1;
+    for (int k = FLIGHT; k < OUTQ_IN_FLIGHT - 2; k++) begin
+      flight.push_back('{packet: 0, index: 0, kind: KIND_NULL, damage: CLEAN, spend: 0,
+                       parked: 0});
+      flight_valid.push_back(0);
+    end
+    for (int n = 0; n < 1200; n++) void'(add_packet(VC_CONTROL, $urandom_range(1, 8)));
+    repeat (WARM_UP) step();
+    measuring = 1;
+    repeat (MEASURE) step();
+    measuring = 0;
+    if (stream[VC_CONTROL].size() == 0) fail("set-up: the VC0 stream ran dry");
+    $display("outq_vc0_stream: control word runs of 1 to %0d words: %0d %0d %0d %0d", CONTROL_RUN,
+             control_runs[0], control_runs[1], control_runs[2], control_runs[3]);
+    $display("FIGURE outq_vc0_stream %0d of %0d handovers idle, %0d idle of %0d free cycles",
+             idle_handovers, handovers, idle_cycles, free_cycles);
+    $display("FIGURE outq_vc0_stream busy %0.3f of %0d cycles",
+             real'(free_cycles - idle_cycles) / real'(MEASURE), MEASURE);
+    if (control_runs[CONTROL_RUN-1] == 0) fail("set-up: no run of the longest length");
+    if (idle_cycles != 0)
+      fail($sformatf(
+           "%0d free link cycles without a flit, %0d of %0d handovers idle",
+           idle_cycles,
+           idle_handovers,
+           handovers
+           ));
+    link_words = 0;
+    pick_stage = 0;
+    settle(cycle + 40000);
   endtask
 
   // Two VCs race for the last slots of the shared pool with no credit back.
@@ -845,6 +961,17 @@ module hmk_outq_tb;
       path.copy_q[copy_index][bit_index] = ~path.copy_q[copy_index][bit_index]; \
     end
 
+  // The lane depth differs between builds, so each lane slot has its own
+  // flipper, started by slot number
+  int unsigned lane_flip_slot;
+  event        lane_flip;
+
+  for (genvar i = 0; i < OUTQ_LANE_DEPTH; i++) begin : g_lane_flip
+    always @(lane_flip) begin
+      if (lane_flip_slot == i) `HMK_FLIP_COPY(dut.u_lane.g_tag[i].u_tag)
+    end
+  end
+
   task automatic flip_group(input int unsigned group);
     case (group)
       0:  `HMK_FLIP_COPY(dut.g_source[0].u_fix)
@@ -852,12 +979,8 @@ module hmk_outq_tb;
       2:  `HMK_FLIP_COPY(dut.u_lane.u_pointer)
       3:  `HMK_FLIP_COPY(dut.u_fifo.u_pointer)
       4: begin
-        case ($urandom % 4)
-          0: `HMK_FLIP_COPY(dut.u_lane.g_tag[0].u_tag)
-          1: `HMK_FLIP_COPY(dut.u_lane.g_tag[1].u_tag)
-          2: `HMK_FLIP_COPY(dut.u_lane.g_tag[2].u_tag)
-          default: `HMK_FLIP_COPY(dut.u_lane.g_tag[3].u_tag)
-        endcase
+        lane_flip_slot = $urandom % OUTQ_LANE_DEPTH;
+        ->lane_flip;
       end
       5: begin
         case ($urandom % 8)
@@ -943,7 +1066,7 @@ module hmk_outq_tb;
     int                  id;
     int                  first;
     int                  second;
-    depth = (source == 0) ? 4 : 8;
+    depth = (source == 0) ? OUTQ_LANE_DEPTH : 8;
     read  = (source == 0) ? int'(dut.u_lane.pointer_q.read) : int'(dut.u_fifo.pointer_q.read);
     count = (source == 0) ? int'(dut.u_lane.pointer_q.count) : int'(dut.u_fifo.pointer_q.count);
     if (count == 0) return;
@@ -1049,6 +1172,19 @@ module hmk_outq_tb;
     rx_credit.vc    = '0;
     quiet           = 0;
     hold_tx         = 0;
+    link_words      = 0;
+    pick_stage      = 0;
+    flag_before     = '0;
+    control_left    = 0;
+    since_control   = 0;
+    measuring       = 0;
+    handover_open   = 0;
+    handover_idle   = 0;
+    free_cycles     = 0;
+    idle_cycles     = 0;
+    handovers       = 0;
+    idle_handovers  = 0;
+    foreach (control_runs[k]) control_runs[k] = 0;
     rst_n           = 1'b0;
     repeat (5) @(posedge clk);
     #1 rst_n = 1'b1;
@@ -1067,6 +1203,7 @@ module hmk_outq_tb;
       "outq_upset": test_upset();
       "outq_stage_upset": test_stage_upset();
       "outq_reload_parked": test_reload_parked();
+      "outq_vc0_stream": test_vc0_stream();
       default: fail({"unknown test ", test_name});
     endcase
     for (int id = 0; id < packet_count; id++) begin
