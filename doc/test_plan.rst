@@ -106,6 +106,13 @@ exercise them today.
 |                                  | the idle cycles of a streaming VC while       |
 |                                  | another VC fills its staging                  |
 +----------------------------------+-----------------------------------------------+
+| Input counters for flits        | inbuf_drop_count and inbuf_mgmt_drop_count    |
+| dropped on arrival               | drive 6-flit packets cut by a route drop, a   |
+|                                  | timer cut before and after the head left, a   |
+|                                  | restart and a link drop, and check that the   |
+|                                  | flit and packet events equal the flits and    |
+|                                  | heads driven                                  |
++----------------------------------+-----------------------------------------------+
 | Staged VC allocator and early    | vcalloc_staged, vcalloc_staged_s2,            |
 | lookup, unit level               | route_early                                   |
 +----------------------------------+-----------------------------------------------+

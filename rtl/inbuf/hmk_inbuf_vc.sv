@@ -360,7 +360,7 @@ module hmk_inbuf_vc #(
   assign link_write       = to_ram && (current.fetchable != '0);
   assign charge           = arrive && room && (place_ok || !want_store);
   assign credit_violation = arrive && !(room && (place_ok || !want_store));
-  assign flit_in          = store;
+  assign flit_in          = charge;
   assign packet_in        = store && arrive_start;
 
   // ---------------------------------------------------------------------------

@@ -192,6 +192,7 @@ module tb_inbuf_bench
     end
     if (room) begin
       charged[v]++;
+      expected[EV_FLIT_IN]++;
     end else begin
       expected[EV_VIOLATION]++;
     end
@@ -200,7 +201,6 @@ module tb_inbuf_bench
       item.pid      = flit_pid(flit);
       item.position = flit_position(flit);
       queue_model[v].push_back(item);
-      expected[EV_FLIT_IN]++;
       if (start) begin
         expected[EV_PACKET_IN]++;
       end

@@ -553,6 +553,113 @@ task automatic test_restart();
   check_aborts();
 endtask
 
+// -----------------------------------------------------------------------------
+// Flits dropped on arrival
+// -----------------------------------------------------------------------------
+
+int driven_flits = 0;
+int driven_heads = 0;
+
+task automatic send_counted(input int v, input int pid, input int position, input int length);
+  send_direct(v, make_flit(v, pid, position, length));
+  driven_flits++;
+  if (position == 0) begin
+    driven_heads++;
+  end
+endtask
+
+// Every flit taken from the link within its credit is one flit event, and
+// every head is one packet event, whether the flit is stored or dropped
+task automatic check_arrivals(input string what);
+  wait_cycles(2);
+  require(observed[EV_FLIT_IN] == driven_flits, $sformatf(
+          "%s: %0d flit events for %0d flits driven", what, observed[EV_FLIT_IN], driven_flits));
+  require(observed[EV_PACKET_IN] == driven_heads, $sformatf(
+          "%s: %0d packet events for %0d heads driven", what, observed[EV_PACKET_IN], driven_heads));
+endtask
+
+task automatic wait_front(input int v);
+  int waited = 0;
+  while (!front_if.valid[v] && waited < 20) begin
+    step();
+    waited++;
+  end
+  require(front_if.valid[v], $sformatf("VC %0d head never reached the front", v));
+endtask
+
+task automatic test_drop_count();
+  pop_enable = 1'b0;
+
+  // Route drop of a head whose packet is still arriving
+  send_counted(2, 920, 0, 6);
+  send_counted(2, 920, 1, 6);
+  wait_front(2);
+  direct_discard    = 1'b1;
+  direct_discard_vc = 2;
+  step();
+  for (int position = 2; position < 6; position++) begin
+    send_counted(2, 920, position, 6);
+  end
+  check_arrivals("route drop");
+
+  // Timer cut with the head still waiting
+  send_counted(1, 921, 0, 6);
+  send_counted(1, 921, 1, 6);
+  send_counted(1, 921, 2, 6);
+  wait_front(1);
+  truncate_vc(1);
+  for (int position = 3; position < 6; position++) begin
+    send_counted(1, 921, position, 6);
+  end
+  require(expect_aborts[1] == 1, "timer cut before the head left not reached");
+  check_arrivals("timer cut, head waiting");
+
+  // Timer cut after the head left
+  send_counted(3, 922, 0, 6);
+  send_counted(3, 922, 1, 6);
+  send_counted(3, 922, 2, 6);
+  pop_front(3);
+  truncate_vc(3);
+  for (int position = 3; position < 6; position++) begin
+    send_counted(3, 922, position, 6);
+  end
+  check_arrivals("timer cut, head left");
+  drain(2000);
+
+  // Restart with a packet half received, then a new packet
+  pop_enable = 1'b0;
+  send_counted(0, 923, 0, 6);
+  send_counted(0, 923, 1, 6);
+  send_counted(0, 923, 2, 6);
+  restart = 1'b1;
+  wait_cycles(4);
+  restart = 1'b0;
+  for (int position = 3; position < 6; position++) begin
+    send_counted(0, 923, position, 6);
+  end
+  send_counted(0, 924, 0, 1);
+  check_arrivals("restart");
+
+  // Link drop with a packet half received
+  send_counted(2, 925, 0, 6);
+  send_counted(2, 925, 1, 6);
+  send_counted(2, 925, 2, 6);
+  link_up = 1'b0;
+  wait_cycles(4);
+  link_up = 1'b1;
+  wait_cycles(2);
+  for (int position = 3; position < 6; position++) begin
+    send_counted(2, 925, position, 6);
+  end
+  check_arrivals("link drop");
+
+  drain(2000);
+  check_events(1'b1);
+  check_aborts();
+  require(expected[EV_TRUNCATION] == 2 && expected[EV_LINK_CLOSE] == 1,
+          "drop cases not reached");
+endtask
+
 // Packets queued on every VC, some with their heads gone, then one restart.
 // The counts are fixed by the stimulus and checked against the model too.
 task automatic test_restart_count();
@@ -1094,6 +1201,7 @@ task automatic run_test();
     "inbuf_land_removed":  test_land_removed();
     "inbuf_land_bypass":   test_land_bypass();
     "inbuf_read_share":    test_read_share();
+    "inbuf_drop_count":    test_drop_count();
     default:               fail($sformatf("unknown test %s", test_name));
   endcase
 endtask
