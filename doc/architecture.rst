@@ -1572,8 +1572,11 @@ The core synchronizer also counts the cycles of each reset in a voted counter
 reset until the count reaches 160. A pin pulse seen at two edges therefore
 gives a 160-cycle core reset, longer than the INIT round trip of any
 supported link. The counter is cleared in every cycle out of reset and has no
-reset of its own, like the synchronizer flops. The APB synchronizer has no
-counter.
+reset of its own, like the synchronizer flops. It counts in thermometer code,
+160 bits in each of its three copies, so it is full after 160 reset cycles
+whatever its start value, and a netlist started from unknown state leaves
+reset. A binary count started from an unknown value would stay unknown in
+simulation. The APB synchronizer has no counter.
 
 The core reset clears the whole router. The APB reset clears only the APB
 slave, and forwarding and in-band management continue. A port restart, started

@@ -34,6 +34,21 @@ BUILD_JOBS = 2
 # Manifests
 # -----------------------------------------------------------------------------
 
+# A row may name its simulator with +simulator=. An Icarus row runs its bench
+# on RTL that Yosys has elaborated to plain Verilog, because Icarus does not
+# read the array assignment of the voted registers. The row's file list and
+# +dut= give that RTL and its top, +dut_param= a top parameter and +bench=
+# the bench sources.
+def option(plusargs, name, default=None):
+    values = options(plusargs, name)
+    return values[0] if values else default
+
+
+def options(plusargs, name):
+    prefix = f"+{name}="
+    return [arg[len(prefix):] for arg in plusargs if arg.startswith(prefix)]
+
+
 class Test:
     def __init__(self, name, top, filelist, plusargs, source, coverage=False):
         self.name = name
@@ -42,6 +57,7 @@ class Test:
         self.plusargs = plusargs
         self.source = source
         self.coverage = coverage
+        self.simulator = option(plusargs, "simulator", "verilator")
         self.status = "NOT RUN"
         self.build_seconds = 0.0
         self.seconds = 0.0
@@ -118,8 +134,10 @@ def build_root(root):
     return os.path.abspath(os.environ.get("HMK_BUILD") or os.path.join(root, "build"))
 
 
-def build_dir(output, top, filelist, coverage=False):
+def build_dir(output, top, filelist, coverage=False, simulator="verilator"):
     stem = os.path.splitext(os.path.basename(filelist))[0]
+    if simulator == "icarus":
+        return os.path.join(output, "icarus", top, stem)
     return os.path.join(output, "coverage" if coverage else "tests", top, stem)
 
 
@@ -152,6 +170,37 @@ def build(root, output, top, filelist, make_jobs, timeout=BUILD_TIMEOUT, coverag
     return ok, log, time.time() - start
 
 
+# Icarus has no coverage, so an Icarus row gives its verdict only
+def build_icarus(root, output, test, timeout=BUILD_TIMEOUT):
+    directory = build_dir(output, test.top, test.filelist, simulator="icarus")
+    os.makedirs(directory, exist_ok=True)
+    netlist = os.path.join(directory, "dut.v")
+    parameters = " ".join(f"-G {value}" for value in options(test.plusargs, "dut_param"))
+    commands = [
+        ["yosys", "-q", "-p", f"read_slang -f {test.filelist} --top {option(test.plusargs, 'dut')} "
+         f"{parameters}; proc; opt_clean; write_verilog -noattr {netlist}"],
+        ["iverilog", "-g2012", "-o", os.path.join(directory, "sim"), "-s", test.top, netlist]
+        + options(test.plusargs, "bench"),
+    ]
+    log = os.path.join(directory, "build.log")
+    start = time.time()
+    ok = True
+    with open(log, "w") as handle:
+        for command in commands:
+            handle.write(" ".join(shlex.quote(part) for part in command) + "\n")
+            handle.flush()
+            try:
+                result = subprocess.run(command, cwd=root, stdout=handle, stderr=subprocess.STDOUT,
+                                        timeout=timeout)
+                ok = result.returncode == 0
+            except (OSError, subprocess.TimeoutExpired) as error:
+                handle.write(f"{error}\n")
+                ok = False
+            if not ok:
+                break
+    return ok, log, time.time() - start
+
+
 def seed_of(test):
     for arg in test.plusargs:
         if arg.startswith("+seed="):
@@ -160,16 +209,20 @@ def seed_of(test):
 
 
 def run(root, output, test, timeout):
-    coverage = test.coverage
-    directory = build_dir(output, test.top, test.filelist, coverage)
+    icarus = test.simulator == "icarus"
+    coverage = test.coverage and not icarus
+    directory = build_dir(output, test.top, test.filelist, coverage, test.simulator)
     log_dir = os.path.join(output, "coverage" if coverage else "tests", "logs")
     os.makedirs(log_dir, exist_ok=True)
     log = os.path.join(log_dir, test.name + ".log")
     seed = seed_of(test)
     # A manifest line may name the testbench scenario itself with +test=
     scenario = [arg.split("=", 1)[1] for arg in test.plusargs if arg.startswith("+test=")]
-    command = [os.path.join(directory, "sim"), "+verilator+rand+reset+2",
-               f"+verilator+seed+{seed}"]
+    if icarus:
+        command = ["vvp", "-n", os.path.join(directory, "sim")]
+    else:
+        command = [os.path.join(directory, "sim"), "+verilator+rand+reset+2",
+                   f"+verilator+seed+{seed}"]
     if not scenario:
         command.append(f"+test={test.name}")
     if not any(arg.startswith("+seed=") for arg in test.plusargs):
@@ -190,6 +243,9 @@ def run(root, output, test, timeout):
     except subprocess.TimeoutExpired as expired:
         output = (expired.stdout or b"").decode(errors="replace")
         code = None
+    except OSError as error:
+        output = f"{error}\n"
+        code = 1
     test.seconds = time.time() - start
     with open(log, "w") as handle:
         handle.write(" ".join(shlex.quote(part) for part in command) + "\n" + output)
@@ -223,19 +279,23 @@ def run_tests(root, tests, jobs=1, timeout=DEFAULT_TIMEOUT, output=None,
     # soon as it is done, so runs overlap the builds still going. A build
     # runs BUILD_JOBS compiles of its own, so builds share a smaller pool, and
     # on two cores the two top-level benches never build side by side.
-    targets = list(dict.fromkeys((test.top, test.filelist, test.coverage) for test in tests))
+    targets = list(dict.fromkeys((test.top, test.filelist, test.coverage, test.simulator)
+                                 for test in tests))
     runs = []
     build_workers = max(1, jobs // BUILD_JOBS)
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool, \
             concurrent.futures.ThreadPoolExecutor(max_workers=build_workers) as build_pool:
 
         def build_and_queue(target):
-            top, filelist, target_coverage = target
-            ok, log, seconds = build(root, output, top, filelist, BUILD_JOBS, build_timeout,
-                                     target_coverage, fast)
-            for test in tests:
-                if (test.top, test.filelist, test.coverage) != target:
-                    continue
+            top, filelist, target_coverage, simulator = target
+            members = [test for test in tests
+                       if (test.top, test.filelist, test.coverage, test.simulator) == target]
+            if simulator == "icarus":
+                ok, log, seconds = build_icarus(root, output, members[0], build_timeout)
+            else:
+                ok, log, seconds = build(root, output, top, filelist, BUILD_JOBS, build_timeout,
+                                         target_coverage, fast)
+            for test in members:
                 test.build_seconds = seconds
                 if ok:
                     runs.append(pool.submit(run, root, output, test, timeout))

@@ -52,26 +52,27 @@ module hmk_rst_sync_voted #(
   // ---------------------------------------------------------------------------
 
   if (MIN_CYCLES > 1) begin : g_stretch
-    localparam int unsigned COUNT_W = $clog2(MIN_CYCLES + 1);
-    localparam logic [COUNT_W-1:0] FULL = COUNT_W'(MIN_CYCLES);
+    localparam int unsigned LAST = MIN_CYCLES - 1;
 
-    logic [COUNT_W-1:0] count_q;
-    logic [COUNT_W-1:0] count_d;
-    logic               holding;
+    logic [MIN_CYCLES-1:0] count_q;
+    logic [MIN_CYCLES-1:0] count_d;
+    logic                  holding;
     // Repairs of the counter are not counted, as for the synchronizer flops
     /* verilator lint_off UNUSEDSIGNAL */
-    logic               count_mismatch;
+    logic                  count_mismatch;
     /* verilator lint_on UNUSEDSIGNAL */
 
     // The counter runs from the first reset cycle and holds the reset until
-    // it is full. It has no reset of its own and is cleared in every cycle
-    // out of reset. At power-up it may start full, so the pin must then be
-    // held low for the whole minimum.
-    assign holding = voted || ((count_q != '0) && (count_q < FULL));
-    assign count_d = !holding ? '0 : (count_q >= FULL) ? FULL : count_q + COUNT_W'(1);
+    // it is full. It is cleared in every cycle out of reset. It counts in
+    // thermometer code, one bit per reset cycle, so it is full after
+    // MIN_CYCLES reset cycles whatever its start value. A binary count from
+    // an unknown start stays unknown, and the pin gives no first reset cycle
+    // to clear it in at power-up.
+    assign holding = voted || (count_q[0] && !count_q[LAST]);
+    assign count_d = holding ? {count_q[LAST-1:0], 1'b1} : '0;
 
     hmk_tmr_reg #(
-        .WIDTH      (COUNT_W),
+        .WIDTH      (MIN_CYCLES),
         .RESET_VALUE('0)
     ) u_count (
         .clk     (clk),
