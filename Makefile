@@ -13,7 +13,7 @@ export HMK_BUILD := $(abspath $(BUILD))
 export TMPDIR    := /tmp
 export TERM      ?= dumb
 
-.PHONY: ci lint elab test coverage mutants formal model fabric large clean
+.PHONY: ci lint elab test coverage mutants formal model fabric large gate clean
 
 CI_TARGETS := lint elab test coverage mutants formal
 CI_MARKS   := $(addprefix $(BUILD)/ci/,lint elab test.done coverage mutants formal)
@@ -104,6 +104,31 @@ large:
 model:
 	@test -f scripts/run_model.sh || { echo "scripts/run_model.sh is missing"; exit 1; }
 	bash scripts/run_model.sh
+
+# -----------------------------------------------------------------------------
+# Netlist started from X
+# -----------------------------------------------------------------------------
+
+# Outside CI. Yosys maps the 8-port router to generic cells with the RAM
+# macros left as black boxes, and Icarus runs the netlist with the macro
+# models from an unknown state. The hierarchy is kept, because Icarus did
+# not finish compiling the flat netlist in 30 minutes.
+GATE_WORK   = $(BUILD)/gate
+GATE_MACROS = $(basename $(notdir $(wildcard rtl/prim/macro/fake*.sv)))
+
+gate:
+	mkdir -p $(GATE_WORK)
+	yosys -q -l $(GATE_WORK)/synth.log -p "\
+	    read_slang -f rtl/hmk_small.f -f rtl/prim/macro/hmk_macro.f --top hmk_router \
+	      --keep-hierarchy --disable-instance-caching=false $(addprefix --blackboxed-module ,$(GATE_MACROS)); \
+	    hierarchy -check -top hmk_router; \
+	    synth -top hmk_router -noabc; \
+	    stat; \
+	    write_verilog -noattr $(GATE_WORK)/hmk_router.v"
+	iverilog -g2012 -o $(GATE_WORK)/sim -s hmk_gate_tb $(GATE_WORK)/hmk_router.v \
+	    $(wildcard rtl/prim/macro/fake*.sv) dv/gate/hmk_gate_tb.sv
+	set -o pipefail; vvp -n $(GATE_WORK)/sim | tee $(GATE_WORK)/sim.log
+	grep -q '^TEST PASSED gate' $(GATE_WORK)/sim.log
 
 clean:
 	rm -rf $(BUILD)

@@ -14,7 +14,8 @@ Organization
 
 Tests are self-checking Verilator simulations listed in the manifests
 dv/unit/<unit>/tests.txt and dv/top/tests.txt, and ``make test`` runs all of
-them. Each test starts from random initial state with the bound checkers of
+them. A row marked +simulator=icarus runs its bench in Icarus instead, on RTL
+that Yosys has elaborated, and a missing tool fails it. Each test starts from random initial state with the bound checkers of
 rtl/assert active, runs on a fixed seed and ends with a single verdict line.
 Every 8-port top-level test runs on one build of dv/top/top_tb.f and is chosen
 with +test=. It runs in an initial process of its own, reseeded from +seed, so
@@ -120,7 +121,8 @@ exercise them today.
 |                                  | top_port_restart, link_core_reset,            |
 |                                  | mgmt_apb_reset, mgmt_core_reset,              |
 |                                  | prim_rst_sync, prim_rst_sync_core,            |
-|                                  | top_upset_reset_sync, inbuf_flush_edge        |
+|                                  | prim_rst_sync_x, top_upset_reset_sync,        |
+|                                  | inbuf_flush_edge                              |
 +----------------------------------+-----------------------------------------------+
 | Large-build crossbar, unit level | xbar_hier_random, xbar_hier_random_s2,        |
 |                                  | xbar_hier_hotspot, xbar_hier_stream,          |
@@ -199,6 +201,37 @@ that is not a head, for rows that would be dropped and counted. The cancelled
 lookup gives no route result and no event, and the next head of the VC,
 arriving 0, 2 or 4 cycles later, is looked up once from staging and routed on
 its own row. Only the heads that leave are stamped.
+
+Netlist started from X
+======================
+
+``make gate`` runs outside CI. Yosys (read_slang, keeping the hierarchy)
+maps the 8-port router to generic cells and leaves the RAM macros as black
+boxes. Icarus then runs the netlist with the macro models in the bench
+hmk_gate_tb (dv/gate), and every flop starts unknown. Both reset pins are
+held low for 200 cycles and released, and every link transmits to its own
+receive. The outputs link_tx_valid, link_tx_word, prdata, pready, pslverr and
+irq must be known within 200 cycles of the release and stay known for 5,000
+cycles. ID and BUILD are read as the resets end and must return 0x484D_4B52
+and 0x0100_1408, and at the end PORT_STATUS of every link port must show its
+link up.
+
+The run on the current RTL is summarized below.
+
+=============================  ==============================================
+Item                           Result (make gate)
+=============================  ==============================================
+Netlist                        947,378 generic cells, 132 modules
+Synthesis                      2 minutes
+Icarus compile                 2 minutes
+Simulation, 5,248 cycles       7.5 minutes
+Outputs known after release    6 cycles, then known for 5,043 cycles
+APB reads and link state       ID and BUILD right, all 7 links up
+Verdict                        Passed
+=============================  ==============================================
+
+The flat netlist was not used, because Icarus had not finished compiling it
+after 30 minutes.
 
 Top-level fault tests
 =====================
@@ -431,6 +464,11 @@ The tests are listed below.
 |                        | synchronizers in and out of a reset. top_core_reset holds the  |
 |                        | pin low for 20 cycles and checks that PREADY and every         |
 |                        | link_tx_valid stay low until the stretched reset ends.         |
+|                        | prim_rst_sync_x runs the core synchronizer in Icarus, as       |
+|                        | elaborated by Yosys, with every flop unknown. The pin is held  |
+|                        | low for 200 cycles, and the reset must be known and low from   |
+|                        | the third edge, end two edges after release, and then last     |
+|                        | exactly 160 cycles for a pin low at two edges.                 |
 +------------------------+----------------------------------------------------------------+
 | top_upset_flush_close  | Port 1 sends one 32-flit packet to port 2 while port 3 sends   |
 |                        | 4-flit VC0 packets to port 2 every 8 cycles, so the packet     |

@@ -573,9 +573,9 @@ endtask
 task automatic check_arrivals(input string what);
   wait_cycles(2);
   require(observed[EV_FLIT_IN] == driven_flits, $sformatf(
-          "%s: %0d flit events for %0d flits driven", what, observed[EV_FLIT_IN], driven_flits));
+          "%s: %0d flit events for %0d flits", what, observed[EV_FLIT_IN], driven_flits));
   require(observed[EV_PACKET_IN] == driven_heads, $sformatf(
-          "%s: %0d packet events for %0d heads driven", what, observed[EV_PACKET_IN], driven_heads));
+          "%s: %0d packet events for %0d heads", what, observed[EV_PACKET_IN], driven_heads));
 endtask
 
 task automatic wait_front(input int v);

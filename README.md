@@ -148,11 +148,13 @@ target. The measured CI times are in doc/test_plan.rst.
 
 Outside CI, `make model` runs the Murphi models of the link protocol (Debian
 package rumur), `make fabric` runs the four-router fabric tests,
-`make large` runs every 32-port top-level test, and `make synth UNIT=<unit>`
-runs synthesis and timing in the OpenROAD flow with ASAP7. The fabric bench is
+`make large` runs every 32-port top-level test, `make gate` runs the generic
+Yosys netlist of the 8-port router in Icarus from unknown state, and
+`make synth UNIT=<unit>` runs synthesis and timing in the OpenROAD flow with
+ASAP7. The fabric bench is
 kept out of CI because it takes too long to build. The results, passing and
 failing, are listed above and in doc/known_issues.rst. The tools used are Verilator 5.052, slang, Yosys with
-read_slang and Verible, as installed on the build machine.
+read_slang, Icarus Verilog 13 and Verible, as installed on the build machine.
 
 ## Layout
 
