@@ -230,8 +230,10 @@ APB reads and link state       ID and BUILD right, all 7 links up
 Verdict                        Passed
 =============================  ==============================================
 
-The flat netlist was not used, because Icarus had not finished compiling it
-after 30 minutes.
+The same run on the RTL with the binary length counter failed. From 11
+cycles after the release the outputs were unknown to the end, no APB read
+completed and no link came up. The flat netlist was not used, because Icarus
+had not finished compiling it after 30 minutes.
 
 Top-level fault tests
 =====================
