@@ -214,7 +214,9 @@ receive. The outputs link_tx_valid, link_tx_word, prdata, pready, pslverr and
 irq must be known within 200 cycles of the release and stay known for 5,000
 cycles. ID and BUILD are read as the resets end and must return 0x484D_4B52
 and 0x0100_1408, and at the end PORT_STATUS of every link port must show its
-link up.
+link up. Note that Yosys writes a flop with a synchronous reset as an if
+statement, which Icarus runs as not in reset when the reset is unknown, so
+the check is optimistic for such flops.
 
 The run on the current RTL is summarized below.
 
