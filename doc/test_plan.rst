@@ -117,7 +117,7 @@ exercise them today.
 |                                  | the idle cycles of a streaming VC while       |
 |                                  | another VC fills its staging                  |
 +----------------------------------+-----------------------------------------------+
-| Input counters for flits        | inbuf_drop_count and inbuf_mgmt_drop_count    |
+| Input counters for flits         | inbuf_drop_count and inbuf_mgmt_drop_count    |
 | dropped on arrival               | drive 6-flit packets cut by a route drop, a   |
 |                                  | timer cut before and after the head left, a   |
 |                                  | restart and a link drop, and check that the   |
