@@ -6,29 +6,33 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
-# The reset nets are not buffered until placement, so their fanout would
-# swamp the report. Reset paths are timed after resizing in the layout run.
-# The stretch counter of a voted synchronizer drives its reset output too.
-set reset_starts [concat [get_ports -quiet *rst*_n] [get_cells -quiet *rst_sync*stage_q*] \
-                    [get_cells -quiet *rst_sync*filter_q*] [get_cells -quiet *rst_sync*u_count*]]
-if { [llength $reset_starts] > 0 } {
-  set_false_path -from $reset_starts
-}
+# -----------------------------------------------------------------------------
+# Reset and restart paths
+# -----------------------------------------------------------------------------
 
-# A port restart is the synchronous reset of every unit of its port, decoded
-# from the restart count of hmk_fault (bits 17 to 13 of each 20-bit copy of
-# the voted link state). Its net has the fanout of a reset, so it is timed
-# after placement as well.
-set restart_starts {}
-foreach cell [get_cells -quiet -hierarchical *u_state*copy_q*] {
-  if { [regexp {u_fault[./]g_port\[\d+\][./]u_state[./]copy_q\[([135]3|[135]4|[135]5|[135]6|[135]7)\]} \
-          [get_full_name $cell]] } {
-    lappend restart_starts $cell
+# The resets are synchronous and a port restart is data, so both are timed
+# as ordinary paths with no exception. Their worst paths are also listed on
+# their own, from the reset pins, the flops of the reset synchronizers and
+# leaves, the restart flops and the restart count bits (17 to 13) of the
+# voted link state in hmk_fault.
+set reset_starts [concat [get_ports -quiet *rst*_n] [get_ports -quiet restart]]
+foreach cell [all_registers -cells] {
+  set name [get_full_name $cell]
+  if { [regexp {_rst_|restart} $name] || [regexp \
+         {u_fault[./]g_port\[\d+\][./]u_state[./]copy_q\[([135]3|[135]4|[135]5|[135]6|[135]7)\]} \
+         $name] } {
+    lappend reset_starts $cell
   }
 }
-puts [format "restart start cells %d" [llength $restart_starts]]
-if { [llength $restart_starts] > 0 } {
-  set_false_path -from $restart_starts
+puts [format "reset and restart starts %d" [llength $reset_starts]]
+if { [llength $reset_starts] > 0 } {
+  set reset_ends [find_timing_paths -from $reset_starts -path_delay max \
+                    -group_path_count 20 -endpoint_path_count 1 -unique_paths_to_endpoint]
+  foreach path_end $reset_ends {
+    puts [format "reset path %8.1f ps  %s -> %s" [get_property $path_end slack] \
+            [get_full_name [get_property $path_end startpoint]] \
+            [get_full_name [get_property $path_end endpoint]]]
+  }
 }
 
 # -----------------------------------------------------------------------------

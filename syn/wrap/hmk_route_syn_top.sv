@@ -11,10 +11,14 @@ module hmk_route_syn_top
     input  logic          [GROUP_SIZE-1:0][   NUM_VCS-1:0]              front_valid,
     input  flit_word_t    [GROUP_SIZE-1:0][   NUM_VCS-1:0]              front_word,
     input  logic          [GROUP_SIZE-1:0][   NUM_VCS-1:0]              front_abort,
+    input  logic          [GROUP_SIZE-1:0][   NUM_VCS-1:0]              front_empty,
     input  logic          [GROUP_SIZE-1:0]                              front_pop,
     input  logic          [GROUP_SIZE-1:0][      VC_W-1:0]              front_pop_vc,
     output logic          [GROUP_SIZE-1:0]                              front_discard,
     output logic          [GROUP_SIZE-1:0][      VC_W-1:0]              front_discard_vc,
+    input  logic          [GROUP_SIZE-1:0]                              arrival_unchecked,
+    input  logic          [GROUP_SIZE-1:0][      VC_W-1:0]              arrival_vc,
+    input  flit_t         [GROUP_SIZE-1:0]                              arrival_flit,
     output logic          [GROUP_SIZE-1:0][   NUM_VCS-1:0]              route_valid,
     output logic          [GROUP_SIZE-1:0][   NUM_VCS-1:0][ PORT_W-1:0] route_port,
     output logic          [GROUP_SIZE-1:0][   NUM_VCS-1:0][NUM_VCS-1:0] route_vc_mask,
@@ -44,6 +48,7 @@ module hmk_route_syn_top
 );
 
   hmk_front_if front[GROUP_SIZE] ();
+  hmk_flit_if arrival[GROUP_SIZE] ();
   hmk_lookup_if lookup[GROUP_SIZE] ();
   hmk_route_if route[GROUP_SIZE] ();
   hmk_timeout_if timeout[GROUP_SIZE] ();
@@ -104,19 +109,24 @@ module hmk_route_syn_top
   for (genvar p = 0; p < GROUP_SIZE; p++) begin : g_port
 
     // Port signals
-    assign front[p].valid      = front_valid[p];
-    assign front[p].word       = front_word[p];
-    assign front[p].abort      = front_abort[p];
-    assign front[p].pop        = front_pop[p];
-    assign front[p].pop_vc     = front_pop_vc[p];
-    assign front_discard[p]    = front[p].discard;
-    assign front_discard_vc[p] = front[p].discard_vc;
-    assign route_valid[p]      = route[p].valid;
-    assign route_port[p]       = route[p].port;
-    assign route_vc_mask[p]    = route[p].vc_mask;
-    assign route_rewrite[p]    = route[p].rewrite;
-    assign route[p].ack        = route_ack[p];
-    assign timeout_hold[p]     = timeout[p].hold;
+    assign front[p].valid       = front_valid[p];
+    assign front[p].word        = front_word[p];
+    assign front[p].abort       = front_abort[p];
+    assign front[p].empty       = front_empty[p];
+    assign front[p].pop         = front_pop[p];
+    assign front[p].pop_vc      = front_pop_vc[p];
+    assign front_discard[p]     = front[p].discard;
+    assign front_discard_vc[p]  = front[p].discard_vc;
+    assign route_valid[p]       = route[p].valid;
+    assign route_port[p]        = route[p].port;
+    assign route_vc_mask[p]     = route[p].vc_mask;
+    assign route_rewrite[p]     = route[p].rewrite;
+    assign route[p].ack         = route_ack[p];
+    assign timeout_hold[p]      = timeout[p].hold;
+    assign arrival[p].valid     = 1'b0;
+    assign arrival[p].unchecked = arrival_unchecked[p];
+    assign arrival[p].vc        = arrival_vc[p];
+    assign arrival[p].flit      = arrival_flit[p];
 
     // Route unit
     hmk_route #(
@@ -125,6 +135,7 @@ module hmk_route_syn_top
         .clk            (clk),
         .rst_n          (rst_n),
         .front          (front[p]),
+        .arrival        (arrival[p]),
         .lookup         (lookup[p]),
         .route          (route[p]),
         .timeout        (timeout[p]),
