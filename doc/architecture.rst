@@ -1458,7 +1458,7 @@ of their port. "Counted" in the table below refers to these two counters.
 |                                           |               | check             |                                          |
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
 | Core and APB reset synchronizers, core    | hmk_router    | Three copies,     | None, not counted                        |
-| reset length counter                      |               | voted, two-cycle  |                                          |
+| reset length counter and leaves           |               | voted, two-cycle  |                                          |
 |                                           |               | filter            |                                          |
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
 
@@ -1562,8 +1562,8 @@ output and its filter flop are both low, so the pin must be seen low at two
 rising edges in a row. The output is the majority of the three copies. One
 upset in any of the nine flops therefore neither asserts nor releases the
 reset, and a low pin sampled at a single edge is ignored. The filter adds a
-cycle to reset entry only, so reset takes effect three cycles after the pin
-falls and ends two cycles after it rises. The synchronizer flops are not
+cycle to reset entry only, so the APB reset takes effect three cycles after
+the pin falls and ends two cycles after it rises. The synchronizer flops are not
 reset, and their repairs are not counted. A transient on the voted reset net
 after the majority gate is not filtered.
 
@@ -1574,6 +1574,22 @@ gives a 160-cycle core reset, longer than the INIT round trip of any
 supported link. The counter is cleared in every cycle out of reset and has no
 reset of its own, like the synchronizer flops. The APB synchronizer has no
 counter.
+
+The voted core reset is registered once more before it reaches the units
+(hmk_rst_tree), in voted leaves of three flops each. There is one leaf per
+port, shared by the link, input buffer, route unit and output queue of that
+port, one per table copy, and one each for the switch core, hmk_fault,
+hmk_mgmt and the cost order with the router hint register. No reset net then
+drives more than one such group, so the reset paths are timed before
+placement like any other path. The leaf adds a cycle to entry and exit, so
+the core reset takes effect four cycles after its pin falls and ends three
+cycles after it rises. The APB reset drives only hmk_mgmt and has no leaf.
+
+The restart of a port is decoded from the next value of its voted restart
+count and registered in a voted pair of flops (u_restart in hmk_fault), one
+for the link and input buffer of the port and one for the live mask and the
+status register. Both equal a non-zero restart count in every cycle, so the
+restart sequence keeps its timing.
 
 The core reset clears the whole router. The APB reset clears only the APB
 slave, and forwarding and in-band management continue. A port restart, started

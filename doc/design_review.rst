@@ -404,7 +404,8 @@ in the retimed VC allocation.
 |      | resets the whole router, drops every     |          | voted output and a two-cycle     |                | top_upset_reset_sync       |
 |      | buffer and clears the counters, so the   |          | filter. Reset now takes effect   |                |                            |
 |      | losses are counted nowhere.              |          | three cycles after the pin       |                |                            |
-|      |                                          |          | falls.                           |                |                            |
+|      |                                          |          | falls, four for the core reset   |                |                            |
+|      |                                          |          | behind its voted leaves.         |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
 | H2   | A flit bit flipped in the hmk_outq       | High     | Vote the output-queue control    | Built          | link_upset_voted,          |
 |      | staging FIFO leaves with a good CRC, and |          | and the link's receive results.  |                | outq_upset,                |

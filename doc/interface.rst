@@ -84,9 +84,11 @@ The APB slave follows the AMBA APB protocol with wait states (pready) and an
 error response (pslverr). Accesses are 32 bits wide.
 
 The two reset inputs are asynchronous to clk and pass through a voted
-synchronizer. A reset takes effect three cycles after its pin is first
-sampled low and ends two cycles after the pin is first sampled high, and the
-core reset also has a minimum length. After that the resets are synchronous.
+synchronizer. The APB reset takes effect three cycles after its pin is first
+sampled low and ends two cycles after the pin is first sampled high. The core
+reset takes effect four cycles after its pin is first sampled low and ends
+three cycles after the pin is first sampled high, and it also has a minimum
+length. After that the resets are synchronous.
 Section `Resets and port restart`_ gives what each one does.
 
 Link layer
@@ -1191,11 +1193,14 @@ Port restart     Register write, or an          The input buffer of the port is 
                  buffer pointers or free list   ports are not affected.
 ================ ============================== ================================================================
 
-Each reset takes effect three cycles after its pin falls, because of the
-synchronizer and its filter, and ends two cycles after the pin rises. A pin
-must be sampled low at two rising edges in a row to be taken as a reset, and
-a low pulse sampled at one edge only is ignored. A single upset in a
-synchronizer flop or in the length counter neither starts nor ends a reset.
+The APB reset takes effect three cycles after its pin falls, because of the
+synchronizer and its filter, and ends two cycles after the pin rises. The
+core reset reaches the logic through one more register stage, so it takes
+effect four cycles after its pin falls and ends three cycles after the pin
+rises. A pin must be sampled low at two rising edges in a row to be taken as
+a reset, and a low pulse sampled at one edge only is ignored. A single upset
+in a synchronizer flop, in the length counter or in a flop of the added
+stage neither starts nor ends a reset.
 
 The core reset lasts at least 160 cycles, however short the pin pulse. A pin
 sampled low at k rising edges in a row gives a core reset of the larger of

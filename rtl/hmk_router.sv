@@ -31,14 +31,34 @@ module hmk_router
   // Resets
   // ---------------------------------------------------------------------------
 
-  logic rst_n;
-  logic apb_rst_n;
+  // Core reset leaves: one per port, one per table group, then the shared units
+  localparam int unsigned LEAF_TABLE = NUM_PORTS;
+  localparam int unsigned LEAF_SWITCH = NUM_PORTS + NUM_GROUPS;
+  localparam int unsigned LEAF_FAULT = LEAF_SWITCH + 1;
+  localparam int unsigned LEAF_MGMT = LEAF_SWITCH + 2;
+  localparam int unsigned LEAF_COST = LEAF_SWITCH + 3;
+  localparam int unsigned CORE_LEAVES = LEAF_SWITCH + 4;
+
+  logic                   core_rst_n;
+  logic [CORE_LEAVES-1:0] rst_n;
+  logic                   apb_rst_n;
 
   hmk_rst_sync_voted #(
       .MIN_CYCLES(CORE_RESET_CYCLES)
   ) u_core_rst_sync (
       .clk     (clk),
       .rst_in_n(rst_core_n),
+      .rst_n   (core_rst_n)
+  );
+
+  // The synchronized core reset reaches the units one cycle later through
+  // registered leaves, because a single net to every reset load cannot be
+  // timed at the clock before placement.
+  hmk_rst_tree #(
+      .LEAVES(CORE_LEAVES)
+  ) u_core_rst_tree (
+      .clk     (clk),
+      .rst_in_n(core_rst_n),
       .rst_n   (rst_n)
   );
 
@@ -106,7 +126,7 @@ module hmk_router
   for (genvar port = 1; port < NUM_PORTS; port++) begin : g_link
     hmk_link u_link (
         .clk             (clk),
-        .rst_n           (rst_n),
+        .rst_n           (rst_n[port]),
         .rx_valid        (link_rx_valid[port]),
         .rx_word         (link_word_t'(link_rx_word[port])),
         .tx_valid        (link_tx_valid[port]),
@@ -158,7 +178,7 @@ module hmk_router
         .SHARED  (SHARED)
     ) u_inbuf (
         .clk    (clk),
-        .rst_n  (rst_n),
+        .rst_n  (rst_n[port]),
         .in     (rx_flit[port]),
         .credit (return_credit[port]),
         .front  (front[port]),
@@ -174,7 +194,7 @@ module hmk_router
 
   hmk_costorder u_costorder (
       .clk     (clk),
-      .rst_n   (rst_n),
+      .rst_n   (rst_n[LEAF_COST]),
       .estimate(estimate),
       .hint    (hint_rx),
       .cfg     (cfg_bus),
@@ -192,7 +212,7 @@ module hmk_router
         .GROUP(group)
     ) u_table (
         .clk            (clk),
-        .rst_n          (rst_n),
+        .rst_n          (rst_n[LEAF_TABLE+group]),
         .lookup         (lookup),
         .access         (table_access[group]),
         .cfg            (cfg_bus),
@@ -210,7 +230,7 @@ module hmk_router
           .EARLY_LOOKUP(NUM_PORTS <= GROUP_SIZE)
       ) u_route (
           .clk            (clk),
-          .rst_n          (rst_n),
+          .rst_n          (rst_n[PORT]),
           .front          (front[PORT]),
           .arrival        (rx_flit[PORT]),
           .lookup         (lookup[member]),
@@ -237,7 +257,7 @@ module hmk_router
   if (NUM_PORTS > GROUP_SIZE) begin : g_switch
     hmk_switch_large u_switch (
         .clk           (clk),
-        .rst_n         (rst_n),
+        .rst_n         (rst_n[LEAF_SWITCH]),
         .front         (front),
         .route         (route),
         .credit        (out_credit),
@@ -249,7 +269,7 @@ module hmk_router
   end else begin : g_switch
     hmk_switch u_switch (
         .clk           (clk),
-        .rst_n         (rst_n),
+        .rst_n         (rst_n[LEAF_SWITCH]),
         .front         (front),
         .route         (route),
         .credit        (out_credit),
@@ -271,7 +291,7 @@ module hmk_router
         .IN_FLIGHT (OUTQ_IN_FLIGHT)
     ) u_outq (
         .clk           (clk),
-        .rst_n         (rst_n),
+        .rst_n         (rst_n[port]),
         .in            (xbar_out[port]),
         .credit        (out_credit[port]),
         .rx_credit     (rx_credit[port]),
@@ -290,7 +310,7 @@ module hmk_router
 
   // Router hint: most congested output, one cycle late
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n[LEAF_COST]) begin
       hint_router <= '0;
     end else begin
       hint_router <= max_hint(hint_port);
@@ -358,7 +378,7 @@ module hmk_router
 
   hmk_fault u_fault (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (rst_n[LEAF_FAULT]),
       .cfg            (cfg_bus),
       .port           (port_ctrl),
       .timeout        (timeout),
@@ -398,7 +418,7 @@ module hmk_router
       .REPAIR_SOURCES(REPAIR_SOURCES)
   ) u_mgmt (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (rst_n[LEAF_MGMT]),
       .apb_rst_n      (apb_rst_n),
       .psel           (psel),
       .penable        (penable),

@@ -18,9 +18,9 @@
   // Reset synchronizer upsets
   // ---------------------------------------------------------------------------
 
-  // Each flop of the core and APB synchronizers is flipped once under
-  // traffic and APB reads. No packet may be lost, no counter cleared and no
-  // register returned to its reset value.
+  // Each flop of the core and APB synchronizers, and each copy of a core
+  // reset leaf, is flipped once under traffic and APB reads. No packet may be
+  // lost, no counter cleared and no register returned to its reset value.
   task automatic test_reset_upset();
     localparam int unsigned COPIES = 3;
     localparam int unsigned STAGES = 3;
@@ -47,7 +47,7 @@
       while (watching) begin
         @(posedge clk);
         #1;
-        if (dut.rst_n !== 1'b1) core_low++;
+        if (dut.core_rst_n !== 1'b1 || dut.rst_n !== '1) core_low++;
         if (dut.apb_rst_n !== 1'b1) apb_low++;
       end
     join_none
@@ -80,6 +80,22 @@
         end
       end
     end
+    // Leaves of port 1, of the switch core and of hmk_mgmt
+    for (int copy = 0; copy < COPIES; copy++) begin
+      @(negedge clk);
+      case (copy)
+        0: dut.u_core_rst_tree.g_leaf[1].u_leaf.copy_q[0] =
+            ~dut.u_core_rst_tree.g_leaf[1].u_leaf.copy_q[0];
+        1: dut.u_core_rst_tree.g_leaf[NUM_PORTS+NUM_GROUPS].u_leaf.copy_q[1] =
+            ~dut.u_core_rst_tree.g_leaf[NUM_PORTS+NUM_GROUPS].u_leaf.copy_q[1];
+        default: dut.u_core_rst_tree.g_leaf[NUM_PORTS+NUM_GROUPS+2].u_leaf.copy_q[2] =
+            ~dut.u_core_rst_tree.g_leaf[NUM_PORTS+NUM_GROUPS+2].u_leaf.copy_q[2];
+      endcase
+      flips++;
+      wait_cycles(40 + $urandom % 40);
+      note($sformatf("reset_upset: core leaf copy %0d flipped, %0d cycles of core reset seen",
+                     copy, core_low));
+    end
     reads_on = 0;
     while (!reads_done) @(posedge clk);
     wait_cycles(10);
@@ -90,7 +106,7 @@
     drain("reset_upset");
     check_delivery("reset_upset", lost_total);
     apb.read(VOTE_CORRECTED, value);
-    $display("SUMMARY reset_upset: %0d synchronizer flops flipped, core reset low %0d cycles, APB reset low %0d cycles, %0d packets lost, VOTE_CORRECTED %0d",
+    $display("SUMMARY reset_upset: %0d reset flops flipped, core reset low %0d cycles, APB reset low %0d cycles, %0d packets lost, VOTE_CORRECTED %0d",
              flips, core_low, apb_low, lost_total, value);
     $display("FIGURE reset_upset_reset_cycles %0d", core_low + apb_low);
     if (core_low != 0) fail($sformatf("reset_upset: core reset low for %0d cycles", core_low));

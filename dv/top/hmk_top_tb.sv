@@ -18,6 +18,8 @@ module hmk_top_tb;
   localparam int unsigned RESTART_CYCLES = 16;
   localparam int unsigned RESET_CYCLES = 20;
   localparam int unsigned CORE_RESET_MIN = 160;
+  localparam int unsigned CORE_ENTRY_CYCLES = 4;
+  localparam int unsigned CORE_EXIT_CYCLES = 3;
   localparam int unsigned NAK_TIMER_CYCLES = 128;
 
   // ---------------------------------------------------------------------------
@@ -172,15 +174,16 @@ module hmk_top_tb;
   // ---------------------------------------------------------------------------
 
   // Internal reset windows, from the pins through the synchronizer: entry
-  // three cycles after the pin falls, exit two cycles after it rises. PREADY
-  // may still show its registered value in the first cycle of a reset.
-  logic [3:0] core_sync;
+  // three cycles after the pin falls and exit two cycles after it rises, one
+  // cycle later each for the core reset. PREADY may still show its
+  // registered value in the first cycle of a reset.
+  logic [4:0] core_sync;
   logic [3:0] apb_sync;
 
   always @(posedge clk) begin
-    core_sync <= {core_sync[2:0], rst_core_n};
+    core_sync <= {core_sync[3:0], rst_core_n};
     apb_sync  <= {apb_sync[2:0], rst_apb_n};
-    if (cycle > 4 && ((!core_sync[1] && !core_sync[2] && !core_sync[3])
+    if (cycle > 5 && ((!core_sync[2] && !core_sync[3] && !core_sync[4])
         || (!apb_sync[1] && !apb_sync[2] && !apb_sync[3])) && apb.pready !== 1'b0)
       fail("PREADY not low during a reset");
     for (int p = 1; p < NUM_PORTS; p++)
@@ -201,7 +204,7 @@ module hmk_top_tb;
   // rebuilt from them.
   logic router_in_reset;
 
-  assign router_in_reset = !rst_core_n || core_sync != 4'b1111;
+  assign router_in_reset = !rst_core_n || core_sync != '1;
 
   for (genvar p = 1; p < NUM_PORTS; p++) begin : gen_credit
     link_word_t tx_word   [2];
@@ -1197,6 +1200,12 @@ module hmk_top_tb;
   task automatic test_core_reset();
     longint unsigned        rise;
     int unsigned            stretch;
+    int unsigned            low_samples;
+    int unsigned            first_low;
+    int unsigned            pin_rise;
+    int unsigned            unit_first_low;
+    int unsigned            unit_first_high;
+    int unsigned            unit_low;
     logic            [31:0] value;
     bit                     slverr;
 
@@ -1207,22 +1216,23 @@ module hmk_top_tb;
     wait_cycles(1500);
 
     // Core reset in mid-traffic. The pin pulse is shorter than the minimum
-    // core reset, so the reset ends that much later than two cycles after the
-    // pin rises.
+    // core reset, so the reset ends that much later than CORE_EXIT_CYCLES
+    // after the pin rises.
     risk_port = -1;
     scoreboard.mark_at_risk(-1);
     stretch = (CORE_RESET_MIN > RESET_CYCLES - 1) ? CORE_RESET_MIN - (RESET_CYCLES - 1) : 0;
     @(posedge clk);
     rst_core_n <= 1'b0;
-    for (int k = 1; k <= RESET_CYCLES + stretch + 3; k++) inject(1, cycle + k, stray_word(8'(k)));
+    for (int k = 1; k <= RESET_CYCLES + stretch + CORE_EXIT_CYCLES + 1; k++)
+      inject(1, cycle + k, stray_word(8'(k)));
     wait_cycles(RESET_CYCLES);
     rst_core_n <= 1'b1;
     rise = cycle + 1 + stretch;
     model.reset_config();
 
     // First cycle after the reset ends: an APB read and a data word on port 1
-    inject(1, rise + 2, stray_word(8'h00));
-    inject(2, rise + 2, stray_word(8'h00));
+    inject(1, rise + CORE_EXIT_CYCLES, stray_word(8'h00));
+    inject(2, rise + CORE_EXIT_CYCLES, stray_word(8'h00));
 
     // The router stays silent and PREADY low for the whole minimum length
     wait_cycles(4);
@@ -1230,13 +1240,13 @@ module hmk_top_tb;
       @(posedge clk);
       if (apb.pready !== 1'b0 || link_tx_valid !== '0)
         fail($sformatf("core reset: PREADY %b, link_tx_valid %b %0d cycles before the reset ends",
-                       apb.pready, link_tx_valid, rise + 2 - cycle));
+                       apb.pready, link_tx_valid, rise + CORE_EXIT_CYCLES - cycle));
     end
-    while (cycle < rise) @(posedge clk);
+    while (cycle + 2 < rise + CORE_EXIT_CYCLES) @(posedge clk);
     apb.access(1'b0, NONMINIMAL_BIAS, '0, value, slverr);
-    if (apb.last_setup_cycle != rise + 2)
-      fail($sformatf("bench: APB setup in cycle %0d, expected %0d", apb.last_setup_cycle, rise + 2
-           ));
+    if (apb.last_setup_cycle != rise + CORE_EXIT_CYCLES)
+      fail($sformatf("bench: APB setup in cycle %0d, expected %0d", apb.last_setup_cycle,
+                     rise + CORE_EXIT_CYCLES));
     if (slverr || value !== NONMINIMAL_BIAS_RESET || apb.last_waits != APB_WAIT_STATES)
       fail($sformatf(
            "core reset: first access read %08h slverr %0d after %0d wait states, expected %08h after %0d",
@@ -1257,6 +1267,46 @@ module hmk_top_tb;
     check_delivery("core_reset", lost_total);
     $display("SUMMARY core_reset: endpoint replay truncations %0d, endpoint packets cut %0d", sum(
              endpoint_replay_truncated), sum(endpoint_tx_cut));
+
+    // Second core reset with the bus idle and a pin pulse longer than the
+    // minimum. The reset seen by the units is sampled after every edge and
+    // compared with the pin samples.
+    apb.write(NONMINIMAL_BIAS, 32'd3);
+    low_samples = CORE_RESET_MIN + 20;
+    first_low = 0;
+    pin_rise = 0;
+    unit_first_low = 0;
+    unit_first_high = 0;
+    unit_low = 0;
+    @(posedge clk);
+    rst_core_n <= 1'b0;
+    for (int edge_number = 1; edge_number <= low_samples + 10; edge_number++) begin
+      @(posedge clk);
+      if (!rst_core_n && first_low == 0) first_low = edge_number;
+      if (rst_core_n && first_low != 0 && pin_rise == 0) pin_rise = edge_number;
+      rst_core_n <= (edge_number >= low_samples);
+      #1;
+      if (dut.rst_n !== '1) begin
+        unit_low++;
+        if (unit_first_low == 0) unit_first_low = edge_number;
+      end else if (unit_first_low != 0 && unit_first_high == 0) begin
+        unit_first_high = edge_number;
+      end
+    end
+    model.reset_config();
+    $display("FIGURE core_reset_entry_cycles %0d", unit_first_low + 1 - first_low);
+    $display("FIGURE core_reset_exit_cycles %0d", unit_first_high + 1 - pin_rise);
+    if (unit_first_low + 1 != first_low + CORE_ENTRY_CYCLES)
+      fail($sformatf("core reset: took effect %0d cycles after the pin fell, expected %0d",
+                     unit_first_low + 1 - first_low, CORE_ENTRY_CYCLES));
+    if (unit_first_high + 1 != pin_rise + CORE_EXIT_CYCLES)
+      fail($sformatf("core reset: ended %0d cycles after the pin rose, expected %0d",
+                     unit_first_high + 1 - pin_rise, CORE_EXIT_CYCLES));
+    if (unit_low != low_samples - 1)
+      fail($sformatf("core reset: %0d cycles long for a pin low at %0d edges, expected %0d",
+                     unit_low, low_samples, low_samples - 1));
+    apb.read_expect(NONMINIMAL_BIAS, NONMINIMAL_BIAS_RESET, "second core reset NONMINIMAL_BIAS");
+    wait_links_up("second core reset");
   endtask
 
   function automatic int unsigned sum(input int unsigned values[NUM_PORTS]);

@@ -37,6 +37,9 @@ module hmk_fault (
   localparam int unsigned CFG_W = $bits(cfg_t);
   localparam int unsigned RESTART_CYCLES = 16;
   localparam int unsigned RESTART_W = $clog2(RESTART_CYCLES + 1);
+  localparam int unsigned RESTART_LEAVES = 2;
+  localparam int unsigned LEAF_PORT = 0;
+  localparam int unsigned LEAF_STATUS = 1;
   localparam int unsigned SETTLE_CYCLES = 2;
   localparam int unsigned SETTLE_W = $clog2(SETTLE_CYCLES + 1);
   localparam int unsigned BACKLOG_W = 4;
@@ -136,8 +139,11 @@ module hmk_fault (
   assign ever_up[0]         = 1'b1;
 
   for (genvar p = 1; p < NUM_PORTS; p++) begin : g_port
-    link_state_t state_q;
-    link_state_t state_d;
+    link_state_t                      state_q;
+    link_state_t                      state_d;
+    logic        [RESTART_LEAVES-1:0] restart_q;
+    logic                             state_copy_mismatch;
+    logic        [RESTART_LEAVES-1:0] restart_mismatch;
 
     logic restart_req;
     logic expired;
@@ -193,15 +199,35 @@ module hmk_fault (
         .we      (1'b1),
         .d       (state_d),
         .q       (state_q),
-        .mismatch(state_mismatch[p])
+        .mismatch(state_copy_mismatch)
     );
 
+    // The restart is decoded from the next count and registered, so that the
+    // link and buffer of the port, and the status and live logic, each get a
+    // voted register of their own instead of a decode of the voted count.
+    // Each leaf equals a non-zero count in every cycle.
+    for (genvar leaf = 0; leaf < RESTART_LEAVES; leaf++) begin : g_restart
+      hmk_tmr_reg #(
+          .WIDTH      (1),
+          .RESET_VALUE(1'b0)
+      ) u_restart (
+          .clk     (clk),
+          .rst_n   (rst_n),
+          .we      (1'b1),
+          .d       (state_d.restart_count != '0),
+          .q       (restart_q[leaf]),
+          .mismatch(restart_mismatch[leaf])
+      );
+    end
+
+    assign state_mismatch[p] = state_copy_mismatch || (|restart_mismatch);
+
     // The link takes the settle time as its own death decision
-    assign port[p].restart      = (state_q.restart_count != '0);
+    assign port[p].restart      = restart_q[LEAF_PORT];
     assign port[p].settle_death = expired && !state_q.masked;
     assign port_masked[p]     = state_q.masked;
     assign port_dead[p]       = state_q.dead;
-    assign port_restarting[p] = (state_q.restart_count != '0);
+    assign port_restarting[p] = restart_q[LEAF_STATUS];
     assign gone[p]            = !link_up[p] && state_q.down_count >= settle_time;
     assign ever_up[p]         = state_q.was_up;
   end

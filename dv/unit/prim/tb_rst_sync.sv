@@ -11,6 +11,7 @@ module tb_rst_sync;
   localparam int unsigned EXIT_EDGES = 2;
   localparam int unsigned WATCHDOG_CYCLES = 20000;
   localparam int unsigned CORE_MIN = hmk_pkg::CORE_RESET_CYCLES;
+  localparam int unsigned LEAVES = 3;
 
   logic        clk;
   logic        rst_in_n;
@@ -60,6 +61,25 @@ module tb_rst_sync;
     end else begin
       core_count_q <= core_count_q + 1'b1;
     end
+  end
+
+  // Registered leaves of the core reset, each one cycle behind it
+  logic [LEAVES-1:0] leaf_rst_n;
+  logic              leaf_model_n;
+
+  hmk_rst_tree #(
+      .LEAVES(LEAVES)
+  ) u_tree (
+      .clk     (clk),
+      .rst_in_n(core_rst_n),
+      .rst_n   (leaf_rst_n)
+  );
+
+  always @(posedge clk) begin
+    leaf_model_n <= core_rst_n;
+    if (cycle > 2 && leaf_rst_n !== {LEAVES{leaf_model_n}})
+      check(1'b0, $sformatf("core reset leaves %b, expected the core reset of the cycle before, %b",
+                            leaf_rst_n, leaf_model_n));
   end
 
   // ---------------------------------------------------------------------------
@@ -232,6 +252,14 @@ module tb_rst_sync;
     endcase
   endtask
 
+  task automatic flip_leaf(input int copy, input int leaf);
+    case (leaf)
+      0: u_tree.g_leaf[0].u_leaf.copy_q[copy] = ~u_tree.g_leaf[0].u_leaf.copy_q[copy];
+      1: u_tree.g_leaf[1].u_leaf.copy_q[copy] = ~u_tree.g_leaf[1].u_leaf.copy_q[copy];
+      default: u_tree.g_leaf[2].u_leaf.copy_q[copy] = ~u_tree.g_leaf[2].u_leaf.copy_q[copy];
+    endcase
+  endtask
+
   task automatic core_idle(input int cycles, input string what);
     repeat (cycles) begin
       @(posedge clk);
@@ -263,6 +291,13 @@ module tb_rst_sync;
         @(negedge clk);
         flip_counter(copy, bit_index);
         core_idle(3, $sformatf("counter copy %0d bit %0d flipped", copy, bit_index));
+      end
+    end
+    for (int copy = 0; copy < COPIES; copy++) begin
+      for (int leaf = 0; leaf < LEAVES; leaf++) begin
+        @(negedge clk);
+        flip_leaf(copy, leaf);
+        core_idle(3, $sformatf("leaf %0d copy %0d flipped", leaf, copy));
       end
     end
     check(resets_seen == 10 + 12, $sformatf("%0d core resets taken, 22 applied", resets_seen));
