@@ -177,42 +177,43 @@ slow corner before placement. A stage is named by the register group it ends
 in, as printed on the endgroup lines of make synth. The hmk_switch column is
 from make synth UNIT=hmk_switch, which times the switch core with its output
 queues between ports, and the hmk_router column is from make synth
-UNIT=hmk_router SYNTH_HIERARCHICAL=1, timed on the flattened netlist. Paths
-from the reset synchronizers and from the port restart counts of hmk_fault
-are left to the layout run, because their nets are not buffered before
-placement. A dash marks a group that the unit does not contain.
+UNIT=hmk_router SYNTH_HIERARCHICAL=1, timed on the flattened netlist. A
+dash marks a group that the unit does not contain.
 
 ===== ======================================== ========== ============ ============
 Cycle Stage                                    Group      hmk_switch   hmk_router
 ===== ======================================== ========== ============ ============
 0     Receive register                         rx_word    --           1145.8
-1, 5  CRC check, buffer and staging write      staging    --           -963.6
-1, 5  Buffer pointers and free list            inbuf      --           -1164.8
-1     Lookup request and bank arbitration      table      --           -237.4
-2     Table RAM read into the row register     table_row  --           1316.0
-3     Row check and port selection             route      --           -734.2
-4     VC allocation                            vcalloc    724.3        41.3
-4     Switch input stage                       pick       201.5        -87.4
-5     Switch output stage, records and grants  swalloc    295.1        -412.7
-5     Select and launch registers              launch     382.7        -173.5
-5     Credit flag                              outq_flag  179.4        -605.4
-6     Crossbar traversal                       xbar_out   1202.2       1250.8
-7     Output queue                             outq       240.5        -431.7
-7     Transmit register                        link_tx    --           -273.2
+1, 5  CRC check, buffer and staging write      staging    --           -1033.0
+1, 5  Buffer pointers and free list            inbuf      --           -1293.3
+1     Lookup request and bank arbitration      table      --           -818.1
+2     Table RAM read into the row register     table_row  --           1314.8
+3     Row check and port selection             route      --           -851.3
+4     VC allocation                            vcalloc    711.8        -25.6
+4     Switch input stage                       pick       183.8        -150.2
+5     Switch output stage, records and grants  swalloc    257.8        -515.3
+5     Select and launch registers              launch     347.8        -254.8
+5     Credit flag                              outq_flag  171.8        -715.5
+6     Crossbar traversal                       xbar_out   322.2        -492.0
+7     Output queue                             outq       209.1        -525.4
+7     Transmit register                        link_tx    --           -462.0
 ===== ======================================== ========== ============ ============
 
-The hmk_router column was measured with two staging registers per input VC
-and has not been rerun with four. With four, the pop granted by the switch
-output stage also steers the shift of staging and the insert position of a
-landing or bypass flit. The launch select still reads one fixed front
-register per VC.
+Both columns were measured with four staging registers per input VC and
+include the reset and restart paths. The pop granted by the switch output
+stage also steers the shift of staging and the insert position of a landing
+or bypass flit. The launch select still reads one fixed front register per
+VC. The table row of the hmk_router column is set by the table sequencer of
+hmk_mgmt, whose name falls in that group, on a path from the hmk_mgmt reset
+leaf.
 
-The switch core meets 1.667 ns on its own with 71.2 ps to spare, with a
+The switch core meets 1.667 ns on its own with 54.2 ps to spare, with a
 fifth of the period left at each port. In the whole router the worst paths
-cross units within one cycle. With two staging registers, the syndrome check
-that makes a staging word valid fed the switch output stage, and the pop it
-granted went on into the pointer RAM write of the input buffer (2.78 ns in
-all). The failing stages are listed in doc/known_issues.rst.
+cross units within one cycle. The restart or core reset leaf of a port, like
+the link state, gates the credit return of its link, which feeds the credit
+flag of the output queue, the switch output stage and the pop into the
+pointer RAM write of an input buffer (2.91 ns in all). The failing stages are
+listed in doc/known_issues.rst.
 
 Early lookup
 ~~~~~~~~~~~~
@@ -536,7 +537,7 @@ as its previous packet left, the stream loses no cycle. When the other VC's
 staging is empty at the first pop, the stream is idle for 2 cycles, or 3 when
 the filling VC is the lower one. The pick gives no priority to a VC whose
 packet holds its output VC. Such a priority adds a class compare ahead of the
-need compare on a path with 42.3 ps of slack (make synth UNIT=hmk_inbuf), and
+need compare in a unit that misses the clock on its own by 2.6 ps (K4), and
 a streaming bulk VC would then hold off the reads of a VC0 head in RAM for
 the rest of its packet. The loss is listed with K15 in doc/known_issues.rst.
 

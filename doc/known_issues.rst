@@ -60,34 +60,48 @@ without failing.
 |      |                                              | synthesized.                                     |
 +------+----------------------------------------------+--------------------------------------------------+
 | K3   | 8-port router misses 600 MHz                 | The staged switch core meets the clock on its    |
-|      |                                              | own, +71.2 ps at the slow corner before          |
-|      |                                              | placement (make synth UNIT=hmk_switch, 63,407    |
+|      |                                              | own, +54.2 ps at the slow corner before          |
+|      |                                              | placement (make synth UNIT=hmk_switch, 63,800    |
 |      |                                              | cells). The whole 8-port router does not. make   |
 |      |                                              | synth UNIT=hmk_router SYNTH_HIERARCHICAL=1 gives |
-|      |                                              | -1164.8 ps worst slack and 28,939 failing        |
-|      |                                              | endpoints, with 713,690 cells and 86,529 flops   |
-|      |                                              | in the flattened netlist. The worst path runs in |
-|      |                                              | one cycle from a staging register of one input   |
-|      |                                              | buffer through its syndrome check, the switch    |
-|      |                                              | output stage and the pop into the pointer RAM    |
-|      |                                              | write of another input buffer. The unit runs     |
-|      |                                              | give each port a fifth of the period and do not  |
-|      |                                              | see such paths. This was the second attempt at   |
-|      |                                              | the switch pipeline, so the miss stands with     |
-|      |                                              | these best figures. The slack of every stage is  |
-|      |                                              | tabled in doc/architecture.rst. The 32-port      |
-|      |                                              | router is listed in K45.                         |
+|      |                                              | -1293.3 ps worst slack and 48,970 failing        |
+|      |                                              | endpoints, with 790,333 cells and 92,541 flops   |
+|      |                                              | in the flattened netlist, with no path left out. |
+|      |                                              | The worst path runs in one cycle from the        |
+|      |                                              | restart leaf of one port through the credit      |
+|      |                                              | return of its link, the credit flag of its       |
+|      |                                              | output queue and the switch output stage to the  |
+|      |                                              | pop into the pointer RAM write of another input  |
+|      |                                              | buffer. The core reset leaf of the port and the  |
+|      |                                              | link state start the same path. The core reset   |
+|      |                                              | leaf of hmk_mgmt still drives one net across the |
+|      |                                              | submodules of hmk_mgmt, 1,003 loads behind one   |
+|      |                                              | buffer in that netlist, and gives -1213.3 ps     |
+|      |                                              | into the management counters and -940.9 ps to    |
+|      |                                              | pready, because hmk_mgmt hands its reset on      |
+|      |                                              | without leaves of its own. The unit runs give    |
+|      |                                              | each port a fifth of the period and do not see   |
+|      |                                              | such paths. This was the second attempt at the   |
+|      |                                              | switch pipeline, so the miss stands with these   |
+|      |                                              | best figures. The slack of every stage is tabled |
+|      |                                              | in doc/architecture.rst. The 32-port router is   |
+|      |                                              | listed in K45.                                   |
 +------+----------------------------------------------+--------------------------------------------------+
-| K4   | hmk_inbuf margin before placement            | make synth UNIT=hmk_inbuf gives a worst setup    |
-|      |                                              | slack of +42.3 ps with four staging registers    |
-|      |                                              | per VC (22,563 cells, 2,748 flops), against      |
-|      |                                              | +195.4 ps with two (15,260 cells, 2,076 flops).  |
-|      |                                              | The worst paths start at the restart input and   |
-|      |                                              | end at front_next_valid and timeout_busy. The    |
+| K4   | hmk_inbuf misses 600 MHz on its own          | make synth UNIT=hmk_inbuf gives a worst setup    |
+|      |                                              | slack of -2.6 ps (22,688 cells, 2,748 flops).    |
+|      |                                              | The worst paths run from the restart input to    |
+|      |                                              | the timeout_busy and front_next_valid outputs,   |
+|      |                                              | with a fifth of the period at each port. The     |
 |      |                                              | restart and flush net reaches every staging      |
-|      |                                              | register and is a chain of buffers until         |
+|      |                                              | register and is a chain of buffers before        |
 |      |                                              | placement, so its delay grows with the staging.  |
-|      |                                              | No layout has timed the net.                     |
+|      |                                              | In the router the restart comes from a voted     |
+|      |                                              | flop of hmk_fault, and its paths into the buffer |
+|      |                                              | fail only as part of the cross-unit paths of K3. |
+|      |                                              | A registered copy of the restart for each VC     |
+|      |                                              | would bound the net, but the buffer would need   |
+|      |                                              | the restart one cycle ahead, which               |
+|      |                                              | hmk_port_ctrl_if does not carry.                 |
 +------+----------------------------------------------+--------------------------------------------------+
 | K5   | Large-build part of the switch pipeline not  | The small build runs the staged switch of        |
 |      | built                                        | doc/architecture.rst and its idle VC0 head takes |

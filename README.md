@@ -113,21 +113,27 @@ named below passed.
 | Mutant table, 54 one-line RTL faults | 50 killed, 3 proved equivalent by SymbiYosys miters (M019, M022, M054), 1 waived (M038, whose stall of speculative reads no longer delays a flit with four staging registers), none surviving | at most two waived | make mutants |
 
 Synthesis without placement (slow corner, outside CI) gives the worst setup
-slack below. The slack of every pipeline stage is tabled in
-doc/architecture.rst, and the failing paths are listed in
-doc/known_issues.rst (K3). A whole router is synthesized with
-SYNTH_HIERARCHICAL=1, so that each unique module is synthesized once, and its
-netlist is then timed flat. read_slang lets instances with equal parameters
-share one module (syn/config.mk). The 32-port run,
-`make synth UNIT=hmk_router LARGE=1 SYNTH_HIERARCHICAL=1`, has not finished
-(K45). The whole-router row predates the four staging registers of the
-input buffer and the module sharing.
+slack below. No path is left out. The paths from the reset pins, the reset
+synchronizers and their leaves and the port restart flops are timed like any
+other path, and a row names its worst path where that is one of them. The
+slack of every pipeline stage is tabled in doc/architecture.rst, and the
+failing paths are listed in doc/known_issues.rst (K3 and K4). A whole router
+is synthesized with SYNTH_HIERARCHICAL=1, so that each unique module is
+synthesized once, and its netlist is then timed flat. read_slang lets
+instances with equal parameters share one module (syn/config.mk). The
+32-port run, `make synth UNIT=hmk_router LARGE=1 SYNTH_HIERARCHICAL=1`, has
+not finished (K45). `make synth UNIT=hmk_mgmt` has not run to completion,
+so hmk_mgmt has no row of its own.
 
 | Block | Worst slack | Cells | Make target |
 |---|---|---|---|
-| Input buffer, one port | +42.3 ps (restart input to front_next_valid) | 22,563 | `make synth UNIT=hmk_inbuf` |
-| Switch core, 8-port build | +71.2 ps | 63,407 | `make synth UNIT=hmk_switch` |
-| Whole 8-port router, timed flat | -1,164.8 ps (buffer pointers in cycles 1 and 5) | 713,690 | `make synth UNIT=hmk_router SYNTH_HIERARCHICAL=1` |
+| Input buffer, one port | -2.6 ps (restart input to timeout_busy, a fifth of the period at each port) | 22,688 | `make synth UNIT=hmk_inbuf` |
+| Link, one port | +474.7 ps (restart input to link_up) | 7,611 | `make synth UNIT=hmk_link` |
+| Output queue, one port | +280.1 ps | 12,175 | `make synth UNIT=hmk_outq` |
+| Fault handling | +786.1 ps | 12,286 | `make synth UNIT=hmk_fault` |
+| Route group with its table | +1.4 ps | 55,982 | `make synth UNIT=hmk_route` |
+| Switch core, 8-port build | +54.2 ps | 63,800 | `make synth UNIT=hmk_switch` |
+| Whole 8-port router, timed flat | -1,293.3 ps (restart flop of port 5 through the credit flag and switch output stage to the pointer RAM of another input buffer) | 790,333 | `make synth UNIT=hmk_router SYNTH_HIERARCHICAL=1` |
 
 ## Use
 
