@@ -1067,7 +1067,8 @@ module hmk_fault_tb;
   localparam int GROUP_TIMER = 4;
   localparam int GROUP_UNIT = 5;
   localparam int GROUP_VC0 = 6;
-  localparam int GROUPS = 7;
+  localparam int GROUP_RESTART = 7;
+  localparam int GROUPS = 8;
 
   event         flip_event;
   int           flip_group;
@@ -1107,6 +1108,10 @@ module hmk_fault_tb;
       always @(flip_event) begin
         if (flip_group == GROUP_STATE && flip_port == p)
           `FAULT_TB_FLIP_COPY(u_fault.g_port[p].u_state)
+        if (flip_group == GROUP_RESTART && flip_port == p) begin
+          if (flip_bit % 2 == 0) `FAULT_TB_FLIP_COPY(u_fault.g_port[p].g_restart[0].u_restart)
+          else `FAULT_TB_FLIP_COPY(u_fault.g_port[p].g_restart[1].u_restart)
+        end
       end
     end
   end
@@ -1136,8 +1141,8 @@ module hmk_fault_tb;
         repeat ($urandom_range(3, 30)) @(negedge clk);
         if (flip_enable && rst_n) begin
           flip_group = $urandom_range(GROUPS - 1);
-          flip_port = (flip_group == GROUP_STATE) ? $urandom_range(1, P - 1) :
-              $urandom_range(P - 1);
+          flip_port = (flip_group == GROUP_STATE || flip_group == GROUP_RESTART) ?
+              $urandom_range(1, P - 1) : $urandom_range(P - 1);
           flip_copy = $urandom_range(2);
           flip_bit = $urandom_range(1 << 30);
           flips++;
