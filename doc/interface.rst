@@ -84,12 +84,10 @@ The APB slave follows the AMBA APB protocol with wait states (pready) and an
 error response (pslverr). Accesses are 32 bits wide.
 
 The two reset inputs are asynchronous to clk and pass through a voted
-synchronizer. The APB reset takes effect three cycles after its pin is first
-sampled low and ends two cycles after the pin is first sampled high. The core
-reset takes effect four cycles after its pin is first sampled low and ends
-three cycles after the pin is first sampled high, and it also has a minimum
-length. After that the resets are synchronous.
-Section `Resets and port restart`_ gives what each one does.
+synchronizer, so each takes effect a few cycles after its pin changes, and
+the core reset also has a minimum length. After that the resets are
+synchronous. Section `Resets and port restart`_ gives the cycle counts and
+what each reset does.
 
 Link layer
 ==========
