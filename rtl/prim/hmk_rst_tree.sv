@@ -13,9 +13,9 @@ module hmk_rst_tree #(
 
   // Each leaf drives the reset of one group of units and is a voted register
   // of its own, so that synthesis keeps the leaves apart instead of merging
-  // flops with equal inputs. Repairs of a leaf are not counted, as for the
-  // synchronizer flops.
+  // flops with equal inputs.
   for (genvar leaf = 0; leaf < LEAVES; leaf++) begin : g_leaf
+    // Repairs of a leaf are not counted, as for the synchronizer flops
     /* verilator lint_off UNUSEDSIGNAL */
     logic leaf_mismatch;
     /* verilator lint_on UNUSEDSIGNAL */
