@@ -130,7 +130,7 @@ so hmk_mgmt has no row of its own.
 |---|---|---|---|
 | Input buffer, one port | -2.6 ps (restart input to timeout_busy, a fifth of the period at each port) | 22,688 | `make synth UNIT=hmk_inbuf` |
 | Link, one port | +474.7 ps (restart input to link_up) | 7,611 | `make synth UNIT=hmk_link` |
-| Output queue, one port | +280.1 ps | 12,175 | `make synth UNIT=hmk_outq` |
+| Output queue, one port, 8-port build | +204.2 ps | 14,047 | `make synth UNIT=hmk_outq` |
 | Fault handling | +786.1 ps | 12,286 | `make synth UNIT=hmk_fault` |
 | Route group with its table | +1.4 ps | 55,982 | `make synth UNIT=hmk_route` |
 | Switch core, 8-port build | +54.2 ps | 63,800 | `make synth UNIT=hmk_switch` |
