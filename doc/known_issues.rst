@@ -766,39 +766,6 @@ without failing.
 |      |                                              | too early or the bring- up takes a second        |
 |      |                                              | attempt is not traced.                           |
 +------+----------------------------------------------+--------------------------------------------------+
-| K60  | IN_FLITS misses dropped and cut flits        | top_in_flits_drop fails. IN_FLITS of port 1      |
-|      |                                              | rises by 4 for a 6-flit VC2 packet dropped at a  |
-|      |                                              | table half that is not valid, by 3 for a 6-flit  |
-|      |                                              | path packet dropped for hop0 8 and by 3 for one  |
-|      |                                              | dropped for count 6. It rises by 6 for a 32-flit |
-|      |                                              | packet cut by its timer, whose later 26 flits    |
-|      |                                              | are dropped at the input uncounted. IN_PACKETS,  |
-|      |                                              | the drop counters and the credits are right.     |
-|      |                                              | IN_FLITS must count every flit received.         |
-+------+----------------------------------------------+--------------------------------------------------+
-| K61  | APB host leaving at an APB reset             | top_apb_reset_leave fails. A write accepted in   |
-|      |                                              | its first access cycle is left by the host when  |
-|      |                                              | rst_apb_n falls in access cycle 3, 4 or 5, with  |
-|      |                                              | PSEL and PENABLE low in that cycle. The engine   |
-|      |                                              | completes the access in its fifth access cycle   |
-|      |                                              | with PREADY high and PSEL low, and               |
-|      |                                              | a_ready_in_access stops the run. The writes      |
-|      |                                              | themselves take effect as specified, and no      |
-|      |                                              | checker fires when the pin falls in the setup    |
-|      |                                              | cycle or in access cycle 1 or 2.                 |
-+------+----------------------------------------------+--------------------------------------------------+
-| K62  | Link death after 256 silent cycles           | top_death_gap fails. With port 4 up and idle,    |
-|      |                                              | gaps of 257, 258 and 264 cycles between good     |
-|      |                                              | control words at its receive pins leave it live, |
-|      |                                              | with LINK_DEATH 0 and no INIT sent. The router   |
-|      |                                              | declares death after 4 x HEARTBEAT_PERIOD + 16   |
-|      |                                              | silent cycles, as the section on heartbeat and   |
-|      |                                              | link death of the interface specification still  |
-|      |                                              | states. The test checks use case 3 of the        |
-|      |                                              | requirements instead: dead after four silent     |
-|      |                                              | heartbeat periods (256 cycles) and masked no     |
-|      |                                              | later than 272 cycles after the last good        |
-|      |                                              | control word.                                    |
 | K47  | Heads waiting for a port that stops being    | top_live_drop_restart and top_live_drop_enable   |
 |      | live                                         | fail (make test). Rows 6 and 7 send every VC to  |
 |      |                                              | port 1 and port 6, and port 6 stops being live   |
@@ -814,14 +781,4 @@ without failing.
 |      |                                              | before the port stops being live, or be routed   |
 |      |                                              | again and dropped and counted, and the next head |
 |      |                                              | of its input VC must be routed on its own row.   |
-+------+----------------------------------------------+--------------------------------------------------+
-| K48  | Idle cycles between VC0 packets at one       | top_vc0_handover_idle fails (make test). Six     |
-|      | output                                       | link ports send VC0 packets of 1 to 8 flits to   |
-|      |                                              | port 4, whose endpoint returns every credit at   |
-|      |                                              | once. In 4,000 cycles, 13 of 795 hand-overs from |
-|      |                                              | a VC0 tail to the next VC0 head on the pins of   |
-|      |                                              | port 4 leave two cycles with no word, where only |
-|      |                                              | control words may lie (section Requests that     |
-|      |                                              | meet of the interface specification). The output |
-|      |                                              | carries a flit in 0.928 of the cycles.           |
 +------+----------------------------------------------+--------------------------------------------------+
