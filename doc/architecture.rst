@@ -207,8 +207,8 @@ output stage also steers the shift of staging and the insert position of a
 landing or bypass flit. The launch select still reads one fixed front
 register per VC.
 
-The switch core meets 1.667 ns on its own with 71.2 ps to spare, with a
-fifth of the period left at each port. In the whole router the worst paths
+The switch core meets 1.667 ns on its own with 67.7 ps to spare (make synth
+UNIT=hmk_switch), with a fifth of the period left at each port. In the whole router the worst paths
 cross units within one cycle. With two staging registers, the syndrome check
 that makes a staging word valid fed the switch output stage, and the pop it
 granted went on into the pointer RAM write of the input buffer (2.78 ns in
@@ -253,9 +253,9 @@ updates out of the cycles that choose.
 2. The switch allocator registers the same grant per input VC with the port
    and rewrite of the request that was granted. The allocation record is
    written from this grant register in the next cycle, and the route unit is
-   acknowledged in that cycle. Until the record is written, the stages read
-   the grant register in its place, and the VC allocator takes no request
-   from that input VC.
+   acknowledged in that cycle, both only while the route unit still offers
+   the head. Until the record is written, the stages read the grant register
+   in its place, and the VC allocator takes no request from that input VC.
 3. The free and open masks registered in cycle t do not show the grant of
    cycle t, so in cycle t+1 the grant registers mask them. A VC granted into
    its slot is not offered, and a VC granted as free is offered only for its
@@ -282,9 +282,18 @@ before. An abort is not passed to the VC allocator for an input VC whose end
 flit is in the release register, because it belongs to the packet behind,
 which holds no VC, and it must not meet the release and a grant of the same
 VC in one update. No VC of a dead port is requested, and a port whose live
-bit falls is no longer offered from the next cycle on. A grant registered
-before that is still applied, and its packet then waits like any packet
-committed to a dead port (section `Dead output`_).
+bit falls is no longer requested in that cycle. A grant registered before
+that is still applied, and its packet then waits like any packet committed
+to a dead port (section `Dead output`_).
+
+The route unit routes a waiting head again in the grant cycle without
+seeing the grant, so it can drop the head or withdraw a VC0 offer in that
+cycle. The route result of the next cycle is then not valid, the grant is
+not acknowledged, and it is passed to the VC allocator as an abort, which
+drops it (rule 1). The requester holds no other VC in that cycle, so the
+abort releases nothing else. A head that the route unit moves to another
+port in the grant cycle keeps the grant of the old port, which was live in
+that cycle, and its record names that port.
 
 The output stage writes the select of every output and the end marks of the
 granted flits into voted registers. Each input also registers the codeword of
@@ -723,10 +732,10 @@ its lookup, and a path-addressed head before it is routed. A head that was
 already offered to the switch keeps its port, because the allocator may hold
 its request, and it is re-selected only when the group opens. If that port
 stops being live, the offer is withdrawn and the head is held like the rest.
-The switch requests no output VC of a port whose dead flag is set, and
-hmk_fault raises that flag (cfg.port_dead) in the cycle of the link's own
-decision, so no grant reaches a dead port while the registered live bit
-catches up.
+The switch requests no output VC of a port that is not live or whose dead
+flag is set, and hmk_fault raises that flag (cfg.port_dead) in the cycle of
+the link's own decision, so no grant reaches a dead port while the
+registered live bit catches up.
 
 A port is settled when no VC0 packet is committed to it and its count is zero
 with its link up, when its settle timer has reached S, or when its link has
@@ -876,9 +885,9 @@ next cycle applies only the lowest win, and a VC won second stays free.
 The masks of free VCs and of busy VCs with an empty next-owner slot are voted
 registers, written each cycle from the owner update and the live port mask,
 together with a copy of the live bit. The live mask and the vote of the owner
-state are therefore off the grant path. A dead port stops receiving heads one
-cycle after its live bit falls, and a grant registered in that cycle is still
-applied, which stays within the 16 cycles allowed for masking. The
+state are therefore off the grant path. The registered live bit lags by a
+cycle, so the switch masks the requests with the live bit of the grant
+cycle, the one the route unit routes on. The
 allocation record of an input VC is written from the request that was
 granted: the output port and rewrite of the route result of the grant cycle,
 which the grant register keeps, and the VC of the grant. The route unit
@@ -968,7 +977,9 @@ of each output port grants one VC per cycle among the 128 input VCs and
 registers the grant. In the next cycle the grant is written into the owner
 state and into the voted allocation record of the input VC, and the buffer
 claim is taken. The registered request is masked by the grant register and
-then by the record, so a head is never granted twice. A free VC is granted only while hmk_outq shows a
+then by the record, so a head is never granted twice. It is also masked by
+the route result and the live bit of the grant cycle, because the route unit
+may have dropped or withdrawn the head since the request was registered. A free VC is granted only while hmk_outq shows a
 credit for it or the credit assigner of the output holds a returned credit
 for it. As in the small build, a VC0 or escape head can also be granted the
 next-owner slot of a busy VC (see Output VC handoff below).

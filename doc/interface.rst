@@ -974,10 +974,13 @@ Dead and retraining outputs
 
 A packet is committed to an output port from the cycle in which its head is
 granted an output VC of that port until its last flit or error end mark has
-passed the switch. A table-addressed head that waits for its output VC is
-routed again in every cycle, so it never waits for a port that is not live.
-A path-addressed head keeps its port, and it waits at its input while that
-port is not live.
+passed the switch. An output VC is granted only in a cycle in which its port
+is live. A table-addressed head that waits for its output VC is routed again
+in every cycle, so it never waits for a port that is not live. A head that
+this routing drops, or whose VC0 offer it withdraws, is not granted a VC in
+that cycle, and the next head of the input VC is routed on its own table
+row. A path-addressed head keeps its port, and it waits at its input while
+that port is not live.
 
 A port that is not live and not dead keeps every packet committed to it. This
 covers a link that is down, retrains or restarts, a port masked after a death

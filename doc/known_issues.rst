@@ -60,8 +60,8 @@ without failing.
 |      |                                              | synthesized.                                     |
 +------+----------------------------------------------+--------------------------------------------------+
 | K3   | 8-port router misses 600 MHz                 | The staged switch core meets the clock on its    |
-|      |                                              | own, +71.2 ps at the slow corner before          |
-|      |                                              | placement (make synth UNIT=hmk_switch, 63,407    |
+|      |                                              | own, +67.7 ps at the slow corner before          |
+|      |                                              | placement (make synth UNIT=hmk_switch, 63,632    |
 |      |                                              | cells). The whole 8-port router does not. make   |
 |      |                                              | synth UNIT=hmk_router SYNTH_HIERARCHICAL=1 gives |
 |      |                                              | -1164.8 ps worst slack and 28,939 failing        |

@@ -495,6 +495,10 @@ module hmk_swalloc #(
   // re-selects waiting heads, and a port taken from a later cycle would let
   // an abort free a VC of another output. Until the record is written, the
   // stages read the grant in its place.
+  //
+  // The route unit drops or withdraws a head in the grant cycle without
+  // seeing the grant, so a grant is acknowledged only while the route is
+  // still offered. Otherwise the record stays free for the next head.
   always_comb begin
     for (int p = 0; p < NUM_INPUTS; p++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
@@ -503,7 +507,8 @@ module hmk_swalloc #(
         grant_next[p][v].vc        = va_grant_vc[p*NUM_VCS+v];
         grant_next[p][v].rewrite   = route_rewrite[p][v];
 
-        acknowledge[p*NUM_VCS+v] = grant_q[p][v].allocated && !front_abort[p][v];
+        acknowledge[p*NUM_VCS+v] = grant_q[p][v].allocated && route_valid[p][v]
+            && !front_abort[p][v];
         allocated_now[p][v] = (record_q[p][v].allocated && !after_q.ended[p][v])
             || acknowledge[p*NUM_VCS+v];
         record_now[p][v] = record_q[p][v].allocated ? record_q[p][v] : grant_q[p][v];
@@ -517,7 +522,8 @@ module hmk_swalloc #(
         popped[p][v]      = pop[p] && (picked_vc[p] == VC_W'(v));
         record_next[p][v] = record_q[p][v];
         if (!record_q[p][v].allocated) begin
-          record_next[p][v] = grant_q[p][v];
+          record_next[p][v]           = grant_q[p][v];
+          record_next[p][v].allocated = acknowledge[p*NUM_VCS+v];
         end
         if (after_q.ended[p][v] || front_abort[p][v]) begin
           record_next[p][v].allocated = 1'b0;

@@ -114,21 +114,30 @@ module hmk_switch (
   // VC allocation
   // ---------------------------------------------------------------------------
 
+  // A grant that the switch allocator does not acknowledge, because the
+  // route it was made for was dropped or withdrawn in the grant cycle, is
+  // dropped by the VC allocator like an abort. The requester owns no other
+  // VC then, so nothing else is released.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
         request_mask[p*NUM_VCS+v]  = route_mask[p][v];
-        request_abort[p*NUM_VCS+v] = front_abort[p][v] && !ended[p*NUM_VCS+v];
+        request_abort[p*NUM_VCS+v] = (front_abort[p][v] && !ended[p*NUM_VCS+v])
+            || (granted[p*NUM_VCS+v] && !acknowledge[p*NUM_VCS+v]);
       end
     end
   end
 
+  // The route unit routes waiting heads again on the live bits of this
+  // cycle, so the requests are masked with the same bits. The allocator
+  // itself offers VCs from the live bit of the previous cycle.
   for (genvar o = 0; o < NUM_PORTS; o++) begin : g_request
     always_comb begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         for (int v = 0; v < NUM_VCS; v++) begin
           va_request[o][p*NUM_VCS+v] = route_valid[p][v] && !allocated[p*NUM_VCS+v]
-              && !granted[p*NUM_VCS+v] && (route_port[p][v] == PORT_W'(o)) && !cfg.port_dead[o];
+              && !granted[p*NUM_VCS+v] && (route_port[p][v] == PORT_W'(o))
+              && cfg.port_live[o] && !cfg.port_dead[o];
         end
       end
     end

@@ -313,13 +313,18 @@ module hmk_switch_large
     );
   end
 
+  // The route unit may have dropped or withdrawn the head since the request
+  // was registered, and it routes waiting heads again on the live bits of
+  // this cycle. A registered request is therefore granted only while its
+  // route is still offered and its port is live now.
   for (genvar o = 0; o < NUM_PORTS; o++) begin : g_vcalloc
     always_comb begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         for (int v = 0; v < NUM_VCS; v++) begin
           va_request[o][p*NUM_VCS+v] = request_q[p*NUM_VCS+v].valid
               && (request_q[p*NUM_VCS+v].port == PORT_W'(o)) && !record_q[p][v].allocated
-              && !request_abort[p*NUM_VCS+v] && !cfg.port_dead[o];
+              && route_valid[p][v] && !request_abort[p*NUM_VCS+v]
+              && cfg.port_live[o] && !cfg.port_dead[o];
         end
       end
     end
