@@ -95,7 +95,10 @@ exercise them today.
 |                                  | own output VC. inbuf_stalled_stream checks    |
 |                                  | that an input VC whose staging filled while   |
 |                                  | its head waited sends one flit per cycle from |
-|                                  | its head on                                   |
+|                                  | its head on. switch_grant_cycle and           |
+|                                  | switch_live_drop, in both builds, check that  |
+|                                  | no grant outlives a route dropped, withdrawn  |
+|                                  | or moved in its grant cycle                   |
 +----------------------------------+-----------------------------------------------+
 | Input buffer staging rules       | inbuf_land_drop, inbuf_land_removed and       |
 |                                  | inbuf_land_bypass force the landing rules of  |
@@ -192,6 +195,67 @@ that is not a head, for rows that would be dropped and counted. The cancelled
 lookup gives no route result and no event, and the next head of the VC,
 arriving 0, 2 or 4 cycles later, is looked up once from staging and routed on
 its own row. Only the heads that leave are stamped.
+
+switch_grant_cycle and switch_live_drop drive the switch core with a route
+unit model that routes every waiting head again on the live bits of each
+cycle, and whose decision shows in the next cycle, as in hmk_route. A port
+that is not live keeps the packets committed to it. switch_grant_cycle
+offers a head in the cycle in which the model (a) drops it because its
+escape port stops being live, (b) drops it with its port live, as an escape
+timer that ends on a group with no live port does, (c) withdraws a VC0 offer
+whose port stops being live and offers it on another port 30 cycles later,
+and (d) moves an adaptive head off a port that stops being live. In (e) the
+port stops being live one cycle after the offer. switch_live_drop queues
+8,000 packets of one or two flits on every VC of every input, takes each
+link port out of the live set at once in one cycle of 100 on average for 1
+to 40 cycles, and drops waiting adaptive heads at random. Both check that
+an acknowledgement comes only while the route is still offered, that the
+port of the granted route was live in the grant cycle (the cycle of the
+acknowledgement in the large build, whose requests are registered), that
+every packet leaves on its own route and that no dropped packet leaves.
+switch_live_drop must reach at least 80 offers in a cycle in which their
+port stopped being live. switch_large_grant_cycle and
+switch_large_live_drop run the same tests on hmk_switch_large with 32 ports,
+built from dv/unit/switch/switch_large_tb.f. The checks that hold only for
+the flat crossbar (one flit per output and cycle, and the owner of output
+VC0 followed at the input pops) are left out there.
+
+The tests were run on the RTL before and after the change that masks VC
+requests with the live bits of the grant cycle and acknowledges a grant only
+while its route is still offered. The results are listed below.
+
++--------------------------+--------------------------------------+-----------------------------+
+| Test                     | Before the change                    | After the change            |
++==========================+======================================+=============================+
+| switch_grant_cycle       | Fail, 14 errors: acknowledgements    | Pass                        |
+|                          | without a route in (a), (b) and (c), |                             |
+|                          | grants of ports that were not live   |                             |
+|                          | in (a), (c) and (d), and the dropped |                             |
+|                          | head of (a) left on port 5           |                             |
++--------------------------+--------------------------------------+-----------------------------+
+| switch_live_drop         | Fail, 157 errors of the same kinds   | Pass, 219 falls, 170 offers |
+|                          |                                      | in a fall cycle             |
++--------------------------+--------------------------------------+-----------------------------+
+| switch_live_drop_s2      | Fail, 126 errors of the same kinds   | Pass, 210 falls, 159 offers |
+|                          |                                      | in a fall cycle             |
++--------------------------+--------------------------------------+-----------------------------+
+| switch_large_grant_cycle | Fail, 5 errors: in (b) an            | Pass                        |
+|                          | acknowledgement without a route, and |                             |
+|                          | the head behind the dropped one left |                             |
+|                          | on port 6, and in (e) a grant of a   |                             |
+|                          | port that was not live               |                             |
++--------------------------+--------------------------------------+-----------------------------+
+| switch_large_live_drop   | Fail, 118 errors of the same kinds   | Pass, 281 falls, 252 offers |
+|                          |                                      | in a fall cycle             |
++--------------------------+--------------------------------------+-----------------------------+
+
+With the change, the other 58 tests of the switch and route manifests pass,
+and so do top_loopback, top_table, top_port_restart, top_link_death,
+top_death_escape, top_group_death, top_group_vc0_order and top_group_enable.
+Of the 32-port tests of make test, large_latency (13 cycles) and
+large_vc0_load (longest VC0 tail 36 cycles) pass, and large_uniform fails
+with the figures of known issue K16 (0.708 of link rate, lowest output
+0.546). The other top-level tests were not run on the change.
 
 Top-level fault tests
 =====================

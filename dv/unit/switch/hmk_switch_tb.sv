@@ -8,7 +8,7 @@ module hmk_switch_tb;
   import hmk_switch_tb_pkg::*;
 
   localparam int unsigned NP = NUM_PORTS;
-  localparam int unsigned MAX_PACKETS = 4096;
+  localparam int unsigned MAX_PACKETS = 8192;
   localparam int unsigned ROUTE_DELAY = 2;
   localparam int unsigned LATENCY_LIMIT = 4000;
   localparam int unsigned WATCHDOG = 200000;
@@ -23,7 +23,8 @@ module hmk_switch_tb;
     ROUTE_NONE,
     ROUTE_WAIT,
     ROUTE_VALID,
-    ROUTE_ACKED
+    ROUTE_ACKED,
+    ROUTE_OFF
   } route_phase_e;
 
   // ---------------------------------------------------------------------------
@@ -49,6 +50,20 @@ module hmk_switch_tb;
   logic          switch_corrected;
   logic [NP-1:0] outq_corrected;
 
+  // The large-build core runs only the tests that read no internal signal
+  // of the small one
+`ifdef HMK_LARGE
+  hmk_switch_large u_switch (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .front         (front),
+      .route         (route),
+      .credit        (credit),
+      .out           (xbar),
+      .cfg           (cfg),
+      .vote_corrected(switch_corrected)
+  );
+`else
   hmk_switch u_switch (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -59,6 +74,7 @@ module hmk_switch_tb;
       .cfg           (cfg),
       .vote_corrected(switch_corrected)
   );
+`endif
 
   for (genvar p = 0; p < NP; p++) begin : g_outq
     hmk_outq #(
@@ -76,7 +92,7 @@ module hmk_switch_tb;
         .cfg           (cfg),
         .estimate      (estimate[p]),
         .hint          (hint[p]),
-        .port_dead     (!live[p]),
+        .port_dead     (!live[p] && !keep_committed),
         .events        (events[p]),
         .vote_corrected(outq_corrected[p])
     );
@@ -111,6 +127,9 @@ module hmk_switch_tb;
   logic       [NP-1:0][NUM_VCS-1:0][ HELD_W-1:0] load_count;
   logic       [NP-1:0]                           live;
   logic       [NP-1:0]                           dead;
+  // A port that is not live keeps its committed packets, as after a restart
+  // or a PORT_ENABLE change, instead of dropping them as a dead port does
+  bit                                            keep_committed;
 
   for (genvar p = 0; p < NP; p++) begin : g_port
     assign front[p].valid      = front_valid[p];
@@ -170,6 +189,7 @@ module hmk_switch_tb;
   bit                  packet_done       [MAX_PACKETS];
   bit                  packet_cut        [MAX_PACKETS];
   bit                  packet_may_cut    [MAX_PACKETS];
+  bit                  packet_dropped    [MAX_PACKETS];
   longint              packet_start      [MAX_PACKETS];
   longint              packet_routed     [MAX_PACKETS];
 
@@ -186,9 +206,22 @@ module hmk_switch_tb;
   int                  shown_dest        [         NP] [NUM_VCS];
   logic [NUM_VCS-1:0]  shown_mask        [         NP] [NUM_VCS];
   bit                  shown_rerouted    [         NP] [NUM_VCS];
+  bit                  shown_live        [         NP] [NUM_VCS];
   bit                  packet_changed_grant[MAX_PACKETS];
   int                  changed_grants;
   longint              last_pop          [         NP] [NUM_VCS];
+
+  // Route model of the live bits: heads are routed again on the live bits
+  // of every cycle, and a decision shows in the next cycle
+  bit                  live_model;
+  int                  drop_rate;
+  bit                  drop_next         [         NP] [NUM_VCS];
+  logic [NP-1:0]       live_before;
+  int                  fall_offers;
+  int                  live_drops;
+  int                  live_withdraws;
+  int                  live_moves;
+  int                  timer_drops;
 
   // Output VC0 owner and next owner seen at the interfaces, and how long an
   // owned VC0 flit with a credit has waited
@@ -261,6 +294,7 @@ module hmk_switch_tb;
     packet_done[id]     = 0;
     packet_cut[id]      = 0;
     packet_may_cut[id]  = 0;
+    packet_dropped[id]  = 0;
     packet_changed_grant[id] = 0;
     packet_start[id]    = -1;
     for (int i = 0; i < length; i++) begin
@@ -314,7 +348,11 @@ module hmk_switch_tb;
         rerouted_now[p][v] = 0;
         if (reroute && route_phase[p][v] == ROUTE_VALID && v >= VC_ADAPTIVE_A
             && $urandom_range(0, 1) == 1) begin
-          packet_dest[queue[p][v][0].packet] = $urandom_range(0, NP - 1);
+          if (live_model) begin
+            packet_dest[queue[p][v][0].packet] = random_live(packet_dest[queue[p][v][0].packet]);
+          end else begin
+            packet_dest[queue[p][v][0].packet] = $urandom_range(0, NP - 1);
+          end
           packet_mask[queue[p][v][0].packet] = class_mask(v);
           rerouted_now[p][v] = 1;
         end
@@ -359,6 +397,16 @@ module hmk_switch_tb;
       for (int v = 0; v < NUM_VCS; v++) begin
         if (route_ack[p][v]) begin
           if (route_phase[p][v] != ROUTE_VALID) fail($sformatf("ack without route %0d/%0d", p, v));
+          if (!shown_live[p][v])
+            fail($sformatf("input %0d VC %0d granted output %0d in a cycle in which it was not live",
+                           p, v, shown_dest[p][v]));
+`ifdef HMK_LARGE
+          // The large build registers the request, so its grant cycle is the
+          // cycle of the acknowledgement
+          if (!live[shown_dest[p][v]] || dead[shown_dest[p][v]])
+            fail($sformatf("input %0d VC %0d granted output %0d, which is not live now",
+                           p, v, shown_dest[p][v]));
+`endif
           route_phase[p][v] = ROUTE_ACKED;
           packet_dest[queue[p][v][0].packet] = shown_dest[p][v];
           packet_mask[queue[p][v][0].packet] = shown_mask[p][v];
@@ -366,6 +414,9 @@ module hmk_switch_tb;
             changed_grants++;
             packet_changed_grant[queue[p][v][0].packet] = 1;
           end
+`ifndef HMK_LARGE
+          // The large build releases an output VC at its column stage, which
+          // the pops at the inputs do not show
           if (v == VC_CONTROL) begin
             int o;
             o = packet_dest[queue[p][v][0].packet];
@@ -377,6 +428,7 @@ module hmk_switch_tb;
               fail($sformatf("output %0d VC0 given to a third packet", o));
             end
           end
+`endif
         end
       end
     end
@@ -399,6 +451,7 @@ module hmk_switch_tb;
                 || (route_phase[p][v] == ROUTE_VALID && route_ack[p][v]))) begin
             fail($sformatf("head of packet %0d left without a VC", entry.packet));
           end
+`ifndef HMK_LARGE
           if (v == VC_CONTROL && control_owner[packet_dest[entry.packet]] != entry.packet) begin
             fail($sformatf(
                  "packet %0d took output VC0 held by %0d",
@@ -406,13 +459,18 @@ module hmk_switch_tb;
                  control_owner[packet_dest[entry.packet]]
                  ));
           end
+`endif
         end
       end
     end
+`ifndef HMK_LARGE
     for (int o = 0; o < NP; o++) begin
       if (toward[o] > 1) fail($sformatf("output %0d granted %0d flits", o, toward[o]));
     end
+`endif
 
+    // The subswitch buffers of the large build add their own cycles
+`ifndef HMK_LARGE
     // VC0 strictly first: an owned VC0 flit with a credit leaves within two
     // cycles, one to be picked at its input and one to win its output
     for (int o = 0; o < NP; o++) begin
@@ -432,6 +490,7 @@ module hmk_switch_tb;
         control_wait[o] = 0;
       end
     end
+`endif
 
     // Queue updates
     for (int p = 0; p < NP; p++) begin
@@ -457,6 +516,8 @@ module hmk_switch_tb;
       if (credit_valid[o]) down_count[o][int'(credit_vc[o])]--;
     end
 
+    if (live_model) route_again();
+
     // Route units
     for (int p = 0; p < NP; p++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
@@ -470,8 +531,16 @@ module hmk_switch_tb;
             end
           end
           ROUTE_WAIT: begin
+            int id;
+            id = queue[p][v][0].packet;
             route_timer[p][v]--;
-            if (route_timer[p][v] <= 0 && !route_stall[p][v]) begin
+            // A head is first routed to a live port only
+            if (live_model && !live[packet_dest[id]] && v >= VC_ADAPTIVE_A
+                && packet_mask[id] != 4'b0010) begin
+              packet_dest[id] = random_live(packet_dest[id]);
+            end
+            if (route_timer[p][v] <= 0 && !route_stall[p][v]
+                && !(live_model && !live[packet_dest[id]])) begin
               route_phase[p][v] = ROUTE_VALID;
               packet_routed[queue[p][v][0].packet] = cycle + 1;
             end
@@ -486,6 +555,83 @@ module hmk_switch_tb;
         shown_dest[p][v]     = int'(route_port[p][v]);
         shown_mask[p][v]     = route_mask[p][v];
         shown_rerouted[p][v] = rerouted_now[p][v];
+        shown_live[p][v]     = live[route_port[p][v]] && !dead[route_port[p][v]];
+      end
+    end
+    live_before = live;
+  endtask
+
+  // A live port other than the current one, or the current one when no
+  // other is live
+  function automatic int random_live(input int current);
+    int choices[$];
+    for (int o = 0; o < NP; o++) begin
+      if (live[o] && o != current) choices.push_back(o);
+    end
+    return (choices.size() == 0) ? current : choices[$urandom_range(0, choices.size() - 1)];
+  endfunction
+
+  // The route unit discards a dropped head, and the next head comes to the
+  // front
+  task automatic discard_front(input int p, input int v);
+    int id;
+    id = queue[p][v][0].packet;
+    packet_dropped[id] = 1;
+    packet_may_cut[id] = 1;
+    while (queue[p][v].size() > 0 && queue[p][v][0].packet == id) void'(queue[p][v].pop_front());
+    route_phase[p][v] = ROUTE_NONE;
+    drop_next[p][v]   = 0;
+  endtask
+
+  // Heads are routed again on the live bits of this cycle. A VC0 offer is
+  // withdrawn while its port is not live, a VC1-class head with no live
+  // port is dropped, and an adaptive head moves to another live port. An
+  // adaptive head may also be dropped with its port live, as when its
+  // escape timer ends on a group with no live port.
+  task automatic route_again();
+    for (int p = 0; p < NP; p++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        int  id;
+        bit  here;
+        if (queue[p][v].size() == 0) continue;
+        id   = queue[p][v][0].packet;
+        here = live[packet_dest[id]];
+        if (route_valid[p][v] && !live[route_port[p][v]] && live_before[route_port[p][v]])
+          fall_offers++;
+        case (route_phase[p][v])
+          ROUTE_OFF: begin
+            if (drop_next[p][v]) discard_front(p, v);
+            else if (here) route_phase[p][v] = ROUTE_VALID;
+          end
+          ROUTE_VALID: begin
+            if (v == VC_CONTROL) begin
+              if (!here) begin
+                route_phase[p][v] = ROUTE_OFF;
+                live_withdraws++;
+              end
+            end else if (packet_mask[id] == 4'b0010) begin
+              if (!here) begin
+                route_phase[p][v] = ROUTE_OFF;
+                drop_next[p][v]   = 1;
+                live_drops++;
+              end
+            end else if (!here || $urandom_range(0, 999) < drop_rate) begin
+              if (here) begin
+                route_phase[p][v] = ROUTE_OFF;
+                drop_next[p][v]   = 1;
+                timer_drops++;
+              end else if (random_live(packet_dest[id]) == packet_dest[id]) begin
+                route_phase[p][v] = ROUTE_OFF;
+                drop_next[p][v]   = 1;
+                live_drops++;
+              end else begin
+                packet_dest[id] = random_live(packet_dest[id]);
+                live_moves++;
+              end
+            end
+          end
+          default: ;
+        endcase
       end
     end
   endtask
@@ -626,6 +772,8 @@ module hmk_switch_tb;
 
   task automatic finish_checks();
     for (int id = 0; id < packet_count; id++) begin
+      if (packet_dropped[id] && packet_received[id] != 0)
+        fail($sformatf("dropped packet %0d left on output %0d", id, packet_dest[id]));
       if (!packet_done[id] && !packet_may_cut[id]) begin
         fail($sformatf(
              "packet %0d lost (%0d of %0d flits)", id, packet_received[id], packet_length[id]));
@@ -754,6 +902,7 @@ module hmk_switch_tb;
     xbar_word_t [NP-1:0] words;
     int guard;
     guard = 0;
+`ifndef HMK_LARGE
     while (guard < 2000) begin
       @(negedge clk);
       if (u_switch.u_xbar.out_valid[3] && u_switch.u_xbar.out_word_q[3].flit.index == INDEX_W'(index)
@@ -770,6 +919,7 @@ module hmk_switch_tb;
       end
       guard++;
     end
+`endif
     fail("flip target never seen");
   endtask
 
@@ -810,6 +960,7 @@ module hmk_switch_tb;
   task automatic flip_group(input int unsigned group);
     int unsigned unit;
     unit = $urandom % NP;
+`ifndef HMK_LARGE
     case (group)
       0: begin
         case (unit)
@@ -876,6 +1027,7 @@ module hmk_switch_tb;
       7: `HMK_FLIP_COPY(u_switch.u_swalloc.u_after)
       default: `HMK_FLIP_COPY(u_switch.u_xbar.u_select)
     endcase
+`endif
   endtask
 
   // Random traffic with a single flipped copy every few cycles. Every flip
@@ -1123,6 +1275,167 @@ module hmk_switch_tb;
       fail($sformatf("only %0d aborts after a grant in a route change cycle", aborted_changed));
   endtask
 
+  // Shows the route of a head held unrouted from the next cycle on
+  task automatic offer(input int p, input int v);
+    if (route_phase[p][v] != ROUTE_WAIT) fail($sformatf("head of %0d/%0d was not held", p, v));
+    route_stall[p][v] = 0;
+    route_phase[p][v] = ROUTE_VALID;
+    packet_routed[queue[p][v][0].packet] = cycle;
+  endtask
+
+  // The route unit drops, withdraws or moves a head in the cycle in which
+  // the head is offered, without seeing a grant of that cycle. No output VC
+  // may be granted for the old route, and the head behind a dropped one
+  // must leave on its own route.
+  task automatic test_grant_cycle();
+    int first;
+    int behind;
+    int late;
+    keep_committed = 1;
+
+    // (a) The escape port stops being live in the offer cycle, and the head
+    // is dropped because no port of its group is live
+    route_stall[1][VC_ESCAPE] = 1;
+    first  = add_packet(1, VC_ESCAPE, 5, 4'b0010, 2);
+    behind = add_packet(1, VC_ESCAPE, 2, 4'b0010, 2);
+    repeat (ROUTE_DELAY + 3) step();
+    offer(1, VC_ESCAPE);
+    live[5] = 1'b0;
+    step();
+    route_phase[1][VC_ESCAPE] = ROUTE_OFF;
+    step();
+    discard_front(1, VC_ESCAPE);
+    repeat (20) step();
+    live[5] = 1'b1;
+    drain(cycle + 2000);
+    if (!packet_done[behind]) fail("(a) packet behind the dropped head lost");
+
+    // (b) The port stays live, and the adaptive head is dropped in the offer
+    // cycle, as when its escape timer ends on a group with no live port. The
+    // grant of that cycle must leave output 6 VC2 free for a later packet.
+    route_stall[3][VC_ADAPTIVE_A] = 1;
+    first  = add_packet(3, VC_ADAPTIVE_A, 6, 4'b1100, 2);
+    behind = add_packet(3, VC_ADAPTIVE_A, 4, 4'b1100, 2);
+    repeat (ROUTE_DELAY + 3) step();
+    offer(3, VC_ADAPTIVE_A);
+    step();
+    route_phase[3][VC_ADAPTIVE_A] = ROUTE_OFF;
+`ifndef HMK_LARGE
+    // The head is granted and picked for the output stage in the offer
+    // cycle, so the next cycle would send it from the grant register
+    if (!u_switch.granted[3*NUM_VCS+VC_ADAPTIVE_A]) fail("(b) the head was not granted a VC");
+    if (!u_switch.u_swalloc.pick_q[3].valid
+        || u_switch.u_swalloc.pick_q[3].vc != VC_W'(VC_ADAPTIVE_A))
+      fail("(b) the head was not picked in the offer cycle");
+`endif
+    step();
+    discard_front(3, VC_ADAPTIVE_A);
+    late = add_packet(2, VC_ADAPTIVE_A, 6, 4'b0100, 3);
+    drain(cycle + 2000);
+    if (!packet_done[behind]) fail("(b) packet behind the dropped head lost");
+    if (!packet_done[late]) fail("(b) output 6 VC2 kept by a grant that was not acknowledged");
+
+    // (c) A VC0 offer is withdrawn because its port stops being live, and
+    // the head is offered on the substitute port once its group opens
+    route_stall[4][VC_CONTROL] = 1;
+    first = add_packet(4, VC_CONTROL, 6, 4'b0001, 3);
+    repeat (ROUTE_DELAY + 3) step();
+    offer(4, VC_CONTROL);
+    live[6] = 1'b0;
+    step();
+    route_phase[4][VC_CONTROL] = ROUTE_OFF;
+    repeat (30) step();
+    packet_dest[first] = 7;
+    route_phase[4][VC_CONTROL] = ROUTE_VALID;
+    drain(cycle + 2000);
+    live[6] = 1'b1;
+    if (!packet_done[first]) fail("(c) withdrawn VC0 head lost");
+
+    // (d) An adaptive head whose port stops being live in the offer cycle
+    // moves to a live port
+    route_stall[2][VC_ADAPTIVE_B] = 1;
+    first = add_packet(2, VC_ADAPTIVE_B, 1, 4'b1100, 2);
+    repeat (ROUTE_DELAY + 3) step();
+    offer(2, VC_ADAPTIVE_B);
+    live[1] = 1'b0;
+    step();
+    packet_dest[first] = 3;
+    drain(cycle + 2000);
+    live[1] = 1'b1;
+    if (!packet_done[first]) fail("(d) moved head lost");
+
+    // (e) The port stops being live in the cycle after the offer. The small
+    // build grants in the offer cycle, which commits the head to the port.
+    // The large build registers the request and would grant in the next
+    // cycle, so there the head is not granted and moves to a live port.
+    route_stall[5][VC_ADAPTIVE_A] = 1;
+    first = add_packet(5, VC_ADAPTIVE_A, 2, 4'b1100, 2);
+    repeat (ROUTE_DELAY + 3) step();
+    offer(5, VC_ADAPTIVE_A);
+    step();
+    live[2] = 1'b0;
+    step();
+    if (route_phase[5][VC_ADAPTIVE_A] == ROUTE_VALID) packet_dest[first] = 6;
+    drain(cycle + 2000);
+    live[2] = 1'b1;
+    if (!packet_done[first]) fail("(e) head lost");
+  endtask
+
+  // Each link port stops being live at once in one cycle of 100 on average,
+  // for 1 to 40 cycles, under traffic on every VC. The route model routes
+  // waiting heads again on the live bits of every cycle. Every packet must
+  // leave on its own route or be dropped.
+  task automatic test_live_drop();
+    int falls;
+    int down[NP];
+    keep_committed = 1;
+    live_model     = 1;
+    reroute        = 1;
+    drop_rate      = 20;
+    for (int n = 0; n < 8000; n++) begin
+      int p;
+      int v;
+      p = $urandom_range(0, NP - 1);
+      v = $urandom_range(0, NUM_VCS - 1);
+      void'(add_packet(p, v, $urandom_range(0, NP - 1), class_mask(v), $urandom_range(1, 2)));
+    end
+    for (int o = 0; o < NP; o++) begin
+      credit_rate[o] = $urandom_range(30, 100);
+      ready_rate[o]  = $urandom_range(70, 100);
+    end
+
+    falls = 0;
+    for (int o = 0; o < NP; o++) down[o] = 0;
+    while (cycle < 60000) begin
+      bit busy;
+      busy = 0;
+      for (int p = 0; p < NP; p++) begin
+        for (int v = 0; v < NUM_VCS; v++) if (queue[p][v].size() > 0) busy = 1;
+      end
+      if (!busy) break;
+      for (int o = 1; o < NP; o++) begin
+        if (down[o] > 0) begin
+          down[o]--;
+          if (down[o] == 0) live[o] = 1'b1;
+        end else if ($urandom_range(0, 99) == 0) begin
+          live[o] = 1'b0;
+          down[o] = $urandom_range(1, 40);
+          falls++;
+        end
+      end
+      step();
+    end
+    live = '1;
+    drain(cycle + 20000);
+
+    $display("switch_live_drop: %0d falls, %0d offers in a fall cycle, %0d drops, %0d withdrawals",
+             falls, fall_offers, live_drops, live_withdraws);
+    $display("switch_live_drop: %0d moves, %0d drops with the port live", live_moves, timer_drops);
+    if (fall_offers < 80) fail($sformatf("only %0d offers in a fall cycle", fall_offers));
+    if (live_drops < 20 || live_withdraws < 10 || live_moves < 10 || timer_drops < 50)
+      fail("too few drops, withdrawals or moves");
+  endtask
+
   // A VC0 head that may not send yet must not take the input's picks from a
   // bulk packet streaming beside it: first an unrouted head, then a routed
   // head whose output VC0 has both an owner and a next owner
@@ -1254,7 +1567,16 @@ module hmk_switch_tb;
     load              = '0;
     load_count        = '0;
     live              = '1;
+    live_before       = '1;
     dead              = '0;
+    keep_committed    = 0;
+    live_model        = 0;
+    drop_rate         = 0;
+    fall_offers       = 0;
+    live_drops        = 0;
+    live_withdraws    = 0;
+    live_moves        = 0;
+    timer_drops       = 0;
     for (int p = 0; p < NP; p++) begin
       control_owner[p] = -1;
       control_next[p]  = -1;
@@ -1265,6 +1587,7 @@ module hmk_switch_tb;
         route_phase[p][v] = ROUTE_NONE;
         hold_front[p][v]  = 0;
         route_stall[p][v] = 0;
+        drop_next[p][v]   = 0;
         last_pop[p][v]    = -10;
         down_count[p][v]  = 0;
         down_open[p][v]   = -1;
@@ -1291,6 +1614,8 @@ module hmk_switch_tb;
       "switch_abort_apply": test_abort_apply();
       "switch_reroute":  test_reroute();
       "switch_waiting":  test_waiting_heads();
+      "switch_grant_cycle": test_grant_cycle();
+      "switch_live_drop": test_live_drop();
       "switch_reset":    test_reset();
       "switch_latency":  test_latency();
       default:           fail({"unknown test ", test_name});
