@@ -208,11 +208,12 @@ landing or bypass flit. The launch select still reads one fixed front
 register per VC.
 
 The switch core meets 1.667 ns on its own with 67.7 ps to spare (make synth
-UNIT=hmk_switch), with a fifth of the period left at each port. In the whole router the worst paths
-cross units within one cycle. With two staging registers, the syndrome check
-that makes a staging word valid fed the switch output stage, and the pop it
-granted went on into the pointer RAM write of the input buffer (2.78 ns in
-all). The failing stages are listed in doc/known_issues.rst.
+UNIT=hmk_switch), with a fifth of the period left at each port. In the whole
+router the worst paths cross units within one cycle. With two staging
+registers, the syndrome check that makes a staging word valid fed the switch
+output stage, and the pop it granted went on into the pointer RAM write of
+the input buffer (2.78 ns in all). The failing stages are listed in
+doc/known_issues.rst.
 
 Early lookup
 ~~~~~~~~~~~~
@@ -979,10 +980,11 @@ state and into the voted allocation record of the input VC, and the buffer
 claim is taken. The registered request is masked by the grant register and
 then by the record, so a head is never granted twice. It is also masked by
 the route result and the live bit of the grant cycle, because the route unit
-may have dropped or withdrawn the head since the request was registered. A free VC is granted only while hmk_outq shows a
-credit for it or the credit assigner of the output holds a returned credit
-for it. As in the small build, a VC0 or escape head can also be granted the
-next-owner slot of a busy VC (see Output VC handoff below).
+may have dropped or withdrawn the head since the request was registered.
+A free VC is granted only while hmk_outq shows a credit for it or the credit
+assigner of the output holds a returned credit for it. As in the small
+build, a VC0 or escape head can also be granted the next-owner slot of a busy
+VC (see Output VC handoff below).
 
 An abort clears the record of its input VC and, while that record is
 allocated, releases the VC it owns or empties the next-owner slot it holds.
