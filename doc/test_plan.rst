@@ -249,39 +249,6 @@ lookup gives no route result and no event, and the next head of the VC,
 arriving 0, 2 or 4 cycles later, is looked up once from staging and routed on
 its own row. Only the heads that leave are stamped.
 
-
-``make gate`` runs outside CI. Yosys (read_slang, keeping the hierarchy)
-maps the 8-port router to generic cells and leaves the RAM macros as black
-boxes. Icarus then runs the netlist with the macro models in the bench
-hmk_gate_tb (dv/gate), and every flop starts unknown. Both reset pins are
-held low for 200 cycles and released, and every link transmits to its own
-receive. The outputs link_tx_valid, link_tx_word, prdata, pready, pslverr and
-irq must be known within 200 cycles of the release and stay known for 5,000
-cycles. ID and BUILD are read as the resets end and must return 0x484D_4B52
-and 0x0100_1408, and at the end PORT_STATUS of every link port must show its
-link up. Note that Yosys writes a flop with a synchronous reset as an if
-statement, which Icarus runs as not in reset when the reset is unknown, so
-the check is optimistic for such flops.
-
-The run on the current RTL is summarized below.
-
-=============================  ==============================================
-Item                           Result (make gate)
-=============================  ==============================================
-Netlist                        947,378 generic cells, 132 modules
-Synthesis                      2 minutes
-Icarus compile                 2 minutes
-Simulation, 5,248 cycles       7.5 minutes
-Outputs known after release    6 cycles, then known for 5,043 cycles
-APB reads and link state       ID and BUILD right, all 7 links up
-Verdict                        Passed
-=============================  ==============================================
-
-The same run on the RTL with the binary length counter failed. From 11
-cycles after the release the outputs were unknown to the end, no APB read
-completed and no link came up. The flat netlist was not used, because Icarus
-had not finished compiling it after 30 minutes.
-=======
 switch_grant_cycle and switch_live_drop drive the switch core with a route
 unit model that routes every waiting head again on the live bits of each
 cycle, and whose decision shows in the next cycle, as in hmk_route. A port
@@ -344,7 +311,40 @@ with the figures of known issue K16 (0.708 of link rate, lowest output
 0.546). The other top-level tests were not run on the change.
 
 Netlist started from X
-===============
+======================
+
+``make gate`` runs outside CI. Yosys (read_slang, keeping the hierarchy)
+maps the 8-port router to generic cells and leaves the RAM macros as black
+boxes. Icarus then runs the netlist with the macro models in the bench
+hmk_gate_tb (dv/gate), and every flop starts unknown. Both reset pins are
+held low for 200 cycles and released, and every link transmits to its own
+receive. The outputs link_tx_valid, link_tx_word, prdata, pready, pslverr and
+irq must be known within 200 cycles of the release and stay known for 5,000
+cycles. ID and BUILD are read as the resets end and must return 0x484D_4B52
+and 0x0100_1408, and at the end PORT_STATUS of every link port must show its
+link up. Note that Yosys writes a flop with a synchronous reset as an if
+statement, which Icarus runs as not in reset when the reset is unknown, so
+the check is optimistic for such flops.
+
+The run on the current RTL is summarized below.
+
+=============================  ==============================================
+Item                           Result (make gate)
+=============================  ==============================================
+Netlist                        947,378 generic cells, 132 modules
+Synthesis                      2 minutes
+Icarus compile                 2 minutes
+Simulation, 5,248 cycles       7.5 minutes
+Outputs known after release    6 cycles, then known for 5,043 cycles
+APB reads and link state       ID and BUILD right, all 7 links up
+Verdict                        Passed
+=============================  ==============================================
+
+The same run on the RTL with the binary length counter failed. From 11
+cycles after the release the outputs were unknown to the end, no APB read
+completed and no link came up. The flat netlist was not used, because Icarus
+had not finished compiling it after 30 minutes.
+
 Top-level fault tests
 =====================
 
