@@ -1625,9 +1625,14 @@ The voted core reset is registered once more before it reaches the units
 (hmk_rst_tree), in voted leaves of three flops each. There is one leaf per
 port, shared by the link, input buffer, route unit and output queue of that
 port, one per table copy, and one each for the switch core, hmk_fault,
-hmk_mgmt and the cost order with the router hint register. No reset net then
-drives more than one such group, so the reset paths are timed before
-placement like any other path. The leaf adds a cycle to entry and exit, so
+hmk_mgmt and the cost order with the router hint register, which makes 13
+leaves in the small build and 40 in the large build. No reset net then
+drives more than one such group. The reset paths are timed before placement
+like any other path, and two of them still fail (doc/known_issues.rst K3).
+The hmk_mgmt leaf drives every submodule of hmk_mgmt on one net, and the
+leaf or restart flop of a port starts the cross-unit path through the credit
+flag into another input buffer. The 32-port router has no timing result
+yet. The leaf adds a cycle to entry and exit, so
 the core reset takes effect four cycles after its pin falls and ends three
 cycles after it rises. The APB reset drives only hmk_mgmt and has no leaf.
 
