@@ -983,3 +983,118 @@ the front. The findings are listed below.
 |      | the second register lets a VC win        |          |                                  |                |                            |
 |      | back-to-back grants.                     |          |                                  |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+
+Review of the death time, VC0 lane and grant rule
+=================================================
+
+Three changes were reviewed from the requirements and the documents alone,
+with no RTL read: link death after four silent heartbeat periods with the
+mask 16 cycles later, a deeper VC0 lane in the output queue, and the rule
+that a VC grant never outlives the route it was made for. The reviewer
+worked cases at HEARTBEAT_PERIOD 16, 64 and 255, with serializer latencies
+up to the largest supported, at the stated bit error rates, with peer
+restarts and replays, and with routes that drop, move or are withdrawn in
+the grant cycle in both builds. The findings are listed below.
+
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| No.  | Failing case                             | Severity | Fix                              | Status         | Test or run                |
++======+==========================================+==========+==================================+================+============================+
+| C1   | The death decision for a last good       | Medium   | The mask time is given once,     | Fixed          | link_death_gap,            |
+|      | control word in pin cycle c is           |          | from c on the receive pins, with |                | top_death_gap,             |
+|      | registered at c + 4P + 2 at the          |          | the stages counted in both       |                | top_link_death,            |
+|      | earliest, and five places still allowed  |          | builds. The tests take c from    |                | large_death_hold           |
+|      | 16 cycles from the decision to the mask, |          | the pins.                        |                |                            |
+|      | so a mask at c + 4P + 18 met them. The   |          |                                  |                |                            |
+|      | tests measured from the cut, which can   |          |                                  |                |                            |
+|      | come up to H after c.                    |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| C2   | The unit serializer empties its line at  | Medium   | The retry guarantee is stated in | Fixed          | link_drop_three_periods    |
+|      | a cut, so a 192-cycle cut at L = 4 loses |          | lost words (at most 4P - 2H).    |                | and its variants           |
+|      | 195 words. With a held heartbeat lost at |          | The drop tests cut 189 cycles,   |                |                            |
+|      | the start of the cut the silence reaches |          | so that exactly 192 words are    |                |                            |
+|      | 256 cycles and the link dies.            |          | lost.                            |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| C3   | With HEARTBEAT_PERIOD 30 or less, a peer | Low      | The bound is stated with the     | Text fixed     | None, only P = 64 is run   |
+|      | port restart at the end of a drop        |          | restart, T + max(2H, H + 17) -   |                |                            |
+|      | silences the peer for longer than H. At  |          | 1.                               |                |                            |
+|      | P = 16 a drop of 48 words and a restart  |          |                                  |                |                            |
+|      | give 71 silent cycles, past the death    |          |                                  |                |                            |
+|      | time of 64.                              |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| C4   | Each side judges death by its own period | Low      | The rule for the periods of two  | Text fixed     | None                       |
+|      | but hears the peer's heartbeat. A side   |          | neighbours and for lowering the  |                |                            |
+|      | at P = 16 dies when its peer runs at 130 |          | period across a fabric is        |                |                            |
+|      | to 161.                                  |          | stated.                          |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| C5   | A deeper lane sized to a run of control- | Medium   | The lane is 2 x IN_FLIGHT flits  | Fixed          | outq_vc0_stream,           |
+|      | word stalls still idles the link,        |          | (8 and 6), sized to the flag     |                | outq_vc0_stream_large,     |
+|      | because the idle cycles come from the    |          | loop.                            |                | top_vc0_handover_idle      |
+|      | loop of the credit flag (3 cycles in the |          |                                  |                |                            |
+|      | small build, 2 in the large), not from   |          |                                  |                |                            |
+|      | the length of the stall.                 |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| C6   | A grant refused at its acknowledgement   | High     | The refused grant is passed to   | Does not apply | switch_grant_cycle case    |
+|      | could still send its head through the    |          | the VC allocator as an abort,    | to the built   | (b)                        |
+|      | output stage and leak the output VC.     |          | and the output stage sends only  | rule           |                            |
+|      |                                          |          | with an acknowledged grant.      |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| C7   | Refusing a grant whose route moved would | Medium   | Only a route that is no longer   | Does not apply | switch_reroute,            |
+|      | refuse grants that are still legal after |          | offered refuses the grant. A     | to the built   | switch_grant_cycle case    |
+|      | adaptive re-selection or escape          |          | moved head keeps the grant of a  | rule           | (d)                        |
+|      | fallback.                                |          | port that was live in the grant  |                |                            |
+|      |                                          |          | cycle.                           |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| C8   | Masking the requests with the live bits  | Medium   | The path was timed.              | Measured       | make synth                 |
+|      | of the grant cycle puts the voted live   |          |                                  |                | UNIT=hmk_switch, vcalloc   |
+|      | bits of hmk_fault on the allocation      |          |                                  |                | group                      |
+|      | path.                                    |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| C9   | A head granted in cycle g whose port     | Low      | The acknowledgement takes        | Does not apply | switch_grant_cycle case    |
+|      | stops being live in g + 1 could be       |          | priority over routing again, so  | to the built   | (e)                        |
+|      | dropped or withdrawn by the route unit   |          | a head whose grant is            | rule           |                            |
+|      | after the record is written.             |          | acknowledged is never moved,     |                |                            |
+|      |                                          |          | withdrawn or dropped.            |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+
+Review of the reset leaves
+==========================
+
+The registered, voted leaves that carry the core reset to the units and the
+registered restart of each port were reviewed from the requirements and the
+documents alone, after the RTL was written. Pulses shorter than the minimum,
+a pin that falls again just after it rose, upsets in a leaf copy in the first
+or last cycle of a reset or restart, the APB and core resets alone with an
+access in flight, and a restart written in the cycle of a core reset or a
+link death were worked cycle by cycle and held. The findings are listed
+below.
+
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| No.  | Failing case                             | Severity | Fix                              | Status         | Test or run                |
++======+==========================================+==========+==================================+================+============================+
+| D1   | The restart flop or core reset leaf of a | High     | Carry the next-cycle restart and | Open (K3)      | make synth UNIT=hmk_router |
+|      | port starts a path through the credit    |          | reset on hmk_port_ctrl_if, so    |                | SYNTH_HIERARCHICAL=1       |
+|      | return of its link, the credit flag and  |          | that the link clears its credit  |                |                            |
+|      | the switch output stage into the pointer |          | register at its input and the    |                |                            |
+|      | RAM of another input buffer, 2.91 ns     |          | output queue reads a plain flop. |                |                            |
+|      | against 1.667 ns.                        |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| D2   | The hmk_mgmt leaf drives every submodule | High     | Give each submodule of hmk_mgmt  | Open (K3)      | make synth UNIT=hmk_router |
+|      | of hmk_mgmt on one net of about 1,000    |          | its own leaf, registered from    |                | SYNTH_HIERARCHICAL=1       |
+|      | loads, -1213.3 ps into the counters.     |          | the voted synchronizer beside    |                |                            |
+|      |                                          |          | the other leaves.                |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| D3   | A transient on the output of the voter   | Low      | Feed leaf copy i from            | Open (K63)     | None                       |
+|      | of the core synchronizer is captured by  |          | synchronizer copy i and vote     |                |                            |
+|      | every leaf and resets the whole router   |          | only at the leaf outputs.        |                |                            |
+|      | for one cycle, below the 160-cycle       |          |                                  |                |                            |
+|      | minimum.                                 |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| D4   | The voted restart flops and the leaves   | Low      | Add the rows and the flips to    | Open (K63)     | None; fault_upset flips    |
+|      | have no row in the state-group table,    |          | top_upset_reset_sync and         |                | the restart flops at unit  |
+|      | and no test flips a leaf or restart      |          | top_upset_groups.                |                | level                      |
+|      | copy.                                    |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| D5   | The leaf count of 13 holds for the small | Low      | The count is given per build (13 | Text fixed     | None                       |
+|      | build only.                              |          | and 40), and the timing claim is |                |                            |
+|      |                                          |          | withdrawn for the 32-port build. |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+

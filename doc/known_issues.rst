@@ -782,3 +782,38 @@ without failing.
 |      |                                              | again and dropped and counted, and the next head |
 |      |                                              | of its input VC must be routed on its own row.   |
 +------+----------------------------------------------+--------------------------------------------------+
+| K63  | Reset leaves and upsets                      | A transient on the output of the voter of the    |
+|      |                                              | core reset synchronizer is captured by every     |
+|      |                                              | reset leaf and resets the whole router for one   |
+|      |                                              | cycle, below the 160-cycle minimum (review D3).  |
+|      |                                              | The leaves and the voted restart flops of        |
+|      |                                              | hmk_fault have no row in the state-group table,  |
+|      |                                              | and no top-level test flips a copy of them       |
+|      |                                              | (review D4). fault_upset flips the restart flops |
+|      |                                              | at unit level.                                   |
++------+----------------------------------------------+--------------------------------------------------+
+| K64  | Weaknesses found in the bench and the checks | The reference model of the top-level bench does  |
+|      |                                              | not remove the arrival port from the VC2 and VC3 |
+|      |                                              | outputs of a row; top_live_drop_restart and      |
+|      |                                              | top_live_drop_enable apply that rule themselves, |
+|      |                                              | and the fabric bench shares the model. A path    |
+|      |                                              | packet with count 0 is delivered to port 0 while |
+|      |                                              | bit 0 of PORT_ENABLE is clear, which the         |
+|      |                                              | specification does not state. outq_stage_upset   |
+|      |                                              | fails when its bench crossbar delay is set to    |
+|      |                                              | the 2 cycles of the 8-port build, with no        |
+|      |                                              | altered data delivered; the bench runs with a    |
+|      |                                              | delay of 1 and the cause is not traced. The link |
+|      |                                              | bench takes an early count reload of a side that |
+|      |                                              | is dead as allowed and fails only if the retrain |
+|      |                                              | never ends with both mirrors reloaded. make gate |
+|      |                                              | is optimistic for flops with a synchronous       |
+|      |                                              | reset, because Icarus runs the if statement that |
+|      |                                              | Yosys writes for them as not in reset while the  |
+|      |                                              | reset is unknown. prim_rst_sync_x runs the       |
+|      |                                              | synchronizer as elaborated by Yosys, because     |
+|      |                                              | Icarus cannot read the voted register. The death |
+|      |                                              | rule at HEARTBEAT_PERIOD other than 64 and with  |
+|      |                                              | neighbours at different periods (review C3 and   |
+|      |                                              | C4) is stated but not run.                       |
++------+----------------------------------------------+--------------------------------------------------+
