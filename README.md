@@ -133,7 +133,7 @@ so hmk_mgmt has no row of its own.
 | Output queue, one port, 8-port build | +204.2 ps | 14,047 | `make synth UNIT=hmk_outq` |
 | Fault handling | +786.1 ps | 12,286 | `make synth UNIT=hmk_fault` |
 | Route group with its table | +1.4 ps | 55,982 | `make synth UNIT=hmk_route` |
-| Switch core, 8-port build | +54.2 ps | 63,800 | `make synth UNIT=hmk_switch` |
+| Switch core with the output queues, 8-port build | +25.6 ps (port to port, front_abort to front_pop) | 67,764 | `make synth UNIT=hmk_switch` |
 | Whole 8-port router, timed flat | -1,293.3 ps (restart flop of port 5 through the credit flag and switch output stage to the pointer RAM of another input buffer) | 790,333 | `make synth UNIT=hmk_router SYNTH_HIERARCHICAL=1` |
 
 ## Use
