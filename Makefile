@@ -70,7 +70,8 @@ CHECK_COVERAGE = $(PYTHON) scripts/coverage.py
 test:
 	rm -rf $(BUILD)/coverage/data
 	$(PYTHON) scripts/run_tests.py -j $(JOBS) --manifest dv/top/tests.txt \
-	    --manifest dv/top/large_ci_tests.txt $(UNIT_MANIFESTS) $(if $(TESTS),-k '$(TESTS)')
+	    --manifest dv/top/large_ci_tests.txt --manifest dv/unit/switch/large_tests.txt \
+	    $(UNIT_MANIFESTS) $(if $(TESTS),-k '$(TESTS)')
 
 coverage: test
 	$(CHECK_COVERAGE)

@@ -766,22 +766,6 @@ without failing.
 |      |                                              | too early or the bring- up takes a second        |
 |      |                                              | attempt is not traced.                           |
 +------+----------------------------------------------+--------------------------------------------------+
-| K47  | Heads waiting for a port that stops being    | top_live_drop_restart and top_live_drop_enable   |
-|      | live                                         | fail (make test). Rows 6 and 7 send every VC to  |
-|      |                                              | port 1 and port 6, and port 6 stops being live   |
-|      |                                              | by a restart or a PORT_ENABLE clear while heads  |
-|      |                                              | of other inputs wait for its output VCs. The     |
-|      |                                              | bound checker of the route unit                  |
-|      |                                              | (ack_needs_valid, route 3 vc 0: ack without a    |
-|      |                                              | route) stops the restart run in cycle 926, two   |
-|      |                                              | cycles after the first restart, and the          |
-|      |                                              | PORT_ENABLE run in cycle 1,181, as the second    |
-|      |                                              | clear (written from cycle 1,175) takes effect. A |
-|      |                                              | head that waited for the port must be granted it |
-|      |                                              | before the port stops being live, or be routed   |
-|      |                                              | again and dropped and counted, and the next head |
-|      |                                              | of its input VC must be routed on its own row.   |
-+------+----------------------------------------------+--------------------------------------------------+
 | K63  | Reset leaves and upsets                      | A transient on the output of the voter of the    |
 |      |                                              | core reset synchronizer is captured by every     |
 |      |                                              | reset leaf and resets the whole router for one   |

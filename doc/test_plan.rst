@@ -269,7 +269,9 @@ every packet leaves on its own route and that no dropped packet leaves.
 switch_live_drop must reach at least 80 offers in a cycle in which their
 port stopped being live. switch_large_grant_cycle and
 switch_large_live_drop run the same tests on hmk_switch_large with 32 ports,
-built from dv/unit/switch/switch_large_tb.f. The checks that hold only for
+built from dv/unit/switch/switch_large_tb.f and listed in
+dv/unit/switch/large_tests.txt. make test builds that bench without
+coverage, because its coverage build had not finished after 35 minutes. The checks that hold only for
 the flat crossbar (one flit per output and cycle, and the owner of output
 VC0 followed at the input pops) are left out there.
 
