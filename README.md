@@ -148,7 +148,7 @@ target. The measured CI times are in doc/test_plan.rst.
 |---|---|
 | `make lint` | Verilator -Wall and slang on both builds |
 | `make elab` | Yosys with read_slang on both builds, failing on latches, loops, undriven or multiply driven nets |
-| `make test` | Unit tests, built with line, branch and cover-point coverage, the 8-port top-level tests on one build of the top-level bench, and three 32-port tests at their default lengths, then a plain `N passed, N failed` line |
+| `make test` | Unit tests, built with line, branch and cover-point coverage except the 32-port switch bench, one Icarus test of the core reset synchronizer started from unknown state, the 8-port top-level tests on one build of the top-level bench, and three 32-port tests at their default lengths, then a plain `N passed, N failed` line |
 | `make coverage` | `make test`, then the unit-test coverage data checked against 90% of lines and branches (in CI it reads the data of the CI test run) |
 | `make formal` | SymbiYosys proofs of the FIFO, arbiters, SEC-DED code, slot allocator, VC allocator and credit assigner |
 | `make mutants` | Every row of the mutant table dv/mutants/mutants.tsv, each a one-line RTL fault run against its test, with a SymbiYosys miter for a row that no test can catch, then a count of the rows killed, equivalent, waived, survived and not built |
