@@ -990,8 +990,8 @@ Review of the death time, VC0 lane and grant rule
 Three changes were reviewed from the requirements and the documents alone,
 with no RTL read: link death after four silent heartbeat periods with the
 mask 16 cycles later, a deeper VC0 lane in the output queue, and the rule
-that a VC grant never outlives the route it was made for. The reviewer
-worked cases at HEARTBEAT_PERIOD 16, 64 and 255, with serializer latencies
+that a VC grant never outlives the route it was made for. Cases were
+worked at HEARTBEAT_PERIOD 16, 64 and 255, with serializer latencies
 up to the largest supported, at the stated bit error rates, with peer
 restarts and replays, and with routes that drop, move or are withdrawn in
 the grant cycle in both builds. The findings are listed below.
