@@ -64,28 +64,27 @@ without failing.
 |      |                                              | placement (make synth UNIT=hmk_switch, 67,764    |
 |      |                                              | cells). The whole 8-port router does not. make   |
 |      |                                              | synth UNIT=hmk_router SYNTH_HIERARCHICAL=1 gives |
-|      |                                              | -1293.3 ps worst slack and 48,970 failing        |
-|      |                                              | endpoints, with 790,333 cells and 92,541 flops   |
+|      |                                              | -1857.1 ps worst slack and 52,779 failing        |
+|      |                                              | endpoints, with 816,647 cells and 95,661 flops   |
 |      |                                              | in the flattened netlist, with no path left out. |
-|      |                                              | The worst path runs in one cycle from the        |
-|      |                                              | restart leaf of one port through the credit      |
+|      |                                              | The worst paths start at the core reset leaf of  |
+|      |                                              | hmk_mgmt, which drives every submodule of        |
+|      |                                              | hmk_mgmt on one net because hmk_mgmt hands its   |
+|      |                                              | reset on without leaves of its own: -1857.1 ps   |
+|      |                                              | into the management counters and -1379.8 ps to   |
+|      |                                              | pready. The next run in one cycle from the       |
+|      |                                              | restart flop of one port through the credit      |
 |      |                                              | return of its link, the credit flag of its       |
 |      |                                              | output queue and the switch output stage to the  |
 |      |                                              | pop into the pointer RAM write of another input  |
-|      |                                              | buffer. The core reset leaf of the port and the  |
-|      |                                              | link state start the same path. The core reset   |
-|      |                                              | leaf of hmk_mgmt still drives one net across the |
-|      |                                              | submodules of hmk_mgmt, 1,003 loads behind one   |
-|      |                                              | buffer in that netlist, and gives -1213.3 ps     |
-|      |                                              | into the management counters and -940.9 ps to    |
-|      |                                              | pready, because hmk_mgmt hands its reset on      |
-|      |                                              | without leaves of its own. The unit runs give    |
-|      |                                              | each port a fifth of the period and do not see   |
-|      |                                              | such paths. This was the second attempt at the   |
-|      |                                              | switch pipeline, so the miss stands with these   |
-|      |                                              | best figures. The slack of every stage is tabled |
-|      |                                              | in doc/architecture.rst. The 32-port router is   |
-|      |                                              | listed in K45.                                   |
+|      |                                              | buffer (-1253.7 ps). The core reset leaf of the  |
+|      |                                              | port and the link state start the same path. The |
+|      |                                              | unit runs give each port a fifth of the period   |
+|      |                                              | and do not see such paths. This was the second   |
+|      |                                              | attempt at the switch pipeline, so the miss      |
+|      |                                              | stands with these best figures. The slack of     |
+|      |                                              | every stage is tabled in doc/architecture.rst.   |
+|      |                                              | The 32-port router is listed in K45.             |
 +------+----------------------------------------------+--------------------------------------------------+
 | K4   | hmk_inbuf misses 600 MHz on its own          | make synth UNIT=hmk_inbuf gives a worst setup    |
 |      |                                              | slack of -2.6 ps (22,688 cells, 2,748 flops).    |
