@@ -321,22 +321,17 @@ without failing.
 |      |                                              | committed.                                       |
 +------+----------------------------------------------+--------------------------------------------------+
 | K15  | Output VC handoff at the top level           | Seven inputs sending VC0 to one output keep it   |
-|      |                                              | busy 96.5% of the time (top_hotspot in make      |
-|      |                                              | test), and the VC0 tail at 85% load is at most   |
-|      |                                              | 54 cycles. An input VC that waited with its      |
+|      |                                              | busy 92.6% of the time (top_hotspot in make      |
+|      |                                              | test), against 90.7% with two staging registers  |
+|      |                                              | per input VC, and the VC0 tail at 85% load is at |
+|      |                                              | most 57 cycles. An input VC that waited with its |
 |      |                                              | staging full now sends its packet one flit per   |
 |      |                                              | cycle from the head (inbuf_stalled_stream), so   |
 |      |                                              | the idle cycle per packet from a late third flit |
-|      |                                              | is gone. The VC0 lane of hmk_outq holds 2 x      |
-|      |                                              | IN_FLIGHT flits, so it keeps the link busy while |
-|      |                                              | the first grant after its credit flag rises      |
-|      |                                              | crosses the switch, and outq_vc0_stream and      |
-|      |                                              | outq_vc0_stream_large see no idle link cycle     |
-|      |                                              | between packets. The idle 3.5% is the heartbeat  |
-|      |                                              | words of the link (one cycle in 31) and the      |
-|      |                                              | latency of the first packet, because the         |
-|      |                                              | measured span starts at the first head on an     |
-|      |                                              | input pin.                                       |
+|      |                                              | is gone. The output is still idle in 7.4% of the |
+|      |                                              | cycles. About one cycle in 32 is expected to go  |
+|      |                                              | to the heartbeat words of the link, and the rest |
+|      |                                              | is not traced.                                   |
 |      |                                              | The read port is shared by the four VCs of an    |
 |      |                                              | input. A VC that streams a packet from four      |
 |      |                                              | staged flits while another VC fills its empty    |

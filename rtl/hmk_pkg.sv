@@ -17,19 +17,15 @@ package hmk_pkg;
   localparam int unsigned TABLE_ROWS = 256;
 `endif
 
-  // Grants that can reach an output queue before its count shows them
+  // Grants that can reach an output queue before its count shows them, and
+  // the VC0 lane depth that leaves room for them
 `ifdef HMK_LARGE
   localparam int unsigned OUTQ_IN_FLIGHT = 3;
+  localparam int unsigned OUTQ_LANE_DEPTH = 4;
 `else
   localparam int unsigned OUTQ_IN_FLIGHT = 4;
+  localparam int unsigned OUTQ_LANE_DEPTH = 5;
 `endif
-
-  // The VC0 lane keeps IN_FLIGHT slots above its room mark for uncounted
-  // grants and IN_FLIGHT flits up to it, because a flit of an open packet is
-  // picked on the flag a cycle before its grant and so lands IN_FLIGHT cycles
-  // after the flag is computed. A control word of the link only slows the
-  // drain, so it adds nothing to the depth.
-  localparam int unsigned OUTQ_LANE_DEPTH = 2 * OUTQ_IN_FLIGHT;
 
   localparam int unsigned PORT_W = $clog2(NUM_PORTS);
   localparam int unsigned GROUP_SIZE = 8;
