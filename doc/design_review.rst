@@ -999,7 +999,7 @@ the grant cycle in both builds. The findings are listed below.
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
 | No.  | Failing case                             | Severity | Fix                              | Status         | Test or run                |
 +======+==========================================+==========+==================================+================+============================+
-| C1   | The death decision for a last good       | Medium   | The mask time is given once,     | Fixed          | link_death_gap,            |
+| L1   | The death decision for a last good       | Medium   | The mask time is given once,     | Fixed          | link_death_gap,            |
 |      | control word in pin cycle c is           |          | from c on the receive pins, with |                | top_death_gap,             |
 |      | registered at c + 4P + 2 at the          |          | the stages counted in both       |                | top_link_death,            |
 |      | earliest, and five places still allowed  |          | builds. The tests take c from    |                | large_death_hold           |
@@ -1008,48 +1008,48 @@ the grant cycle in both builds. The findings are listed below.
 |      | tests measured from the cut, which can   |          |                                  |                |                            |
 |      | come up to H after c.                    |          |                                  |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| C2   | The unit serializer empties its line at  | Medium   | The retry guarantee is stated in | Fixed          | link_drop_three_periods    |
+| L2   | The unit serializer empties its line at  | Medium   | The retry guarantee is stated in | Fixed          | link_drop_three_periods    |
 |      | a cut, so a 192-cycle cut at L = 4 loses |          | lost words (at most 4P - 2H).    |                | and its variants           |
 |      | 195 words. With a held heartbeat lost at |          | The drop tests cut 189 cycles,   |                |                            |
 |      | the start of the cut the silence reaches |          | so that exactly 192 words are    |                |                            |
 |      | 256 cycles and the link dies.            |          | lost.                            |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| C3   | With HEARTBEAT_PERIOD 30 or less, a peer | Low      | The bound is stated with the     | Text fixed     | None, only P = 64 is run   |
+| L3   | With HEARTBEAT_PERIOD 30 or less, a peer | Low      | The bound is stated with the     | Text fixed     | None, only P = 64 is run   |
 |      | port restart at the end of a drop        |          | restart, T + max(2H, H + 17) -   |                |                            |
 |      | silences the peer for longer than H. At  |          | 1.                               |                |                            |
 |      | P = 16 a drop of 48 words and a restart  |          |                                  |                |                            |
 |      | give 71 silent cycles, past the death    |          |                                  |                |                            |
 |      | time of 64.                              |          |                                  |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| C4   | Each side judges death by its own period | Low      | The rule for the periods of two  | Text fixed     | None                       |
+| L4   | Each side judges death by its own period | Low      | The rule for the periods of two  | Text fixed     | None                       |
 |      | but hears the peer's heartbeat. A side   |          | neighbours and for lowering the  |                |                            |
 |      | at P = 16 dies when its peer runs at 130 |          | period across a fabric is        |                |                            |
 |      | to 161.                                  |          | stated.                          |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| C5   | A deeper lane sized to a run of control- | Medium   | The lane is 2 x IN_FLIGHT flits  | Fixed          | outq_vc0_stream,           |
-|      | word stalls still idles the link,        |          | (8 and 6), sized to the flag     |                | outq_vc0_stream_large,     |
+| L5   | A deeper lane sized to a run of control- | Medium   | The lane is 2 x IN_FLIGHT flits  | Built, then    | outq_vc0_stream,           |
+|      | word stalls still idles the link,        |          | (8 and 6), sized to the flag     | withdrawn (K48)| outq_vc0_stream_large,     |
 |      | because the idle cycles come from the    |          | loop.                            |                | top_vc0_handover_idle      |
 |      | loop of the credit flag (3 cycles in the |          |                                  |                |                            |
 |      | small build, 2 in the large), not from   |          |                                  |                |                            |
 |      | the length of the stall.                 |          |                                  |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| C6   | A grant refused at its acknowledgement   | High     | The refused grant is passed to   | Does not apply | switch_grant_cycle case    |
+| L6   | A grant refused at its acknowledgement   | High     | The refused grant is passed to   | Does not apply | switch_grant_cycle case    |
 |      | could still send its head through the    |          | the VC allocator as an abort,    | to the built   | (b)                        |
 |      | output stage and leak the output VC.     |          | and the output stage sends only  | rule           |                            |
 |      |                                          |          | with an acknowledged grant.      |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| C7   | Refusing a grant whose route moved would | Medium   | Only a route that is no longer   | Does not apply | switch_reroute,            |
+| L7   | Refusing a grant whose route moved would | Medium   | Only a route that is no longer   | Does not apply | switch_reroute,            |
 |      | refuse grants that are still legal after |          | offered refuses the grant. A     | to the built   | switch_grant_cycle case    |
 |      | adaptive re-selection or escape          |          | moved head keeps the grant of a  | rule           | (d)                        |
 |      | fallback.                                |          | port that was live in the grant  |                |                            |
 |      |                                          |          | cycle.                           |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| C8   | Masking the requests with the live bits  | Medium   | The path was timed.              | Measured       | make synth                 |
+| L8   | Masking the requests with the live bits  | Medium   | The path was timed.              | Measured       | make synth                 |
 |      | of the grant cycle puts the voted live   |          |                                  |                | UNIT=hmk_switch, vcalloc   |
 |      | bits of hmk_fault on the allocation      |          |                                  |                | group                      |
 |      | path.                                    |          |                                  |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| C9   | A head granted in cycle g whose port     | Low      | The acknowledgement takes        | Does not apply | switch_grant_cycle case    |
+| L9   | A head granted in cycle g whose port     | Low      | The acknowledgement takes        | Does not apply | switch_grant_cycle case    |
 |      | stops being live in g + 1 could be       |          | priority over routing again, so  | to the built   | (e)                        |
 |      | dropped or withdrawn by the route unit   |          | a head whose grant is            | rule           |                            |
 |      | after the record is written.             |          | acknowledged is never moved,     |                |                            |

@@ -792,6 +792,38 @@ without failing.
 |      |                                              | synchronizer as elaborated by Yosys, because     |
 |      |                                              | Icarus cannot read the voted register. The death |
 |      |                                              | rule at HEARTBEAT_PERIOD other than 64 and with  |
-|      |                                              | neighbours at different periods (review C3 and   |
-|      |                                              | C4) is stated but not run.                       |
+|      |                                              | neighbours at different periods (review L3 and   |
+|      |                                              | L4) is stated but not run.                       |
++------+----------------------------------------------+--------------------------------------------------+
+| K48  | Idle cycles between VC0 packets at one       | top_vc0_handover_idle, outq_vc0_stream and       |
+|      | output                                       | outq_vc0_stream_large fail (make test). After a  |
+|      |                                              | control word stalls the VC0 lane, the lane holds |
+|      |                                              | more than LANE_DEPTH - IN_FLIGHT flits (1 in     |
+|      |                                              | both builds), the VC0 credit flag drops for      |
+|      |                                              | about four cycles and the link idles between a   |
+|      |                                              | tail and the next head: 13 of 795 hand-overs in  |
+|      |                                              | top_vc0_handover_idle, output carrying a flit in |
+|      |                                              | 0.928 of the cycles. A lane of 2 x IN_FLIGHT     |
+|      |                                              | flits (8 and 6), sized to the loop of the credit |
+|      |                                              | flag, removes every idle hand-over (0 of 887,    |
+|      |                                              | flit share 0.968, top_hotspot output busy        |
+|      |                                              | 0.965), but on that tree top_upset_table and     |
+|      |                                              | top_group_enable lose bulk packets to the packet |
+|      |                                              | timer (IN_TRUNCATION 1 on one input, and four    |
+|      |                                              | VC1 packets in top_group_enable), and both pass  |
+|      |                                              | with the lane of 5 and 4. Whether strict VC0     |
+|      |                                              | priority then starves bulk at an output that VC0 |
+|      |                                              | oversubscribes, or the deeper lane has a fault,  |
+|      |                                              | is not traced, so the lane stays at 5 and 4.     |
++------+----------------------------------------------+--------------------------------------------------+
+| K65  | Control word one cycle after another on a    | top_heartbeat_gap fails (make test, seed 148) on |
+|      | quiet link                                   | the tree with the reset leaves: ports 2 and 6    |
+|      |                                              | each send one control word one cycle after the   |
+|      |                                              | one before, on a link that carried no other word |
+|      |                                              | in either direction, where the test allows 31 or |
+|      |                                              | 32 cycles. It passes with the reset leaves taken |
+|      |                                              | out. The leaves move the core reset of every     |
+|      |                                              | unit by one cycle against the bench, so the      |
+|      |                                              | cause may be the leaves or a fault that the      |
+|      |                                              | shifted traffic uncovers. Not traced.            |
 +------+----------------------------------------------+--------------------------------------------------+
