@@ -87,7 +87,7 @@ named below passed.
 | Idle VC0 head latency, receive pin to transmit pin | 8 cycles | 9 | top_latency |
 | VC0 8-flit tail, 100% bulk load and 10% VC0 per port | mean 15.6, p99 22, max 29 cycles | 60 | top_vc0_load |
 | Same, bit error rate 1e-6 on every link | p99 24, max 35 cycles | 60 plus one replay round trip | top_bit_errors |
-| Seven inputs sending VC0 to one output at 85% load | p99 45, max 57 cycles; output busy 92.6% when saturated | | top_hotspot |
+| Seven inputs sending VC0 to one output at 85% load | p99 45, max 57 cycles; output busy 92.5% when saturated | | top_hotspot |
 | Word error rate 1e-3 on every link | nothing lost or duplicated, every CRC failure counted | | top_ber_stress |
 | Bit error rate 1e-4 on every link (word error rate 0.008) | 1,050 packets, none lost or duplicated, 129 of 129 check failures counted, 82 of them on words carrying credits | | top_ber_stress_1e4 |
 | Forced single and double upsets under traffic in input buffer, pointers, free list, table rows, crossbar words, voted registers, output-queue state and output staging words | singles corrected and counted once, doubles contained and counted | | top_upset_inbuf, top_upset_next_double, top_upset_free_double, top_upset_table, top_upset_xbar, top_upset_voted, top_upset_outq, outq_stage_upset, outq_check_held |
@@ -131,8 +131,8 @@ so hmk_mgmt has no row of its own.
 | Link, one port | +474.7 ps (restart input to link_up) | 7,611 | `make synth UNIT=hmk_link` |
 | Fault handling | +786.1 ps | 12,286 | `make synth UNIT=hmk_fault` |
 | Route group with its table | +1.4 ps | 55,982 | `make synth UNIT=hmk_route` |
-| Switch core with the output queues, 8-port build | +25.6 ps (port to port, front_abort to front_pop) | 67,764 | `make synth UNIT=hmk_switch` |
-| Whole 8-port router, timed flat | -1,857.1 ps (core reset leaf of hmk_mgmt into the management counters, one net across hmk_mgmt); -1,253.7 ps on the path from the restart flop of a port through the credit flag and switch output stage to the pointer RAM of another input buffer | 816,647 | `make synth UNIT=hmk_router SYNTH_HIERARCHICAL=1` |
+| Switch core with the output queues, 8-port build | +43.3 ps | 64,667 | `make synth UNIT=hmk_switch` |
+| Whole 8-port router, timed flat | -1,857.1 ps (measured with a VC0 lane of 8 flits, since set back to 5; core reset leaf of hmk_mgmt into the management counters, one net across hmk_mgmt); -1,253.7 ps on the path from the restart flop of a port through the credit flag and switch output stage to the pointer RAM of another input buffer | 816,647 | `make synth UNIT=hmk_router SYNTH_HIERARCHICAL=1` |
 
 ## Use
 
