@@ -64,8 +64,8 @@ without failing.
 |      |                                              | placement (make synth UNIT=hmk_switch, 64,667    |
 |      |                                              | cells). The whole 8-port router does not. make   |
 |      |                                              | synth UNIT=hmk_router SYNTH_HIERARCHICAL=1 gives |
-|      |                                              | -1857.1 ps worst slack and 52,779 failing        |
-|      |                                              | endpoints, with 816,647 cells and 95,661 flops   |
+|      |                                              | -1857.1 ps worst slack and 49,630 failing        |
+|      |                                              | endpoints, with 811,644 cells and 92,997 flops   |
 |      |                                              | in the flattened netlist, with no path left out. |
 |      |                                              | The worst paths start at the core reset leaf of  |
 |      |                                              | hmk_mgmt, which drives every submodule of        |
@@ -77,7 +77,7 @@ without failing.
 |      |                                              | return of its link, the credit flag of its       |
 |      |                                              | output queue and the switch output stage to the  |
 |      |                                              | pop into the pointer RAM write of another input  |
-|      |                                              | buffer (-1253.7 ps). The core reset leaf of the  |
+|      |                                              | buffer (-1329.6 ps). The core reset leaf of the  |
 |      |                                              | port and the link state start the same path. The |
 |      |                                              | unit runs give each port a fifth of the period   |
 |      |                                              | and do not see such paths. This was the second   |

@@ -132,7 +132,7 @@ so hmk_mgmt has no row of its own.
 | Fault handling | +786.1 ps | 12,286 | `make synth UNIT=hmk_fault` |
 | Route group with its table | +1.4 ps | 55,982 | `make synth UNIT=hmk_route` |
 | Switch core with the output queues, 8-port build | +43.3 ps | 64,667 | `make synth UNIT=hmk_switch` |
-| Whole 8-port router, timed flat | -1,857.1 ps (measured with a VC0 lane of 8 flits, since set back to 5; core reset leaf of hmk_mgmt into the management counters, one net across hmk_mgmt); -1,253.7 ps on the path from the restart flop of a port through the credit flag and switch output stage to the pointer RAM of another input buffer | 816,647 | `make synth UNIT=hmk_router SYNTH_HIERARCHICAL=1` |
+| Whole 8-port router, timed flat | -1,857.1 ps (core reset leaf of hmk_mgmt into the management counters, one net across hmk_mgmt); -1,329.6 ps on the path from the restart flop of a port through the credit flag and switch output stage to the pointer RAM of another input buffer | 811,644 | `make synth UNIT=hmk_router SYNTH_HIERARCHICAL=1` |
 
 ## Use
 
