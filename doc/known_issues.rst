@@ -343,13 +343,14 @@ without failing.
 |      |                                              | would then hold off the reads of a VC0 head in   |
 |      |                                              | RAM.                                             |
 +------+----------------------------------------------+--------------------------------------------------+
-| K16  | | Large-build uniform throughput | | | | | | | large_uniform (make test) reaches a mean of      |
-|      | | | | | | | | | | | | | | | | | | | |        | 0.708 of link rate over the 31 outputs, lowest   |
-|      |                                              | 0.546 (port 23), against 0.80, on the tree with  |
-|      |                                              | four staging registers per input VC. The best    |
-|      |                                              | figure, 0.724 with lowest 0.567, was measured    |
-|      |                                              | before that change. This is the third attempt at |
-|      |                                              | the figure, and the miss stays listed. The cause |
+| K16  | Large-build uniform throughput               | large_uniform (make test) reaches a mean of      |
+|      |                                              | 0.728 of link rate over the 31 outputs, lowest   |
+|      |                                              | 0.548 (port 23), against 0.80. It gave 0.708     |
+|      |                                              | before the grant rule of the switch and 0.724    |
+|      |                                              | (lowest 0.567) before the four staging           |
+|      |                                              | registers per input VC. This is the third        |
+|      |                                              | attempt at the figure, and the miss stays        |
+|      |                                              | listed. The cause                                |
 |      |                                              | is the uneven demand of FIFO input VCs. An input |
 |      |                                              | offers only the heads of its three bulk VCs, so  |
 |      |                                              | at any time some outputs have three owners with  |
@@ -801,9 +802,9 @@ without failing.
 |      |                                              | more than LANE_DEPTH - IN_FLIGHT flits (1 in     |
 |      |                                              | both builds), the VC0 credit flag drops for      |
 |      |                                              | about four cycles and the link idles between a   |
-|      |                                              | tail and the next head: 13 of 795 hand-overs in  |
+|      |                                              | tail and the next head: 11 of 851 hand-overs in  |
 |      |                                              | top_vc0_handover_idle, output carrying a flit in |
-|      |                                              | 0.928 of the cycles. A lane of 2 x IN_FLIGHT     |
+|      |                                              | 0.927 of the cycles. A lane of 2 x IN_FLIGHT     |
 |      |                                              | flits (8 and 6), sized to the loop of the credit |
 |      |                                              | flag, removes every idle hand-over (0 of 887,    |
 |      |                                              | flit share 0.968, top_hotspot output busy        |

@@ -104,7 +104,7 @@ named below passed.
 | Output VC handed between packets, 32-port crossbar unit | at most 1 idle cycle in 94 handoffs | | xbar_hier_handoff |
 | Idle VC0 head latency, 32-port build, worst of 248 port pairs | 13 cycles, mean 12.33 | 14 | large_latency (make test) |
 | VC0 8-flit tail, 32-port build, 100% bulk load and 10% VC0 per port, 3,000 cycles | mean 20.8, p99 29, max 36 cycles | 60 | large_vc0_load (make test) |
-| Uniform random bulk, 32-port build, 8 of 31 permutations | mean 0.708, lowest output 0.546 of link rate (fails; best so far 0.724 before the four staging registers) | 0.80 mean | large_uniform (make test) |
+| Uniform random bulk, 32-port build, 8 of 31 permutations | mean 0.728, lowest output 0.548 of link rate (fails) | 0.80 mean | large_uniform (make test) |
 | One input VC through one subswitch, 32-port build | 1.000 flit per cycle within packets, 0.913 with handoffs | 0.99 | large_stream (make large) |
 | Packet committed to a dead port, 32-port build | held at its input, cut 2,002 cycles after the link cut | PACKET_TIMEOUT (2,048) after its last forwarded flit, plus 62 | large_death_hold (make large) |
 | Non-minimal against minimal routing, four routers with two links on every pair, and the mixed four-router fabric | 1.00 times (fails), and 1.66 times on the mixed fabric | 1.5 | fab_uc2_pairs_full, fab_uc2_mixed_full (make fabric) |
