@@ -378,10 +378,7 @@
   // Link death after a given gap between good control words
   // ---------------------------------------------------------------------------
 
-  // Dead after four silent heartbeat periods, masked 16 cycles later
   localparam int unsigned GAP_PORT = 4;
-  localparam int unsigned SILENT_LIMIT = 4 * DEFAULT_HEARTBEAT_PERIOD;
-  localparam int unsigned MASK_LIMIT = SILENT_LIMIT + 16;
   localparam int unsigned APB_READ_CYCLES = APB_WAIT_STATES + 2;
 
   link_word_t      gap_peer_word;
@@ -425,8 +422,11 @@
   // The serializer drops the peer's words after one good control word and
   // puts the peer's latest one on the pins exactly gap cycles later. PORT_STATUS
   // is read back to back, aligned so that one read is accepted in the cycle
-  // MASK_LIMIT after the last good control word.
-  task automatic death_gap_case(input int unsigned gap);
+  // mask_limit after the last good control word. The link is dead after four
+  // silent heartbeat periods and masked 16 cycles later.
+  task automatic death_gap_case(input int unsigned gap, input int unsigned period);
+    int unsigned            silent_limit;
+    int unsigned            mask_limit;
     longint unsigned        entry;
     longint unsigned        last_good;
     longint unsigned        first_accept;
@@ -446,9 +446,11 @@
     logic            [31:0] retrains_after;
     string                  label;
 
-    label   = $sformatf("gap %0d", gap);
-    fatal   = gap > SILENT_LIMIT;
-    latency = serdes_latency[0][GAP_PORT];
+    silent_limit = 4 * period;
+    mask_limit   = silent_limit + 16;
+    label        = $sformatf("period %0d gap %0d", period, gap);
+    fatal        = gap > silent_limit;
+    latency      = serdes_latency[0][GAP_PORT];
     read_port(GAP_PORT, LINK_DEATH, deaths_before);
     read_port(GAP_PORT, LINK_RETRAIN, retrains_before);
     first_init_cycle[GAP_PORT] = NO_CYCLE;
@@ -462,8 +464,8 @@
     last_good = entry + latency;
 
     // Back-to-back reads from a few cycles after the last good word
-    first_accept = last_good + MASK_LIMIT -
-        APB_READ_CYCLES * ((MASK_LIMIT - 2 * APB_READ_CYCLES) / APB_READ_CYCLES);
+    first_accept = last_good + mask_limit -
+        APB_READ_CYCLES * ((mask_limit - 2 * APB_READ_CYCLES) / APB_READ_CYCLES);
     apb.poll_address = port_reg(GAP_PORT, PORT_STATUS);
     apb.poll_start = first_accept - 1;
     apb.polling = 1;
@@ -485,7 +487,7 @@
     while (cycle < entry + gap + 1) @(negedge clk);
     serdes_cut[0][GAP_PORT] = 0;
 
-    poll_end = last_good + (gap > MASK_LIMIT ? gap : MASK_LIMIT) + 8 * APB_READ_CYCLES;
+    poll_end = last_good + (gap > mask_limit ? gap : mask_limit) + 8 * APB_READ_CYCLES;
     while (cycle < poll_end) @(negedge clk);
     apb.polling = 0;
     wait_cycles(2 * APB_READ_CYCLES);
@@ -505,14 +507,14 @@
     foreach (apb.poll_setup[i]) begin
       accept = apb.poll_setup[i] + 1;
       status = apb.poll_data[i];
-      if (accept == last_good + MASK_LIMIT) begin
+      if (accept == last_good + mask_limit) begin
         limit_read = 1;
         if (fatal && !status[PORT_STATUS_MASKED])
           fail($sformatf(
                "%s: port %0d not masked %0d cycles after the last good control word, status %08h",
                label,
                GAP_PORT,
-               MASK_LIMIT,
+               mask_limit,
                status
                ));
       end
@@ -520,7 +522,7 @@
       if (status[PORT_STATUS_MASKED] && masked_at == NO_CYCLE) masked_at = accept;
       if (dead_at == NO_CYCLE) before_dead = accept;
       if (masked_at == NO_CYCLE) before_masked = accept;
-      if ((status[PORT_STATUS_DEAD] || status[PORT_STATUS_MASKED]) && accept <= last_good + SILENT_LIMIT - 1)
+      if ((status[PORT_STATUS_DEAD] || status[PORT_STATUS_MASKED]) && accept <= last_good + silent_limit - 1)
         fail($sformatf(
              "%s: status %08h %0d cycles after the last good control word",
              label,
@@ -540,15 +542,15 @@
            "%s: bench: %0d status reads, the one %0d cycles after the last good word %s",
            label,
            apb.poll_setup.size(),
-           MASK_LIMIT,
+           mask_limit,
            limit_read ? "made" : "missing"
            ));
 
     read_port(GAP_PORT, LINK_DEATH, deaths_after);
     read_port(GAP_PORT, LINK_RETRAIN, retrains_after);
     $display(
-        "SUMMARY death_gap: gap %0d (%0d silent cycles), last good control word in cycle %0d, dead seen %s, masked seen %s, first INIT sent %s, LINK_DEATH +%0d",
-        gap, gap - 1, last_good, dead_at == NO_CYCLE ? "never" : $sformatf
+        "SUMMARY death_gap: period %0d gap %0d (%0d silent cycles), last good control word in cycle %0d, dead seen %s, masked seen %s, first INIT sent %s, LINK_DEATH +%0d",
+        period, gap, gap - 1, last_good, dead_at == NO_CYCLE ? "never" : $sformatf
         ("+%0d (after +%0d)", dead_at - last_good, before_dead - last_good),
         masked_at == NO_CYCLE ? "never" : $sformatf("+%0d (after +%0d)", masked_at - last_good,
                                                     before_masked - last_good),
@@ -558,9 +560,9 @@
       if (deaths_after - deaths_before != 1)
         fail($sformatf("%s: LINK_DEATH rose by %0d, expected 1", label, deaths_after - deaths_before
              ));
-      if (masked_at == NO_CYCLE || masked_at > last_good + MASK_LIMIT)
+      if (masked_at == NO_CYCLE || masked_at > last_good + mask_limit)
         fail($sformatf(
-             "%s: not masked within %0d cycles of the last good control word", label, MASK_LIMIT));
+             "%s: not masked within %0d cycles of the last good control word", label, mask_limit));
     end else begin
       if (deaths_after != deaths_before || retrains_after != retrains_before)
         fail($sformatf(
@@ -608,7 +610,7 @@
 
   task automatic test_death_gap();
     gap_port_loop();
-    for (int k = 0; k < GAPS; k++) death_gap_case(GAP_CYCLES[k]);
+    for (int k = 0; k < GAPS; k++) death_gap_case(GAP_CYCLES[k], DEFAULT_HEARTBEAT_PERIOD);
     drain("death_gap");
     check_delivery("death_gap", lost_total);
     if (lost_total != 0) fail($sformatf("death_gap: %0d packets lost", lost_total));

@@ -46,7 +46,7 @@ module hmk_top_endpoint
       .mirror          (mirror),
       .tx_flit         (tx_flit),
       .ctrl            (ctrl),
-      .heartbeat_period(DEFAULT_HEARTBEAT_PERIOD),
+      .heartbeat_period(8'(endpoint_heartbeat_period[SLOT])),
       .hint_tx         ('0),
       .hint_rx         (),
       .events          (events)

@@ -667,6 +667,7 @@ package hmk_top_tb_pkg;
   bit endpoint_up[BENCH_SLOTS];
   bit endpoint_restart[BENCH_SLOTS];
   bit endpoint_hold[BENCH_SLOTS][NUM_VCS];
+  int unsigned endpoint_heartbeat_period[BENCH_SLOTS] = '{default: DEFAULT_HEARTBEAT_PERIOD};
 
   // Packets queued while risk_port is set may be lost: -1 every port, -2 none
   int risk_port;
@@ -685,6 +686,7 @@ package hmk_top_tb_pkg;
     for (int p = 0; p < BENCH_SLOTS; p++) begin
       vc0_sequence[p] = 0;
       endpoint_restart[p] = 0;
+      endpoint_heartbeat_period[p] = DEFAULT_HEARTBEAT_PERIOD;
       for (int v = 0; v < NUM_VCS; v++) begin
         tx_queue[p][v].delete();
         credit_hold_percent[p][v] = 0;
