@@ -1650,6 +1650,7 @@ module hmk_top_tb;
 `include "hmk_top_guard_tests.svh"
 `include "hmk_top_counter_tests.svh"
 `include "hmk_top_route_tests.svh"
+`include "hmk_top_period_tests.svh"
 `endif
 `include "hmk_top_large_tests.svh"
 
