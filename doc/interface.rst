@@ -521,7 +521,8 @@ cycles.
 HEARTBEAT_PERIOD must lie between 16 and 255 cycles. Because the heartbeat is
 loaded two cycles before H runs out, an idle link carries one control word in
 H - 1 cycles, which at the smallest period (H = 8) leaves 6 cycles in 7 for
-data words. Only the reset value of 64 is tested.
+data words. The death rule is tested at periods of 16, 64, 135 and 255, with
+equal periods at both ends.
 
 Each side times the death by its own HEARTBEAT_PERIOD but hears control words
 at the spacing H of its peer, and the bounds above assume equal periods at

@@ -792,9 +792,14 @@ without failing.
 |      |                                              | reset is unknown. prim_rst_sync_x runs the       |
 |      |                                              | synchronizer as elaborated by Yosys, because     |
 |      |                                              | Icarus cannot read the voted register. The death |
-|      |                                              | rule at HEARTBEAT_PERIOD other than 64 and with  |
-|      |                                              | neighbours at different periods (review L3 and   |
-|      |                                              | L4) is stated but not run.                       |
+|      |                                              | rule is run at HEARTBEAT_PERIOD 16, 64, 135 and  |
+|      |                                              | 255 with equal periods at both ends of the link. |
+|      |                                              | Neighbours at different periods (review L3 and   |
+|      |                                              | L4) are stated but not run. The specification    |
+|      |                                              | does not say which period governs a silent count |
+|      |                                              | or heartbeat gap already running when            |
+|      |                                              | HEARTBEAT_PERIOD is written, nor what a written  |
+|      |                                              | value below 16 does, so neither is tested.       |
 +------+----------------------------------------------+--------------------------------------------------+
 | K48  | Idle cycles between VC0 packets at one       | top_vc0_handover_idle, outq_vc0_stream and       |
 |      | output                                       | outq_vc0_stream_large fail (make test). After a  |

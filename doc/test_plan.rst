@@ -42,7 +42,10 @@ exercise them today.
 |                                  | link_death_cut, link_death_resolve,           |
 |                                  | link_death_resolve_unknown,                   |
 |                                  | link_death_resolve_stale, link_death_gap,     |
-|                                  | mgmt_port, fault_link, top_death_gap          |
+|                                  | mgmt_port, fault_link, top_death_gap,         |
+|                                  | top_death_gap_p16, top_death_gap_p135,        |
+|                                  | top_death_gap_p255, top_link_death_p16,       |
+|                                  | top_link_death_p255                           |
 +----------------------------------+-----------------------------------------------+
 | 4. Upsets corrected or contained | prim_secded, prim_regs, inbuf_ecc_single,     |
 |                                  | inbuf_ecc_double, table_ecc, outq_check,      |
@@ -663,6 +666,59 @@ The tests are listed below.
 |                        | are printed. The link retrains and is re-enabled between       |
 |                        | cases.                                                         |
 +------------------------+----------------------------------------------------------------+
+| top_death_gap_p16,     | HEARTBEAT_PERIOD (P) is set to 16, 135 or 255 in the router    |
+| top_death_gap_p135,    | and in every endpoint link at once, after one packet each way  |
+| top_death_gap_p255     | on every link. No link may die or retrain on the change. In    |
+|                        | the second half of the next 8 x max(P, 64) cycles every idle   |
+|                        | router port must send its control words exactly H - 1 cycles   |
+|                        | apart, with H = P / 2 rounded down. Port 4 then runs the cases |
+|                        | of top_death_gap with gaps of 4P - 8, 4P - 1, 4P, 4P + 1,      |
+|                        | 4P + 2 and 4P + 8 cycles and the timed read at 4P + 16. Next   |
+|                        | its serializer drops every word for 3P cycles in both          |
+|                        | directions, toward the endpoint only and toward the router     |
+|                        | only, while ports 2 and 4 stream packets to each other.        |
+|                        | Neither side may die, retrain or leave up, and every packet    |
+|                        | must arrive once. On an idle link, a drop of 4P cycles toward  |
+|                        | the endpoint must kill the endpoint link alone and retrain the |
+|                        | router once, with LINK_DEATH unchanged and the port live. A    |
+|                        | drop of 4P cycles in both directions must count one LINK_DEATH |
+|                        | and leave the port masked. Every loss counter must read zero   |
+|                        | at the end.                                                    |
++------------------------+----------------------------------------------------------------+
+| top_link_death_p16,    | As top_link_death, at HEARTBEAT_PERIOD 16 or 255 set as in     |
+| top_link_death_p255    | top_death_gap_p16. Both directions of port 5 are cut under     |
+|                        | background traffic, with port 6 in its link group. The mask    |
+|                        | must be read 3P to 4P + 16 cycles after the cut, allowing two  |
+|                        | APB reads, and the live bit must fall more than 4P and at most |
+|                        | 4P + 16 cycles after the last control word at the receive pin. |
+|                        | LINK_REPLAY_UNKNOWN must hold the packets of the router's      |
+|                        | replay window while the port is dead. The link stays dead for  |
+|                        | 2,600 cycles after the mask and is then restored and           |
+|                        | re-enabled. The death ledger of top_death_escape must balance, |
+|                        | so every packet is delivered once or counted where             |
+|                        | doc/interface.rst places it, and nothing is delivered twice.   |
++------------------------+----------------------------------------------------------------+
+
+The heartbeat period tests read as below on the seeds of dv/top/tests.txt.
+Gaps and reads are counted from the last good control word at the receive
+pins of port 4. PORT_STATUS is read every 6 cycles, so the first read that
+shows the port dead and masked can lie up to 6 cycles after the decision.
+Port 5 figures come from the cut under traffic, and the P = 64 row from
+top_death_gap. Every drop of 3P cycles was recovered with no death, retrain or
+loss, and every drop of 4P cycles killed the side whose receive direction was
+cut.
+
+====== ===== =========== ========== ========== =========== ========= ==========
+P      H     Idle gap    Longest    Shortest   First read  Port 5    Port 5
+                         gap kept   gap fatal  dead and    cut to    control
+                                               masked      mask      to live
+                                                                     fall
+====== ===== =========== ========== ========== =========== ========= ==========
+16     8     7           64         65         +68         74        68
+64     32    not run     256        257        +260        not run   not run
+135    67    66          540        541        +544        not run   not run
+255    127   126         1020       1021       +1024       1018      1024
+====== ===== =========== ========== ========== =========== ========= ==========
 
 The tail bound of top_group_move follows from the link group rule of
 doc/interface.rst. The test takes the death decision D from the APB poll that
