@@ -47,7 +47,7 @@
       while (watching) begin
         @(posedge clk);
         #1;
-        if (dut.core_rst_n !== 1'b1 || dut.rst_n !== '1) core_low++;
+        if (dut.core_rst_n !== 1'b1 || `HMK_CORE_LEAF_OUT !== '1) core_low++;
         if (dut.apb_rst_n !== 1'b1) apb_low++;
       end
     join_none
@@ -84,12 +84,9 @@
     for (int copy = 0; copy < COPIES; copy++) begin
       @(negedge clk);
       case (copy)
-        0: dut.u_core_rst_tree.g_leaf[1].u_leaf.copy_q[0] =
-            ~dut.u_core_rst_tree.g_leaf[1].u_leaf.copy_q[0];
-        1: dut.u_core_rst_tree.g_leaf[NUM_PORTS+NUM_GROUPS].u_leaf.copy_q[1] =
-            ~dut.u_core_rst_tree.g_leaf[NUM_PORTS+NUM_GROUPS].u_leaf.copy_q[1];
-        default: dut.u_core_rst_tree.g_leaf[NUM_PORTS+NUM_GROUPS+2].u_leaf.copy_q[2] =
-            ~dut.u_core_rst_tree.g_leaf[NUM_PORTS+NUM_GROUPS+2].u_leaf.copy_q[2];
+        0: `HMK_CORE_LEAF_COPY(`HMK_PORT_LEAF(1), 0) = ~`HMK_CORE_LEAF_COPY(`HMK_PORT_LEAF(1), 0);
+        1: `HMK_CORE_LEAF_COPY(`HMK_SWITCH_LEAF, 1) = ~`HMK_CORE_LEAF_COPY(`HMK_SWITCH_LEAF, 1);
+        default: `HMK_CORE_LEAF_COPY(`HMK_MGMT_LEAF, 2) = ~`HMK_CORE_LEAF_COPY(`HMK_MGMT_LEAF, 2);
       endcase
       flips++;
       wait_cycles(40 + $urandom % 40);

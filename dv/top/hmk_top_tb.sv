@@ -22,6 +22,8 @@ module hmk_top_tb;
   localparam int unsigned CORE_EXIT_CYCLES = 3;
   localparam int unsigned NAK_TIMER_CYCLES = 128;
 
+`include "hmk_top_reset_paths.svh"
+
   // ---------------------------------------------------------------------------
   // Clock, resets and the router
   // ---------------------------------------------------------------------------
@@ -1315,7 +1317,7 @@ module hmk_top_tb;
       if (rst_core_n && first_low != 0 && pin_rise == 0) pin_rise = edge_number;
       rst_core_n <= (edge_number >= low_samples);
       #1;
-      if (dut.rst_n !== '1) begin
+      if (`HMK_CORE_LEAF_OUT !== '1) begin
         unit_low++;
         if (unit_first_low == 0) unit_first_low = edge_number;
       end else if (unit_first_low != 0 && unit_first_high == 0) begin
@@ -1648,6 +1650,7 @@ module hmk_top_tb;
 `include "hmk_top_fault_tests.svh"
 `include "hmk_top_group_tests.svh"
 `include "hmk_top_guard_tests.svh"
+`include "hmk_top_leaf_tests.svh"
 `include "hmk_top_counter_tests.svh"
 `include "hmk_top_route_tests.svh"
 `endif
