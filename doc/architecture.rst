@@ -1497,8 +1497,17 @@ of their port. "Counted" in the table below refers to these two counters.
 |                                           |               | check             |                                          |
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
 | Core and APB reset synchronizers, core    | hmk_router    | Three copies,     | None, not counted                        |
-| reset length counter and leaves           |               | voted, two-cycle  |                                          |
+| reset length counter                      |               | voted, two-cycle  |                                          |
 |                                           |               | filter            |                                          |
++-------------------------------------------+---------------+-------------------+------------------------------------------+
+| Core reset leaves, one per port and per   | hmk_rst_tree  | Voted             | None, not counted                        |
+| table group, one each for the switch      |               |                   |                                          |
+| core, hmk_fault, hmk_mgmt and the cost    |               |                   |                                          |
+| order                                     |               |                   |                                          |
++-------------------------------------------+---------------+-------------------+------------------------------------------+
+| Restart flops of each link port, one for  | hmk_fault     | Voted             | None, counted                            |
+| the link and input buffer, one for the    |               |                   |                                          |
+| live mask and status                      |               |                   |                                          |
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
 
 The large build replaces hmk_switch with the groups below. Its units report

@@ -1089,10 +1089,12 @@ below.
 |      | for one cycle, below the 160-cycle       |          |                                  |                |                            |
 |      | minimum.                                 |          |                                  |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| D4   | The voted restart flops and the leaves   | Low      | Add the rows and the flips to    | Open (K63)     | None; fault_upset flips    |
-|      | have no row in the state-group table,    |          | top_upset_reset_sync and         |                | the restart flops at unit  |
-|      | and no test flips a leaf or restart      |          | top_upset_groups.                |                | level                      |
-|      | copy.                                    |          |                                  |                |                            |
+| D4   | The voted restart flops and the leaves   | Low      | Rows added to the state-group    | Built          | top_upset_leaves,          |
+|      | have no row in the state-group table,    |          | table. Every leaf and restart    |                | fault_upset (restart flops |
+|      | and no test flips a leaf or restart      |          | copy is flipped in normal        |                | at unit level)             |
+|      | copy.                                    |          | operation and in the first and   |                |                            |
+|      |                                          |          | last cycles of core resets and   |                |                            |
+|      |                                          |          | port restarts.                   |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
 | D5   | The leaf count of 13 holds for the small | Low      | The count is given per build (13 | Text fixed     | None                       |
 |      | build only.                              |          | and 40), and the timing claim is |                |                            |

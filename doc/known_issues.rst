@@ -761,15 +761,10 @@ without failing.
 |      |                                              | too early or the bring- up takes a second        |
 |      |                                              | attempt is not traced.                           |
 +------+----------------------------------------------+--------------------------------------------------+
-| K63  | Reset leaves and upsets                      | A transient on the output of the voter of the    |
+| K63  | Transient on the voted core reset            | A transient on the output of the voter of the    |
 |      |                                              | core reset synchronizer is captured by every     |
 |      |                                              | reset leaf and resets the whole router for one   |
 |      |                                              | cycle, below the 160-cycle minimum (review D3).  |
-|      |                                              | The leaves and the voted restart flops of        |
-|      |                                              | hmk_fault have no row in the state-group table,  |
-|      |                                              | and no top-level test flips a copy of them       |
-|      |                                              | (review D4). fault_upset flips the restart flops |
-|      |                                              | at unit level.                                   |
 +------+----------------------------------------------+--------------------------------------------------+
 | K64  | Weaknesses found in the bench and the checks | The reference model of the top-level bench does  |
 |      |                                              | not remove the arrival port from the VC2 and VC3 |

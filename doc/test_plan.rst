@@ -135,7 +135,8 @@ exercise them today.
 |                                  | mgmt_apb_reset, mgmt_core_reset,              |
 |                                  | prim_rst_sync, prim_rst_sync_core,            |
 |                                  | prim_rst_sync_x, top_upset_reset_sync,        |
-|                                  | inbuf_flush_edge, top_apb_reset_leave.        |
+|                                  | top_upset_leaves, inbuf_flush_edge,           |
+|                                  | top_apb_reset_leave.                          |
 |                                  | mgmt_apb_leave drops the APB reset pin,       |
 |                                  | through the synchronizer of hmk_router, in    |
 |                                  | each cycle of a write and of a read, from     |
@@ -584,6 +585,38 @@ The tests are listed below.
 |                        | low for 200 cycles, and the reset must be known and low from   |
 |                        | the third edge, end two edges after release, and then last     |
 |                        | exactly 160 cycles for a pin low at two edges.                 |
++------------------------+----------------------------------------------------------------+
+| top_upset_leaves       | Every copy of every core reset leaf and of both restart flops  |
+|                        | of every link port is inverted once, in random order 20 to 40  |
+|                        | cycles apart, under traffic and APB reads and again at idle.   |
+|                        | No leaf output falls, no restart flop is set, no link goes     |
+|                        | down and no packet is lost. VOTE_CORRECTED stays unchanged     |
+|                        | over the leaf flips and counts each restart flip once.         |
+|                        |                                                                |
+|                        | Each link port is then restarted twice at idle, the second     |
+|                        | time with one copy of both restart flops and of the port leaf  |
+|                        | inverted in the first and last restart cycles, and one copy of |
+|                        | both restart flops in the cycle after. Both restarts last 16   |
+|                        | cycles and start in the same cycle after the write,            |
+|                        | link_tx_valid of the port stays low while they last, no other  |
+|                        | port restarts and no leaf falls. The flipped restart adds 3 to |
+|                        | VOTE_CORRECTED. Each port is then restarted with the same      |
+|                        | flips under traffic, with the same checks, and every packet    |
+|                        | lost must be counted by the router or the endpoint link.       |
+|                        |                                                                |
+|                        | Three core resets, two at idle with the pin low at 180 and at  |
+|                        | 20 edges and one under traffic at 20 edges, get one copy of    |
+|                        | every leaf inverted in the cycle before the reset, in its      |
+|                        | first and last cycles and in the cycle after it, and one copy  |
+|                        | of every restart flop in its first and last cycles. The reset  |
+|                        | must take effect in every leaf at once, 4 cycles after the pin |
+|                        | falls, and last 179 or 160 cycles. The longer one ends 3       |
+|                        | cycles after the pin rises. Every link_tx_valid stays low in   |
+|                        | the reset and no port is in restart after it. Whether a repair |
+|                        | in the last reset cycle is counted is not specified, so        |
+|                        | VOTE_CORRECTED is only printed after a reset. The paths of the |
+|                        | leaf and restart copies are kept in                            |
+|                        | dv/top/hmk_top_reset_paths.svh.                                |
 +------------------------+----------------------------------------------------------------+
 | top_upset_flush_close  | Port 1 sends one 32-flit packet to port 2 while port 3 sends   |
 |                        | 4-flit VC0 packets to port 2 every 8 cycles, so the packet     |
@@ -2622,8 +2655,9 @@ next rising edge. route_upset, fault_upset and mgmt_upset flip every group of
 their units under traffic, compare every result with their models and check
 that VOTE_CORRECTED, or the unit's repair output, moves exactly once per flip.
 
-The top-level upset tests (top_upset_voted, top_upset_groups) force the paths
-below, given relative to hmk_router in the small build. Voted registers hold their copies in the unpacked array
+The top-level upset tests (top_upset_voted, top_upset_groups,
+top_upset_leaves) force the paths below, given relative to hmk_router in the
+small build. Voted registers hold their copies in the unpacked array
 copy_q[0:2] of hmk_tmr_reg, and one bit of one copy is flipped. A single
 upset alters no packet and adds one to the counter named. Two copies flipped
 alike are outside the fault model.
@@ -2658,6 +2692,11 @@ alike are outside the fault model.
 +------------------------------------------------------+------------------------------------+
 | g_input[p].u_inbuf.u_port, u_alloc.u_state,          | IN_ECC_CORRECTED of port p         |
 | g_vc[v].u_vc.u_state                                 |                                    |
++------------------------------------------------------+------------------------------------+
+| u_fault.g_port[p].g_restart[l].u_restart (l is 0 or  | VOTE_CORRECTED                     |
+| 1)                                                   |                                    |
++------------------------------------------------------+------------------------------------+
+| u_core_rst_tree.g_leaf[k].u_leaf (k from 0 to 12)    | None                               |
 +------------------------------------------------------+------------------------------------+
 
 Coded words are flipped in one bit of the stored word. The paths and their
