@@ -618,9 +618,22 @@ The credit flag also stands for room in the FIFO or the lane, which the count
 shows only a few cycles after the grant. In the small build a grant reaches
 the queue two cycles after the output stage, so the flag computed in cycle t
 misses the grants of cycles t-2 to t+1. A flag is therefore set only while
-the FIFO or lane holds at most its depth minus 4 flits (IN_FLIGHT), and the
-VC0 lane is 5 flits deep. The large build keeps 3 and 4, because its column
-register feeds the queue.
+the FIFO or lane holds at most its depth minus 4 flits (IN_FLIGHT). The large
+build has an IN_FLIGHT of 3, because its column register feeds the queue.
+
+Once the flag has dropped, a flit of an open packet is picked again in the
+cycle the flag rises and granted in the next, so it reaches the queue
+IN_FLIGHT cycles after the flag was computed. The lane must still hold that
+many flits when the flag rises, or the link idles between two VC0 packets.
+The VC0 lane is therefore 2 x IN_FLIGHT flits deep (8 in the small build, 6
+in the large build), and the 8-flit FIFO meets the same rule. Control words
+of the link only slow the drain, so they add nothing to the depth.
+
+VC0 has strict priority at the output stage and at the transmit select. An
+output that VC0 oversubscribes therefore sends no bulk flit until the VC0
+load falls, and its bulk FIFO stays above the room mark. A bulk packet
+committed to such an output, or waiting for an output VC held by one, is
+cut by its packet timer and counted in IN_TRUNCATION.
 
 Routing
 =======

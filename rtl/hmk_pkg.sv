@@ -17,15 +17,18 @@ package hmk_pkg;
   localparam int unsigned TABLE_ROWS = 256;
 `endif
 
-  // Grants that can reach an output queue before its count shows them, and
-  // the VC0 lane depth that leaves room for them
+  // Grants that can reach an output queue before its count shows them
 `ifdef HMK_LARGE
   localparam int unsigned OUTQ_IN_FLIGHT = 3;
-  localparam int unsigned OUTQ_LANE_DEPTH = 4;
 `else
   localparam int unsigned OUTQ_IN_FLIGHT = 4;
-  localparam int unsigned OUTQ_LANE_DEPTH = 5;
 `endif
+
+  // The VC0 lane keeps IN_FLIGHT slots above its room mark for grants the
+  // count does not show yet, and IN_FLIGHT flits below it. A flit picked on a
+  // rising credit flag lands IN_FLIGHT cycles after the flag was computed, and
+  // the link must not run dry in that loop between two VC0 packets.
+  localparam int unsigned OUTQ_LANE_DEPTH = 2 * OUTQ_IN_FLIGHT;
 
   localparam int unsigned PORT_W = $clog2(NUM_PORTS);
   localparam int unsigned GROUP_SIZE = 8;

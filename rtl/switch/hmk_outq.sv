@@ -45,8 +45,8 @@ module hmk_outq #(
   localparam int unsigned SOURCE_CONTROL = 0;
   localparam int unsigned SOURCE_BULK = 1;
 
-  if (FIFO_DEPTH <= IN_FLIGHT || LANE_DEPTH <= IN_FLIGHT) begin : g_depth_check
-    $error("hmk_outq: queue depths must exceed the crossbar flight");
+  if (FIFO_DEPTH < 2 * IN_FLIGHT || LANE_DEPTH < 2 * IN_FLIGHT) begin : g_depth_check
+    $error("hmk_outq: queue depths must be at least 2 * IN_FLIGHT");
   end
 
   typedef struct packed {
