@@ -321,27 +321,28 @@ without failing.
 |      |                                              | committed.                                       |
 +------+----------------------------------------------+--------------------------------------------------+
 | K15  | Output VC handoff at the top level           | Seven inputs sending VC0 to one output keep it   |
-|      |                                              | busy 92.6% of the time (top_hotspot in make      |
-|      |                                              | test), against 90.7% with two staging registers  |
-|      |                                              | per input VC, and the VC0 tail at 85% load is at |
-|      |                                              | most 57 cycles. An input VC that waited with its |
-|      |                                              | staging full now sends its packet one flit per   |
-|      |                                              | cycle from the head (inbuf_stalled_stream), so   |
-|      |                                              | the idle cycle per packet from a late third flit |
-|      |                                              | is gone. The output is still idle in 7.4% of the |
-|      |                                              | cycles. About one cycle in 32 is expected to go  |
-|      |                                              | to the heartbeat words of the link, and the rest |
-|      |                                              | is not traced.                                   |
+|      |                                              | busy 96.5% of the time (top_hotspot in make      |
+|      |                                              | test), against 92.6% with the 5-flit VC0 lane    |
+|      |                                              | and 90.7% with two staging registers per input   |
+|      |                                              | VC, and the VC0 tail at 85% load is at most 54   |
+|      |                                              | cycles. An input VC that waited with its staging |
+|      |                                              | full now sends its packet one flit per cycle     |
+|      |                                              | from the head (inbuf_stalled_stream), so the     |
+|      |                                              | idle cycle per packet from a late third flit is  |
+|      |                                              | gone. No VC0 hand-over leaves the link idle      |
+|      |                                              | (top_vc0_handover_idle). Most of the idle 3.5%   |
+|      |                                              | is expected to be the heartbeat words of the     |
+|      |                                              | link (one cycle in 31), and the rest is not      |
+|      |                                              | traced.                                          |
 |      |                                              | The read port is shared by the four VCs of an    |
 |      |                                              | input. A VC that streams a packet from four      |
 |      |                                              | staged flits while another VC fills its empty    |
 |      |                                              | staging is idle for 2 cycles in an 8-flit        |
 |      |                                              | packet, or 3 when the filling VC is the lower    |
-|      |                                              | one (inbuf_read_share in                         |
-|      |                                              | make test). The read pick gives no priority to   |
-|      |                                              | the streaming VC, because a streaming bulk VC    |
-|      |                                              | would then hold off the reads of a VC0 head in   |
-|      |                                              | RAM.                                             |
+|      |                                              | one (inbuf_read_share in make test). The read    |
+|      |                                              | pick gives no priority to the streaming VC,      |
+|      |                                              | because a streaming bulk VC would then hold off  |
+|      |                                              | the reads of a VC0 head in RAM.                  |
 +------+----------------------------------------------+--------------------------------------------------+
 | K16  | Large-build uniform throughput               | large_uniform (make test) reaches a mean of      |
 |      |                                              | 0.728 of link rate over the 31 outputs, lowest   |
@@ -796,27 +797,6 @@ without failing.
 |      |                                              | neighbours at different periods (review L3 and   |
 |      |                                              | L4) is stated but not run.                       |
 +------+----------------------------------------------+--------------------------------------------------+
-| K48  | Idle cycles between VC0 packets at one       | top_vc0_handover_idle, outq_vc0_stream and       |
-|      | output                                       | outq_vc0_stream_large fail (make test). After a  |
-|      |                                              | control word stalls the VC0 lane, the lane holds |
-|      |                                              | more than LANE_DEPTH - IN_FLIGHT flits (1 in     |
-|      |                                              | both builds), the VC0 credit flag drops for      |
-|      |                                              | about four cycles and the link idles between a   |
-|      |                                              | tail and the next head: 11 of 851 hand-overs in  |
-|      |                                              | top_vc0_handover_idle, output carrying a flit in |
-|      |                                              | 0.927 of the cycles. A lane of 2 x IN_FLIGHT     |
-|      |                                              | flits (8 and 6), sized to the loop of the credit |
-|      |                                              | flag, removes every idle hand-over (0 of 887,    |
-|      |                                              | flit share 0.968, top_hotspot output busy        |
-|      |                                              | 0.965), but on that tree top_upset_table and     |
-|      |                                              | top_group_enable lose bulk packets to the packet |
-|      |                                              | timer (IN_TRUNCATION 1 on one input, and four    |
-|      |                                              | VC1 packets in top_group_enable), and both pass  |
-|      |                                              | with the lane of 5 and 4. Whether strict VC0     |
-|      |                                              | priority then starves bulk at an output that VC0 |
-|      |                                              | oversubscribes, or the deeper lane has a fault,  |
-|      |                                              | is not traced, so the lane stays at 5 and 4.     |
-+------+----------------------------------------------+--------------------------------------------------+
 | K65  | Control word one cycle after another on a    | top_heartbeat_gap fails (make test, seed 148) on |
 |      | quiet link                                   | the tree with the reset leaves: ports 2 and 6    |
 |      |                                              | each send one control word one cycle after the   |
@@ -827,4 +807,34 @@ without failing.
 |      |                                              | unit by one cycle against the bench, so the      |
 |      |                                              | cause may be the leaves or a fault that the      |
 |      |                                              | shifted traffic uncovers. Not traced.            |
++------+----------------------------------------------+--------------------------------------------------+
+| K66  | Bulk packets cut at an output that VC0       | top_upset_table and top_group_enable fail (make  |
+|      | oversubscribes                               | test) with the VC0 lane of 2 x IN_FLIGHT flits,  |
+|      |                                              | and both pass with the old lane of 5 and 4       |
+|      |                                              | flits, which left the link idle at a few percent |
+|      |                                              | of VC0 hand-overs. In top_upset_table all seven  |
+|      |                                              | inputs send VC0 to output 3 at about 1.2 times   |
+|      |                                              | its link rate. A trace of the run shows that in  |
+|      |                                              | cycles 2000 to 2999 output 3 sent VC0 in 968     |
+|      |                                              | cycles and a control word in the other 32, its   |
+|      |                                              | bulk FIFO held 5 flits against a room mark of 4, |
+|      |                                              | and its bulk credit flags stayed low. The head   |
+|      |                                              | of a port 5 VC3 packet (header 004d0723) waited  |
+|      |                                              | at its input from cycle 1129 with output VC3 of  |
+|      |                                              | port 3 allocated, and its packet timer discarded |
+|      |                                              | it in cycle 3182 (IN_TRUNCATION 1 at port 5). In |
+|      |                                              | top_group_enable the VC0 of the group runs on    |
+|      |                                              | port 6 while port 5 is disabled, and port 6 sent |
+|      |                                              | VC0 in 943 of the cycles 12000 to 12999 and 20   |
+|      |                                              | bulk flits. Output VC1 of port 6 stayed with a   |
+|      |                                              | port 4 packet whose body could not move, and     |
+|      |                                              | four VC1 heads from ports 1, 2, 3 and 7 that     |
+|      |                                              | waited for it were discarded by their timers in  |
+|      |                                              | cycles 13390 to 13454. Strict VC0 priority and   |
+|      |                                              | the cut by the packet timer are as specified     |
+|      |                                              | (interface specification, sections Errors, drops |
+|      |                                              | and truncation, and Order and delivery), and no  |
+|      |                                              | bulk share is promised at an output that VC0     |
+|      |                                              | oversubscribes. Both tests expect no loss under  |
+|      |                                              | that load and are left unchanged.                |
 +------+----------------------------------------------+--------------------------------------------------+

@@ -87,7 +87,7 @@ named below passed.
 | Idle VC0 head latency, receive pin to transmit pin | 8 cycles | 9 | top_latency |
 | VC0 8-flit tail, 100% bulk load and 10% VC0 per port | mean 15.6, p99 22, max 29 cycles | 60 | top_vc0_load |
 | Same, bit error rate 1e-6 on every link | p99 24, max 35 cycles | 60 plus one replay round trip | top_bit_errors |
-| Seven inputs sending VC0 to one output at 85% load | p99 45, max 57 cycles; output busy 92.5% when saturated | | top_hotspot |
+| Seven inputs sending VC0 to one output at 85% load | p99 42, max 54 cycles; output busy 96.5% when saturated | | top_hotspot |
 | Word error rate 1e-3 on every link | nothing lost or duplicated, every CRC failure counted | | top_ber_stress |
 | Bit error rate 1e-4 on every link (word error rate 0.008) | 1,050 packets, none lost or duplicated, 129 of 129 check failures counted, 82 of them on words carrying credits | | top_ber_stress_1e4 |
 | Forced single and double upsets under traffic in input buffer, pointers, free list, table rows, crossbar words, voted registers, output-queue state and output staging words | singles corrected and counted once, doubles contained and counted | | top_upset_inbuf, top_upset_next_double, top_upset_free_double, top_upset_table, top_upset_xbar, top_upset_voted, top_upset_outq, outq_stage_upset, outq_check_held |
@@ -98,6 +98,8 @@ named below passed.
 | Replay round trip, serializer latency 4, 20 and 40 | 19, 51 and 91 cycles | | link_replay_rtt, link_replay_rtt_20, link_replay_rtt_40 |
 | Back-to-back packets on one output VC | 1.000 flit per cycle | | switch_rate |
 | Output VC handed between inputs, switch core alone | 0 idle cycles in 209 handoffs | | switch_handoff |
+| VC0 packets through one output queue between link control words, 8-port and 32-port builds | 0 idle link cycles in 844 and 833 handoffs | 0 | outq_vc0_stream, outq_vc0_stream_large |
+| VC0 packets handed over at one output of the 8-port router | 0 idle in 887 handoffs | 0 | top_vc0_handover_idle |
 | Table lookups per bank, full load with clone walk and scrubber | 0.45 per cycle | | table_clone |
 | One input VC through one subswitch, 32-port crossbar unit | 1.000 flit per cycle within packets | 1.000 | xbar_hier_stream |
 | VC0 flit past blocked bulk, launch to column register, 32-port crossbar unit | 4 cycles | | xbar_hier_vc0_first |
