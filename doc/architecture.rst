@@ -213,11 +213,12 @@ leaf.
 
 Both columns were measured before the grant rule of section
 `Allocation and switching`_. With it, the switch core meets 1.667 ns on its
-own with 43.3 ps to spare (make synth UNIT=hmk_switch), with a fifth of the
-period left at each port. With it, the whole router gives -1857.1 ps from
-the reset leaf of hmk_mgmt into its counters and -1329.6 ps on the buffer
-pointers (make synth UNIT=hmk_router SYNTH_HIERARCHICAL=1). In the whole
-router the worst paths cross units within one cycle. The restart or core
+own with 25.6 ps to spare (make synth UNIT=hmk_switch), with a fifth of the
+period left at each port. With it and the 5-flit VC0 lane used before, the
+whole router gives -1857.1 ps from the reset leaf of hmk_mgmt into its
+counters and -1329.6 ps on the buffer pointers (make synth UNIT=hmk_router
+SYNTH_HIERARCHICAL=1). In the whole router the worst paths cross units
+within one cycle. The restart or core
 reset leaf of a port, like the link state, gates the credit return of its
 link, which feeds the credit flag of the output queue, the switch output
 stage and the pop into the pointer RAM write of an input buffer (2.91 ns in

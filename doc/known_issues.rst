@@ -60,8 +60,8 @@ without failing.
 |      |                                              | synthesized.                                     |
 +------+----------------------------------------------+--------------------------------------------------+
 | K3   | 8-port router misses 600 MHz                 | The staged switch core meets the clock on its    |
-|      |                                              | own, +43.3 ps at the slow corner before          |
-|      |                                              | placement (make synth UNIT=hmk_switch, 64,667    |
+|      |                                              | own, +25.6 ps at the slow corner before          |
+|      |                                              | placement (make synth UNIT=hmk_switch, 67,764    |
 |      |                                              | cells). The whole 8-port router does not. make   |
 |      |                                              | synth UNIT=hmk_router SYNTH_HIERARCHICAL=1 gives |
 |      |                                              | -1857.1 ps worst slack and 49,630 failing        |

@@ -133,8 +133,8 @@ so hmk_mgmt has no row of its own.
 | Link, one port | +474.7 ps (restart input to link_up) | 7,611 | `make synth UNIT=hmk_link` |
 | Fault handling | +786.1 ps | 12,286 | `make synth UNIT=hmk_fault` |
 | Route group with its table | +1.4 ps | 55,982 | `make synth UNIT=hmk_route` |
-| Switch core with the output queues, 8-port build | +43.3 ps | 64,667 | `make synth UNIT=hmk_switch` |
-| Whole 8-port router, timed flat | -1,857.1 ps (core reset leaf of hmk_mgmt into the management counters, one net across hmk_mgmt); -1,329.6 ps on the path from the restart flop of a port through the credit flag and switch output stage to the pointer RAM of another input buffer | 811,644 | `make synth UNIT=hmk_router SYNTH_HIERARCHICAL=1` |
+| Switch core with the output queues, 8-port build | +25.6 ps (port to port, front_abort to front_pop) | 67,764 | `make synth UNIT=hmk_switch` |
+| Whole 8-port router, timed flat | -1,857.1 ps (measured with the 5-flit VC0 lane and not run since; core reset leaf of hmk_mgmt into the management counters, one net across hmk_mgmt); -1,329.6 ps on the path from the restart flop of a port through the credit flag and switch output stage to the pointer RAM of another input buffer | 811,644 | `make synth UNIT=hmk_router SYNTH_HIERARCHICAL=1` |
 
 ## Use
 
