@@ -213,11 +213,12 @@ leaf.
 
 Both columns were measured before the grant rule of section
 `Allocation and switching`_. With it, the switch core meets 1.667 ns on its
-own with 43.3 ps to spare (make synth UNIT=hmk_switch), with a fifth of the
-period left at each port. With it, the whole router gives -1857.1 ps from
-the reset leaf of hmk_mgmt into its counters and -1329.6 ps on the buffer
-pointers (make synth UNIT=hmk_router SYNTH_HIERARCHICAL=1). In the whole
-router the worst paths cross units within one cycle. The restart or core
+own with 25.6 ps to spare (make synth UNIT=hmk_switch), with a fifth of the
+period left at each port. With it and the 5-flit VC0 lane used before, the
+whole router gives -1857.1 ps from the reset leaf of hmk_mgmt into its
+counters and -1329.6 ps on the buffer pointers (make synth UNIT=hmk_router
+SYNTH_HIERARCHICAL=1). In the whole router the worst paths cross units
+within one cycle. The restart or core
 reset leaf of a port, like the link state, gates the credit return of its
 link, which feeds the credit flag of the output queue, the switch output
 stage and the pop into the pointer RAM write of an input buffer (2.91 ns in
@@ -618,9 +619,22 @@ The credit flag also stands for room in the FIFO or the lane, which the count
 shows only a few cycles after the grant. In the small build a grant reaches
 the queue two cycles after the output stage, so the flag computed in cycle t
 misses the grants of cycles t-2 to t+1. A flag is therefore set only while
-the FIFO or lane holds at most its depth minus 4 flits (IN_FLIGHT), and the
-VC0 lane is 5 flits deep. The large build keeps 3 and 4, because its column
-register feeds the queue.
+the FIFO or lane holds at most its depth minus 4 flits (IN_FLIGHT). The large
+build has an IN_FLIGHT of 3, because its column register feeds the queue.
+
+Once the flag has dropped, a flit of an open packet is picked again in the
+cycle the flag rises and granted in the next, so it reaches the queue
+IN_FLIGHT cycles after the flag was computed. The lane must still hold that
+many flits when the flag rises, or the link idles between two VC0 packets.
+The VC0 lane is therefore 2 x IN_FLIGHT flits deep (8 in the small build, 6
+in the large build), and the 8-flit FIFO meets the same rule. Control words
+of the link only slow the drain, so they add nothing to the depth.
+
+VC0 has strict priority at the output stage and at the transmit select. An
+output that VC0 oversubscribes therefore sends no bulk flit until the VC0
+load falls, and its bulk FIFO stays above the room mark. A bulk packet
+committed to such an output, or waiting for an output VC held by one, is
+cut by its packet timer and counted in IN_TRUNCATION.
 
 Routing
 =======
