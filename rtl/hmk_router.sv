@@ -31,42 +31,53 @@ module hmk_router
   // Resets
   // ---------------------------------------------------------------------------
 
-  // Core reset leaves: one per port, one per table group, then the shared units
+  // Core reset leaves: one per port, one per table group, then the shared
+  // units and the submodules of hmk_mgmt
   localparam int unsigned LEAF_TABLE = NUM_PORTS;
   localparam int unsigned LEAF_SWITCH = NUM_PORTS + NUM_GROUPS;
   localparam int unsigned LEAF_FAULT = LEAF_SWITCH + 1;
   localparam int unsigned LEAF_MGMT = LEAF_SWITCH + 2;
-  localparam int unsigned LEAF_COST = LEAF_SWITCH + 3;
-  localparam int unsigned CORE_LEAVES = LEAF_SWITCH + 4;
+  localparam int unsigned LEAF_COST = LEAF_MGMT + hmk_mgmt_pkg::MGMT_LEAVES;
+  localparam int unsigned CORE_LEAVES = LEAF_COST + 1;
+  localparam int unsigned RESET_COPIES = 3;
 
-  logic                   core_rst_n;
-  logic [CORE_LEAVES-1:0] rst_n;
-  logic                   apb_rst_n;
+  logic [RESET_COPIES-1:0] core_copy_rst_n;
+  logic [ CORE_LEAVES-1:0] rst_n;
+  logic                    apb_rst_n;
 
+  // The core takes the copies of its synchronizer and the APB the vote
+  /* verilator lint_off PINCONNECTEMPTY */
   hmk_rst_sync_voted #(
       .MIN_CYCLES(CORE_RESET_CYCLES)
   ) u_core_rst_sync (
-      .clk     (clk),
-      .rst_in_n(rst_core_n),
-      .rst_n   (core_rst_n)
+      .clk       (clk),
+      .rst_in_n  (rst_core_n),
+      .copy_rst_n(core_copy_rst_n),
+      .rst_n     ()
   );
 
-  // The synchronized core reset reaches the units one cycle later through
-  // registered leaves, because a single net to every reset load cannot be
-  // timed at the clock before placement.
+  // Each unit takes the core reset from a registered leaf one cycle after
+  // the synchronizer, and the copies are voted only at the leaf outputs.
+  // A single net to every reset load could not be timed at the clock, and a
+  // transient on a voted net ahead of the leaves would reset the whole
+  // router for one cycle.
   hmk_rst_tree #(
       .LEAVES(CORE_LEAVES)
   ) u_core_rst_tree (
       .clk     (clk),
-      .rst_in_n(core_rst_n),
+      .rst_in_n(core_copy_rst_n),
       .rst_n   (rst_n)
   );
 
+  // The APB reset reaches hmk_mgmt alone, so its voted output is already a
+  // net of one group and it has no leaf
   hmk_rst_sync_voted u_apb_rst_sync (
-      .clk     (clk),
-      .rst_in_n(rst_apb_n),
-      .rst_n   (apb_rst_n)
+      .clk       (clk),
+      .rst_in_n  (rst_apb_n),
+      .copy_rst_n(),
+      .rst_n     (apb_rst_n)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // ---------------------------------------------------------------------------
   // Unit connections
@@ -418,7 +429,7 @@ module hmk_router
       .REPAIR_SOURCES(REPAIR_SOURCES)
   ) u_mgmt (
       .clk            (clk),
-      .rst_n          (rst_n[LEAF_MGMT]),
+      .rst_n          (rst_n[LEAF_MGMT+:hmk_mgmt_pkg::MGMT_LEAVES]),
       .apb_rst_n      (apb_rst_n),
       .psel           (psel),
       .penable        (penable),

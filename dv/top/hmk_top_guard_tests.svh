@@ -47,7 +47,7 @@
       while (watching) begin
         @(posedge clk);
         #1;
-        if (dut.core_rst_n !== 1'b1 || dut.rst_n !== '1) core_low++;
+        if (dut.core_copy_rst_n !== '1 || dut.rst_n !== '1) core_low++;
         if (dut.apb_rst_n !== 1'b1) apb_low++;
       end
     join_none

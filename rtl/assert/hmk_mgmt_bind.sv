@@ -5,7 +5,7 @@
 
 bind hmk_mgmt hmk_mgmt_chk u_mgmt_chk (
     .clk           (clk),
-    .rst_n         (rst_n),
+    .rst_n         (&rst_n),
     .apb_rst_n     (apb_rst_n),
     .psel          (psel),
     .penable       (penable),

@@ -10,7 +10,7 @@ module hmk_mgmt
     parameter int unsigned REPAIR_SOURCES = 1
 ) (
     input  logic                                                    clk,
-    input  logic                                                    rst_n,
+    input  logic                    [   MGMT_LEAVES-1:0]            rst_n,
     input  logic                                                    apb_rst_n,
     input  logic                                                    psel,
     input  logic                                                    penable,
@@ -118,7 +118,7 @@ module hmk_mgmt
 
   hmk_mgmt_engine u_engine (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (rst_n[LEAF_ENGINE]),
       .apb_rst_n      (apb_rst_n),
       .psel           (psel),
       .penable        (penable),
@@ -151,7 +151,7 @@ module hmk_mgmt
 
   hmk_mgmt_regs u_regs (
       .clk                (clk),
-      .rst_n              (rst_n),
+      .rst_n              (rst_n[LEAF_REGS]),
       .access_valid       (access_valid),
       .access_write       (access_write),
       .access             (access),
@@ -213,7 +213,7 @@ module hmk_mgmt
 
   hmk_mgmt_table u_table (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (rst_n[LEAF_TABLE]),
       .access         (table_access),
       .start          (table_start),
       .command        (wdata[1:0]),
@@ -241,7 +241,7 @@ module hmk_mgmt
   // Repair pulses come from every unit of the router, so they are registered
   // here before they are merged into one count.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n[LEAF_COUNTERS]) begin
       repaired_q <= '0;
     end else begin
       repaired_q <= repaired;
@@ -258,7 +258,7 @@ module hmk_mgmt
       .EPOCH_COUNTERS (EPOCH_COUNTERS)
   ) u_counters (
       .clk                (clk),
-      .rst_n              (rst_n),
+      .rst_n              (rst_n[LEAF_COUNTERS+:COUNTER_LEAVES]),
       .link_events        (link_events),
       .inbuf_events       (inbuf_events),
       .route_events       (route_events),
@@ -287,7 +287,7 @@ module hmk_mgmt
 
   hmk_mgmt_inband u_inband (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (rst_n[LEAF_INBAND]),
       .request        (request),
       .request_credit (request_credit),
       .response       (response),

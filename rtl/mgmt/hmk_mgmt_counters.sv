@@ -5,6 +5,7 @@
 
 module hmk_mgmt_counters
   import hmk_pkg::*;
+  import hmk_mgmt_pkg::COUNTER_LEAVES;
 #(
     parameter  int unsigned PORT_WORDS      = 32,
     parameter  int unsigned TABLE_COUNTERS  = 4,
@@ -13,7 +14,7 @@ module hmk_mgmt_counters
     localparam int unsigned WORD_W          = 32
 ) (
     input  logic                                                                clk,
-    input  logic                                                                rst_n,
+    input  logic          [ COUNTER_LEAVES-1:0]                                 rst_n,
     input  link_events_t  [      NUM_PORTS-1:0]                                 link_events,
     input  inbuf_events_t [      NUM_PORTS-1:0]                                 inbuf_events,
     input  route_events_t [      NUM_PORTS-1:0]                                 route_events,
@@ -35,6 +36,10 @@ module hmk_mgmt_counters
     output logic                                                                cause_uncorrectable,
     output logic                                                                cause_truncation
 );
+
+  // Reset leaves
+  localparam int unsigned LEAF_SHARED = 0;
+  localparam int unsigned LEAF_PORT = 1;
 
   // Port block word numbers
   localparam int unsigned W_LINK_CRC_ERROR = 2;
@@ -142,7 +147,7 @@ module hmk_mgmt_counters
       .RESET_VALUE('0)
   ) u_events (
       .clk     (clk),
-      .rst_n   (rst_n),
+      .rst_n   (rst_n[LEAF_SHARED]),
       .we      (1'b1),
       .d       (events_d),
       .q       (events_q),
@@ -202,7 +207,7 @@ module hmk_mgmt_counters
       begin : g_counter
         hmk_mgmt_counter u_counter (
             .clk          (clk),
-            .rst_n        (rst_n),
+            .rst_n        (rst_n[LEAF_PORT+p]),
             .clear        (port_clear[p][w]),
             .step         (port_event[p][w]),
             .count        (port_count[p][w]),
@@ -236,7 +241,7 @@ module hmk_mgmt_counters
     for (genvar k = 0; k < TABLE_COUNTERS; k++) begin : g_counter
       hmk_mgmt_counter u_counter (
           .clk          (clk),
-          .rst_n        (rst_n),
+          .rst_n        (rst_n[LEAF_SHARED]),
           .clear        (table_clear[g][k]),
           .step         (table_event[g][k]),
           .count        (table_count[g][k]),
@@ -249,7 +254,7 @@ module hmk_mgmt_counters
   for (genvar k = 0; k < GLOBAL_COUNTERS; k++) begin : g_global
     hmk_mgmt_counter u_counter (
         .clk          (clk),
-        .rst_n        (rst_n),
+        .rst_n        (rst_n[LEAF_SHARED]),
         .clear        (global_clear[k]),
         .step         (global_event_q[k]),
         .count        (global_count[k]),
@@ -296,7 +301,7 @@ module hmk_mgmt_counters
           .RESET_VALUE('0)
       ) u_counter (
           .clk     (clk),
-          .rst_n   (rst_n),
+          .rst_n   (rst_n[LEAF_SHARED]),
           .we      (1'b1),
           .d       (next),
           .q       (epoch_count[e][k]),

@@ -22,6 +22,19 @@ package hmk_mgmt_pkg;
   localparam int unsigned READ_GROUP_W = (READ_GROUPS > 1) ? $clog2(READ_GROUPS) : 1;
 
   // ---------------------------------------------------------------------------
+  // Core reset leaves
+  // ---------------------------------------------------------------------------
+
+  // Shared counters first, then one leaf per port block
+  localparam int unsigned LEAF_ENGINE = 0;
+  localparam int unsigned LEAF_REGS = 1;
+  localparam int unsigned LEAF_TABLE = 2;
+  localparam int unsigned LEAF_INBAND = 3;
+  localparam int unsigned LEAF_COUNTERS = 4;
+  localparam int unsigned COUNTER_LEAVES = 1 + NUM_PORTS;
+  localparam int unsigned MGMT_LEAVES = LEAF_COUNTERS + COUNTER_LEAVES;
+
+  // ---------------------------------------------------------------------------
   // Port block words
   // ---------------------------------------------------------------------------
 

@@ -11,6 +11,9 @@ module hmk_rst_sync (
 
   logic [1:0] stage_q;
 
+  // The process is kept, because synthesis otherwise merges the flops of
+  // synchronizers that sample the same pin.
+  (* keep *)
   always_ff @(posedge clk) begin
     stage_q <= {stage_q[0], rst_in_n};
   end

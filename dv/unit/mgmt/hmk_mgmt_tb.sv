@@ -254,7 +254,7 @@ module hmk_mgmt_tb;
       .REPAIR_SOURCES(REPAIR_SOURCES)
   ) u_mgmt (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          ({hmk_mgmt_pkg::MGMT_LEAVES{rst_n}}),
       .apb_rst_n      (apb_rst_n),
       .psel           (psel),
       .penable        (penable),
@@ -304,9 +304,10 @@ module hmk_mgmt_tb;
   logic apb_synced_n;
 
   hmk_rst_sync_voted u_apb_sync (
-      .clk     (clk),
-      .rst_in_n(apb_pin_n),
-      .rst_n   (apb_synced_n)
+      .clk       (clk),
+      .rst_in_n  (apb_pin_n),
+      .copy_rst_n(),
+      .rst_n     (apb_synced_n)
   );
 
   assign apb_rst_n = apb_direct_n && apb_synced_n;

@@ -33,9 +33,10 @@ module tb_rst_sync;
   // ---------------------------------------------------------------------------
 
   hmk_rst_sync_voted u_dut (
-      .clk     (clk),
-      .rst_in_n(rst_in_n),
-      .rst_n   (rst_n)
+      .clk       (clk),
+      .rst_in_n  (rst_in_n),
+      .copy_rst_n(),
+      .rst_n     (rst_n)
   );
 
   always_ff @(posedge clk) begin
@@ -47,12 +48,15 @@ module tb_rst_sync;
   end
 
   // The core reset instance, with its minimum length
+  logic [COPIES-1:0] core_copy_rst_n;
+
   hmk_rst_sync_voted #(
       .MIN_CYCLES(CORE_MIN)
   ) u_core (
-      .clk     (clk),
-      .rst_in_n(rst_in_n),
-      .rst_n   (core_rst_n)
+      .clk       (clk),
+      .rst_in_n  (rst_in_n),
+      .copy_rst_n(core_copy_rst_n),
+      .rst_n     (core_rst_n)
   );
 
   always_ff @(posedge clk) begin
@@ -63,23 +67,39 @@ module tb_rst_sync;
     end
   end
 
-  // Registered leaves of the core reset, each one cycle behind it
+  // Registered leaves of the core reset, each one cycle behind it. The
+  // bench may hold any copy low or high on its way to the leaves.
+  logic [COPIES-1:0] held_low;
+  logic [COPIES-1:0] held_high;
+  logic [COPIES-1:0] tree_rst_n;
   logic [LEAVES-1:0] leaf_rst_n;
   logic              leaf_model_n;
+  bit                leaf_model_on;
+  logic [15:0]       leaf_count_q;
+
+  assign tree_rst_n = (core_copy_rst_n & ~held_low) | held_high;
 
   hmk_rst_tree #(
       .LEAVES(LEAVES)
   ) u_tree (
       .clk     (clk),
-      .rst_in_n(core_rst_n),
+      .rst_in_n(tree_rst_n),
       .rst_n   (leaf_rst_n)
   );
 
   always @(posedge clk) begin
     leaf_model_n <= core_rst_n;
-    if (cycle > 2 && leaf_rst_n !== {LEAVES{leaf_model_n}})
+    if (leaf_model_on && cycle > 2 && leaf_rst_n !== {LEAVES{leaf_model_n}})
       check(1'b0, $sformatf("core reset leaves %b, expected the core reset of the cycle before, %b",
                             leaf_rst_n, leaf_model_n));
+  end
+
+  always_ff @(posedge clk) begin
+    if (!leaf_rst_n[0]) begin
+      leaf_count_q <= '0;
+    end else begin
+      leaf_count_q <= leaf_count_q + 1'b1;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -187,10 +207,16 @@ module tb_rst_sync;
   // Minimum length of the core reset
   // ---------------------------------------------------------------------------
 
-  // One bit of one copy of the length counter
+  // One bit of the length counter of one copy
   task automatic flip_counter(input int copy, input int bit_index);
-    u_core.g_stretch.u_count.copy_q[copy][bit_index] =
-        ~u_core.g_stretch.u_count.copy_q[copy][bit_index];
+    case (copy)
+      0: u_core.g_copy[0].g_stretch.count_q[bit_index] =
+          ~u_core.g_copy[0].g_stretch.count_q[bit_index];
+      1: u_core.g_copy[1].g_stretch.count_q[bit_index] =
+          ~u_core.g_copy[1].g_stretch.count_q[bit_index];
+      default: u_core.g_copy[2].g_stretch.count_q[bit_index] =
+          ~u_core.g_copy[2].g_stretch.count_q[bit_index];
+    endcase
   endtask
 
   // A pin low at exactly low_edges rising edges. The reset is asserted from
@@ -214,8 +240,7 @@ module tb_rst_sync;
       end
       if (edge_number == flip_edge) begin
         @(negedge clk);
-        if (edge_number % 2 == 0) flip_counter(edge_number % 3, $urandom % $bits(
-            u_core.g_stretch.u_count.copy_q[0]));
+        if (edge_number % 2 == 0) flip_counter(edge_number % 3, $urandom % CORE_MIN);
         else flip_core_sync(edge_number % 3, edge_number % 3);
       end
       if (core_rst_n !== 1'b1) low_seen++;
@@ -286,7 +311,7 @@ module tb_rst_sync;
       core_idle(5, "after upset in reset");
     end
     for (int copy = 0; copy < COPIES; copy++) begin
-      for (int bit_index = 0; bit_index < $bits(u_core.g_stretch.u_count.copy_q[0]); bit_index++)
+      for (int bit_index = 0; bit_index < $bits(u_core.g_copy[0].g_stretch.count_q); bit_index++)
       begin
         @(negedge clk);
         flip_counter(copy, bit_index);
@@ -304,6 +329,83 @@ module tb_rst_sync;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Copies held wrong on their way to the leaves
+  // ---------------------------------------------------------------------------
+
+  // The copies in mask are held at value for length edges from the next one.
+  // The leaves follow the copies only when two or more are held, and are
+  // otherwise at idle, the value of every copy. The load on leaf 0 is
+  // cleared only when the leaves are low.
+  task automatic hold_copies(input logic [COPIES-1:0] mask, input logic value, input int length,
+                             input logic idle, input string what);
+    logic        expected;
+    logic [15:0] count_before;
+    bit          outvoted;
+    outvoted = ($countones(mask) < 2);
+    @(negedge clk);
+    count_before = leaf_count_q;
+    if (value) held_high = mask;
+    else held_low = mask;
+    for (int edge_number = 1; edge_number <= length + 2; edge_number++) begin
+      @(posedge clk);
+      #1;
+      if (edge_number == length) begin
+        held_low  = '0;
+        held_high = '0;
+      end
+      expected = (!outvoted && edge_number <= length) ? value : idle;
+      check(leaf_rst_n === {LEAVES{expected}}, $sformatf(
+            "%s: leaves %b after edge %0d, expected all %b", what, leaf_rst_n, edge_number,
+            expected));
+    end
+    if (outvoted && idle)
+      check(leaf_count_q == count_before + 16'(length + 2), $sformatf(
+            "%s: load counted %0d in %0d cycles", what, leaf_count_q - count_before, length + 2));
+    else if (idle)
+      check(leaf_count_q == 16'd1, $sformatf("%s: load at %0d, not cleared", what, leaf_count_q));
+  endtask
+
+  task automatic test_copies();
+    int                lengths [$];
+    logic [COPIES-1:0] pairs   [$];
+    lengths = '{1, 2, 3, 5, 17, CORE_MIN + 40};
+    pairs   = '{3'b011, 3'b101, 3'b110};
+    leaf_model_on = 0;
+
+    // Out of reset, one copy low resets nothing and two copies reset every
+    // leaf for as long as they are held
+    foreach (lengths[i]) begin
+      for (int copy = 0; copy < COPIES; copy++)
+        hold_copies(COPIES'(1 << copy), 1'b0, lengths[i], 1'b1, $sformatf(
+                    "copy %0d low for %0d cycles", copy, lengths[i]));
+      foreach (pairs[j])
+        hold_copies(pairs[j], 1'b0, lengths[i], 1'b1, $sformatf(
+                    "copies %b low for %0d cycles", pairs[j], lengths[i]));
+    end
+
+    // In a reset, one copy high releases nothing and two copies release
+    // every leaf for as long as they are held
+    set_pin(1'b0);
+    while (core_copy_rst_n !== '0) @(posedge clk);
+    foreach (lengths[i]) begin
+      if (lengths[i] > int'(CORE_MIN)) continue;
+      for (int copy = 0; copy < COPIES; copy++)
+        hold_copies(COPIES'(1 << copy), 1'b1, lengths[i], 1'b0, $sformatf(
+                    "copy %0d high in reset for %0d cycles", copy, lengths[i]));
+      foreach (pairs[j])
+        hold_copies(pairs[j], 1'b1, lengths[i], 1'b0, $sformatf(
+                    "copies %b high in reset for %0d cycles", pairs[j], lengths[i]));
+    end
+    set_pin(1'b1);
+    while (core_rst_n !== 1'b1) @(posedge clk);
+    @(posedge clk);
+    #1;
+    check(leaf_rst_n === '1, "leaves not released after the reset");
+    leaf_model_on = 1;
+    core_idle(20, "after copies held");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Stimulus
   // ---------------------------------------------------------------------------
 
@@ -313,6 +415,9 @@ module tb_rst_sync;
     void'($urandom(seed));
     rst_in_n = 1'b0;
     count_model = '0;
+    held_low = '0;
+    held_high = '0;
+    leaf_model_on = 1;
 
     // Power-up with the pin low for the whole core minimum
     repeat (CORE_MIN + 6) @(posedge clk);
@@ -329,6 +434,17 @@ module tb_rst_sync;
     check(core_rst_n === 1'b1, "power-up: core reset not released after two edges");
     count_model = count_q;
     run_clean(20, "after power-up");
+
+    if (test_name == "prim_rst_sync_copies") begin
+      test_copies();
+      if (errors == 0) begin
+        $display("TEST PASSED %s", test_name);
+        $finish;
+      end else begin
+        $display("TEST FAILED %s: %0d errors, first: %s", test_name, errors, first_error);
+        $fatal(1);
+      end
+    end
 
     if (test_name == "prim_rst_sync_core") begin
       test_core();

@@ -1,11 +1,11 @@
 // =============================================================================
 // tb_rst_sync_x.sv
-// Core reset synchronizer started from unknown state
+// Core reset synchronizer and leaves started from unknown state
 // =============================================================================
 
-// Icarus runs this bench on the synchronizer as elaborated by Yosys, with
-// every flop unknown at time zero. The minimum is the specification's core
-// reset length.
+// Icarus runs this bench on the synchronizer and two leaves as elaborated by
+// Yosys, with every flop unknown at time zero. The minimum is the
+// specification's core reset length.
 module tb_rst_sync_x;
 
   localparam int MIN_CYCLES = 160;
@@ -13,19 +13,23 @@ module tb_rst_sync_x;
   localparam int ENTRY_EDGES = 3;
   localparam int EXIT_EDGES = 2;
   localparam int RUN_CYCLES = 40;
+  localparam int LEAVES = 2;
 
-  logic  clk;
-  logic  rst_in_n;
-  logic  rst_n;
+  logic               clk;
+  logic               rst_in_n;
+  logic               rst_n;
+  logic  [LEAVES-1:0] leaf_rst_n;
+  logic               rst_before_n;
 
-  string test_name = "prim_rst_sync_x";
-  string first_error = "";
-  int    errors = 0;
+  string              test_name = "prim_rst_sync_x";
+  string              first_error = "";
+  int                 errors = 0;
 
-  hmk_rst_sync_voted u_dut (
-      .clk     (clk),
-      .rst_in_n(rst_in_n),
-      .rst_n   (rst_n)
+  rst_core_x_top u_dut (
+      .clk       (clk),
+      .rst_in_n  (rst_in_n),
+      .sync_rst_n(rst_n),
+      .leaf_rst_n(leaf_rst_n)
   );
 
   initial begin
@@ -41,12 +45,16 @@ module tb_rst_sync_x;
     end
   endtask
 
-  // rst_n is sampled just after each rising edge
+  // rst_n is sampled just after each rising edge, and every leaf must hold
+  // the value that rst_n had one edge before
   task automatic expect_reset(input logic value, input int cycles, input string what);
     repeat (cycles) begin
       @(posedge clk);
       #1;
       check(rst_n === value, $sformatf("%s: rst_n is %b, expected %b", what, rst_n, value));
+      check(leaf_rst_n === {LEAVES{rst_before_n}}, $sformatf(
+            "%s: leaves are %b, expected %b", what, leaf_rst_n, {LEAVES{rst_before_n}}));
+      rst_before_n = value;
     end
   endtask
 
@@ -58,10 +66,14 @@ module tb_rst_sync_x;
     void'($value$plusargs("test=%s", test_name));
 
     // Power-up with the pin low. The synchronizer flops are unknown until
-    // the pin has been sampled, so the first edges are not checked.
+    // the pin has been sampled and the leaves until one edge later, so the
+    // first edges are not checked.
     rst_in_n = 1'b0;
-    repeat (ENTRY_EDGES - 1) @(posedge clk);
-    expect_reset(1'b0, POWER_UP_EDGES - ENTRY_EDGES + 1, "power-up");
+    repeat (ENTRY_EDGES) @(posedge clk);
+    #1;
+    check(rst_n === 1'b0, $sformatf("power-up: rst_n is %b after %0d edges", rst_n, ENTRY_EDGES));
+    rst_before_n = 1'b0;
+    expect_reset(1'b0, POWER_UP_EDGES - ENTRY_EDGES, "power-up");
 
     // Release, two edges later, and stay out of reset
     @(negedge clk);
