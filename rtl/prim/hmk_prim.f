@@ -8,6 +8,7 @@ rtl/prim/hmk_rr_arb.sv
 rtl/prim/hmk_age_arb.sv
 rtl/prim/hmk_fifo.sv
 rtl/prim/hmk_rst_sync.sv
+rtl/prim/hmk_rst_hold.sv
 rtl/prim/hmk_rst_sync_voted.sv
 rtl/prim/hmk_rst_leaf.sv
 rtl/prim/hmk_rst_tree.sv

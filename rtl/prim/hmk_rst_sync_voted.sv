@@ -13,17 +13,18 @@ module hmk_rst_sync_voted #(
     output logic              rst_n
 );
 
+  logic [COPIES-1:0] asserted;
+
   // ---------------------------------------------------------------------------
   // Copies
   // ---------------------------------------------------------------------------
 
   // A copy asserts only after two low samples in a row, so a single-cycle
-  // low on the pin or in one stage never reaches its output. Release is not
+  // low on the pin or in one stage never reaches the vote. Release is not
   // filtered and keeps the two-cycle exit.
   for (genvar c = 0; c < COPIES; c++) begin : g_copy
     logic synced_n;
     logic filter_q;
-    logic asserted;
 
     hmk_rst_sync u_sync (
         .clk     (clk),
@@ -36,34 +37,32 @@ module hmk_rst_sync_voted #(
       filter_q <= synced_n;
     end
 
-    assign asserted = !synced_n && !filter_q;
+    assign asserted[c] = !synced_n && !filter_q;
+  end
 
-    // Minimum length
-    if (MIN_CYCLES > 1) begin : g_stretch
-      localparam int unsigned LAST = MIN_CYCLES - 1;
+  // ---------------------------------------------------------------------------
+  // Minimum length
+  // ---------------------------------------------------------------------------
 
-      logic [MIN_CYCLES-1:0] count_q;
-      logic                  holding;
+  // Each copy has a hold of its own that votes the filtered copies and the
+  // three counters, so the copies agree again one cycle after any single
+  // upset and no one voted net feeds them all.
+  if (MIN_CYCLES > 1) begin : g_stretch
+    logic [COPIES-1:0][MIN_CYCLES-1:0] count;
 
-      // Each copy holds its own reset until its counter is full and clears
-      // the counter in every cycle out of reset. The count is thermometer
-      // code, one bit per reset cycle, so it is full after MIN_CYCLES reset
-      // cycles whatever its start value. A binary count from an unknown start
-      // stays unknown, and the pin gives no first reset cycle to clear it in
-      // at power-up. The copies are not voted with each other, so a flipped
-      // bit can hold one copy for up to MIN_CYCLES cycles, and the vote after
-      // the leaves hides it.
-      assign holding = asserted || (count_q[0] && !count_q[LAST]);
-
-      (* keep *)
-      always_ff @(posedge clk) begin
-        count_q <= holding ? {count_q[LAST-1:0], 1'b1} : '0;
-      end
-
-      assign copy_rst_n[c] = !holding;
-    end else begin : g_plain
-      assign copy_rst_n[c] = !asserted;
+    for (genvar c = 0; c < COPIES; c++) begin : g_hold
+      hmk_rst_hold #(
+          .MIN_CYCLES(MIN_CYCLES)
+      ) u_hold (
+          .clk     (clk),
+          .asserted(asserted),
+          .count   (count),
+          .count_q (count[c]),
+          .rst_n   (copy_rst_n[c])
+      );
     end
+  end else begin : g_plain
+    assign copy_rst_n = ~asserted;
   end
 
   // ---------------------------------------------------------------------------

@@ -210,12 +210,12 @@ module tb_rst_sync;
   // One bit of the length counter of one copy
   task automatic flip_counter(input int copy, input int bit_index);
     case (copy)
-      0: u_core.g_copy[0].g_stretch.count_q[bit_index] =
-          ~u_core.g_copy[0].g_stretch.count_q[bit_index];
-      1: u_core.g_copy[1].g_stretch.count_q[bit_index] =
-          ~u_core.g_copy[1].g_stretch.count_q[bit_index];
-      default: u_core.g_copy[2].g_stretch.count_q[bit_index] =
-          ~u_core.g_copy[2].g_stretch.count_q[bit_index];
+      0: u_core.g_stretch.g_hold[0].u_hold.count_q[bit_index] =
+          ~u_core.g_stretch.g_hold[0].u_hold.count_q[bit_index];
+      1: u_core.g_stretch.g_hold[1].u_hold.count_q[bit_index] =
+          ~u_core.g_stretch.g_hold[1].u_hold.count_q[bit_index];
+      default: u_core.g_stretch.g_hold[2].u_hold.count_q[bit_index] =
+          ~u_core.g_stretch.g_hold[2].u_hold.count_q[bit_index];
     endcase
   endtask
 
@@ -258,6 +258,43 @@ module tb_rst_sync;
             "%s: core load not cleared", what));
       resets_seen++;
     end
+  endtask
+
+  // Copy 2 misses the first low sample of a two-edge pulse, so only copies 0
+  // and 1 see the pin low at two edges. Fifty edges later the counter of
+  // copy 0 is set full and copy 0 of leaf 1 is released. The reset must
+  // still last exactly CORE_MIN cycles, and the leaves follow it.
+  task automatic core_split_pulse(input string what);
+    int last_edge;
+    int low_seen;
+    last_edge = 2 + int'(CORE_MIN) + 3;
+    low_seen  = 0;
+    set_pin(1'b0);
+    for (int edge_number = 1; edge_number <= last_edge; edge_number++) begin
+      @(posedge clk);
+      #1;
+      if (edge_number == 1) u_core.g_copy[2].u_sync.stage_q[0] = 1'b1;
+      if (edge_number == 2) begin
+        fork
+          set_pin(1'b1);
+        join_none
+      end
+      if (edge_number == 50) begin
+        @(negedge clk);
+        u_core.g_stretch.g_hold[0].u_hold.count_q[CORE_MIN-1] = 1'b1;
+        u_tree.g_leaf[1].u_leaf.copy_q[0] = 1'b1;
+      end
+      if (core_rst_n !== 1'b1) low_seen++;
+      if (edge_number < 3 || edge_number > 2 + int'(CORE_MIN)) begin
+        check(core_rst_n === 1'b1, $sformatf("%s: core reset at edge %0d", what, edge_number));
+      end else begin
+        check(core_rst_n === 1'b0, $sformatf("%s: no core reset at edge %0d", what,
+                                             edge_number));
+      end
+    end
+    check(low_seen == int'(CORE_MIN), $sformatf("%s: core reset for %0d cycles, expected %0d",
+                                                what, low_seen, CORE_MIN));
+    resets_seen++;
   endtask
 
   task automatic flip_core_sync(input int copy, input int stage);
@@ -310,9 +347,10 @@ module tb_rst_sync;
       core_pulse(2 + (n % 3), at, $sformatf("short pulse, upset at edge %0d", at));
       core_idle(5, "after upset in reset");
     end
+    core_split_pulse("pin pulse missed by copy 2");
+    core_idle(5, "after pulse missed by copy 2");
     for (int copy = 0; copy < COPIES; copy++) begin
-      for (int bit_index = 0; bit_index < $bits(u_core.g_copy[0].g_stretch.count_q); bit_index++)
-      begin
+      for (int bit_index = 0; bit_index < int'(CORE_MIN); bit_index++) begin
         @(negedge clk);
         flip_counter(copy, bit_index);
         core_idle(3, $sformatf("counter copy %0d bit %0d flipped", copy, bit_index));
@@ -325,7 +363,7 @@ module tb_rst_sync;
         core_idle(3, $sformatf("leaf %0d copy %0d flipped", leaf, copy));
       end
     end
-    check(resets_seen == 10 + 12, $sformatf("%0d core resets taken, 22 applied", resets_seen));
+    check(resets_seen == 10 + 12 + 1, $sformatf("%0d core resets taken, 23 applied", resets_seen));
   endtask
 
   // ---------------------------------------------------------------------------
