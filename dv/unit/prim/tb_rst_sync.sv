@@ -441,6 +441,33 @@ module tb_rst_sync;
     check(leaf_rst_n === '1, "leaves not released after the reset");
     leaf_model_on = 1;
     core_idle(20, "after copies held");
+
+    // One copy held high for the first and for the last cycle of a reset of
+    // CORE_MIN cycles, and low for the first cycle after it. The leaves must
+    // be low after exactly edges 4 to CORE_MIN + 3 of the pin pulse.
+    leaf_model_on = 0;
+    for (int copy = 0; copy < COPIES; copy++) begin
+      set_pin(1'b0);
+      for (int edge_number = 1; edge_number <= int'(CORE_MIN) + 6; edge_number++) begin
+        @(posedge clk);
+        #1;
+        check(leaf_rst_n === {LEAVES{edge_number < 4 || edge_number > int'(CORE_MIN) + 3}},
+              $sformatf("copy %0d held at the reset edges: leaves %b after edge %0d", copy,
+                        leaf_rst_n, edge_number));
+        if (edge_number == 2) begin
+          fork
+            set_pin(1'b1);
+          join_none
+        end
+        held_high = '0;
+        held_low  = '0;
+        if (edge_number == 3 || edge_number == int'(CORE_MIN) + 2) held_high = COPIES'(1 << copy);
+        if (edge_number == int'(CORE_MIN) + 3) held_low = COPIES'(1 << copy);
+      end
+      core_idle(5, $sformatf("after copy %0d held at the reset edges", copy));
+    end
+    leaf_model_on = 1;
+    core_idle(5, "after the reset edges");
   endtask
 
   // ---------------------------------------------------------------------------
