@@ -7,6 +7,11 @@ UNIT      ?= hmk_router
 LARGE     ?= 0
 NUM_CORES ?= 2
 
+# hmk_mgmt is synthesized module by module, like the router. Flattened, the
+# 239 SEC-DED counters of the 8-port build reach ABC as one netlist of about
+# 225,000 gates, on which ABC did not finish in 14 minutes.
+SYNTH_HIERARCHICAL ?= $(if $(filter hmk_mgmt,$(UNIT)),1,0)
+
 SYN_TOP      = $(if $(wildcard syn/wrap/$(UNIT)_syn_top.sv),$(UNIT)_syn_top,$(UNIT))
 SYN_BUILD    = $(if $(filter 1,$(LARGE)),large,small)
 SYN_FILELIST = $(if $(filter hmk_router,$(UNIT)),rtl/hmk_$(SYN_BUILD).f,rtl/hmk_rtl.f)
@@ -17,7 +22,7 @@ SYN_REPORT   = $(SYN_WORK)/sta.txt
 SYN_FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
              DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_WORK) \
              HMK_TOP=$(SYN_TOP) HMK_FILELIST=$(SYN_FILELIST) HMK_DEFINES="$(SYN_DEFINES)" \
-             NUM_CORES=$(NUM_CORES)
+             NUM_CORES=$(NUM_CORES) SYNTH_HIERARCHICAL=$(SYNTH_HIERARCHICAL)
 
 .PHONY: synth
 
