@@ -214,9 +214,10 @@ leaf.
 Both columns were measured before the grant rule of section
 `Allocation and switching`_. With it, the switch core meets 1.667 ns on its
 own with 43.3 ps to spare (make synth UNIT=hmk_switch), with a fifth of the
-period left at each port. With it, the whole router gives -1857.1 ps from
-the reset leaf of hmk_mgmt into its counters and -1329.6 ps on the buffer
-pointers (make synth UNIT=hmk_router SYNTH_HIERARCHICAL=1). In the whole
+period left at each port. With it and the reset leaves of section
+`Resets`_, the whole router gives -1326.8 ps on the buffer pointers (make
+synth UNIT=hmk_router SYNTH_HIERARCHICAL=1), and every path from a leaf of
+hmk_mgmt meets the clock with 1064.3 ps or more to spare. In the whole
 router the worst paths cross units within one cycle. The restart or core
 reset leaf of a port, like the link state, gates the credit return of its
 link, which feeds the credit flag of the output queue, the switch output
@@ -1496,9 +1497,15 @@ of their port. "Counted" in the table below refers to these two counters.
 |                                           |               | index and port    |                                          |
 |                                           |               | check             |                                          |
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
-| Core and APB reset synchronizers, core    | hmk_router    | Three copies,     | None, not counted                        |
-| reset length counter and leaves           |               | voted, two-cycle  |                                          |
-|                                           |               | filter            |                                          |
+| Core and APB reset synchronizers,         | hmk_router    | Three copies,     | None, not counted                        |
+| two-cycle filters                         |               | voted             |                                          |
++-------------------------------------------+---------------+-------------------+------------------------------------------+
+| Core reset length counters                | hmk_router    | Three copies,     | None, not counted                        |
+|                                           |               | each with its own |                                          |
+|                                           |               | voter             |                                          |
++-------------------------------------------+---------------+-------------------+------------------------------------------+
+| Core reset leaves                         | hmk_router    | Three flops, one  | None, not counted                        |
+|                                           |               | per copy, voted   |                                          |
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
 
 The large build replaces hmk_switch with the groups below. Its units report
@@ -1587,50 +1594,86 @@ unit.
 Resets
 ======
 
-There is one clock. The core reset and the APB reset each pass a voted
+There is one clock. The core reset and the APB reset each pass a triplicated
 synchronizer (hmk_rst_sync_voted), and each unit then uses a synchronous,
 active-low rst_n. Control state is reset, and nothing relies on initial
-values. RAM
-contents are not reset. The fresh-slot counter makes the input buffer usable
+values. RAM contents are not reset. The fresh-slot counter makes the input buffer usable
 without clearing its RAM, and the route table must be written by software
 before it is used.
 
-A voted synchronizer holds three two-flop synchronizers (hmk_rst_sync), each
-followed by a filter flop. A copy asserts reset only when its synchronizer
-output and its filter flop are both low, so the pin must be seen low at two
-rising edges in a row. The output is the majority of the three copies. One
-upset in any of the nine flops therefore neither asserts nor releases the
-reset, and a low pin sampled at a single edge is ignored. The filter adds a
-cycle to reset entry only, so the APB reset takes effect three cycles after
-the pin falls and ends two cycles after it rises. The synchronizer flops are not
-reset, and their repairs are not counted. A transient on the voted reset net
-after the majority gate is not filtered.
+A reset synchronizer (hmk_rst_sync_voted) holds three copies, each a two-flop
+synchronizer (hmk_rst_sync) followed by a filter flop. A copy asserts reset
+only when its synchronizer output and its filter flop are both low, so the pin
+must be seen low at two rising edges in a row. A low pin sampled at a single
+edge is ignored, and one upset in any of the nine flops neither asserts nor
+releases the reset. The filter adds a cycle to reset entry only. The
+synchronizer flops are not reset, and their repairs are not counted. Their
+processes carry the keep attribute, because Yosys otherwise merges the
+copies into one, as they sample the same pin.
 
-The core synchronizer also counts the cycles of each reset in a voted counter
-(parameter MIN_CYCLES, set to CORE_RESET_CYCLES of hmk_pkg) and holds the
-reset until the count reaches 160. A pin pulse seen at two edges therefore
-gives a 160-cycle core reset, longer than the INIT round trip of any
-supported link. The counter is cleared in every cycle out of reset and has no
-reset of its own, like the synchronizer flops. It counts in thermometer code,
-160 bits in each of its three copies, so it is full after 160 reset cycles
-whatever its start value, and a netlist started from unknown state leaves
-reset. A binary count started from an unknown value would stay unknown in
-simulation. The APB synchronizer has no counter.
+The APB reset is the majority of the three copies of its synchronizer. It
+takes effect three cycles after the pin falls and ends two cycles after it
+rises. It drives only the APB slave of hmk_mgmt, so its voted net is no larger
+than a leaf net and it has no leaf.
 
-The voted core reset is registered once more before it reaches the units
-(hmk_rst_tree), in voted leaves of three flops each. There is one leaf per
-port, shared by the link, input buffer, route unit and output queue of that
-port, one per table copy, and one each for the switch core, hmk_fault,
-hmk_mgmt and the cost order with the router hint register, which makes 13
-leaves in the small build and 40 in the large build. No reset net then
-drives more than one such group. The reset paths are timed before placement
-like any other path, and two of them still fail (doc/known_issues.rst K3).
-The hmk_mgmt leaf drives every submodule of hmk_mgmt on one net, and the
-leaf or restart flop of a port starts the cross-unit path through the credit
-flag into another input buffer. The 32-port router has no timing result
-yet. The leaf adds a cycle to entry and exit, so
-the core reset takes effect four cycles after its pin falls and ends three
-cycles after it rises. The APB reset drives only hmk_mgmt and has no leaf.
+Each copy of the core synchronizer also has a hold (hmk_rst_hold) that counts
+the cycles of the reset (parameter MIN_CYCLES, set to CORE_RESET_CYCLES of
+hmk_pkg) and keeps the copy low until the count reaches 160. A pin pulse seen
+at two edges therefore gives a 160-cycle core reset, longer than the INIT
+round trip of any supported link. A hold takes the majority of the three
+filtered copies and of the three counters, so one voter and one counter serve
+each copy. A copy that missed a pin sample, or a counter bit that was
+flipped, agrees with the other two again after one cycle, and no one voted
+net feeds all three copies. The hold module keeps its hierarchy in synthesis,
+because the three voters compute the same function of the same inputs and
+would otherwise be merged. A counter is cleared in every cycle out of reset
+and has no reset of its own. It counts in thermometer code, 160 bits per
+copy, so it is full after 160 reset cycles whatever its start value, and a
+netlist started from unknown state leaves reset. A binary count started from
+an unknown value would stay unknown in simulation.
+
+The core reset reaches the units through registered leaves (hmk_rst_tree),
+and the copies are not voted before them. A leaf (hmk_rst_leaf) holds three
+flops, flop c registers synchronizer copy c, and the leaf output is the
+majority of its flops. A fault on one synchronizer copy, on its output net or
+in one leaf flop therefore reaches at most one flop of each leaf and is
+outvoted. A transient on the output net of a leaf resets the group that it
+drives for one cycle. Every leaf registers the same copies in the same
+cycle, so every unit enters and leaves the core reset in the same cycle. The
+leaf adds a cycle to entry and exit, so the core reset takes effect four
+cycles after its pin falls and ends three cycles after it rises.
+
+The leaves are listed below. hmk_mgmt has a leaf for each submodule and one
+for the counters of each port, because one leaf for all of hmk_mgmt drove a
+net of 1,241 loads in the synthesized router.
+
+============================ =================== ===============================================
+Leaf                         Bit of hmk_router   Reset loads
+                             rst_n
+============================ =================== ===============================================
+Port p                       p                   Link, input buffer, route unit and output queue
+Table copy g                 P + g               Route table copy g
+Switch core                  P + G               hmk_switch or hmk_switch_large
+hmk_fault                    P + G + 1           Fault handling and voted configuration
+hmk_mgmt engine              P + G + 2           APB slave and access pipeline
+hmk_mgmt registers           P + G + 3           Register file and interrupt
+hmk_mgmt table sequencer     P + G + 4           Indirect table commands
+hmk_mgmt in-band engine      P + G + 5           In-band requests on port 0
+hmk_mgmt shared counters     P + G + 6           Event register, table, global and epoch
+                                                 counters, repair register
+hmk_mgmt port counters p     P + G + 7 + p       Statistics counters of port p
+Cost order                   2P + G + 7          Cost order and router hint register
+============================ =================== ===============================================
+
+P is the number of ports and G the number of table copies, which gives 25
+leaves in the small build and 76 in the large build.
+
+The reset paths are timed before placement like any other path. In the
+8-port router every path from a leaf of hmk_mgmt, of hmk_fault, of the
+switch core, of a table copy or of the cost order meets the clock, and so
+does every path from the core synchronizer. The leaf of a port still starts the
+cross-unit path through the credit return of its link (doc/known_issues.rst
+K3). The 32-port router has no timing result yet.
 
 The restart of a port is decoded from the next value of its voted restart
 count and registered in a voted pair of flops (u_restart in hmk_fault), one

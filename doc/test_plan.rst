@@ -134,7 +134,8 @@ exercise them today.
 |                                  | top_port_restart, link_core_reset,            |
 |                                  | mgmt_apb_reset, mgmt_core_reset,              |
 |                                  | prim_rst_sync, prim_rst_sync_core,            |
-|                                  | prim_rst_sync_x, top_upset_reset_sync,        |
+|                                  | prim_rst_sync_copies, prim_rst_sync_x,        |
+|                                  | top_upset_reset_sync,                         |
 |                                  | inbuf_flush_edge, top_apb_reset_leave.        |
 |                                  | mgmt_apb_leave drops the APB reset pin,       |
 |                                  | through the synchronizer of hmk_router, in    |
@@ -576,14 +577,26 @@ The tests are listed below.
 |                        | real resets applied at random phases. prim_rst_sync_core       |
 |                        | checks the 160-cycle minimum of the core reset for pin pulses  |
 |                        | of 1 to 197 edges, and single upsets of its length counter and |
-|                        | synchronizers in and out of a reset. top_core_reset holds the  |
+|                        | synchronizers in and out of a reset. It also gives a two-edge  |
+|                        | pulse that copy 2 misses, then sets the counter of copy 0 full |
+|                        | and releases copy 0 of a leaf 50 cycles in, and the reset must |
+|                        | still last exactly 160 cycles. top_core_reset holds the        |
 |                        | pin low for 20 cycles and checks that PREADY and every         |
 |                        | link_tx_valid stay low until the stretched reset ends.         |
-|                        | prim_rst_sync_x runs the core synchronizer in Icarus, as       |
-|                        | elaborated by Yosys, with every flop unknown. The pin is held  |
-|                        | low for 200 cycles, and the reset must be known and low from   |
-|                        | the third edge, end two edges after release, and then last     |
-|                        | exactly 160 cycles for a pin low at two edges.                 |
+|                        | prim_rst_sync_copies holds one copy, then each pair of copies, |
+|                        | low between the core synchronizer and three leaves for 1 to    |
+|                        | 200 cycles, and high for 1 to 17 cycles during a reset. One    |
+|                        | copy must change no leaf and clear no load, and two copies     |
+|                        | must move every leaf for exactly the cycles held, one cycle    |
+|                        | later. Each copy is also held high in the first and the last   |
+|                        | cycle of a 160-cycle reset and low in the cycle after it, and  |
+|                        | the leaves must keep the reset exactly 160 cycles.             |
+|                        | prim_rst_sync_x runs the core synchronizer with two            |
+|                        | leaves in Icarus, as elaborated by Yosys, with every flop      |
+|                        | unknown. The pin is held low for 200 cycles, and the reset     |
+|                        | must be known and low from the third edge, end two edges after |
+|                        | release, and then last exactly 160 cycles for a pin low at two |
+|                        | edges, with every leaf one edge behind.                        |
 +------------------------+----------------------------------------------------------------+
 | top_upset_flush_close  | Port 1 sends one 32-flit packet to port 2 while port 3 sends   |
 |                        | 4-flit VC0 packets to port 2 every 8 cycles, so the packet     |

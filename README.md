@@ -122,17 +122,18 @@ is synthesized with SYNTH_HIERARCHICAL=1, so that each unique module is
 synthesized once, and its netlist is then timed flat. read_slang lets
 instances with equal parameters share one module (syn/config.mk). The
 32-port run, `make synth UNIT=hmk_router LARGE=1 SYNTH_HIERARCHICAL=1`, has
-not finished (K45). `make synth UNIT=hmk_mgmt` has not run to completion,
-so hmk_mgmt has no row of its own.
+not finished (K45). hmk_mgmt is also synthesized module by module
+(syn/synth.mk), because ABC did not finish on its flattened counters.
 
 | Block | Worst slack | Cells | Make target |
 |---|---|---|---|
 | Input buffer, one port | -2.6 ps (restart input to timeout_busy, a fifth of the period at each port) | 22,688 | `make synth UNIT=hmk_inbuf` |
 | Link, one port | +474.7 ps (restart input to link_up) | 7,611 | `make synth UNIT=hmk_link` |
 | Fault handling | +786.1 ps | 12,286 | `make synth UNIT=hmk_fault` |
+| Management, 8-port build | +356.2 ps | 189,197 | `make synth UNIT=hmk_mgmt` |
 | Route group with its table | +1.4 ps | 55,982 | `make synth UNIT=hmk_route` |
 | Switch core with the output queues, 8-port build | +43.3 ps | 64,667 | `make synth UNIT=hmk_switch` |
-| Whole 8-port router, timed flat | -1,857.1 ps (core reset leaf of hmk_mgmt into the management counters, one net across hmk_mgmt); -1,329.6 ps on the path from the restart flop of a port through the credit flag and switch output stage to the pointer RAM of another input buffer | 811,644 | `make synth UNIT=hmk_router SYNTH_HIERARCHICAL=1` |
+| Whole 8-port router, timed flat | -1,326.8 ps on the path from the restart flop of a port through the credit flag and switch output stage to the pointer RAM of another input buffer, which the core reset leaf of a port also starts (-1,265.4 ps); paths from the hmk_mgmt leaves +1,064.3 ps or more | 789,753 | `make synth UNIT=hmk_router SYNTH_HIERARCHICAL=1` |
 
 ## Use
 
