@@ -1597,9 +1597,9 @@ Resets
 There is one clock. The core reset and the APB reset each pass a triplicated
 synchronizer (hmk_rst_sync_voted), and each unit then uses a synchronous,
 active-low rst_n. Control state is reset, and nothing relies on initial
-values. RAM contents are not reset. The fresh-slot counter makes the input buffer usable
-without clearing its RAM, and the route table must be written by software
-before it is used.
+values. RAM contents are not reset. The fresh-slot counter makes the input
+buffer usable without clearing its RAM, and the route table must be written
+by software before it is used.
 
 A reset synchronizer (hmk_rst_sync_voted) holds three copies, each a two-flop
 synchronizer (hmk_rst_sync) followed by a filter flop. A copy asserts reset
@@ -1614,7 +1614,8 @@ copies into one, as they sample the same pin.
 The APB reset is the majority of the three copies of its synchronizer. It
 takes effect three cycles after the pin falls and ends two cycles after it
 rises. It drives only the APB slave of hmk_mgmt, so its voted net is no larger
-than a leaf net and it has no leaf.
+than a leaf net and it has no leaf. A transient on that net resets the APB
+slave for one cycle, as one on the output of a leaf resets its group.
 
 Each copy of the core synchronizer also has a hold (hmk_rst_hold) that counts
 the cycles of the reset (parameter MIN_CYCLES, set to CORE_RESET_CYCLES of
@@ -1648,7 +1649,7 @@ for the counters of each port, because one leaf for all of hmk_mgmt drove a
 net of 1,241 loads in the synthesized router.
 
 ============================ =================== ===============================================
-Leaf                         Bit of hmk_router   Reset loads
+Leaf                         Bit of hmk_router   Units reset
                              rst_n
 ============================ =================== ===============================================
 Port p                       p                   Link, input buffer, route unit and output queue
@@ -1671,9 +1672,9 @@ leaves in the small build and 76 in the large build.
 The reset paths are timed before placement like any other path. In the
 8-port router every path from a leaf of hmk_mgmt, of hmk_fault, of the
 switch core, of a table copy or of the cost order meets the clock, and so
-does every path from the core synchronizer. The leaf of a port still starts the
-cross-unit path through the credit return of its link (doc/known_issues.rst
-K3). The 32-port router has no timing result yet.
+does every path from the core synchronizer. The leaf of a port still starts
+the cross-unit path through the credit return of its link
+(doc/known_issues.rst K3). The 32-port router has no timing result yet.
 
 The restart of a port is decoded from the next value of its voted restart
 count and registered in a voted pair of flops (u_restart in hmk_fault), one
