@@ -7,11 +7,13 @@
   // they move whenever the tree is restructured. check_reset_paths fails a
   // test whose leaf count no longer matches the router.
 
-  // Core reset leaves, one voted register each
-  `define HMK_CORE_LEAVES                (NUM_PORTS + NUM_GROUPS + 4)
+  // Core reset leaves, three flops voted at the output each
+  `define HMK_CORE_LEAVES                (NUM_PORTS + NUM_GROUPS + 3 + hmk_mgmt_pkg::MGMT_LEAVES)
   `define HMK_CORE_LEAF_OUT              dut.rst_n
   `define HMK_CORE_LEAF_COPY(leaf, copy) dut.u_core_rst_tree.g_leaf[leaf].u_leaf.copy_q[copy]
-  `define HMK_CORE_LEAF_MISMATCH(leaf)   dut.u_core_rst_tree.g_leaf[leaf].u_leaf.mismatch
+  `define HMK_CORE_LEAF_MISMATCH(leaf) \
+    ((`HMK_CORE_LEAF_COPY(leaf, 0) != `HMK_CORE_LEAF_COPY(leaf, 1)) \
+        || (`HMK_CORE_LEAF_COPY(leaf, 1) != `HMK_CORE_LEAF_COPY(leaf, 2)))
   `define HMK_PORT_LEAF(port)            (port)
   `define HMK_SWITCH_LEAF                (NUM_PORTS + NUM_GROUPS)
   `define HMK_MGMT_LEAF                  (NUM_PORTS + NUM_GROUPS + 2)

@@ -1,20 +1,19 @@
 // =============================================================================
 // hmk_rst_sync_voted.sv
-// Triplicated reset synchronizer with voted, filtered output
+// Triplicated, filtered reset synchronizer with voted output
 // =============================================================================
 
 module hmk_rst_sync_voted #(
-    parameter int unsigned MIN_CYCLES = 0
+    parameter  int unsigned MIN_CYCLES = 0,
+    localparam int unsigned COPIES     = 3
 ) (
-    input  logic clk,
-    input  logic rst_in_n,
-    output logic rst_n
+    input  logic              clk,
+    input  logic              rst_in_n,
+    output logic [COPIES-1:0] copy_rst_n,
+    output logic              rst_n
 );
 
-  localparam int unsigned COPIES = 3;
-
   logic [COPIES-1:0] asserted;
-  logic              voted;
 
   // ---------------------------------------------------------------------------
   // Copies
@@ -33,6 +32,7 @@ module hmk_rst_sync_voted #(
         .rst_n   (synced_n)
     );
 
+    (* keep *)
     always_ff @(posedge clk) begin
       filter_q <= synced_n;
     end
@@ -41,51 +41,35 @@ module hmk_rst_sync_voted #(
   end
 
   // ---------------------------------------------------------------------------
-  // Vote
-  // ---------------------------------------------------------------------------
-
-  assign voted = (asserted[0] && asserted[1]) || (asserted[0] && asserted[2])
-      || (asserted[1] && asserted[2]);
-
-  // ---------------------------------------------------------------------------
   // Minimum length
   // ---------------------------------------------------------------------------
 
+  // Each copy has a hold of its own that votes the filtered copies and the
+  // three counters, so the copies agree again one cycle after any single
+  // upset and no one voted net feeds them all.
   if (MIN_CYCLES > 1) begin : g_stretch
-    localparam int unsigned LAST = MIN_CYCLES - 1;
+    logic [COPIES-1:0][MIN_CYCLES-1:0] count;
 
-    logic [MIN_CYCLES-1:0] count_q;
-    logic [MIN_CYCLES-1:0] count_d;
-    logic                  holding;
-    // Repairs of the counter are not counted, as for the synchronizer flops
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic                  count_mismatch;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    // The counter runs from the first reset cycle and holds the reset until
-    // it is full. It is cleared in every cycle out of reset. It counts in
-    // thermometer code, one bit per reset cycle, so it is full after
-    // MIN_CYCLES reset cycles whatever its start value. A binary count from
-    // an unknown start stays unknown, and the pin gives no first reset cycle
-    // to clear it in at power-up.
-    assign holding = voted || (count_q[0] && !count_q[LAST]);
-    assign count_d = holding ? {count_q[LAST-1:0], 1'b1} : '0;
-
-    hmk_tmr_reg #(
-        .WIDTH      (MIN_CYCLES),
-        .RESET_VALUE('0)
-    ) u_count (
-        .clk     (clk),
-        .rst_n   (1'b1),
-        .we      (1'b1),
-        .d       (count_d),
-        .q       (count_q),
-        .mismatch(count_mismatch)
-    );
-
-    assign rst_n = !holding;
+    for (genvar c = 0; c < COPIES; c++) begin : g_hold
+      hmk_rst_hold #(
+          .MIN_CYCLES(MIN_CYCLES)
+      ) u_hold (
+          .clk     (clk),
+          .asserted(asserted),
+          .count   (count),
+          .count_q (count[c]),
+          .rst_n   (copy_rst_n[c])
+      );
+    end
   end else begin : g_plain
-    assign rst_n = !voted;
+    assign copy_rst_n = ~asserted;
   end
+
+  // ---------------------------------------------------------------------------
+  // Vote
+  // ---------------------------------------------------------------------------
+
+  assign rst_n = (copy_rst_n[0] && copy_rst_n[1]) || (copy_rst_n[0] && copy_rst_n[2])
+      || (copy_rst_n[1] && copy_rst_n[2]);
 
 endmodule
