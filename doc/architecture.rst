@@ -444,7 +444,10 @@ link that hears no good control word for 4 x HEARTBEAT_PERIOD cycles is
 declared dead, so a drop of three periods is recovered by retry. INIT and
 INIT_ACK keep the same half-period cadence in training and while answering,
 which extends the bound to a drop against a peer that restarts its port or
-has not yet heard this side's INIT_ACK. Bring-up uses
+has not yet heard this side's INIT_ACK. While answering, the INIT_ACK is
+requested one cycle earlier than in training, so that it is loaded in the
+cycle the heartbeat falls due and takes its place, instead of following an
+ACK heartbeat by one cycle. Bring-up uses
 INIT and INIT_ACK control words with context zero. An INIT carries the
 receiver's expected number, whether the sender lost its state, and the per-VC
 count of flits it holds plus credits it still has to send, from which the peer

@@ -597,10 +597,13 @@ When either side has lost_state set, both sides act as follows:
 * Pending credits stay pending and are sent after the link is up.
 
 From going up until it accepts the first data word of the peer, a side is
-answering. While answering it sends INIT_ACK on the same cadence of H
-cycles, with the contents it came up with, so a lost INIT_ACK cannot hang the
-bring-up. While up or discarding, a good INIT or INIT_ACK is handled as
-follows:
+answering. While answering it repeats its INIT_ACK with the contents it came
+up with, so a lost INIT_ACK cannot hang the bring-up. Each INIT_ACK is loaded
+H - 1 cycles after the one before it, which is the cycle in which the
+heartbeat falls due on a link that carries no data word. On such a link the
+INIT_ACK takes the place of the heartbeat, and the control words stay H - 1
+cycles apart.
+While up or discarding, a good INIT or INIT_ACK is handled as follows:
 
 * An INIT_ACK whose contents equal the peer INIT the link came up on is
   ignored.

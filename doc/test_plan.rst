@@ -68,6 +68,7 @@ exercise them today.
 +----------------------------------+-----------------------------------------------+
 | Heartbeat and expected number    | top_heartbeat_gap, top_replay_expected,       |
 |                                  | link_heartbeat_gap, link_heartbeat_hold,      |
+|                                  | link_answer_gap,                              |
 |                                  | link_drop_two_periods,                        |
 |                                  | link_drop_two_periods_idle,                   |
 |                                  | link_drop_three_periods,                      |
@@ -168,7 +169,7 @@ exercise them today.
 The large-build crossbar tests are described in the large-build section
 below.
 
-Three unit tests check the control word spacing of the link. In
+Four unit tests check the control word spacing of the link. In
 link_heartbeat_gap the transmitter runs alone and its peer acknowledges every
 word at once. With nothing announced every gap is 31 cycles, with a flit
 announced in every cycle and none offered every gap is 32 cycles, and a flit
@@ -177,6 +178,12 @@ announced in the cycle in which the heartbeat falls due stretches that gap to
 Under random announced flits no gap exceeds 32 cycles, a gap with no data
 word lies between 31 and 32 cycles, and a flit announced after an empty cycle
 always leaves in the cycle it is offered.
+
+link_answer_gap keeps a linked pair idle after bring-up, so that both sides
+stay answering for 2,560 cycles. Every gap between control words must be 31
+cycles, every control word must be an INIT_ACK, and an INIT_ACK must follow
+the one before within 32 cycles. After packets have crossed both ways and
+drained, the same window must show gaps of 31 cycles with no INIT_ACK.
 
 link_death_gap keeps a linked pair idle and, after a control word reaches
 side 0, withholds every word of side 1 from the receive pins of side 0. It

@@ -286,9 +286,13 @@ module hmk_link_train
 
       // INIT and INIT_ACK repeat every H from the last one requested, like
       // the heartbeat, so a three-period drop against a training peer ends
-      // inside the death time of the side that is up.
+      // inside the death time of the side that is up. While answering, the
+      // INIT_ACK is requested a cycle sooner, so that it is loaded in the
+      // cycle the heartbeat falls due and takes its place. A full H would
+      // let a heartbeat ACK go out one cycle ahead of every INIT_ACK.
       if ((state_q.up && state_q.peer_accepted) || init_request || answer_request) begin
-        state_d.init_timer = (heartbeat_period >> 1) - 8'd1;
+        state_d.init_timer = (heartbeat_period >> 1)
+            - ((state_d.up && !state_d.peer_accepted) ? 8'd2 : 8'd1);
       end else begin
         state_d.init_timer = state_q.init_timer - 8'd1;
       end

@@ -103,6 +103,84 @@ task automatic test_heartbeat_hold();
   drain_and_check();
 endtask
 
+// Control words of both sides over an idle window. Every gap must be half
+// the heartbeat period less one cycle. While answering, INIT_ACK must keep
+// coming within the half period.
+task automatic check_idle_gaps(string phase, bit answering, int cycles);
+  localparam int unsigned SPACING = DEFAULT_HEARTBEAT_PERIOD / 2;
+  ctrl_msg_t   message;
+  int unsigned now;
+  int unsigned last_control[SIDES];
+  int unsigned last_answer [SIDES];
+  int unsigned words       [SIDES];
+  int unsigned answers     [SIDES];
+  int unsigned odd         [SIDES];
+
+  now = 0;
+  for (int s = 0; s < SIDES; s++) begin
+    last_control[s] = 0;
+    last_answer[s] = 0;
+    words[s] = 0;
+    answers[s] = 0;
+    odd[s] = 0;
+  end
+
+  repeat (cycles) begin
+    @(negedge clk);
+    now++;
+    for (int s = 0; s < SIDES; s++) begin
+      if (!tx_valid[s]) continue;
+      if (tx_word[s].kind != KIND_CONTROL) begin
+        fail($sformatf("%s: side %0d sent a data word on an idle link", phase, s));
+        continue;
+      end
+      message = ctrl_msg_t'(tx_word[s].payload);
+      words[s]++;
+      if (last_control[s] != 0 && now - last_control[s] != SPACING - 1) begin
+        odd[s]++;
+        if (odd[s] <= 4)
+          fail($sformatf("%s: side %0d control gap of %0d cycles, expected %0d", phase, s,
+                         now - last_control[s], SPACING - 1));
+      end
+      last_control[s] = now;
+      if (message.ctype == CTRL_INIT_ACK) begin
+        if (!answering) fail($sformatf("%s: side %0d sent an INIT_ACK while up", phase, s));
+        if (last_answer[s] != 0 && now - last_answer[s] > SPACING)
+          fail($sformatf("%s: side %0d INIT_ACK gap of %0d cycles, over %0d", phase, s,
+                         now - last_answer[s], SPACING));
+        last_answer[s] = now;
+        answers[s]++;
+      end
+    end
+  end
+
+  for (int s = 0; s < SIDES; s++) begin
+    $display("FIGURE link_answer_gap %s side %0d: %0d control words, %0d INIT_ACK, %0d gaps not %0d cycles",
+             phase, s, words[s], answers[s], odd[s], SPACING - 1);
+    if (words[s] < cycles / SPACING - 1)
+      fail($sformatf("%s: side %0d sent only %0d control words", phase, s, words[s]));
+    if (answering && answers[s] < cycles / SPACING - 1)
+      fail($sformatf("%s: side %0d sent only %0d INIT_ACK while answering", phase, s, answers[s]));
+    if (`PICK(s, u_link.u_train.state_q.peer_accepted) == answering)
+      fail($sformatf("bench: %s: side %0d answering %0d at the end", phase, s, !answering));
+  end
+endtask
+
+// Idle link after bring-up, first with both sides answering, then after one
+// exchange of packets with only heartbeats
+task automatic test_answer_gap();
+  localparam int unsigned WINDOW = 40 * DEFAULT_HEARTBEAT_PERIOD;
+  wait_up();
+  wait_cycles(DEFAULT_HEARTBEAT_PERIOD);
+  check_idle_gaps("answering", 1, WINDOW);
+
+  traffic(1, 60);
+  wait_cycles(100);
+  drain_and_check();
+  check_idle_gaps("up", 0, WINDOW);
+  drain_and_check();
+endtask
+
 task automatic test_basic();
   wait_up();
   traffic(1, 60);
@@ -1010,6 +1088,7 @@ task automatic run_test(string name);
   case (name)
     "basic":              test_basic();
     "heartbeat_hold":     test_heartbeat_hold();
+    "answer_gap":         test_answer_gap();
     "efficiency":         measure_efficiency(4, 1);
     "efficiency_20":      measure_efficiency(20, 1);
     "efficiency_40":      measure_efficiency(40, 1);
