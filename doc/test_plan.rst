@@ -184,6 +184,10 @@ stay answering for 2,560 cycles. Every gap between control words must be 31
 cycles, every control word must be an INIT_ACK, and an INIT_ACK must follow
 the one before within 32 cycles. After packets have crossed both ways and
 drained, the same window must show gaps of 31 cycles with no INIT_ACK.
+link_heartbeat_hold sends packets both ways before it announces a flit in
+every cycle, because the periodic word of a side that is still answering is
+an INIT_ACK, which is never held. Every gap must then stay within 32 cycles,
+and at least one heartbeat must be held.
 
 link_death_gap keeps a linked pair idle and, after a control word reaches
 side 0, withholds every word of side 1 from the receive pins of side 0. It

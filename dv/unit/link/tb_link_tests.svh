@@ -66,13 +66,18 @@ endtask
 
 // An idle link whose source announces a flit in every cycle and never sends
 // one. Every ACK and heartbeat is held once, and the gap between control
-// words must still stay within half the heartbeat period.
+// words must still stay within half the heartbeat period. Packets cross
+// both ways first, because the periodic word of a side that is still
+// answering is an INIT_ACK, and an INIT_ACK is never held.
 task automatic test_heartbeat_hold();
   int unsigned last_control[SIDES];
   int unsigned longest[SIDES];
   int unsigned cycle_count;
   int unsigned held;
   wait_up();
+  traffic(1, 60);
+  wait_cycles(100);
+  drain_and_check();
   `SET(0, u_source.coming_percent, 100)
   cycle_count = 0;
   held = 0;
