@@ -833,7 +833,10 @@ without the second load stops the test. A further load by a side that has
 not been up since its last load starts no lost state. A load that a side made
 before its peer last left UP came from an older training attempt of the peer
 (for example an INIT_ACK in flight across a restart), so that side must load
-again. The data word on the pins in the cycle of a side's own load was formed
+again. So did a load whose INIT or INIT_ACK (the last good one at the side's
+receive pins three or more cycles earlier) carries a training token other
+than the one the peer now sends, as when the peer forms an INIT_ACK in its
+last cycle up, and that side must load again as well. The data word on the pins in the cycle of a side's own load was formed
 while the side was still up, and its credit goes with the discarded replay
 buffer (link_restart_draining). A port restart empties
 the router's buffer term, and a credit offered to a link in restart is left

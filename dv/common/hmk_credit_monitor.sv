@@ -52,6 +52,11 @@ module hmk_credit_monitor
 
   localparam int unsigned HISTORY = 24;
 
+  // A good INIT or INIT_ACK at the receive pins is applied no sooner than
+  // this many cycles later (input register, result register, taken info)
+  localparam int unsigned APPLY_CYCLES = 3;
+  localparam int unsigned ARRIVALS = 8;
+
   // ---------------------------------------------------------------------------
   // CRC context of a transmitted word
   // ---------------------------------------------------------------------------
@@ -140,6 +145,11 @@ module hmk_credit_monitor
   int unsigned     both_up       [2];
   bit              blind         [2];
 
+  // Training token and cycle of the good INIT and INIT_ACK words lately at
+  // the side's receive pins
+  int              arrived_token [2][$];
+  longint unsigned arrived_cycle [2][$];
+
   longint unsigned checked       [2];
   int unsigned     loads         [2];
   int unsigned     worst_flits   [2];
@@ -178,6 +188,8 @@ module hmk_credit_monitor
     sent_data[side] = 0;
     token[side] = -1;
     expected[side] = 0;
+    arrived_token[side].delete();
+    arrived_cycle[side].delete();
     pending_since[side].delete();
     for (int v = 0; v < NUM_VCS; v++) begin
       pending[side][v] = 0;
@@ -377,6 +389,7 @@ module hmk_credit_monitor
   function automatic void load(input int unsigned side);
     int unsigned peer;
     string       repeated;
+    int          stale;
     peer = 1 - side;
     loads[side]++;
     repeated = "";
@@ -410,6 +423,20 @@ module hmk_credit_monitor
     up_since_load[side] = 0;
     load_wanted[side][side] = 0;
     load_wanted[peer][side] = 0;
+
+    // An INIT_ACK formed in the peer's last cycles up can reach the side after
+    // the peer has begun a new attempt. The side must then load once more.
+    stale = loaded_token(side);
+    if (stale >= 0 && token[peer] >= 0 && stale != token[peer]) begin
+      $display("NOTE  %0d: credit monitor: %s loaded from token %0d, %s now trains with token %0d, and must load again",
+               cycle, side_name(side), stale, side_name(peer), token[peer]);
+      for (int s = 0; s < 2; s++) begin
+        load_wanted[s][side] = 1'b1;
+        suspended[s] = 1'b1;
+        both_up[s] = 0;
+      end
+    end
+
     for (int s = 0; s < 2; s++) if (!load_wanted[s][0] && !load_wanted[s][1]) suspended[s] = 0;
   endfunction
 
@@ -431,6 +458,27 @@ module hmk_credit_monitor
       stop($sformatf("%s held back a vc %0d credit that its buffer never returned",
                      side_name(side), word.credit_vc));
     void'(pending_since[side].pop_front());
+  endfunction
+
+  function automatic void arrive(input int unsigned side, input link_word_t word);
+    init_msg_t init;
+    init = word.payload;
+    if (word.kind != KIND_CONTROL || word.crc != crc8(8'h00, word[LINK_BODY_W-1:0]) ||
+        (init.ctype != CTRL_INIT && init.ctype != CTRL_INIT_ACK))
+      return;
+    arrived_token[side].push_back(int'(word.vc));
+    arrived_cycle[side].push_back(cycle);
+    if (arrived_token[side].size() > ARRIVALS) begin
+      void'(arrived_token[side].pop_front());
+      void'(arrived_cycle[side].pop_front());
+    end
+  endfunction
+
+  // Token of the peer word that a load in this cycle applies, or -1
+  function automatic int loaded_token(input int unsigned side);
+    for (int k = arrived_token[side].size() - 1; k >= 0; k--)
+    if (arrived_cycle[side][k] + APPLY_CYCLES <= cycle) return arrived_token[side][k];
+    return -1;
   endfunction
 
   // A restart loses the side's state. Its link drops the credits its buffer
@@ -540,6 +588,7 @@ module hmk_credit_monitor
       for (int side = 0; side < 2; side++) begin
         if (in_reset[side]) continue;
         if (tx_valid[side]) transmit(side, tx_word[side]);
+        if (rx_valid[side]) arrive(side, rx_word[side]);
         if (!tapped[side] && rx_valid[side]) receive(side, rx_word[side]);
       end
 
