@@ -817,14 +817,3 @@ without failing.
 |      |                                              | oversubscribes, or the deeper lane has a fault,  |
 |      |                                              | is not traced, so the lane stays at 5 and 4.     |
 +------+----------------------------------------------+--------------------------------------------------+
-| K65  | Control word one cycle after another on a    | top_heartbeat_gap fails (make test, seed 148) on |
-|      | quiet link                                   | the tree with the reset leaves: ports 2 and 6    |
-|      |                                              | each send one control word one cycle after the   |
-|      |                                              | one before, on a link that carried no other word |
-|      |                                              | in either direction, where the test allows 31 or |
-|      |                                              | 32 cycles. It passes with the reset leaves taken |
-|      |                                              | out. The leaves move the core reset of every     |
-|      |                                              | unit by one cycle against the bench, so the      |
-|      |                                              | cause may be the leaves or a fault that the      |
-|      |                                              | shifted traffic uncovers. Not traced.            |
-+------+----------------------------------------------+--------------------------------------------------+
