@@ -817,3 +817,17 @@ without failing.
 |      |                                              | oversubscribes, or the deeper lane has a fault,  |
 |      |                                              | is not traced, so the lane stays at 5 and 4.     |
 +------+----------------------------------------------+--------------------------------------------------+
+| K66  | Packet cut toward a restarted peer with no   | top_peer_restart fails (make test, seed 135)     |
+|      | count                                        | since the answering INIT_ACK moved into the      |
+|      |                                              | heartbeat slot. It reads 3 packets toward port 6 |
+|      |                                              | lost against 2 counted. The third (port 3, VC1,  |
+|      |                                              | 27 flits) left port 6 at cycle 7520, 51 cycles   |
+|      |                                              | before the endpoint restart, and arrived cut,    |
+|      |                                              | while the router replay window held no packet    |
+|      |                                              | and the endpoint receiver none open when each    |
+|      |                                              | side entered training. The same seed passes on   |
+|      |                                              | the tree before the change, where other packets  |
+|      |                                              | meet the restart. Whether the cut is counted     |
+|      |                                              | where the test does not look or not at all is    |
+|      |                                              | not traced.                                      |
++------+----------------------------------------------+--------------------------------------------------+
