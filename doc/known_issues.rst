@@ -817,17 +817,28 @@ without failing.
 |      |                                              | oversubscribes, or the deeper lane has a fault,  |
 |      |                                              | is not traced, so the lane stays at 5 and 4.     |
 +------+----------------------------------------------+--------------------------------------------------+
-| K66  | Packet cut toward a restarted peer with no   | top_peer_restart fails (make test, seed 135)     |
-|      | count                                        | since the answering INIT_ACK moved into the      |
-|      |                                              | heartbeat slot. It reads 3 packets toward port 6 |
-|      |                                              | lost against 2 counted. The third (port 3, VC1,  |
-|      |                                              | 27 flits) left port 6 at cycle 7520, 51 cycles   |
-|      |                                              | before the endpoint restart, and arrived cut,    |
-|      |                                              | while the router replay window held no packet    |
-|      |                                              | and the endpoint receiver none open when each    |
-|      |                                              | side entered training. The same seed passes on   |
-|      |                                              | the tree before the change, where other packets  |
-|      |                                              | meet the restart. Whether the cut is counted     |
-|      |                                              | where the test does not look or not at all is    |
-|      |                                              | not traced.                                      |
+| K66  | Restarted endpoint closes a packet that the  | top_peer_restart fails (make test, seed 135). It |
+|      | bench tracker counts as received             | reads 3 packets toward port 6 lost against 2     |
+|      |                                              | counted. The third (800001b5, port 3, VC1, 27    |
+|      |                                              | flits) is counted by the endpoint. Its tail      |
+|      |                                              | (sequence number 18) was on the endpoint receive |
+|      |                                              | pins in cycle 7570, the cycle before the         |
+|      |                                              | endpoint restart. The receiver registers a word  |
+|      |                                              | before it checks it, so the tail was dropped in  |
+|      |                                              | the first restart cycle and the endpoint INIT    |
+|      |                                              | carried expected number 18. The router resolved  |
+|      |                                              | its window (3 to 19) against 18 and counted      |
+|      |                                              | nothing, because the head lies before 18. The    |
+|      |                                              | endpoint closed the open packet at its mirror    |
+|      |                                              | load in cycle 7642 and counted it as a link      |
+|      |                                              | close, as the restarted side must. The link word |
+|      |                                              | tracker of the bench drops only words that reach |
+|      |                                              | the pins during the restart, so it took the tail |
+|      |                                              | as received and held no open packet for the      |
+|      |                                              | endpoint. With the tracker reading each word one |
+|      |                                              | cycle after the pins, as the receiver does, the  |
+|      |                                              | seed passes. The bench is not changed yet. The   |
+|      |                                              | answering INIT_ACK change only shifts the        |
+|      |                                              | traffic, because both sides had accepted data    |
+|      |                                              | words long before this restart.                  |
 +------+----------------------------------------------+--------------------------------------------------+
