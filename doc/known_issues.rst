@@ -797,16 +797,14 @@ without failing.
 |      |                                              | HEARTBEAT_PERIOD is written, nor what a written  |
 |      |                                              | value below 16 does, so neither is tested.       |
 +------+----------------------------------------------+--------------------------------------------------+
-| K65  | Control word one cycle after another on a    | top_heartbeat_gap fails (make test, seed 148) on |
-|      | quiet link                                   | the tree with the reset leaves: ports 2 and 6    |
-|      |                                              | each send one control word one cycle after the   |
-|      |                                              | one before, on a link that carried no other word |
-|      |                                              | in either direction, where the test allows 31 or |
-|      |                                              | 32 cycles. It passes with the reset leaves taken |
-|      |                                              | out. The leaves move the core reset of every     |
-|      |                                              | unit by one cycle against the bench, so the      |
-|      |                                              | cause may be the leaves or a fault that the      |
-|      |                                              | shifted traffic uncovers. Not traced.            |
+| K67  | INIT_ACK spacing at bring-up                 | In top_peer_restart (make test, seed 135) the    |
+|      |                                              | router sent two INIT_ACKs 3 cycles apart when    |
+|      |                                              | port 6 came up again, the first on the training  |
+|      |                                              | cadence and the second as the answer of going    |
+|      |                                              | up. The interface specification gives the        |
+|      |                                              | spacing of INIT_ACKs while answering but not of  |
+|      |                                              | this pair. Seen in a trace of the run and not    |
+|      |                                              | traced further.                                  |
 +------+----------------------------------------------+--------------------------------------------------+
 | K66  | Bulk packets cut at an output that VC0       | top_upset_table and top_group_enable fail (make  |
 |      | oversubscribes                               | test) with the VC0 lane of 2 x IN_FLIGHT flits,  |

@@ -71,6 +71,7 @@ exercise them today.
 +----------------------------------+-----------------------------------------------+
 | Heartbeat and expected number    | top_heartbeat_gap, top_replay_expected,       |
 |                                  | link_heartbeat_gap, link_heartbeat_hold,      |
+|                                  | link_answer_gap,                              |
 |                                  | link_drop_two_periods,                        |
 |                                  | link_drop_two_periods_idle,                   |
 |                                  | link_drop_three_periods,                      |
@@ -172,7 +173,7 @@ exercise them today.
 The large-build crossbar tests are described in the large-build section
 below.
 
-Three unit tests check the control word spacing of the link. In
+Four unit tests check the control word spacing of the link. In
 link_heartbeat_gap the transmitter runs alone and its peer acknowledges every
 word at once. With nothing announced every gap is 31 cycles, with a flit
 announced in every cycle and none offered every gap is 32 cycles, and a flit
@@ -181,6 +182,16 @@ announced in the cycle in which the heartbeat falls due stretches that gap to
 Under random announced flits no gap exceeds 32 cycles, a gap with no data
 word lies between 31 and 32 cycles, and a flit announced after an empty cycle
 always leaves in the cycle it is offered.
+
+link_answer_gap keeps a linked pair idle after bring-up, so that both sides
+stay answering for 2,560 cycles. Every gap between control words must be 31
+cycles, every control word must be an INIT_ACK, and an INIT_ACK must follow
+the one before within 32 cycles. After packets have crossed both ways and
+drained, the same window must show gaps of 31 cycles with no INIT_ACK.
+link_heartbeat_hold sends packets both ways before it announces a flit in
+every cycle, because the periodic word of a side that is still answering is
+an INIT_ACK, which is never held. Every gap must then stay within 32 cycles,
+and at least one heartbeat must be held.
 
 link_death_gap keeps a linked pair idle and, after a control word reaches
 side 0, withholds every word of side 1 from the receive pins of side 0. It
@@ -923,7 +934,10 @@ without the second load stops the test. A further load by a side that has
 not been up since its last load starts no lost state. A load that a side made
 before its peer last left UP came from an older training attempt of the peer
 (for example an INIT_ACK in flight across a restart), so that side must load
-again. The data word on the pins in the cycle of a side's own load was formed
+again. So did a load whose INIT or INIT_ACK (the last good one at the side's
+receive pins three or more cycles earlier) carries a training token other
+than the one the peer now sends, as when the peer forms an INIT_ACK in its
+last cycle up, and that side must load again as well. The data word on the pins in the cycle of a side's own load was formed
 while the side was still up, and its credit goes with the discarded replay
 buffer (link_restart_draining). A port restart empties
 the router's buffer term, and a credit offered to a link in restart is left

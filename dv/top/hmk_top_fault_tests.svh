@@ -255,6 +255,10 @@
   link_word_t endpoint_sent_word     [NUM_PORTS];
   logic       endpoint_received_valid[NUM_PORTS];
   link_word_t endpoint_received_word [NUM_PORTS];
+  logic       endpoint_taken_valid   [NUM_PORTS];
+  link_word_t endpoint_taken_word    [NUM_PORTS];
+
+  initial foreach (endpoint_taken_valid[p]) endpoint_taken_valid[p] = 1'b0;
 
   for (genvar p = 1; p < NUM_PORTS; p++) begin : gen_track
     assign endpoint_sent_valid[p] = gen_link[p].endpoint_tx_valid;
@@ -269,7 +273,11 @@
       if (link_tx_valid[p]) track_send(SIDE_ROUTER, p, link_word_t'(link_tx_word[p]));
       if (endpoint_sent_valid[p]) track_send(SIDE_ENDPOINT, p, endpoint_sent_word[p]);
       if (link_rx_valid[p]) track_receive(SIDE_ROUTER, p, link_word_t'(link_rx_word[p]));
-      if (endpoint_received_valid[p]) track_receive(SIDE_ENDPOINT, p, endpoint_received_word[p]);
+      // The endpoint checks a pin word one cycle after it arrives, and a
+      // restart in either cycle drops it, so the tracker takes it then
+      if (endpoint_taken_valid[p]) track_receive(SIDE_ENDPOINT, p, endpoint_taken_word[p]);
+      endpoint_taken_valid[p] <= endpoint_received_valid[p] && !endpoint_in_restart[p];
+      endpoint_taken_word[p]  <= endpoint_received_word[p];
       if (link_rx_valid[p]) begin
         if (rx_model_on) rx_model(p, link_word_t'(link_rx_word[p]));
         else rx_note_init(p, link_word_t'(link_rx_word[p]));
