@@ -797,7 +797,7 @@ without failing.
 |      |                                              | HEARTBEAT_PERIOD is written, nor what a written  |
 |      |                                              | value below 16 does, so neither is tested.       |
 +------+----------------------------------------------+--------------------------------------------------+
-| K67  | INIT_ACK spacing at bring-up                 | In top_peer_restart (make test, seed 135) the    |
+| K68  | INIT_ACK spacing at bring-up                 | In top_peer_restart (make test, seed 135) the    |
 |      |                                              | router sent two INIT_ACKs 3 cycles apart when    |
 |      |                                              | port 6 came up again, the first on the training  |
 |      |                                              | cadence and the second as the answer of going    |
