@@ -808,33 +808,3 @@ without failing.
 |      |                                              | cause may be the leaves or a fault that the      |
 |      |                                              | shifted traffic uncovers. Not traced.            |
 +------+----------------------------------------------+--------------------------------------------------+
-| K66  | Bulk packets cut at an output that VC0       | top_upset_table and top_group_enable fail (make  |
-|      | oversubscribes                               | test) with the VC0 lane of 2 x IN_FLIGHT flits,  |
-|      |                                              | and both pass with the old lane of 5 and 4       |
-|      |                                              | flits, which left the link idle at a few percent |
-|      |                                              | of VC0 hand-overs. In top_upset_table all seven  |
-|      |                                              | inputs send VC0 to output 3 at about 1.2 times   |
-|      |                                              | its link rate. A trace of the run shows that in  |
-|      |                                              | cycles 2000 to 2999 output 3 sent VC0 in 968     |
-|      |                                              | cycles and a control word in the other 32, its   |
-|      |                                              | bulk FIFO held 5 flits against a room mark of 4, |
-|      |                                              | and its bulk credit flags stayed low. The head   |
-|      |                                              | of a port 5 VC3 packet (header 004d0723) waited  |
-|      |                                              | at its input from cycle 1129 with output VC3 of  |
-|      |                                              | port 3 allocated, and its packet timer discarded |
-|      |                                              | it in cycle 3182 (IN_TRUNCATION 1 at port 5). In |
-|      |                                              | top_group_enable the VC0 of the group runs on    |
-|      |                                              | port 6 while port 5 is disabled, and port 6 sent |
-|      |                                              | VC0 in 943 of the cycles 12000 to 12999 and 20   |
-|      |                                              | bulk flits. Output VC1 of port 6 stayed with a   |
-|      |                                              | port 4 packet whose body could not move, and     |
-|      |                                              | four VC1 heads from ports 1, 2, 3 and 7 that     |
-|      |                                              | waited for it were discarded by their timers in  |
-|      |                                              | cycles 13390 to 13454. Strict VC0 priority and   |
-|      |                                              | the cut by the packet timer are as specified     |
-|      |                                              | (interface specification, sections Errors, drops |
-|      |                                              | and truncation, and Order and delivery), and no  |
-|      |                                              | bulk share is promised at an output that VC0     |
-|      |                                              | oversubscribes. Both tests expect no loss under  |
-|      |                                              | that load and are left unchanged.                |
-+------+----------------------------------------------+--------------------------------------------------+

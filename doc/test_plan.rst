@@ -425,7 +425,9 @@ The tests are listed below.
 |                        | held no VC0 flit in some cycle between the write and the open. |
 |                        | A table-addressed VC0 packet that leaves port 5 while it is    |
 |                        | disabled must have reached the router before the write, and    |
-|                        | its head must leave before the group opens.                    |
+|                        | its head must leave before the group opens. VC0 toward the     |
+|                        | group is about 0.09 flit per cycle on port 5, whose endpoint   |
+|                        | releases 0.15, and 0.21 on port 6 while port 5 is disabled.    |
 +------------------------+----------------------------------------------------------------+
 | top_group_far_death    | Only the direction from the router to port 5 is cut under the  |
 |                        | traffic of top_group_move. The endpoint decides the death and  |
@@ -530,7 +532,8 @@ The tests are listed below.
 | top_upset_table        | One bit in each half of a route table row under traffic is     |
 |                        | corrected and written back by the scrubber. Two bits in each   |
 |                        | half drop every packet to the row (DROP_UNCORRECTABLE equal to |
-|                        | the packets sent) until the row is rewritten.                  |
+|                        | the packets sent) until the row is rewritten. VC0 of the row   |
+|                        | offers port 3 about 0.48 flit per cycle, half its link rate.   |
 +------------------------+----------------------------------------------------------------+
 | top_upset_xbar         | The crossbar output register is hit while flit 5 of a packet   |
 |                        | passes: one data bit and one check bit are corrected           |

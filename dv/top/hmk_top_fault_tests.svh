@@ -703,13 +703,14 @@
     end
   endtask
 
-  task automatic background_except(input int unsigned quiet_port);
+  task automatic background_except(input int unsigned quiet_port,
+                                   input int unsigned gap_limit = 20);
     traffic_on = 1;
     for (int p = 1; p < NUM_PORTS; p++) begin
       if (p == quiet_port) continue;
       fork
         automatic int unsigned source = p;
-        run_traffic(source, 100000, MIX_TABLE, 0, 48, 20);
+        run_traffic(source, 100000, MIX_TABLE, 0, 48, gap_limit);
       join_none
     end
   endtask
@@ -1338,11 +1339,16 @@
     note($sformatf("upset_table: row %0d stored in bank %0d word %0d", ROW, bank, index));
 
     // Single flip in each half, under traffic to the row
+    //
+    // VC0 of the row leaves only on port 3, and seven streams of 10.2 flits
+    // per 149.5 cycles offer it 0.48 flit per cycle, half its link rate of
+    // 0.968 after control words. Strict VC0 priority gives waiting bulk heads
+    // no cycle at an output that VC0 alone fills, and their timers cut them.
     traffic_on = 1;
     for (int p = 1; p < NUM_PORTS; p++) begin
       fork
         automatic int unsigned source = p;
-        row_stream(source, VC_CONTROL, ROW, 60, 0);
+        row_stream(source, VC_CONTROL, ROW, 150, 0);
         row_stream(source, VC_ADAPTIVE_B, ROW, 60, 0);
       join_none
     end

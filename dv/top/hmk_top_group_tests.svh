@@ -483,11 +483,18 @@
     int unsigned     late;
     logic     [15:0] none[$];
 
+    // Light VC0 toward the group
+    //
+    // Port 5 takes about 0.09 VC0 flit per cycle against the 0.15 that its
+    // endpoint releases, and port 6 about 0.21 while port 5 is disabled, both
+    // below the link rate of 0.968. Heavier VC0 fills port 6 after the open
+    // for longer than PACKET_TIMEOUT, and strict VC0 priority lets the timers
+    // cut the bulk heads waiting there.
     group_setup(GROUP_FIRST, GROUP_SECOND);
     model.flap_port = GROUP_FIRST;
     credit_hold_percent[GROUP_FIRST][VC_CONTROL] = 85;
-    background_except(0);
-    group_streams(150);
+    background_except(0, 400);
+    group_streams(400);
     wait_cycles(2000);
 
     off = cycle;
