@@ -535,6 +535,20 @@ The tests are listed below.
 |                        | the packets sent) until the row is rewritten. VC0 of the row   |
 |                        | offers port 3 about 0.48 flit per cycle, half its link rate.   |
 +------------------------+----------------------------------------------------------------+
+| top_vc0_oversubscribed | Row 90 names port 3 alone. For 6,000 cycles every link port    |
+|                        | sends VC0 of the row, 1.2 flits per cycle in all and above the |
+|                        | link rate of port 3, and VC1 and VC3 of the row, 0.36 flit per |
+|                        | cycle in all. After a warm-up of 1,000 cycles port 3 must      |
+|                        | carry VC0 in at least 90% of the cycles. Every VC0 packet must |
+|                        | leave once, whole and in order. A bulk packet leaves once or   |
+|                        | is cut, and a cut packet ends with an error end mark or never  |
+|                        | appears. The cut packets must equal the rise of IN_TRUNCATION, |
+|                        | those with an end mark the rise of OUT_ERROR_END, and          |
+|                        | TRUNCATION in IRQ_STATUS is set only if a packet was cut. Once |
+|                        | the VC0 backlog has left, bulk runs alone for 3,000 cycles     |
+|                        | with no loss. Every other loss counter stays 0, and the VC0    |
+|                        | credits of port 3 are back at zero (credit probe).             |
++------------------------+----------------------------------------------------------------+
 | top_upset_xbar         | The crossbar output register is hit while flit 5 of a packet   |
 |                        | passes: one data bit and one check bit are corrected           |
 |                        | (OUT_ECC_CORRECTED 2), two bits cut the packet after flit 4    |

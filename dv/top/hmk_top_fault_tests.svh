@@ -2111,6 +2111,250 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // VC0 above the link rate of one output
+  // ---------------------------------------------------------------------------
+
+  bit flood_on;
+  bit flood_bulk_on;
+  bit flood_bulk_at_risk;
+
+  task automatic flood_stream(input int unsigned source, input int unsigned vc,
+                              input int unsigned row, input int unsigned gap);
+    hmk_top_packet packet;
+    while (vc == VC_CONTROL ? flood_on : flood_bulk_on) begin
+      wait_cycles(gap / 2 + $urandom % gap);
+      if (!(vc == VC_CONTROL ? flood_on : flood_bulk_on)) break;
+      packet = make_packet(source, vc, logical_header(0, 0, 12'(row), 16'($urandom)),
+                           random_length());
+      send(packet);
+      if (vc != VC_CONTROL && flood_bulk_at_risk) packet.at_risk = 1;
+    end
+  endtask
+
+  // Heads, tails, bulk credit returns and each rise of IN_TRUNCATION at one
+  // input, while bulk runs
+  task automatic truncation_trace(input int unsigned port);
+    logic [31:0] last;
+    logic [31:0] value;
+    last = '0;
+    fork
+      while (flood_bulk_on) begin
+        link_word_t word;
+        @(posedge clk);
+        word = link_rx_word[port];
+        if (link_rx_valid[port] && (word.kind == KIND_TAIL || word.kind == KIND_SINGLE ||
+                                    word.kind == KIND_HEAD))
+          note($sformatf("truncation trace: input %0d %s of %08h vc %0d", port, word.kind.name(),
+                         word.kind == KIND_TAIL ? word.payload[63:32] : word.payload[31:0],
+                         word.vc));
+        word = link_tx_word[port];
+        if (link_tx_valid[port] && word.kind != KIND_CONTROL && word.credit_valid &&
+            word.credit_vc != VC_W'(VC_CONTROL))
+          note($sformatf("truncation trace: input %0d credit vc %0d", port, word.credit_vc));
+      end
+    join_none
+    while (flood_bulk_on) begin
+      apb.read(port_reg(port, IN_TRUNCATION), value);
+      if (value != last) note($sformatf("truncation trace: input %0d IN_TRUNCATION %0d", port, value));
+      last = value;
+    end
+  endtask
+
+  function automatic int unsigned vc0_outstanding();
+    int unsigned count;
+    count = 0;
+    foreach (scoreboard.sent[i])
+    if (scoreboard.sent[i].vc == VC_CONTROL && scoreboard.sent[i].delivered == 0 &&
+        !scoreboard.sent[i].truncated)
+      count++;
+    return count;
+  endfunction
+
+  // Cut packets and IN_TRUNCATION per input, and the bulk packets that
+  // arrived whole after a wait longer than the packet timer
+  task automatic flood_ledger();
+    logic [31:0] value;
+    for (int p = 1; p < NUM_PORTS; p++) begin
+      int unsigned cut;
+      cut = 0;
+      foreach (scoreboard.sent[i])
+      if (scoreboard.sent[i].source == p && scoreboard.sent[i].vc != VC_CONTROL &&
+          (scoreboard.sent[i].truncated || scoreboard.sent[i].delivered == 0))
+        cut++;
+      apb.read(port_reg(p, IN_TRUNCATION), value);
+      note($sformatf("vc0_oversubscribed: input %0d, %0d packets cut, IN_TRUNCATION %0d", p, cut,
+                     value));
+    end
+    foreach (scoreboard.sent[i]) begin
+      hmk_top_packet packet;
+      packet = scoreboard.sent[i];
+      if (packet.vc == VC_CONTROL) continue;
+      if (packet.delivered == 0 || packet.truncated)
+        note($sformatf("vc0_oversubscribed: cut %s on rx pins %0d, head out %0d, %0d flits out",
+                       packet.describe(), packet.rx_pin_cycle, packet.tx_head_cycle,
+                       packet.truncated ? packet.cut_index : 0));
+      else if (packet.tx_tail_cycle - packet.rx_pin_cycle > TIMEOUT_CYCLES)
+        note($sformatf("vc0_oversubscribed: %s on rx pins %0d, head out %0d, tail out %0d",
+                       packet.describe(), packet.rx_pin_cycle, packet.tx_head_cycle,
+                       packet.tx_tail_cycle));
+    end
+  endtask
+
+  // Every input sends VC0 of one row to port 3 at 1.2 flits per cycle, above
+  // the link rate of 0.968, while VC1 and VC3 of the row are committed to the
+  // same port. Strict VC0 priority may starve the bulk heads until their
+  // timers cut them. VC0 must arrive whole and in order, and each bulk packet
+  // arrives once or is cut and counted. After the flood stops, bulk must flow
+  // again with no loss.
+  task automatic test_vc0_oversubscribed();
+    localparam int unsigned ROW = 90;
+    localparam int unsigned TARGET = 3;
+    localparam int unsigned VC0_GAP = 60;
+    localparam int unsigned BULK_GAP = 400;
+    localparam int unsigned FLOOD_CYCLES = 6000;
+    localparam int unsigned RAMP_CYCLES = 1000;
+    localparam int unsigned SETTLE_LIMIT = 20000;
+    localparam int unsigned RESUME_CYCLES = 3000;
+    localparam int unsigned FULL_PERCENT = 90;
+    route_entry_t           entry;
+    longint unsigned        start;
+    longint unsigned        stopped;
+    longint unsigned        settled;
+    int unsigned            truncations_before;
+    int unsigned            truncations;
+    int unsigned            error_ends_before;
+    int unsigned            error_ends;
+    int unsigned            vc0_flits;
+    int unsigned            cut_marked;
+    int unsigned            cut_unseen;
+    int unsigned            bulk_after;
+    int unsigned            bulk_resumed;
+    int unsigned            trace_port;
+    logic            [31:0] value;
+    logic            [15:0] allowed      [$];
+
+    // Row 90 sends every VC to port 3 only
+    simple_tables();
+    entry = '0;
+    entry.valid = 1'b1;
+    entry.vc0_port = PORT_W'(TARGET);
+    entry.escape_port = PORT_W'(TARGET);
+    entry.minimal[TARGET] = 1'b1;
+    write_row(ROW, 0, entry);
+    write_row(ROW, 1, entry);
+    read_sum(IN_TRUNCATION, -1, truncations_before);
+    read_sum(OUT_ERROR_END, -1, error_ends_before);
+
+    // Flood
+    //
+    // Seven VC0 streams of 10.2 flits per 59.5 cycles offer 1.2 flits per
+    // cycle, and the bulk streams 0.36 more.
+    flood_on = 1;
+    flood_bulk_on = 1;
+    flood_bulk_at_risk = 1;
+    for (int p = 1; p < NUM_PORTS; p++) begin
+      fork
+        automatic int unsigned source = p;
+        flood_stream(source, VC_CONTROL, ROW, VC0_GAP);
+        flood_stream(source, VC_ESCAPE, ROW, BULK_GAP);
+        flood_stream(source, VC_ADAPTIVE_B, ROW, BULK_GAP);
+      join_none
+    end
+    start = cycle;
+    if ($value$plusargs("truncation_trace=%d", trace_port))
+      fork
+        truncation_trace(trace_port);
+      join_none
+    wait_cycles(FLOOD_CYCLES);
+    flood_on = 0;
+    stopped = cycle;
+
+    // VC0 backlog clears
+    settled = NO_CYCLE;
+    while (settled == NO_CYCLE && cycle < stopped + SETTLE_LIMIT) begin
+      @(posedge clk);
+      if (vc0_outstanding() == 0) settled = cycle;
+    end
+    if (settled == NO_CYCLE) begin
+      fail($sformatf("vc0_oversubscribed: %0d VC0 packets still outstanding %0d cycles after the flood",
+                     vc0_outstanding(), SETTLE_LIMIT));
+      flood_bulk_on = 0;
+      drain("vc0_oversubscribed");
+      return;
+    end
+    $display("FIGURE small_vc0_oversubscribed_stop_to_vc0_clear_cycles %0d", settled - stopped);
+
+    // Bulk alone, no loss allowed
+    flood_bulk_at_risk = 0;
+    wait_cycles(RESUME_CYCLES);
+    flood_bulk_on = 0;
+    drain("vc0_oversubscribed");
+    check_delivery("vc0_oversubscribed", lost_total);
+    check_vc0_order("vc0_oversubscribed");
+
+    // Port 3 full of VC0 during the flood
+    vc0_flits = 0;
+    foreach (scoreboard.sent[i]) begin
+      hmk_top_packet packet;
+      packet = scoreboard.sent[i];
+      if (packet.vc != VC_CONTROL || packet.delivered != 1 || packet.out_port != TARGET) continue;
+      if (packet.tx_head_cycle >= start + RAMP_CYCLES && packet.tx_head_cycle < stopped)
+        vc0_flits += packet.length();
+    end
+    $display("FIGURE small_vc0_oversubscribed_port3_vc0_percent %0d",
+             vc0_flits * 100 / (stopped - start - RAMP_CYCLES));
+    if (vc0_flits * 100 < FULL_PERCENT * (stopped - start - RAMP_CYCLES))
+      fail($sformatf("vc0_oversubscribed: port %0d sent %0d VC0 flits in %0d cycles of flood, not full",
+                     TARGET, vc0_flits, stopped - start - RAMP_CYCLES));
+
+    // Bulk ledger
+    cut_marked = 0;
+    cut_unseen = 0;
+    bulk_after = 0;
+    bulk_resumed = 0;
+    foreach (scoreboard.sent[i]) begin
+      hmk_top_packet packet;
+      packet = scoreboard.sent[i];
+      if (packet.vc == VC_CONTROL) continue;
+      if (packet.truncated) cut_marked++;
+      else if (packet.delivered == 0) cut_unseen++;
+      if (packet.queued_cycle >= settled) begin
+        bulk_after++;
+        if (packet.delivered == 1 && packet.out_port == TARGET) bulk_resumed++;
+      end
+    end
+    read_sum(IN_TRUNCATION, -1, truncations);
+    read_sum(OUT_ERROR_END, -1, error_ends);
+    truncations -= truncations_before;
+    error_ends -= error_ends_before;
+    $display("SUMMARY vc0_oversubscribed: %0d bulk packets cut with an error end mark, %0d never seen, IN_TRUNCATION %0d, OUT_ERROR_END %0d",
+             cut_marked, cut_unseen, truncations, error_ends);
+    $display("FIGURE small_vc0_oversubscribed_bulk_cut %0d", cut_marked + cut_unseen);
+    $display("FIGURE small_vc0_oversubscribed_bulk_after_flood %0d", bulk_resumed);
+    if (cut_marked + cut_unseen != truncations) begin
+      fail($sformatf("vc0_oversubscribed: %0d bulk packets cut, IN_TRUNCATION rose by %0d",
+                     cut_marked + cut_unseen, truncations));
+      flood_ledger();
+    end
+    if (error_ends != cut_marked)
+      fail($sformatf("vc0_oversubscribed: %0d packets ended with an error end mark, OUT_ERROR_END rose by %0d",
+                     cut_marked, error_ends));
+    if (bulk_after == 0) fail("vc0_oversubscribed: no bulk packet sent after the VC0 backlog cleared");
+    if (bulk_resumed != bulk_after)
+      fail($sformatf("vc0_oversubscribed: %0d of %0d bulk packets sent after the flood left port %0d",
+                     bulk_resumed, bulk_after, TARGET));
+
+    // Counters and interrupt
+    apb.read(IRQ_STATUS, value);
+    if (value[IRQ_BIT_TRUNCATION] != (truncations != 0))
+      fail($sformatf("vc0_oversubscribed: IRQ_STATUS %08h after %0d truncations", value,
+                     truncations));
+    allowed = {IN_TRUNCATION, OUT_ERROR_END};
+    expect_quiet("vc0_oversubscribed", allowed);
+    credit_probe(1, TARGET, "vc0_oversubscribed");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Dispatch
   // ---------------------------------------------------------------------------
 
@@ -2123,6 +2367,7 @@
   `HMK_TOP_TEST("top_upset_next_double", upset_pointer_double("upset_next_double", 0))
   `HMK_TOP_TEST("top_upset_free_double", upset_pointer_double("upset_free_double", 1))
   `HMK_TOP_TEST("top_upset_table", test_upset_table())
+  `HMK_TOP_TEST("top_vc0_oversubscribed", test_vc0_oversubscribed())
   `HMK_TOP_TEST("top_upset_xbar", test_upset_xbar())
   `HMK_TOP_TEST("top_upset_voted", test_upset_voted("upset_voted", 0, 5))
   `HMK_TOP_TEST("top_upset_voted_other", test_upset_voted("upset_voted_other", 6, 14))
