@@ -806,33 +806,22 @@ without failing.
 |      |                                              | this pair. Seen in a trace of the run and not    |
 |      |                                              | traced further.                                  |
 +------+----------------------------------------------+--------------------------------------------------+
-| K66  | Bulk packets cut at an output that VC0       | top_upset_table and top_group_enable fail (make  |
-|      | oversubscribes                               | test) with the VC0 lane of 2 x IN_FLIGHT flits,  |
-|      |                                              | and both pass with the old lane of 5 and 4       |
-|      |                                              | flits, which left the link idle at a few percent |
-|      |                                              | of VC0 hand-overs. In top_upset_table all seven  |
-|      |                                              | inputs send VC0 to output 3 at about 1.2 times   |
-|      |                                              | its link rate. A trace of the run shows that in  |
-|      |                                              | cycles 2000 to 2999 output 3 sent VC0 in 968     |
-|      |                                              | cycles and a control word in the other 32, its   |
-|      |                                              | bulk FIFO held 5 flits against a room mark of 4, |
-|      |                                              | and its bulk credit flags stayed low. The head   |
-|      |                                              | of a port 5 VC3 packet (header 004d0723) waited  |
-|      |                                              | at its input from cycle 1129 with output VC3 of  |
-|      |                                              | port 3 allocated, and its packet timer discarded |
-|      |                                              | it in cycle 3182 (IN_TRUNCATION 1 at port 5). In |
-|      |                                              | top_group_enable the VC0 of the group runs on    |
-|      |                                              | port 6 while port 5 is disabled, and port 6 sent |
-|      |                                              | VC0 in 943 of the cycles 12000 to 12999 and 20   |
-|      |                                              | bulk flits. Output VC1 of port 6 stayed with a   |
-|      |                                              | port 4 packet whose body could not move, and     |
-|      |                                              | four VC1 heads from ports 1, 2, 3 and 7 that     |
-|      |                                              | waited for it were discarded by their timers in  |
-|      |                                              | cycles 13390 to 13454. Strict VC0 priority and   |
-|      |                                              | the cut by the packet timer are as specified     |
-|      |                                              | (interface specification, sections Errors, drops |
-|      |                                              | and truncation, and Order and delivery), and no  |
-|      |                                              | bulk share is promised at an output that VC0     |
-|      |                                              | oversubscribes. Both tests expect no loss under  |
-|      |                                              | that load and are left unchanged.                |
+| K67  | One packet counted twice in IN_TRUNCATION    | top_vc0_oversubscribed fails (make test, seed    |
+|      |                                              | 157). 39 bulk packets are cut and IN_TRUNCATION  |
+|      |                                              | rises by 40. At input 6, packet 80000014 (VC1,   |
+|      |                                              | 29 flits, all received by cycle 1321) forwarded  |
+|      |                                              | 5 flits to port 3, which VC0 kept full. Its      |
+|      |                                              | timer cut it at about cycle 3380, the 5 flits    |
+|      |                                              | arrived with an error end mark, and the credits  |
+|      |                                              | for 23 of its other 24 flits came back then. The |
+|      |                                              | credit for its last flit came back only in cycle |
+|      |                                              | 5686, after IN_TRUNCATION of input 6 had risen a |
+|      |                                              | second time at about cycle 5460 with no other    |
+|      |                                              | packet of the input missing. The next VC1 packet |
+|      |                                              | (80000040) waited behind it and was discarded by |
+|      |                                              | its own timer in cycle 7764. The specification   |
+|      |                                              | counts a truncated packet once and drops its     |
+|      |                                              | rest at the cut. Seen at the pins only (credit   |
+|      |                                              | returns and IN_TRUNCATION polled with            |
+|      |                                              | +truncation_trace=6), not traced in the RTL.     |
 +------+----------------------------------------------+--------------------------------------------------+
