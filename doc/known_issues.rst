@@ -797,15 +797,6 @@ without failing.
 |      |                                              | HEARTBEAT_PERIOD is written, nor what a written  |
 |      |                                              | value below 16 does, so neither is tested.       |
 +------+----------------------------------------------+--------------------------------------------------+
-| K68  | INIT_ACK spacing at bring-up                 | In top_peer_restart (make test, seed 135) the    |
-|      |                                              | router sent two INIT_ACKs 3 cycles apart when    |
-|      |                                              | port 6 came up again, the first on the training  |
-|      |                                              | cadence and the second as the answer of going    |
-|      |                                              | up. The interface specification gives the        |
-|      |                                              | spacing of INIT_ACKs while answering but not of  |
-|      |                                              | this pair. Seen in a trace of the run and not    |
-|      |                                              | traced further.                                  |
-+------+----------------------------------------------+--------------------------------------------------+
 | K67  | One packet counted twice in IN_TRUNCATION    | top_vc0_oversubscribed fails (make test, seed    |
 |      |                                              | 157). 39 bulk packets are cut and IN_TRUNCATION  |
 |      |                                              | rises by 40. At input 6, packet 80000014 (VC1,   |
@@ -824,4 +815,13 @@ without failing.
 |      |                                              | rest at the cut. Seen at the pins only (credit   |
 |      |                                              | returns and IN_TRUNCATION polled with            |
 |      |                                              | +truncation_trace=6), not traced in the RTL.     |
++------+----------------------------------------------+--------------------------------------------------+
+| K68  | INIT_ACK spacing at bring-up                 | In top_peer_restart (make test, seed 135) the    |
+|      |                                              | router sent two INIT_ACKs 3 cycles apart when    |
+|      |                                              | port 6 came up again, the first on the training  |
+|      |                                              | cadence and the second as the answer of going    |
+|      |                                              | up. The interface specification gives the        |
+|      |                                              | spacing of INIT_ACKs while answering but not of  |
+|      |                                              | this pair. Seen in a trace of the run and not    |
+|      |                                              | traced further.                                  |
 +------+----------------------------------------------+--------------------------------------------------+
