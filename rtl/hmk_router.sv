@@ -53,7 +53,8 @@ module hmk_router
 
   // The synchronized core reset reaches the units one cycle later through
   // registered leaves, because a single net to every reset load cannot be
-  // timed at the clock before placement.
+  // timed at the clock before placement. The link takes the synchronized
+  // reset as the next value of its leaf, to clear its outputs a cycle ahead.
   hmk_rst_tree #(
       .LEAVES(CORE_LEAVES)
   ) u_core_rst_tree (
@@ -127,6 +128,7 @@ module hmk_router
     hmk_link u_link (
         .clk             (clk),
         .rst_n           (rst_n[port]),
+        .rst_next_n      (core_rst_n),
         .rx_valid        (link_rx_valid[port]),
         .rx_word         (link_word_t'(link_rx_word[port])),
         .tx_valid        (link_tx_valid[port]),

@@ -29,7 +29,12 @@ module hmk_fabric_tb;
 
   logic clk;
   logic rst_core_n;
-  logic endpoint_rst_n;
+  logic endpoint_rst_next_n;
+  logic endpoint_rst_n = 1'b0;
+
+  // The endpoint link is reset from the next value a cycle ahead, as the
+  // router takes its core reset leaves
+  always @(posedge clk) endpoint_rst_n <= endpoint_rst_next_n;
 
   string       test_name;
   int unsigned seed;
@@ -129,13 +134,14 @@ module hmk_fabric_tb;
             .PORT(p),
             .SLOT(SLOT)
         ) endpoint (
-            .clk     (clk),
-            .rst_n   (endpoint_rst_n),
-            .rx_valid(endpoint_rx_valid[SLOT]),
-            .rx_word (endpoint_rx_word[SLOT]),
-            .tx_valid(endpoint_tx_valid[SLOT]),
-            .tx_word (endpoint_tx_word[SLOT]),
-            .link_up (up)
+            .clk       (clk),
+            .rst_n     (endpoint_rst_n),
+            .rst_next_n(endpoint_rst_next_n),
+            .rx_valid  (endpoint_rx_valid[SLOT]),
+            .rx_word   (endpoint_rx_word[SLOT]),
+            .tx_valid  (endpoint_tx_valid[SLOT]),
+            .tx_word   (endpoint_tx_word[SLOT]),
+            .link_up   (up)
         );
       end else begin : gen_link_only
         assign to_router_valid[SLOT] = 1'b0;
@@ -1478,10 +1484,10 @@ module hmk_fabric_tb;
     end
 
     rst_core_n = 1'b0;
-    endpoint_rst_n = 1'b0;
+    endpoint_rst_next_n = 1'b0;
     wait_cycles(RESET_CYCLES);
     rst_core_n <= 1'b1;
-    endpoint_rst_n <= 1'b1;
+    endpoint_rst_next_n <= 1'b1;
     reset_end_cycle = cycle;
 
     case (test_name)

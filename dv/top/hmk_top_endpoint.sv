@@ -12,6 +12,7 @@ module hmk_top_endpoint
 ) (
     input  logic       clk,
     input  logic       rst_n,
+    input  logic       rst_next_n,
     input  logic       rx_valid,
     input  link_word_t rx_word,
     output logic       tx_valid,
@@ -36,6 +37,7 @@ module hmk_top_endpoint
   hmk_link link (
       .clk             (clk),
       .rst_n           (rst_n),
+      .rst_next_n      (rst_next_n),
       .rx_valid        (rx_valid),
       .rx_word         (rx_word),
       .tx_valid        (tx_valid),
@@ -73,20 +75,25 @@ module hmk_top_endpoint
   end
 
   // The tests raise and drop endpoint_restart just after a rising edge, in a
-  // race with the flops of the link. The request is taken at the next edge,
-  // so the link, this model and the bench monitors agree on the first cycle
-  // of the restart.
+  // race with the flops of the link. The request is taken at the next edge
+  // as the next restart and a cycle later as the restart, so the link, this
+  // model and the bench monitors agree on the first cycle of the restart.
+  bit restart_next_q = 1'b0;
   bit restart_q = 1'b0;
 
-  always @(posedge clk) restart_q <= endpoint_restart[SLOT];
+  always @(posedge clk) begin
+    restart_next_q <= endpoint_restart[SLOT];
+    restart_q      <= restart_next_q;
+  end
 
-  assign ctrl.restart = restart_q;
-  assign ctrl.settle_death = 1'b0;
-  assign ctrl.resolve_write = 1'b0;
-  assign ctrl.resolve_known = 1'b0;
-  assign ctrl.resolve_expected = '0;
+  assign ctrl.restart            = restart_q;
+  assign ctrl.restart_next       = restart_next_q;
+  assign ctrl.settle_death       = 1'b0;
+  assign ctrl.resolve_write      = 1'b0;
+  assign ctrl.resolve_known      = 1'b0;
+  assign ctrl.resolve_expected   = '0;
   assign ctrl.resolve_generation = '0;
-  assign ctrl.restart_req = 1'b0;
+  assign ctrl.restart_req        = 1'b0;
 
   function automatic bit buffer_over_rule(input int unsigned count[NUM_VCS]);
     int unsigned excess;

@@ -29,7 +29,8 @@ module hmk_top_tb;
   logic                             clk;
   logic                             rst_core_n;
   logic                             rst_apb_n;
-  logic                             endpoint_rst_n;
+  logic                             endpoint_rst_next_n;
+  logic                             endpoint_rst_n = 1'b0;
 
   logic [NUM_PORTS-1:1]             link_rx_valid;
   logic [NUM_PORTS-1:1][LINK_W-1:0] link_rx_word;
@@ -45,6 +46,10 @@ module hmk_top_tb;
   end
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  // The endpoint links are reset from the next value a cycle ahead, as the
+  // router takes its core reset leaves
+  always @(posedge clk) endpoint_rst_n <= endpoint_rst_next_n;
 
   hmk_router dut (
       .clk          (clk),
@@ -103,13 +108,14 @@ module hmk_top_tb;
     hmk_top_endpoint #(
         .PORT(p)
     ) endpoint (
-        .clk     (clk),
-        .rst_n   (endpoint_rst_n),
-        .rx_valid(endpoint_rx_valid),
-        .rx_word (endpoint_rx_word),
-        .tx_valid(endpoint_tx_valid),
-        .tx_word (endpoint_tx_word),
-        .link_up (up)
+        .clk       (clk),
+        .rst_n     (endpoint_rst_n),
+        .rst_next_n(endpoint_rst_next_n),
+        .rx_valid  (endpoint_rx_valid),
+        .rx_word   (endpoint_rx_word),
+        .tx_valid  (endpoint_tx_valid),
+        .tx_word   (endpoint_tx_word),
+        .link_up   (up)
     );
 
     assign link_rx_valid[p] = router_rx_valid;
@@ -1685,11 +1691,11 @@ module hmk_top_tb;
 
     rst_core_n = 1'b0;
     rst_apb_n = 1'b0;
-    endpoint_rst_n = 1'b0;
+    endpoint_rst_next_n = 1'b0;
     wait_cycles(CORE_RESET_MIN + 10);
     rst_core_n <= 1'b1;
     rst_apb_n <= 1'b1;
-    endpoint_rst_n <= 1'b1;
+    endpoint_rst_next_n <= 1'b1;
     wait_cycles(4);
 
     apb.read_expect(ID, ID_VALUE, "ID");

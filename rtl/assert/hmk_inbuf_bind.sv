@@ -23,6 +23,8 @@ bind hmk_inbuf hmk_inbuf_chk #(
     .shared_used (port_q.shared_used),
     .held        (held),
     .restart     (ctrl.restart),
+    .restart_next(ctrl.restart_next),
+    .flush       (port_q.flush),
     .credit_valid(credit.valid),
     .credit_vc   (credit.vc),
     .pop         (pop),

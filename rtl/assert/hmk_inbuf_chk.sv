@@ -25,6 +25,8 @@ module hmk_inbuf_chk #(
     input logic [         COUNT_W-1:0]              shared_used,
     input logic [hmk_pkg::NUM_VCS-1:0][COUNT_W-1:0] held,
     input logic                                     restart,
+    input logic                                     restart_next,
+    input logic                                     flush,
     input logic                                     credit_valid,
     input logic [   hmk_pkg::VC_W-1:0]              credit_vc,
     input logic [hmk_pkg::NUM_VCS-1:0]              pop,
@@ -168,6 +170,13 @@ module hmk_inbuf_chk #(
   // ---------------------------------------------------------------------------
   // Credit balance
   // ---------------------------------------------------------------------------
+
+  // Registered restart and clear equal the port restart
+  a_restart_next :
+  assert property (@(posedge clk) disable iff (!checking) 1'b1 |=> restart == $past(restart_next));
+
+  a_clear :
+  assert property (@(posedge clk) disable iff (!checking) clear == (flush || restart));
 
   // Credits returned plus credits still owed equal the flits charged
   int unsigned charges [NUM_VCS];

@@ -6,7 +6,12 @@
 bind hmk_link hmk_link_chk u_chk (
     .clk            (clk),
     .rst_n          (rst_n),
+    .rst_next_n     (rst_next_n),
     .restart        (ctrl.restart),
+    .restart_next   (ctrl.restart_next),
+    .train_up       (u_train.state_q.up),
+    .apply_now      (u_train.apply_now),
+    .discard_now    (u_train.discard_now),
     .link_up        (link_up),
     .link_death     (link_death),
     .discard_mode   (discard_mode),

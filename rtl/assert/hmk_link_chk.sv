@@ -8,7 +8,12 @@ module hmk_link_chk
 (
     input logic                                 clk,
     input logic                                 rst_n,
+    input logic                                 rst_next_n,
     input logic                                 restart,
+    input logic                                 restart_next,
+    input logic                                 train_up,
+    input logic                                 apply_now,
+    input logic                                 discard_now,
     input logic                                 link_up,
     input logic                                 link_death,
     input logic                                 discard_mode,
@@ -139,6 +144,21 @@ module hmk_link_chk
   // Not disabled by the reset it checks
   a_tx_quiet_in_reset :
   assert property (@(posedge clk) disable iff (!reset_seen) (!rst_n || restart) |-> !tx_valid);
+
+  // Outputs are cleared a cycle ahead, so the next values must hold
+  a_reset_next :
+  assert property (@(posedge clk) disable iff (!reset_seen) 1'b1 |=> rst_n == $past(rst_next_n));
+
+  a_restart_next :
+  assert property (@(posedge clk) disable iff (!checking) 1'b1 |=> restart == $past(restart_next));
+
+  a_up_in_reset_restart :
+  assert property (@(posedge clk) disable iff (!reset_seen)
+      link_up == (train_up && !restart && rst_n));
+
+  a_load_in_reset :
+  assert property (@(posedge clk) disable iff (!reset_seen)
+      mirror_load == (apply_now && discard_now && rst_n));
 
   a_quiet_in_restart :
   assert property (@(posedge clk) disable iff (!checking)

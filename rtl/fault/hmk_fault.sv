@@ -132,6 +132,7 @@ module hmk_fault (
   assign port_restarting[0] = 1'b0;
   assign state_mismatch[0]  = 1'b0;
   assign port[0].restart    = 1'b0;
+  assign port[0].restart_next = 1'b0;
   assign port[0].settle_death = 1'b0;
   assign unused_port_zero   = port_restart[0] ^ port_reenable[0] ^ link_dead[0];
   assign unused_retrain[0]  = 1'b0;
@@ -222,8 +223,12 @@ module hmk_fault (
 
     assign state_mismatch[p] = state_copy_mismatch || (|restart_mismatch);
 
-    // The link takes the settle time as its own death decision
+    // The next restart carries the reset as well, so that it equals the
+    // registered restart of the following cycle in every cycle
     assign port[p].restart      = restart_q[LEAF_PORT];
+    assign port[p].restart_next = rst_n && (state_d.restart_count != '0);
+
+    // The link takes the settle time as its own death decision
     assign port[p].settle_death = expired && !state_q.masked;
     assign port_masked[p]     = state_q.masked;
     assign port_dead[p]       = state_q.dead;

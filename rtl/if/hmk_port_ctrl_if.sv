@@ -11,8 +11,10 @@ interface hmk_port_ctrl_if;
   logic                                link_dead;
   logic                                link_retrain;
 
-  // Fault to link and buffer: port restart in progress
+  // Fault to link and buffer: port restart in progress, and its value in
+  // the next cycle
   logic                                restart;
+  logic                                restart_next;
 
   // Fault to link: the link stayed down for the settle time, taken as a death
   logic                                settle_death;
@@ -35,6 +37,7 @@ interface hmk_port_ctrl_if;
       output link_dead,
       output link_retrain,
       input restart,
+      input restart_next,
       input settle_death,
       input resolve_write,
       input resolve_known,
@@ -42,12 +45,13 @@ interface hmk_port_ctrl_if;
       input resolve_generation,
       input held
   );
-  modport buffer(input link_up, input restart, output restart_req, output held);
+  modport buffer(input link_up, input restart, input restart_next, output restart_req, output held);
   modport fault(
       input link_up,
       input link_dead,
       input link_retrain,
       output restart,
+      output restart_next,
       output settle_death,
       input restart_req,
       input held

@@ -38,7 +38,9 @@ module hmk_inbuf #(
 
   typedef struct packed {
     logic                            flush;
-    logic                            restarting;
+    logic                            restart;
+    logic                            clear;
+    logic                            clear_start;
     logic                            link_up;
     logic                            read_valid;
     logic [VC_W-1:0]                 read_vc;
@@ -73,10 +75,10 @@ module hmk_inbuf #(
   logic clear;
   logic clear_start;
 
-  // A restart can follow a flush in the next cycle, and each one counts the
-  // packets that are in the buffer when it starts
-  assign clear       = port_q.flush || ctrl.restart;
-  assign clear_start = port_q.flush || (ctrl.restart && !port_q.restarting);
+  // The restart and the clear are registered here from the next restart, so
+  // that the restart input reaches no path that leaves the buffer
+  assign clear       = port_q.clear;
+  assign clear_start = port_q.clear_start;
 
   // ---------------------------------------------------------------------------
   // Per-VC signals
@@ -139,7 +141,7 @@ module hmk_inbuf #(
   assign link_down        = port_q.link_up && !ctrl.link_up;
 
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_decode
-    assign arrive[v] = in.valid && (in.vc == VC_W'(v)) && !ctrl.restart;
+    assign arrive[v] = in.valid && (in.vc == VC_W'(v)) && !port_q.restart;
     assign pop[v] = front.pop && (front.pop_vc == VC_W'(v));
     assign discard[v] = front.discard && (front.discard_vc == VC_W'(v));
     assign room[v] = (port_q.charged[v] < RESERVED_COUNT) || (port_q.shared_used < SHARED_COUNT);
@@ -437,7 +439,7 @@ module hmk_inbuf #(
   always_comb begin
     logic found;
     for (int v = 0; v < NUM_VCS; v++) begin
-      owed[v] = (port_q.charged[v] != held[v]) && !ctrl.restart;
+      owed[v] = (port_q.charged[v] != held[v]) && !port_q.restart;
     end
     emit    = '0;
     emit_vc = '0;
@@ -483,12 +485,17 @@ module hmk_inbuf #(
     port_d.read_squash = read_squash;
 
     // Flush on a broken list or free list
-    port_d.flush = !ctrl.restart && ((next_checked && next_double) || alloc_uncorrectable);
+    port_d.flush = !port_q.restart && ((next_checked && next_double) || alloc_uncorrectable);
     port_d.link_up = ctrl.link_up;
-    port_d.restarting = ctrl.restart;
+
+    // A restart can follow a flush in the next cycle, and each one counts the
+    // packets that are in the buffer when it starts
+    port_d.restart = ctrl.restart_next;
+    port_d.clear = port_d.flush || ctrl.restart_next;
+    port_d.clear_start = port_d.flush || (ctrl.restart_next && !port_q.restart);
 
     // A restarted port starts from zero credits, like its peer's mirror
-    if (ctrl.restart) begin
+    if (port_q.restart) begin
       port_d.charged      = '0;
       port_d.shared_used  = '0;
       port_d.credit_valid = 1'b0;

@@ -6,6 +6,7 @@
 module hmk_link (
     input  logic                                        clk,
     input  logic                                        rst_n,
+    input  logic                                        rst_next_n,
     input  logic                                        rx_valid,
     input  hmk_pkg::link_word_t                         rx_word,
     output logic                                        tx_valid,
@@ -96,6 +97,36 @@ module hmk_link (
   logic                        replay_vote_corrected;
   logic                        ecc_corrected;
   logic                        ecc_uncorrectable;
+  logic                        restart;
+  logic                        restart_mismatch;
+  logic                        restart_repaired;
+
+  // ---------------------------------------------------------------------------
+  // Port restart
+  // ---------------------------------------------------------------------------
+
+  // The link keeps its own voted restart, registered from the next restart,
+  // and uses it for its state and its outputs alike. A transient on the next
+  // restart then gives a whole one-cycle restart or none.
+  hmk_tmr_reg #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_restart (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .we      (1'b1),
+      .d       (ctrl.restart_next),
+      .q       (restart),
+      .mismatch(restart_mismatch)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      restart_repaired <= 1'b0;
+    end else begin
+      restart_repaired <= restart_mismatch;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Receiver
@@ -104,7 +135,9 @@ module hmk_link (
   hmk_link_rx u_rx (
       .clk             (clk),
       .rst_n           (rst_n),
-      .restart         (ctrl.restart),
+      .rst_next_n      (rst_next_n),
+      .restart         (restart),
+      .restart_next    (ctrl.restart_next),
       .link_up         (link_up),
       .rx_valid        (rx_valid),
       .rx_word         (rx_word),
@@ -145,7 +178,9 @@ module hmk_link (
   hmk_link_train u_train (
       .clk             (clk),
       .rst_n           (rst_n),
-      .restart         (ctrl.restart),
+      .rst_next_n      (rst_next_n),
+      .restart         (restart),
+      .restart_next    (ctrl.restart_next),
       .heartbeat_period(heartbeat_period),
       .peer_init_valid (peer_init_valid),
       .peer_init_is_ack(peer_init_is_ack),
@@ -195,7 +230,9 @@ module hmk_link (
   hmk_link_tx u_tx (
       .clk             (clk),
       .rst_n           (rst_n),
-      .restart         (ctrl.restart),
+      .rst_next_n      (rst_next_n),
+      .restart         (restart),
+      .restart_next    (ctrl.restart_next),
       .link_up         (link_up),
       .heartbeat_period(heartbeat_period),
       .hint_tx         (hint_tx),
@@ -298,6 +335,6 @@ module hmk_link (
   assign rx_expected_number = rx_expected;
   assign rx_kept            = rx_expected_kept;
   assign vote_corrected           = rx_vote_corrected || train_vote_corrected || tx_vote_corrected
-      || replay_vote_corrected;
+      || replay_vote_corrected || restart_repaired;
 
 endmodule

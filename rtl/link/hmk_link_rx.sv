@@ -10,7 +10,9 @@ module hmk_link_rx
 ) (
     input  logic                    clk,
     input  logic                    rst_n,
+    input  logic                    rst_next_n,
     input  logic                    restart,
+    input  logic                    restart_next,
     input  logic                    link_up,
     input  logic                    rx_valid,
     input  link_word_t              rx_word,
@@ -71,7 +73,7 @@ module hmk_link_rx
     if (!rst_n) begin
       word_valid_q <= 1'b0;
     end else begin
-      word_valid_q <= rx_valid && !restart;
+      word_valid_q <= rx_valid && !restart && !restart_next;
     end
   end
 
@@ -167,7 +169,7 @@ module hmk_link_rx
   logic alive;
   logic replay_seq_ok;
 
-  assign active = word_valid_q && !restart;
+  assign active = word_valid_q;
   assign up_active = active && link_up && !state_q.discard;
   assign discard_active = active && link_up && state_q.discard;
 
@@ -319,7 +321,7 @@ module hmk_link_rx
 
   always_comb begin
     result_d                = result_q;
-    result_d.credit         = data_accept && word_q.credit_valid;
+    result_d.credit         = data_accept && word_q.credit_valid && !restart_next && rst_next_n;
     result_d.credit_vc      = word_q.credit_vc;
     result_d.seq_accepted   = data_accept;
     result_d.peer_seen      = data_accept || ctrl_accept || discard_ctrl;
@@ -342,7 +344,7 @@ module hmk_link_rx
     end
   end
 
-  assign credit_valid     = result_q.credit && !restart && rst_n;
+  assign credit_valid     = result_q.credit;
   assign credit_vc        = result_q.credit_vc;
   assign seq_accepted     = result_q.seq_accepted;
   assign peer_seen        = result_q.peer_seen;

@@ -8,7 +8,9 @@ module hmk_link_train
 (
     input  logic                                     clk,
     input  logic                                     rst_n,
+    input  logic                                     rst_next_n,
     input  logic                                     restart,
+    input  logic                                     restart_next,
     input  logic      [             7:0]             heartbeat_period,
     input  logic                                     peer_init_valid,
     input  logic                                     peer_init_is_ack,
@@ -64,6 +66,8 @@ module hmk_link_train
   } peer_info_t;
 
   typedef struct packed {
+    logic                    port_up;
+    logic                    load_ready;
     logic                    up;
     logic                    lost;
     logic                    restarting;
@@ -86,6 +90,8 @@ module hmk_link_train
 
   // Out of reset the link has lost its state
   localparam train_state_t RESET_STATE = '{
+      port_up: 1'b0,
+      load_ready: 1'b0,
       up: 1'b0,
       lost: 1'b1,
       restarting: 1'b0,
@@ -297,14 +303,21 @@ module hmk_link_train
     // Window generation, kept through a restart
     state_d.generation = state_q.generation
         + WINDOW_GEN_W'((state_q.up && !state_d.up) || death_now);
+
+    // Outputs to other units
+    state_d.port_up = state_d.up && !restart_next && rst_next_n;
+    state_d.load_ready = state_d.apply_pending && !state_d.up && !state_d.discard_pending
+        && !restart_next && rst_next_n;
   end
 
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
 
-  // No transfer is taken in the first cycle of a reset, before the flops clear
-  assign link_up = state_q.up && !restart && rst_n;
+  // The up flag and the mirror load are cleared a cycle ahead from the next
+  // restart and reset, so that no transfer is taken in their first cycle
+  // and neither gates the outputs.
+  assign link_up = state_q.port_up;
   assign lost_state = state_q.lost;
   assign token = state_q.token;
   assign echo_token = state_q.info.token;
@@ -333,7 +346,7 @@ module hmk_link_train
   assign rebase_valid = state_q.discard_pending && !state_q.death_discard && walk_idle && !restart;
   assign rebase_seq = state_q.resolve_seq;
 
-  assign mirror_load = apply_now && discard_now && rst_n;
+  assign mirror_load = state_q.load_ready && discard_now;
   assign mirror_count = state_q.info.held;
 
   assign retrain = state_q.retrain;

@@ -11,7 +11,9 @@ module hmk_link_tx
 ) (
     input  logic                                     clk,
     input  logic                                     rst_n,
+    input  logic                                     rst_next_n,
     input  logic                                     restart,
+    input  logic                                     restart_next,
     input  logic                                     link_up,
     input  logic       [            7:0]             heartbeat_period,
     input  logic       [     HINT_W-1:0]             hint_tx,
@@ -157,10 +159,12 @@ module hmk_link_tx
   assign slot_send = state_q.slot_valid && !restart;
   assign replay_active = (state_q.send_seq != state_q.next_seq);
 
-  assign new_allowed = link_up && !restart && !slot_send && !replay_active
+  // The up flag is low in every restart cycle, so flit_ready takes no
+  // restart term and leaves registered state only
+  assign new_allowed = link_up && !state_q.slot_valid && !replay_active
       && !state_q.replay_block && window_open;
   assign send_flit = new_allowed && flit_valid;
-  assign send_replay = link_up && !restart && !slot_send && replay_active
+  assign send_replay = link_up && !state_q.slot_valid && replay_active
       && !state_q.replay_block && !state_q.rewind_pending && replay_valid;
   assign replay_take = send_replay;
 
@@ -248,13 +252,13 @@ module hmk_link_tx
     if (!rst_n) begin
       tx_valid_q <= 1'b0;
     end else begin
-      tx_valid_q <= tx_valid_d;
+      tx_valid_q <= tx_valid_d && !restart_next && rst_next_n;
     end
   end
 
-  // The register clears one cycle into a reset or restart, so its output is
-  // gated to keep the pins quiet from the first cycle
-  assign tx_valid = tx_valid_q && rst_n && !restart;
+  // Cleared a cycle ahead of a reset or restart, so the pins are quiet from
+  // its first cycle
+  assign tx_valid = tx_valid_q;
 
   always_ff @(posedge clk) begin
     if (tx_valid_d) begin

@@ -16,6 +16,7 @@ module hmk_fault_syn_top
     input  logic [NUM_PORTS-1:0]              link_retrain,
     input  logic [NUM_PORTS-1:0]              restart_req,
     output logic [NUM_PORTS-1:0]              restart,
+    output logic [NUM_PORTS-1:0]              restart_next,
     input  logic [NUM_PORTS-1:0][NUM_VCS-1:0] timeout_busy,
     input  logic [NUM_PORTS-1:0][NUM_VCS-1:0] timeout_forward,
     input  logic [NUM_PORTS-1:0][NUM_VCS-1:0] timeout_hold,
@@ -51,6 +52,7 @@ module hmk_fault_syn_top
     assign port[p].link_retrain = link_retrain[p];
     assign port[p].restart_req  = restart_req[p];
     assign restart[p]           = port[p].restart;
+    assign restart_next[p]      = port[p].restart_next;
     assign timeout[p].busy      = timeout_busy[p];
     assign timeout[p].forward   = timeout_forward[p];
     assign timeout[p].hold      = timeout_hold[p];

@@ -8,6 +8,7 @@ module hmk_link_syn_top
 (
     input  logic                                   clk,
     input  logic                                   rst_n,
+    input  logic                                   rst_next_n,
     input  logic                                   rx_valid,
     input  link_word_t                             rx_word,
     output logic                                   tx_valid,
@@ -29,6 +30,7 @@ module hmk_link_syn_top
     output logic                                   link_dead,
     output logic                                   link_retrain,
     input  logic                                   restart,
+    input  logic                                   restart_next,
     input  logic         [NUM_VCS-1:0][HELD_W-1:0] held,
     input  logic         [        7:0]             heartbeat_period,
     input  logic         [ HINT_W-1:0]             hint_tx,
@@ -60,11 +62,13 @@ module hmk_link_syn_top
   assign link_dead           = ctrl.link_dead;
   assign link_retrain        = ctrl.link_retrain;
   assign ctrl.restart        = restart;
+  assign ctrl.restart_next   = restart_next;
   assign ctrl.held           = held;
 
   hmk_link u_link (
       .clk             (clk),
       .rst_n           (rst_n),
+      .rst_next_n      (rst_next_n),
       .rx_valid        (rx_valid),
       .rx_word         (rx_word),
       .tx_valid        (tx_valid),

@@ -38,6 +38,7 @@ module hmk_fault_tb;
   logic [P-1:0]              link_dead;
   logic [P-1:0]              restart_req;
   logic [P-1:0]              restart_seen;
+  logic [P-1:0]              restart_next_seen;
   logic [P-1:0][NUM_VCS-1:0] busy;
   logic [P-1:0][NUM_VCS-1:0] forward;
   logic [P-1:0][NUM_VCS-1:0] hold;
@@ -74,6 +75,7 @@ module hmk_fault_tb;
     assign timeout_bus[p].vc0_claim = claim[p];
     assign timeout_bus[p].vc0_claim_port = claim_port[p];
     assign restart_seen[p]          = port_bus[p].restart;
+    assign restart_next_seen[p]     = port_bus[p].restart_next;
     assign timeout_bus[p].busy      = busy[p];
     assign timeout_bus[p].forward   = forward[p];
     assign timeout_bus[p].hold      = hold[p];
@@ -1126,6 +1128,18 @@ module hmk_fault_tb;
       @(negedge clk);
       unit_upset = 1'b0;
     end
+  end
+
+  // The next restart of every cycle is the restart of the cycle after
+  logic [P-1:0] restart_next_last;
+  logic [  1:0] reset_cycles = '0;
+
+  always @(posedge clk) begin
+    restart_next_last <= restart_next_seen;
+    if (!rst_n && reset_cycles != 2'd3) reset_cycles <= reset_cycles + 2'd1;
+    if (reset_cycles == 2'd3 && restart_seen !== restart_next_last)
+      fail($sformatf("restart %b, next restart of the cycle before %b", restart_seen,
+                     restart_next_last));
   end
 
   always @(posedge clk) begin

@@ -389,6 +389,8 @@ module tb_inbuf_bench
   bit                  link_up = 1'b1;
   bit                  restart = 1'b0;
   bit                  auto_restart = 1'b0;
+  int                  restart_wait = 0;
+  bit                  restart_before = 1'b0;
 
   // Pipelined switch view of the previous cycle
   logic  [NUM_VCS-1:0] last_valid = '0;
@@ -438,12 +440,18 @@ module tb_inbuf_bench
   // Driver
   // ---------------------------------------------------------------------------
 
+  // The tests set the next restart, which the buffer sees a cycle later as
+  // from the fault unit. Nothing is sent before that restart has ended. A
+  // restart request enters the next restart at once, as in the fault unit.
+  assign ctrl_if.restart_next = restart || (auto_restart && ctrl_if.restart_req);
+
   always @(negedge clk) begin
     logic [NUM_VCS-1:0] allowed;
     logic [NUM_VCS-1:0] poppable;
     int                 count;
     int                 pick;
     int                 discard_vc;
+    logic [NUM_VCS-1:0] front_seen;
 
     in_if.valid          = 1'b0;
     in_if.vc             = '0;
@@ -457,12 +465,15 @@ module tb_inbuf_bench
     timeout_if.hold      = '0;
     truncate_now         = '0;
     ctrl_if.link_up      = link_up;
-    ctrl_if.restart      = restart;
     ctrl_if.link_dead    = 1'b0;
     ctrl_if.link_retrain = 1'b0;
     discard_vc           = -1;
 
-    if (rst_n && !restart) begin
+    // The switch model sees no front in the first cycle after a restart
+    front_seen = restart_before ? '0 : front_if.valid;
+    restart_before = ctrl_if.restart;
+
+    if (rst_n && !restart && !ctrl_if.restart) begin
 
       // Sender
       if (direct_valid) begin
@@ -493,7 +504,7 @@ module tb_inbuf_bench
       // Route discards a head at the front
       if (discard_rate > 0 && ($urandom_range(99) < discard_rate)) begin
         pick = $urandom_range(NUM_VCS - 1);
-        if (front_if.valid[pick] && front_if.index[pick] == '0) begin
+        if (front_seen[pick] && front_if.index[pick] == '0) begin
           front_if.discard    = 1'b1;
           front_if.discard_vc = VC_W'(pick);
           discard_vc          = pick;
@@ -517,7 +528,7 @@ module tb_inbuf_bench
         for (int v = 0; v < NUM_VCS; v++) begin
           if (pop_mask[v] && !front_if.pop) begin
             if ((last_pop && last_pop_vc == v) ? last_next_valid[v] : last_valid[v]) begin
-              if (front_if.valid[v]) begin
+              if (front_seen[v]) begin
                 front_if.pop    = 1'b1;
                 front_if.pop_vc = VC_W'(v);
               end else if (!dut.port_q.flush && !ctrl_if.restart) begin
@@ -528,7 +539,7 @@ module tb_inbuf_bench
         end
       end else if (pop_enable && ($urandom_range(99) < pop_rate)) begin
         for (int v = 0; v < NUM_VCS; v++) begin
-          poppable[v] = front_if.valid[v] && pop_mask[v] && (v != discard_vc);
+          poppable[v] = front_seen[v] && pop_mask[v] && (v != discard_vc);
         end
         count = $countones(poppable);
         if (count > 0) begin
@@ -553,9 +564,9 @@ module tb_inbuf_bench
 
   bit link_up_seen = 1'b1;
   bit restart_seen = 1'b0;
-  int restart_wait = 0;
 
   always @(posedge clk) begin
+    ctrl_if.restart <= ctrl_if.restart_next;
     if (rst_n) begin
       cycle++;
       if (cycle > watchdog) begin
@@ -675,15 +686,18 @@ module tb_inbuf_bench
       if (events.packet_in) observed[EV_PACKET_IN]++;
 
       // A restart request is answered like the fault unit would
+      // The request itself is the next restart, so the restart seen by the
+      // buffer lasts a cycle longer than the flag here. The flag moves after
+      // the edge, because the buffer samples the next restart at this edge.
       if (auto_restart) begin
         if (restart_wait > 0) begin
           restart_wait--;
           if (restart_wait == 0) begin
-            restart = 1'b0;
+            restart <= 1'b0;
           end
         end else if (ctrl_if.restart_req && !restart) begin
-          restart      = 1'b1;
-          restart_wait = 8;
+          restart      <= 1'b1;
+          restart_wait = 7;
           abandon_packets();
         end
       end
@@ -715,6 +729,7 @@ module tb_inbuf_bench
     direct_vc    = v;
     direct_flit  = flit;
     step();
+    while (direct_valid) step();
   endtask
 
   // Sends a whole packet, or its first flits only
@@ -761,7 +776,8 @@ module tb_inbuf_bench
     pipelined_pop = 1'b0;
     pop_rate      = 100;
     pop_mask      = '1;
-    while ((total_queued() > 0 || total_charged() > 0 || restart || (dut.flush_request != '0))
+    while ((total_queued() > 0 || total_charged() > 0 || restart || ctrl_if.restart
+        || (dut.flush_request != '0))
         && waited < limit) begin
       step();
       waited++;

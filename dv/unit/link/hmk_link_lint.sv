@@ -8,6 +8,7 @@ module hmk_link_lint
 (
     input  logic                                   clk,
     input  logic                                   rst_n,
+    input  logic                                   rst_next_n,
     input  logic                                   rx_valid,
     input  link_word_t                             rx_word,
     output logic                                   tx_valid,
@@ -27,6 +28,7 @@ module hmk_link_lint
     input  flit_t                                  txq_flit,
     output logic                                   txq_ready,
     input  logic                                   restart,
+    input  logic                                   restart_next,
     input  logic                                   settle_death,
     input  logic                                   resolve_write,
     input  logic                                   resolve_known,
@@ -71,6 +73,7 @@ module hmk_link_lint
   assign tx_flit.flit        = txq_flit;
   assign txq_ready           = tx_flit.ready;
   assign ctrl.restart        = restart;
+  assign ctrl.restart_next   = restart_next;
   assign ctrl.settle_death   = settle_death;
   assign ctrl.resolve_write  = resolve_write;
   assign ctrl.resolve_known  = resolve_known;
@@ -86,6 +89,7 @@ module hmk_link_lint
   hmk_link u_link (
       .clk             (clk),
       .rst_n           (rst_n),
+      .rst_next_n      (rst_next_n),
       .rx_valid        (rx_valid),
       .rx_word         (rx_word),
       .tx_valid        (tx_valid),

@@ -24,8 +24,10 @@ module tb_link;
   // ---------------------------------------------------------------------------
 
   logic   clk = 0;
-  logic   rst_n                       [SIDES];
-  logic   restart                     [SIDES];
+  logic   rst_next_n                  [SIDES];
+  logic   restart_next                [SIDES];
+  logic   rst_n                       [SIDES] = '{default: 1'b0};
+  logic   restart                     [SIDES] = '{default: 1'b0};
   logic   resolve_write               [SIDES];
   logic   resolve_known               [SIDES];
   logic   [hmk_pkg::SEQ_W-1:0] resolve_expected[SIDES];
@@ -37,6 +39,13 @@ module tb_link;
   string  first_error = "";
 
   always #1 clk = ~clk;
+
+  // The tests set the next reset and restart, which the link sees a cycle
+  // later, as the fault unit and the reset leaves give them
+  always @(posedge clk) begin
+    rst_n   <= rst_next_n;
+    restart <= restart_next;
+  end
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -74,6 +83,7 @@ module tb_link;
 
   for (genvar s = 0; s < SIDES; s++) begin : g_side
     assign ctrl[s].restart = restart[s];
+    assign ctrl[s].restart_next = restart_next[s];
     assign ctrl[s].settle_death = 1'b0;
     assign ctrl[s].resolve_write = resolve_write[s];
     assign ctrl[s].resolve_known = resolve_known[s];
@@ -86,6 +96,7 @@ module tb_link;
     hmk_link u_link (
         .clk             (clk),
         .rst_n           (rst_n[s]),
+        .rst_next_n      (rst_next_n[s]),
         .rx_valid        (rx_valid[s]),
         .rx_word         (rx_word[s]),
         .tx_valid        (tx_valid[s]),
@@ -128,9 +139,11 @@ module tb_link;
     );
 
     // Serializer from this side to the other one
+    // The serializer takes no word before the first edge, when the
+    // transmit register still holds its power-up value
     hmk_serializer_model u_serializer (
         .clk      (clk),
-        .in_valid (tx_valid[s]),
+        .in_valid (tx_valid[s] && (cycle != 0)),
         .in_word  (tx_word[s]),
         .out_valid(rx_valid[1-s]),
         .out_word (rx_word[1-s])
@@ -394,7 +407,9 @@ module tb_link;
       port.up = ctrl[s].link_up;
       port.dead = ctrl[s].link_dead;
       port.sending = tx_valid[s];
-      observe(s, port);
+      // The output flops see their first reset at the first edge, so the
+      // cycle before it holds their power-up values and is not checked
+      if (cycle != 0) observe(s, port);
     end
   end
 
@@ -741,8 +756,8 @@ module tb_link;
     void'($urandom(seed));
     debug = $test$plusargs("debug");
     for (int s = 0; s < SIDES; s++) begin
-      rst_n[s]   = 0;
-      restart[s] = 0;
+      rst_next_n[s]   = 0;
+      restart_next[s] = 0;
       resolve_write[s] = 0;
       resolve_known[s] = 0;
       resolve_expected[s] = '0;
@@ -751,7 +766,7 @@ module tb_link;
       `SET(s, u_serializer.latency, latency)
     end
     wait_cycles(8);
-    for (int s = 0; s < SIDES; s++) rst_n[s] = 1;
+    for (int s = 0; s < SIDES; s++) rst_next_n[s] = 1;
     run_test(test_name);
     finish_test();
   end

@@ -67,7 +67,9 @@ module tb_link_heartbeat;
   hmk_link_tx u_tx (
       .clk             (clk),
       .rst_n           (rst_n),
+      .rst_next_n      (rst_n),
       .restart         (1'b0),
+      .restart_next    (1'b0),
       .link_up         (rst_n),
       .heartbeat_period(DEFAULT_HEARTBEAT_PERIOD),
       .hint_tx         ('0),

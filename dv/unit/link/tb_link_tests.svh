@@ -12,9 +12,9 @@ localparam logic [LINK_W-1:0] FLIP_PAYLOAD = LINK_W'(1);
 
 task automatic restart_side(int s, int length);
   state_lost(s);
-  restart[s] = 1;
+  restart_next[s] = 1;
   wait_cycles(length);
-  restart[s] = 0;
+  restart_next[s] = 0;
 endtask
 
 task automatic wait_fault(int s, int count, int limit, string what);
@@ -702,10 +702,10 @@ task automatic test_peer_core_reset();
   wait_cycles(20);
   state_lost(0);
   state_lost(1);
-  rst_n[1] = 0;
+  rst_next_n[1] = 0;
   wait_cycles(20);
   `SET(1, u_serializer.cut, 0)
-  rst_n[1] = 1;
+  rst_next_n[1] = 1;
   wait_up(6000);
   wait_cycles(200);
   if (event_count[0][8] != 10)
@@ -869,9 +869,9 @@ task automatic test_core_reset();
   state_lost(0);
   state_lost(1);
   `SET(0, u_source.offer_in_reset, 1)
-  rst_n[0] = 0;
+  rst_next_n[0] = 0;
   wait_cycles(20);
-  rst_n[0] = 1;
+  rst_next_n[0] = 1;
   @(negedge clk);
   `SET(0, u_source.offer_in_reset, 0)
   wait_up(6000);
@@ -888,9 +888,9 @@ task automatic test_core_reset_restart();
   wait_cycles(10);
   state_lost(0);
   state_lost(1);
-  rst_n[0] = 0;
+  rst_next_n[0] = 0;
   wait_cycles(4);
-  rst_n[0] = 1;
+  rst_next_n[0] = 1;
   restart_side(0, 2);
   wait_up(8000);
   wait_cycles(3000);
@@ -912,9 +912,9 @@ task automatic test_core_reset_unseen();
   while (delivered[1][VC_CONTROL] < 8) @(negedge clk);
   state_lost(0);
   state_lost(1);
-  rst_n[0] = 0;
+  rst_next_n[0] = 0;
   wait_cycles(20);
-  rst_n[0] = 1;
+  rst_next_n[0] = 1;
   `SET(0, u_serializer.cut, 0)
   wait_up(6000);
   wait_cycles(1000);
