@@ -571,9 +571,8 @@ as its previous packet left, the stream loses no cycle. When the other VC's
 staging is empty at the first pop, the stream is idle for 2 cycles, or 3 when
 the filling VC is the lower one. The pick gives no priority to a VC whose
 packet holds its output VC. Such a priority adds a class compare ahead of the
-need compare in a unit that misses the clock on its own by 2.6 ps (K4), and
-a streaming bulk VC would then hold off the reads of a VC0 head in RAM for
-the rest of its packet. The loss is listed with K15 in doc/known_issues.rst.
+need compare, and a streaming bulk VC would then hold off the reads of a VC0
+head in RAM for the rest of its packet. The loss is listed with K15 in doc/known_issues.rst.
 
 Credits
 -------
@@ -1634,9 +1633,18 @@ cycles after it rises. The APB reset drives only hmk_mgmt and has no leaf.
 
 The restart of a port is decoded from the next value of its voted restart
 count and registered in a voted pair of flops (u_restart in hmk_fault), one
-for the link and input buffer of the port and one for the live mask and the
-status register. Both equal a non-zero restart count in every cycle, so the
-restart sequence keeps its timing.
+for the port and one for the live mask and the status register. Both equal a
+non-zero restart count in every cycle, so the restart sequence keeps its
+timing. hmk_fault also hands the decoded next value to the port
+(restart_next on hmk_port_ctrl_if, low while hmk_fault is in reset). The link
+and the input buffer each register it in a voted restart of their own, and
+the link takes the synchronized core reset as the next value of its leaf.
+The link outputs that reach other units (received credit and flit valid,
+link_up, flit_ready, the mirror load and tx_valid) and the clear of the input
+buffer are cleared at their register input from these next values, so no
+restart or reset term follows a register on a path that leaves the unit.
+Every output is cleared and released in the same cycle as before, and the
+registers keep their synchronous reset.
 
 The core reset clears the whole router. The APB reset clears only the APB
 slave, and forwarding and in-band management continue. A port restart, started

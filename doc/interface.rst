@@ -77,7 +77,7 @@ bit is high. There is no ready signal, so the receiver takes each word, and
 flow control is done with credits inside the words. The word bits are ignored
 while valid is low. Either side may leave valid low in any cycle in which it
 has no word to send. link_tx_valid and link_tx_word are driven from flops,
-and link_tx_valid is gated low from the first cycle of a core reset or port
+and link_tx_valid is low from the first cycle of a core reset or port
 restart.
 
 The APB slave follows the AMBA APB protocol with wait states (pready) and an

@@ -86,21 +86,14 @@ without failing.
 |      |                                              | every stage is tabled in doc/architecture.rst.   |
 |      |                                              | The 32-port router is listed in K45.             |
 +------+----------------------------------------------+--------------------------------------------------+
-| K4   | hmk_inbuf misses 600 MHz on its own          | make synth UNIT=hmk_inbuf gives a worst setup    |
-|      |                                              | slack of -2.6 ps (22,688 cells, 2,748 flops).    |
-|      |                                              | The worst paths run from the restart input to    |
-|      |                                              | the timeout_busy and front_next_valid outputs,   |
-|      |                                              | with a fifth of the period at each port. The     |
-|      |                                              | restart and flush net reaches every staging      |
-|      |                                              | register and is a chain of buffers before        |
-|      |                                              | placement, so its delay grows with the staging.  |
-|      |                                              | In the router the restart comes from a voted     |
-|      |                                              | flop of hmk_fault, and its paths into the buffer |
-|      |                                              | fail only as part of the cross-unit paths of K3. |
-|      |                                              | A registered copy of the restart for each VC     |
-|      |                                              | would bound the net, but the buffer would need   |
-|      |                                              | the restart one cycle ahead, which               |
-|      |                                              | hmk_port_ctrl_if does not carry.                 |
+| K4   | hmk_inbuf misses 600 MHz on its own          | Fixed. The buffer registers the restart and its  |
+|      |                                              | clear from the next restart that                 |
+|      |                                              | hmk_port_ctrl_if carries, so the restart         |
+|      |                                              | input reaches no output. make synth              |
+|      |                                              | UNIT=hmk_inbuf gives a worst setup slack of      |
+|      |                                              | +221.2 ps (22,591 cells, 2,754 flops) from a     |
+|      |                                              | staging register to the events outputs, with a   |
+|      |                                              | fifth of the period at each port.                |
 +------+----------------------------------------------+--------------------------------------------------+
 | K5   | Large-build part of the switch pipeline not  | The small build runs the staged switch of        |
 |      | built                                        | doc/architecture.rst and its idle VC0 head takes |

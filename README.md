@@ -117,7 +117,7 @@ slack below. No path is left out. The paths from the reset pins, the reset
 synchronizers and their leaves and the port restart flops are timed like any
 other path, and a row names its worst path where that is one of them. The
 slack of every pipeline stage is tabled in doc/architecture.rst, and the
-failing paths are listed in doc/known_issues.rst (K3 and K4). A whole router
+failing paths are listed in doc/known_issues.rst (K3). A whole router
 is synthesized with SYNTH_HIERARCHICAL=1, so that each unique module is
 synthesized once, and its netlist is then timed flat. read_slang lets
 instances with equal parameters share one module (syn/config.mk). The
@@ -127,8 +127,8 @@ so hmk_mgmt has no row of its own.
 
 | Block | Worst slack | Cells | Make target |
 |---|---|---|---|
-| Input buffer, one port | -2.6 ps (restart input to timeout_busy, a fifth of the period at each port) | 22,688 | `make synth UNIT=hmk_inbuf` |
-| Link, one port | +474.7 ps (restart input to link_up) | 7,611 | `make synth UNIT=hmk_link` |
+| Input buffer, one port | +221.2 ps | 22,591 | `make synth UNIT=hmk_inbuf` |
+| Link, one port | +541.6 ps | 7,655 | `make synth UNIT=hmk_link` |
 | Fault handling | +786.1 ps | 12,286 | `make synth UNIT=hmk_fault` |
 | Route group with its table | +1.4 ps | 55,982 | `make synth UNIT=hmk_route` |
 | Switch core with the output queues, 8-port build | +43.3 ps | 64,667 | `make synth UNIT=hmk_switch` |
