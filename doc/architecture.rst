@@ -1632,9 +1632,10 @@ the core reset takes effect four cycles after its pin falls and ends three
 cycles after it rises. The APB reset drives only hmk_mgmt and has no leaf.
 
 The restart of a port is decoded from the next value of its voted restart
-count and registered in a voted pair of flops (u_restart in hmk_fault), one
-for the port and one for the live mask and the status register. Both equal a
-non-zero restart count in every cycle, so the restart sequence keeps its
+count and registered in a voted pair of flops (u_restart in hmk_fault). One
+drives restart on hmk_port_ctrl_if, which only the checkers and testbench
+models read, and the other the live mask and the status register. Both equal
+a non-zero restart count in every cycle, so the restart sequence keeps its
 timing. hmk_fault also hands the decoded next value to the port
 (restart_next on hmk_port_ctrl_if, low while hmk_fault is in reset). The link
 and the input buffer each register it in a voted restart of their own, and
@@ -1643,8 +1644,8 @@ The link outputs that reach other units (received credit and flit valid,
 link_up, flit_ready, the mirror load and tx_valid) and the clear of the input
 buffer are cleared at their register input from these next values, so no
 restart or reset term follows a register on a path that leaves the unit.
-Every output is cleared and released in the same cycle as before, and the
-registers keep their synchronous reset.
+Every output is low from the first cycle of a restart or reset through its
+last, and the registers keep their synchronous reset.
 
 The core reset clears the whole router. The APB reset clears only the APB
 slave, and forwarding and in-band management continue. A port restart, started
