@@ -2326,13 +2326,13 @@ run (make mutants in the CI run of this tree).
 +------+-------------------------------+-------------------+------------+
 | M008 | hmk_mgmt_table.sv line 205    | mgmt_table        | killed     |
 +------+-------------------------------+-------------------+------------+
-| M011 | hmk_fault.sv line 161         | fault_link        | killed     |
+| M011 | hmk_fault.sv line 168         | fault_link        | killed     |
 +------+-------------------------------+-------------------+------------+
 | M012 | hmk_mgmt_table.sv line 132    | mgmt_table        | killed     |
 +------+-------------------------------+-------------------+------------+
-| M015 | hmk_link_rx.sv line 328       | link_basic        | killed     |
+| M015 | hmk_link_rx.sv line 330       | link_basic        | killed     |
 +------+-------------------------------+-------------------+------------+
-| M016 | hmk_link_tx.sv line 314       | link_basic        | killed     |
+| M016 | hmk_link_tx.sv line 318       | link_basic        | killed     |
 +------+-------------------------------+-------------------+------------+
 | M018 | hmk_mgmt_engine.sv line 273   | mgmt_regs         | killed     |
 +------+-------------------------------+-------------------+------------+
@@ -2362,7 +2362,7 @@ run (make mutants in the CI run of this tree).
 +------+-------------------------------+-------------------+------------+
 | M040 | hmk_swalloc.sv line 245       | switch_waiting    | killed     |
 +------+-------------------------------+-------------------+------------+
-| M052 | hmk_link_rx.sv line 336       | link_restart_held | killed     |
+| M052 | hmk_link_rx.sv line 338       | link_restart_held | killed     |
 +------+-------------------------------+-------------------+------------+
 
 Other rows left for good. M017 and M029 wrote 1'b0 as '0 in the reset of a
