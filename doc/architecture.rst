@@ -188,40 +188,38 @@ dash marks a group that the unit does not contain.
 Cycle Stage                                    Group      hmk_switch   hmk_router
 ===== ======================================== ========== ============ ============
 0     Receive register                         rx_word    --           1145.8
-1, 5  CRC check, buffer and staging write      staging    --           -1033.0
-1, 5  Buffer pointers and free list            inbuf      --           -1293.3
-1     Lookup request and bank arbitration      table      --           -818.1
-2     Table RAM read into the row register     table_row  --           1314.8
-3     Row check and port selection             route      --           -851.3
-4     VC allocation                            vcalloc    711.8        -25.6
-4     Switch input stage                       pick       183.8        -150.2
-5     Switch output stage, records and grants  swalloc    257.8        -515.3
-5     Select and launch registers              launch     347.8        -254.8
-5     Credit flag                              outq_flag  171.8        -715.5
-6     Crossbar traversal                       xbar_out   322.2        -492.0
-7     Output queue                             outq       209.1        -525.4
-7     Transmit register                        link_tx    --           -462.0
+1, 5  CRC check, buffer and staging write      staging    --           -909.6
+1, 5  Buffer pointers and free list            inbuf      --           -1145.1
+1     Lookup request and bank arbitration      table      --           -353.8
+2     Table RAM read into the row register     table_row  --           1314.5
+3     Row check and port selection             route      --           -673.7
+4     VC allocation                            vcalloc    711.8        67.9
+4     Switch input stage                       pick       183.8        -84.0
+5     Switch output stage, records and grants  swalloc    257.8        -299.0
+5     Select and launch registers              launch     347.8        -114.7
+5     Credit flag                              outq_flag  171.8        -639.9
+6     Crossbar traversal                       xbar_out   322.2        -356.4
+7     Output queue                             outq       209.1        -389.3
+7     Transmit register                        link_tx    --           -463.4
 ===== ======================================== ========== ============ ============
 
 Both columns were measured with four staging registers per input VC and
 include the reset and restart paths. The pop granted by the switch output
 stage also steers the shift of staging and the insert position of a landing
 or bypass flit. The launch select still reads one fixed front register per
-VC. The table row of the hmk_router column is set by the table sequencer of
-hmk_mgmt, whose name falls in that group, on a path from the hmk_mgmt reset
-leaf.
+VC.
 
-Both columns were measured before the grant rule of section
+The hmk_switch column was measured before the grant rule of section
 `Allocation and switching`_. With it, the switch core meets 1.667 ns on its
 own with 43.3 ps to spare (make synth UNIT=hmk_switch), with a fifth of the
-period left at each port. With it, the whole router gives -1857.1 ps from
-the reset leaf of hmk_mgmt into its counters and -1329.6 ps on the buffer
-pointers (make synth UNIT=hmk_router SYNTH_HIERARCHICAL=1). In the whole
-router the worst paths cross units within one cycle. The restart or core
-reset leaf of a port, like the link state, gates the credit return of its
-link, which feeds the credit flag of the output queue, the switch output
-stage and the pop into the pointer RAM write of an input buffer (2.91 ns in
-all). The failing stages are listed in doc/known_issues.rst.
+period left at each port. The hmk_router column was measured with the grant
+rule, and with the link and the input buffer taking the port restart and the
+core reset one cycle ahead. The whole router gives -1145.1 ps, and its worst
+paths cross units within one cycle. They start at the voted state of a VC
+allocator and run through the switch output stage and the pop into the
+pointer RAM write of an input buffer. No path from a reset leaf or a restart
+flop fails, and the worst of them has +302.0 ps. The failing stages are
+listed in doc/known_issues.rst.
 
 Early lookup
 ~~~~~~~~~~~~
@@ -1623,11 +1621,9 @@ port, one per table copy, and one each for the switch core, hmk_fault,
 hmk_mgmt and the cost order with the router hint register, which makes 13
 leaves in the small build and 40 in the large build. No reset net then
 drives more than one such group. The reset paths are timed before placement
-like any other path, and two of them still fail (doc/known_issues.rst K3).
-The hmk_mgmt leaf drives every submodule of hmk_mgmt on one net, and the
-leaf or restart flop of a port starts the cross-unit path through the credit
-flag into another input buffer. The 32-port router has no timing result
-yet. The leaf adds a cycle to entry and exit, so
+like any other path, and in the whole 8-port router none of them fails
+(doc/known_issues.rst K3), although the hmk_mgmt leaf drives every submodule
+of hmk_mgmt on one net. The 32-port router has no timing result yet. The leaf adds a cycle to entry and exit, so
 the core reset takes effect four cycles after its pin falls and ends three
 cycles after it rises. The APB reset drives only hmk_mgmt and has no leaf.
 

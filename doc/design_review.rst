@@ -1071,12 +1071,12 @@ below.
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
 | No.  | Failing case                             | Severity | Fix                              | Status         | Test or run                |
 +======+==========================================+==========+==================================+================+============================+
-| D1   | The restart flop or core reset leaf of a | High     | Carry the next-cycle restart and | Open (K3)      | make synth UNIT=hmk_router |
-|      | port starts a path through the credit    |          | reset on hmk_port_ctrl_if, so    |                | SYNTH_HIERARCHICAL=1       |
-|      | return of its link, the credit flag and  |          | that the link clears its credit  |                |                            |
-|      | the switch output stage into the pointer |          | register at its input and the    |                |                            |
-|      | RAM of another input buffer, 2.91 ns     |          | output queue reads a plain flop. |                |                            |
-|      | against 1.667 ns.                        |          |                                  |                |                            |
+| D1   | The restart flop or core reset leaf of a | High     | Carry the next-cycle restart on  | Fixed, worst   | make synth UNIT=hmk_router |
+|      | port starts a path through the credit    |          | hmk_port_ctrl_if and the         | reset or       | SYNTH_HIERARCHICAL=1,      |
+|      | return of its link, the credit flag and  |          | next-cycle reset beside it, so   | restart path   | top_port_restart,          |
+|      | the switch output stage into the pointer |          | that the link clears its credit  | +302.0 ps      | top_core_reset             |
+|      | RAM of another input buffer, 2.91 ns     |          | register at its input and the    |                |                            |
+|      | against 1.667 ns.                        |          | output queue reads a plain flop. |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
 | D2   | The hmk_mgmt leaf drives every submodule | High     | Give each submodule of hmk_mgmt  | Open (K3)      | make synth UNIT=hmk_router |
 |      | of hmk_mgmt on one net of about 1,000    |          | its own leaf, registered from    |                | SYNTH_HIERARCHICAL=1       |

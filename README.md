@@ -129,10 +129,10 @@ so hmk_mgmt has no row of its own.
 |---|---|---|---|
 | Input buffer, one port | +221.2 ps | 22,591 | `make synth UNIT=hmk_inbuf` |
 | Link, one port | +541.6 ps | 7,655 | `make synth UNIT=hmk_link` |
-| Fault handling | +786.1 ps | 12,286 | `make synth UNIT=hmk_fault` |
+| Fault handling | +727.1 ps (reset input to restart_next, a fifth of the period at each port) | 12,129 | `make synth UNIT=hmk_fault` |
 | Route group with its table | +1.4 ps | 55,982 | `make synth UNIT=hmk_route` |
 | Switch core with the output queues, 8-port build | +43.3 ps | 64,667 | `make synth UNIT=hmk_switch` |
-| Whole 8-port router, timed flat | -1,857.1 ps (core reset leaf of hmk_mgmt into the management counters, one net across hmk_mgmt); -1,329.6 ps on the path from the restart flop of a port through the credit flag and switch output stage to the pointer RAM of another input buffer | 811,644 | `make synth UNIT=hmk_router SYNTH_HIERARCHICAL=1` |
+| Whole 8-port router, timed flat | -1,145.1 ps (voted state of a VC allocator through the switch output stage to the pointer RAM of an input buffer); +302.0 ps on the worst path from a reset leaf or restart flop | 799,450 | `make synth UNIT=hmk_router SYNTH_HIERARCHICAL=1` |
 
 ## Use
 
