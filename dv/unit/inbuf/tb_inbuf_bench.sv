@@ -469,7 +469,9 @@ module tb_inbuf_bench
     ctrl_if.link_retrain = 1'b0;
     discard_vc           = -1;
 
-    // The switch model sees no front in the first cycle after a restart
+    // The switch model sees no front in the first cycle after a restart.
+    // The random sequences of the tests depend on it, and inbuf_ecc_double
+    // finds its upset places only with it.
     front_seen = restart_before ? '0 : front_if.valid;
     restart_before = ctrl_if.restart;
 
