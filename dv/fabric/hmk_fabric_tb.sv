@@ -1485,9 +1485,10 @@ module hmk_fabric_tb;
 
     rst_core_n = 1'b0;
     endpoint_rst_next_n = 1'b0;
-    wait_cycles(RESET_CYCLES);
-    rst_core_n <= 1'b1;
+    wait_cycles(RESET_CYCLES - 1);
     endpoint_rst_next_n <= 1'b1;
+    wait_cycles(1);
+    rst_core_n <= 1'b1;
     reset_end_cycle = cycle;
 
     case (test_name)

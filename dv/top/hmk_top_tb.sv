@@ -1692,10 +1692,11 @@ module hmk_top_tb;
     rst_core_n = 1'b0;
     rst_apb_n = 1'b0;
     endpoint_rst_next_n = 1'b0;
-    wait_cycles(CORE_RESET_MIN + 10);
+    wait_cycles(CORE_RESET_MIN + 9);
+    endpoint_rst_next_n <= 1'b1;
+    wait_cycles(1);
     rst_core_n <= 1'b1;
     rst_apb_n <= 1'b1;
-    endpoint_rst_next_n <= 1'b1;
     wait_cycles(4);
 
     apb.read_expect(ID, ID_VALUE, "ID");
