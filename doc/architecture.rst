@@ -188,41 +188,38 @@ dash marks a group that the unit does not contain.
 Cycle Stage                                    Group      hmk_switch   hmk_router
 ===== ======================================== ========== ============ ============
 0     Receive register                         rx_word    --           1145.8
-1, 5  CRC check, buffer and staging write      staging    --           -1033.0
-1, 5  Buffer pointers and free list            inbuf      --           -1293.3
-1     Lookup request and bank arbitration      table      --           -818.1
-2     Table RAM read into the row register     table_row  --           1314.8
-3     Row check and port selection             route      --           -851.3
-4     VC allocation                            vcalloc    711.8        -25.6
-4     Switch input stage                       pick       183.8        -150.2
-5     Switch output stage, records and grants  swalloc    257.8        -515.3
-5     Select and launch registers              launch     347.8        -254.8
-5     Credit flag                              outq_flag  171.8        -715.5
-6     Crossbar traversal                       xbar_out   322.2        -492.0
-7     Output queue                             outq       209.1        -525.4
-7     Transmit register                        link_tx    --           -462.0
+1, 5  CRC check, buffer and staging write      staging    --           -909.6
+1, 5  Buffer pointers and free list            inbuf      --           -1145.1
+1     Lookup request and bank arbitration      table      --           -353.8
+2     Table RAM read into the row register     table_row  --           1314.5
+3     Row check and port selection             route      --           -673.7
+4     VC allocation                            vcalloc    711.8        67.9
+4     Switch input stage                       pick       183.8        -84.0
+5     Switch output stage, records and grants  swalloc    257.8        -299.0
+5     Select and launch registers              launch     347.8        -114.7
+5     Credit flag                              outq_flag  171.8        -639.9
+6     Crossbar traversal                       xbar_out   322.2        -356.4
+7     Output queue                             outq       209.1        -389.3
+7     Transmit register                        link_tx    --           -463.4
 ===== ======================================== ========== ============ ============
 
 Both columns were measured with four staging registers per input VC and
 include the reset and restart paths. The pop granted by the switch output
 stage also steers the shift of staging and the insert position of a landing
 or bypass flit. The launch select still reads one fixed front register per
-VC. The table row of the hmk_router column is set by the table sequencer of
-hmk_mgmt, whose name falls in that group, on a path from the hmk_mgmt reset
-leaf.
+VC.
 
-Both columns were measured before the grant rule of section
+The hmk_switch column was measured before the grant rule of section
 `Allocation and switching`_. With it, the switch core meets 1.667 ns on its
 own with 25.6 ps to spare (make synth UNIT=hmk_switch), with a fifth of the
-period left at each port. With it and the reset leaves of section
-`Resets`_, the whole router gives -1326.8 ps on the buffer pointers (make
-synth UNIT=hmk_router SYNTH_HIERARCHICAL=1), and every path from a leaf of
-hmk_mgmt meets the clock with 1064.3 ps or more to spare. In the whole
-router the worst paths cross units within one cycle. The restart or core
-reset leaf of a port, like the link state, gates the credit return of its
-link, which feeds the credit flag of the output queue, the switch output
-stage and the pop into the pointer RAM write of an input buffer (2.91 ns in
-all). The failing stages are listed in doc/known_issues.rst.
+period left at each port. The hmk_router column was measured with the grant
+rule, and with the link and the input buffer taking the port restart and the
+core reset one cycle ahead. The whole router gives -1145.1 ps, and its worst
+paths cross units within one cycle. They start at the voted state of a VC
+allocator and run through the switch output stage and the pop into the
+pointer RAM write of an input buffer. No path from a reset leaf or a restart
+flop fails, and the worst of them has +302.0 ps. The failing stages are
+listed in doc/known_issues.rst.
 
 Early lookup
 ~~~~~~~~~~~~
@@ -575,9 +572,8 @@ as its previous packet left, the stream loses no cycle. When the other VC's
 staging is empty at the first pop, the stream is idle for 2 cycles, or 3 when
 the filling VC is the lower one. The pick gives no priority to a VC whose
 packet holds its output VC. Such a priority adds a class compare ahead of the
-need compare in a unit that misses the clock on its own by 2.6 ps (K4), and
-a streaming bulk VC would then hold off the reads of a VC0 head in RAM for
-the rest of its packet. The loss is listed with K15 in doc/known_issues.rst.
+need compare, and a streaming bulk VC would then hold off the reads of a VC0
+head in RAM for the rest of its packet. The loss is listed with K15 in doc/known_issues.rst.
 
 Credits
 -------
@@ -1689,18 +1685,28 @@ Cost order                   2P + G + 7          Cost order and router hint regi
 P is the number of ports and G the number of table copies, which gives 25
 leaves in the small build and 76 in the large build.
 
+The links also take the majority of the three synchronizer copies as the
+next value of their leaves, and clear their outputs a cycle ahead with it.
 The reset paths are timed before placement like any other path. In the
-8-port router every path from a leaf of hmk_mgmt, of hmk_fault, of the
-switch core, of a table copy or of the cost order meets the clock, and so
-does every path from the core synchronizer. The leaf of a port still starts
-the cross-unit path through the credit return of its link
-(doc/known_issues.rst K3). The 32-port router has no timing result yet.
+8-port router no path from the core synchronizer or from a leaf fails (make
+synth UNIT=hmk_router SYNTH_HIERARCHICAL=1). The 32-port router has no
+timing result yet.
 
 The restart of a port is decoded from the next value of its voted restart
-count and registered in a voted pair of flops (u_restart in hmk_fault), one
-for the link and input buffer of the port and one for the live mask and the
-status register. Both equal a non-zero restart count in every cycle, so the
-restart sequence keeps its timing.
+count and registered in a voted pair of flops (u_restart in hmk_fault). One
+drives restart on hmk_port_ctrl_if, which only the checkers and testbench
+models read, and the other the live mask and the status register. Both equal
+a non-zero restart count in every cycle, so the restart sequence keeps its
+timing. hmk_fault also hands the decoded next value to the port
+(restart_next on hmk_port_ctrl_if, low while hmk_fault is in reset). The link
+and the input buffer each register it in a voted restart of their own, and
+the link takes the synchronized core reset as the next value of its leaf.
+The link outputs that reach other units (received credit and flit valid,
+link_up, flit_ready, the mirror load and tx_valid) and the clear of the input
+buffer are cleared at their register input from these next values, so no
+restart or reset term follows a register on a path that leaves the unit.
+Every output is low from the first cycle of a restart or reset through its
+last, and the registers keep their synchronous reset.
 
 The core reset clears the whole router. The APB reset clears only the APB
 slave, and forwarding and in-band management continue. A port restart, started

@@ -42,6 +42,7 @@ module hmk_router
   localparam int unsigned RESET_COPIES = 3;
 
   logic [RESET_COPIES-1:0] core_copy_rst_n;
+  logic                    core_next_rst_n;
   logic [ CORE_LEAVES-1:0] rst_n;
   logic                    apb_rst_n;
 
@@ -53,14 +54,15 @@ module hmk_router
       .clk       (clk),
       .rst_in_n  (rst_core_n),
       .copy_rst_n(core_copy_rst_n),
-      .rst_n     ()
+      .rst_n     (core_next_rst_n)
   );
 
   // Each unit takes the core reset from a registered leaf one cycle after
   // the synchronizer, and the copies are voted only at the leaf outputs.
   // A single net to every reset load could not be timed at the clock, and a
   // transient on a voted net ahead of the leaves would reset the whole
-  // router for one cycle.
+  // router for one cycle. The links also take the vote of the copies as the
+  // next value of their leaves, to clear their outputs a cycle ahead.
   hmk_rst_tree #(
       .LEAVES(CORE_LEAVES)
   ) u_core_rst_tree (
@@ -138,6 +140,7 @@ module hmk_router
     hmk_link u_link (
         .clk             (clk),
         .rst_n           (rst_n[port]),
+        .rst_next_n      (core_next_rst_n),
         .rx_valid        (link_rx_valid[port]),
         .rx_word         (link_word_t'(link_rx_word[port])),
         .tx_valid        (link_tx_valid[port]),

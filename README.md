@@ -119,7 +119,7 @@ slack below. No path is left out. The paths from the reset pins, the reset
 synchronizers and their leaves and the port restart flops are timed like any
 other path, and a row names its worst path where that is one of them. The
 slack of every pipeline stage is tabled in doc/architecture.rst, and the
-failing paths are listed in doc/known_issues.rst (K3 and K4). A whole router
+failing paths are listed in doc/known_issues.rst (K3). A whole router
 is synthesized with SYNTH_HIERARCHICAL=1, so that each unique module is
 synthesized once, and its netlist is then timed flat. read_slang lets
 instances with equal parameters share one module (syn/config.mk). The
@@ -129,13 +129,13 @@ not finished (K45). hmk_mgmt is also synthesized module by module
 
 | Block | Worst slack | Cells | Make target |
 |---|---|---|---|
-| Input buffer, one port | -2.6 ps (restart input to timeout_busy, a fifth of the period at each port) | 22,688 | `make synth UNIT=hmk_inbuf` |
-| Link, one port | +474.7 ps (restart input to link_up) | 7,611 | `make synth UNIT=hmk_link` |
-| Fault handling | +786.1 ps | 12,286 | `make synth UNIT=hmk_fault` |
+| Input buffer, one port | +221.2 ps | 22,591 | `make synth UNIT=hmk_inbuf` |
+| Link, one port | +541.6 ps | 7,655 | `make synth UNIT=hmk_link` |
+| Fault handling | +727.1 ps (reset input to restart_next, a fifth of the period at each port) | 12,129 | `make synth UNIT=hmk_fault` |
 | Management, 8-port build | +356.2 ps | 189,197 | `make synth UNIT=hmk_mgmt` |
 | Route group with its table | +1.4 ps | 55,982 | `make synth UNIT=hmk_route` |
 | Switch core with the output queues, 8-port build | +25.6 ps (port to port, front_abort to front_pop) | 67,764 | `make synth UNIT=hmk_switch` |
-| Whole 8-port router, timed flat | -1,326.8 ps on the path from the restart flop of a port through the credit flag and switch output stage to the pointer RAM of another input buffer, which the core reset leaf of a port also starts (-1,265.4 ps); paths from the hmk_mgmt leaves +1,064.3 ps or more | 789,753 | `make synth UNIT=hmk_router SYNTH_HIERARCHICAL=1` |
+| Whole 8-port router, timed flat | -1,145.1 ps (voted state of a VC allocator through the switch output stage to the pointer RAM of an input buffer); +302.0 ps on the worst path from a reset leaf or restart flop | 799,450 | `make synth UNIT=hmk_router SYNTH_HIERARCHICAL=1` |
 
 ## Use
 
