@@ -1026,8 +1026,8 @@ the grant cycle in both builds. The findings are listed below.
 |      | at P = 16 dies when its peer runs at 130 |          | period across a fabric is        |                |                            |
 |      | to 161.                                  |          | stated.                          |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| L5   | A deeper lane sized to a run of control- | Medium   | The lane is 2 x IN_FLIGHT flits  | Built, then    | outq_vc0_stream,           |
-|      | word stalls still idles the link,        |          | (8 and 6), sized to the flag     | withdrawn (K48)| outq_vc0_stream_large,     |
+| L5   | A deeper lane sized to a run of control- | Medium   | The lane is 2 x IN_FLIGHT flits  | Built          | outq_vc0_stream,           |
+|      | word stalls still idles the link,        |          | (8 and 6), sized to the flag     |                | outq_vc0_stream_large,     |
 |      | because the idle cycles come from the    |          | loop.                            |                | top_vc0_handover_idle      |
 |      | loop of the credit flag (3 cycles in the |          |                                  |                |                            |
 |      | small build, 2 in the large), not from   |          |                                  |                |                            |
@@ -1071,19 +1071,18 @@ below.
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
 | No.  | Failing case                             | Severity | Fix                              | Status         | Test or run                |
 +======+==========================================+==========+==================================+================+============================+
-| D1   | The restart flop or core reset leaf of a | High     | Carry the next-cycle restart on  | Fixed, worst   | make synth UNIT=hmk_router |
-|      | port starts a path through the credit    |          | hmk_port_ctrl_if and the         | reset or       | SYNTH_HIERARCHICAL=1,      |
-|      | return of its link, the credit flag and  |          | next-cycle reset beside it, so   | restart path   | top_port_restart,          |
-|      | the switch output stage into the pointer |          | that the link clears its credit  | +302.0 ps      | top_core_reset             |
+| D1   | The restart flop or core reset leaf of a | High     | Carry the next-cycle restart on  | Fixed          | make synth UNIT=hmk_router |
+|      | port starts a path through the credit    |          | hmk_port_ctrl_if and the next-   |                | SYNTH_HIERARCHICAL=1,      |
+|      | return of its link, the credit flag and  |          | cycle reset beside it, so that   |                | top_port_restart,          |
+|      | the switch output stage into the pointer |          | the link clears its credit       |                | top_core_reset             |
 |      | RAM of another input buffer, 2.91 ns     |          | register at its input and the    |                |                            |
 |      | against 1.667 ns.                        |          | output queue reads a plain flop. |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| D2   | The hmk_mgmt leaf drives every submodule | High     | Give each submodule of hmk_mgmt  | Open (K3)      | make synth UNIT=hmk_router |
-|      | of hmk_mgmt on one net of about 1,000    |          | its own leaf, registered from    |                | SYNTH_HIERARCHICAL=1       |
-|      | loads, -1213.3 ps into the counters.     |          | the voted synchronizer beside    |                |                            |
-|      |                                          |          | the other leaves.                |                |                            |
+| D2   | The hmk_mgmt leaf drives every submodule | High     | Give each submodule of hmk_mgmt, | Fixed          | make synth UNIT=hmk_router |
+|      | of hmk_mgmt on one net of about 1,000    |          | and the counters of each port, a |                | SYNTH_HIERARCHICAL=1       |
+|      | loads, -1213.3 ps into the counters.     |          | leaf of its own.                 |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| D3   | A transient on the output of the voter   | Low      | Feed leaf copy i from            | Open (K63)     | None                       |
+| D3   | A transient on the output of the voter   | Low      | Feed leaf copy i from            | Fixed          | prim_rst_sync_copies       |
 |      | of the core synchronizer is captured by  |          | synchronizer copy i and vote     |                |                            |
 |      | every leaf and resets the whole router   |          | only at the leaf outputs.        |                |                            |
 |      | for one cycle, below the 160-cycle       |          |                                  |                |                            |
@@ -1096,7 +1095,75 @@ below.
 |      |                                          |          | last cycles of core resets and   |                |                            |
 |      |                                          |          | port restarts.                   |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| D5   | The leaf count of 13 holds for the small | Low      | The count is given per build (13 | Text fixed     | None                       |
-|      | build only.                              |          | and 40), and the timing claim is |                |                            |
-|      |                                          |          | withdrawn for the 32-port build. |                |                            |
+| D5   | The leaf count of 13 holds for the small | Low      | The count is given per build,    | Text fixed     | None                       |
+|      | build only.                              |          | now 25 and 76, and the timing    |                |                            |
+|      |                                          |          | claim is withdrawn for the       |                |                            |
+|      |                                          |          | 32-port build.                   |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+
+Review of the reset and restart distribution
+============================================
+
+Four changes were reviewed from the requirements and the documents alone,
+before their RTL was merged: the port restart and the core reset seen one
+cycle ahead at the link and the input buffer, a core reset leaf for each
+submodule of hmk_mgmt, leaf copies fed from the synchronizer copies with the
+vote at the leaf outputs, and upset tests of the leaves and restart flops.
+Restarts and resets that meet a core reset, a link death, a flush or an APB
+reset, restarts of one cycle and of full length, upsets and transients in
+the first and last reset cycles, pins that fall again just after rising,
+power-up from unknown state and accesses in the first cycle after each reset
+were worked cycle by cycle. The cases that failed are listed below.
+
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| No.  | Failing case                             | Severity | Fix                              | Status         | Test or run                |
++======+==========================================+==========+==================================+================+============================+
+| R1   | Seeing restart and reset a cycle ahead   | High     | Clear every output of the link   | Reset and      | make synth UNIT=hmk_router |
+|      | removes them from the failing credit     |          | and the buffer at the register   | restart part   | SYNTH_HIERARCHICAL=1       |
+|      | path, but the link state and the rest of |          | input, and time the whole router | fixed, path    |                            |
+|      | the path stay, so the cross-unit path    |          | again.                           | open from the  |                            |
+|      | from the credit return through the       |          |                                  | VC allocator   |                            |
+|      | credit flag and the switch output stage  |          |                                  | (K3)           |                            |
+|      | into another buffer's pointer RAM can    |          |                                  |                |                            |
+|      | still fail from another start. The       |          |                                  |                |                            |
+|      | buffer still gates timeout_busy and      |          |                                  |                |                            |
+|      | front_next_valid with the registered     |          |                                  |                |                            |
+|      | restart.                                 |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| R2   | A transient on the next-cycle restart or | Medium   | The link registers its own voted | Restart part   | link unit tests,           |
+|      | reset wire clears the credit, link_up    |          | restart from the next-cycle      | fixed, reset   | top_port_restart           |
+|      | and transmit registers of a link for one |          | restart and uses only that. The  | part open      |                            |
+|      | cycle while the link, buffer and         |          | next-cycle reset takes the vote  | (K63)          |                            |
+|      | hmk_fault run on, so a received credit   |          | of the three synchronizer copies |                |                            |
+|      | is lost and the count of that VC stays   |          | at each port.                    |                |                            |
+|      | low.                                     |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| R3   | With a separate minimum-length hold per  | Medium   | Each hold votes the three        | Fixed          | prim_rst_sync_core,        |
+|      | synchronizer copy, one copy that misses  |          | filtered copies and the three    |                | prim_rst_sync_copies       |
+|      | a pin sample, or one counter upset, lets |          | counters, so the copies agree    |                |                            |
+|      | the copies disagree for up to 160        |          | again one cycle after a single   |                |                            |
+|      | cycles, and a second upset then releases |          | fault.                           |                |                            |
+|      | a group early.                           |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| R4   | A transient on the output net of a leaf, | Low      | Reset each copy of voted state   | Open (K63)     | None                       |
+|      | or on the voted APB reset, resets its    |          | from its own leaf copy.          |                |                            |
+|      | group for one cycle, and nothing counts  |          |                                  |                |                            |
+|      | it.                                      |          |                                  |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| R5   | If the registers are cleared from the    | Low      | The registers keep their         | Fixed          | hmk_link_chk,              |
+|      | next-cycle values only, the transmitter  |          | synchronous reset, and checker   |                | top_port_restart,          |
+|      | can send in the cycle after a restart or |          | assertions compare link_up and   |                | top_core_reset             |
+|      | reset ends.                              |          | the mirror load with the terms   |                |                            |
+|      |                                          |          | they replace.                    |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| R6   | The tests flip stored copies only. No    | Low      | Force one copy of the            | Partly built,  | prim_rst_sync_copies,      |
+|      | test forces a transient on one           |          | synchronizer for 1 to 200 cycles | next-cycle     | top_upset_leaves           |
+|      | synchronizer copy or on a next-cycle     |          | and at the first and last reset  | wires not      |                            |
+|      | wire, and the step of VOTE_CORRECTED for |          | cycle. Give the VOTE_CORRECTED   | forced         |                            |
+|      | a leaf or restart flip is not given.     |          | step of each flipped register in |                |                            |
+|      |                                          |          | the test.                        |                |                            |
++------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
+| R7   | The documents gave 13 and 40 leaves and  | Low      | Counts of 25 and 76 leaves and   | Text fixed     | None                       |
+|      | an old figure for the hmk_mgmt leaf      |          | the current figures.             |                |                            |
+|      | path.                                    |          |                                  |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+

@@ -756,10 +756,16 @@ without failing.
 |      |                                              | too early or the bring- up takes a second        |
 |      |                                              | attempt is not traced.                           |
 +------+----------------------------------------------+--------------------------------------------------+
-| K63  | Transient on the voted core reset            | A transient on the output of the voter of the    |
-|      |                                              | core reset synchronizer is captured by every     |
-|      |                                              | reset leaf and resets the whole router for one   |
-|      |                                              | cycle, below the 160-cycle minimum (review D3).  |
+| K63  | Transients on voted reset nets               | The vote of the three core synchronizer copies   |
+|      |                                              | drives the next-cycle reset of every link on one |
+|      |                                              | net, so a transient on it clears the credit,     |
+|      |                                              | link_up, mirror load and transmit registers of   |
+|      |                                              | every link for one cycle, and a credit received  |
+|      |                                              | in that cycle is lost (review R2). A transient   |
+|      |                                              | on the output net of a reset leaf, or on the     |
+|      |                                              | voted APB reset, resets the group it drives for  |
+|      |                                              | one cycle, and nothing counts it (review R4). No |
+|      |                                              | test forces a transient on these nets.           |
 +------+----------------------------------------------+--------------------------------------------------+
 | K64  | Weaknesses found in the bench and the checks | The reference model of the top-level bench does  |
 |      |                                              | not remove the arrival port from the VC2 and VC3 |
@@ -818,4 +824,15 @@ without failing.
 |      |                                              | spacing of INIT_ACKs while answering but not of  |
 |      |                                              | this pair. Seen in a trace of the run and not    |
 |      |                                              | traced further.                                  |
++------+----------------------------------------------+--------------------------------------------------+
+| K69  | Loss with the bench endpoints released a     | With the endpoint links of the top-level bench   |
+|      | cycle late                                   | released from reset one cycle later than the     |
+|      |                                              | ports of the router, top_group_enable, with the  |
+|      |                                              | VC0 load it had before its load was lowered      |
+|      |                                              | below the link rate, lost VC1 packet 8000068f of |
+|      |                                              | port 1 and its traffic never drained, on the RTL |
+|      |                                              | both before and after the restart and reset were |
+|      |                                              | seen one cycle ahead. The bench releases the     |
+|      |                                              | endpoints in the same cycle as before, and the   |
+|      |                                              | loss is not traced.                              |
 +------+----------------------------------------------+--------------------------------------------------+
