@@ -90,9 +90,10 @@ named below passed.
 | Seven inputs sending VC0 to one output at 85% load | p99 42, max 54 cycles; output busy 96.5% when saturated | | top_hotspot |
 | Word error rate 1e-3 on every link | nothing lost or duplicated, every CRC failure counted | | top_ber_stress |
 | Bit error rate 1e-4 on every link (word error rate 0.008) | 1,050 packets, none lost or duplicated, 129 of 129 check failures counted, 82 of them on words carrying credits | | top_ber_stress_1e4 |
-| Forced single and double upsets under traffic in input buffer, pointers, free list, table rows, crossbar words, voted registers, output-queue state and output staging words | singles corrected and counted once, doubles contained and counted | | top_upset_inbuf, top_upset_next_double, top_upset_free_double, top_upset_table, top_upset_xbar, top_upset_voted, top_upset_outq, outq_stage_upset, outq_check_held |
+| Forced single and double upsets under traffic in input buffer, pointers, free list, table rows, crossbar words, voted registers, output-queue state, output staging words, reset leaves and restart flops | singles corrected and counted once (leaf repairs are not counted), doubles contained and counted | | top_upset_inbuf, top_upset_next_double, top_upset_free_double, top_upset_table, top_upset_xbar, top_upset_voted, top_upset_outq, outq_stage_upset, outq_check_held, top_upset_leaves |
 | Forced single upsets under traffic in every state group of the 32-port switch core | 8,811 packets unaltered, VOTE_CORRECTED 377 for 377 cycles with a wrong copy, 12 flipped words counted in OUT_ECC_CORRECTED | | large_upset (make large), xbar_hier_upset |
 | Link death declared to port masked | 260 cycles from the last good control word at the receive pin to the cleared live bit, in both builds (PORT_STATUS read 258 cycles after the cut) | the specification's 256 + 16 after the last good control word | top_link_death, large_death_hold (make large) |
+| Death gap at HEARTBEAT_PERIOD (P) of 16, 135 and 255 | a silent gap of 4P cycles is survived and one of 4P + 1 is fatal, port read dead and masked 4P + 4 cycles after the last good control word | 4P + 16 | top_death_gap_p16, top_death_gap_p135, top_death_gap_p255 |
 | Packet committed to a dead port, 8-port build | cut by its timer 2,073 cycles after its last flit, or goes on when the link returns first | PACKET_TIMEOUT (2,048) plus 62 | top_death_escape, top_death_escape_return |
 | Link efficiency, both directions saturated, serializer latency 4, 20 and 40 | 96.8% each | | link_efficiency, link_efficiency_20, link_efficiency_40 |
 | Replay round trip, serializer latency 4, 20 and 40 | 19, 51 and 91 cycles | | link_replay_rtt, link_replay_rtt_20, link_replay_rtt_40 |
