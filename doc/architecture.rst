@@ -634,7 +634,11 @@ VC0 has strict priority at the output stage and at the transmit select. An
 output that VC0 oversubscribes therefore sends no bulk flit until the VC0
 load falls, and its bulk FIFO stays above the room mark. A bulk packet
 committed to such an output, or waiting for an output VC held by one, is
-cut by its packet timer and counted in IN_TRUNCATION.
+cut by its packet timer and counted in IN_TRUNCATION. The error end mark of
+the cut then waits at the input for the same output, and the timer of the VC
+can expire again meanwhile. An expiry that finds an error end mark at the
+front of the VC, or behind a flit popped in the same cycle, is ignored,
+because that packet has been closed and counted already.
 
 Routing
 =======

@@ -127,6 +127,15 @@ exercise them today.
 |                                  | flit and packet events equal the flits and    |
 |                                  | heads driven                                  |
 +----------------------------------+-----------------------------------------------+
+| Timer expiry on a closed packet  | inbuf_truncate_closed cuts a 29-flit packet   |
+|                                  | after five flits left, keeps its error end    |
+|                                  | mark at the front and lets the timer expire   |
+|                                  | again. It does the same with an error end     |
+|                                  | mark sent by the upstream router. Neither     |
+|                                  | expiry may count a truncation or change the   |
+|                                  | mark, and the packets behind must follow      |
+|                                  | intact.                                       |
++----------------------------------+-----------------------------------------------+
 | Staged VC allocator and early    | vcalloc_staged, vcalloc_staged_s2,            |
 | lookup, unit level               | route_early                                   |
 +----------------------------------+-----------------------------------------------+

@@ -380,6 +380,8 @@ module hmk_inbuf_vc #(
   logic              drain_start_abort;
   logic              front_ended;
   logic              popped_head;
+  logic              behind_is_mark;
+  logic              front_closed;
 
   assign repair_front = current.stage_valid[0] && (stage_single[0] || stage_double[0])
       && !current.draining;
@@ -402,6 +404,13 @@ module hmk_inbuf_vc #(
   assign front_ended = pop && current.stage_end[0];
   assign popped_head = pop && !current.stage_end[0];
 
+  // A cut packet keeps its error end mark at the front until the output takes
+  // it, and the timer can expire again while the mark waits. The packet is
+  // then closed and counted already, so that expiry is ignored.
+  assign behind_is_mark = current.stage_valid[1] ? (stage_fixed[1].flit.kind == KIND_ERROR)
+      : (current.front_mark || ((current.fetchable != '0) ? current.fetch_mark : current.tag_next));
+  assign front_closed = pop ? behind_is_mark : front_is_mark;
+
   assign ecc_corrected = do_repair && !(repair_front && stage_double[0]);
 
   always_comb begin
@@ -419,7 +428,7 @@ module hmk_inbuf_vc #(
       body_error           = head_left;
     end else if (discard && current.stage_valid[0] && !current.draining && !head_left) begin
       drain_start = 1'b1;
-    end else if (do_truncate && !front_ended) begin
+    end else if (do_truncate && !front_ended && !front_closed) begin
       if (head_left || popped_head) begin
         drain_start          = 1'b1;
         drain_start_truncate = 1'b1;

@@ -240,6 +240,10 @@ module tb_inbuf_bench
   endfunction
 
   function automatic void model_truncate(int v);
+    if (out_index[v] != 0 && queue_model[v].size() > 0
+        && queue_model[v][0].flit.kind == KIND_ERROR) begin
+      return;
+    end
     if (out_index[v] != 0) begin
       void'(model_remove_front(v));
       queue_model[v].push_front(mark_item(MARK_PID));

@@ -498,6 +498,57 @@ task automatic test_truncate();
   require(expected[EV_TRUNCATION] > 20, "too few truncations");
 endtask
 
+// A timer expiry while the error end mark of a packet waits at the front
+// finds that packet closed. It must neither count it again nor touch the mark.
+task automatic expire_on_mark(input int v, input string what);
+  int truncations;
+  int waited = 0;
+  while (!(front_if.valid[v] && front_if.word[v].flit.kind == KIND_ERROR) && waited < 100) begin
+    step();
+    waited++;
+  end
+  require(front_if.valid[v] && front_if.word[v].flit.kind == KIND_ERROR, $sformatf(
+          "%s: no error end mark at the front of VC %0d", what, v));
+  truncations = observed[EV_TRUNCATION];
+  truncate_vc(v);
+  wait_cycles(4);
+  require(observed[EV_TRUNCATION] == truncations, $sformatf(
+          "%s: packet counted again, %0d truncations for 1", what,
+          observed[EV_TRUNCATION] - truncations + 1));
+  require(front_if.valid[v] && front_if.word[v].flit.kind == KIND_ERROR, $sformatf(
+          "%s: error end mark gone from the front of VC %0d", what, v));
+endtask
+
+task automatic test_truncate_closed();
+  flit_t mark;
+  pop_enable = 1'b0;
+
+  // Timer cut after five flits left, rest of a long packet in RAM
+  send_packet(1, 930, 29, 29);
+  send_packet(1, 931, 6, 6);
+  repeat (5) pop_front(1);
+  wait_cycles(20);
+  truncate_vc(1);
+  require(observed[EV_TRUNCATION] == 1, "first timer cut not counted");
+  expire_on_mark(1, "timer cut");
+  drain(2000);
+
+  // Packet closed by the sender with its own error end mark
+  pop_enable = 1'b0;
+  send_packet(2, 932, 8, 3);
+  mark      = make_flit(2, 932, 3, 8);
+  mark.kind = KIND_ERROR;
+  send_direct(2, mark);
+  send_packet(2, 933, 4, 4);
+  repeat (3) pop_front(2);
+  expire_on_mark(2, "sender mark");
+  drain(2000);
+
+  check_events(1'b1);
+  check_aborts();
+  require(expected[EV_TRUNCATION] == 1, "closed packets not reached");
+endtask
+
 // -----------------------------------------------------------------------------
 // Link death
 // -----------------------------------------------------------------------------
@@ -1192,6 +1243,7 @@ task automatic run_test();
     "inbuf_ecc_double":    test_ecc(1'b1);
     "inbuf_protocol":      test_protocol();
     "inbuf_truncate":      test_truncate();
+    "inbuf_truncate_closed": test_truncate_closed();
     "inbuf_link_down":     test_link_down();
     "inbuf_restart":       test_restart();
     "inbuf_restart_count": test_restart_count();
