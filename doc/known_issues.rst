@@ -808,22 +808,3 @@ without failing.
 |      |                                              | cause may be the leaves or a fault that the      |
 |      |                                              | shifted traffic uncovers. Not traced.            |
 +------+----------------------------------------------+--------------------------------------------------+
-| K67  | One packet counted twice in IN_TRUNCATION    | top_vc0_oversubscribed fails (make test, seed    |
-|      |                                              | 157). 39 bulk packets are cut and IN_TRUNCATION  |
-|      |                                              | rises by 40. At input 6, packet 80000014 (VC1,   |
-|      |                                              | 29 flits, all received by cycle 1321) forwarded  |
-|      |                                              | 5 flits to port 3, which VC0 kept full. Its      |
-|      |                                              | timer cut it at about cycle 3380, the 5 flits    |
-|      |                                              | arrived with an error end mark, and the credits  |
-|      |                                              | for 23 of its other 24 flits came back then. The |
-|      |                                              | credit for its last flit came back only in cycle |
-|      |                                              | 5686, after IN_TRUNCATION of input 6 had risen a |
-|      |                                              | second time at about cycle 5460 with no other    |
-|      |                                              | packet of the input missing. The next VC1 packet |
-|      |                                              | (80000040) waited behind it and was discarded by |
-|      |                                              | its own timer in cycle 7764. The specification   |
-|      |                                              | counts a truncated packet once and drops its     |
-|      |                                              | rest at the cut. Seen at the pins only (credit   |
-|      |                                              | returns and IN_TRUNCATION polled with            |
-|      |                                              | +truncation_trace=6), not traced in the RTL.     |
-+------+----------------------------------------------+--------------------------------------------------+
