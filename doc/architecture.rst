@@ -188,19 +188,19 @@ dash marks a group that the unit does not contain.
 Cycle Stage                                    Group      hmk_switch   hmk_router
 ===== ======================================== ========== ============ ============
 0     Receive register                         rx_word    --           1145.8
-1, 5  CRC check, buffer and staging write      staging    --           -909.6
-1, 5  Buffer pointers and free list            inbuf      --           -1145.1
-1     Lookup request and bank arbitration      table      --           -353.8
-2     Table RAM read into the row register     table_row  --           1314.5
-3     Row check and port selection             route      --           -673.7
-4     VC allocation                            vcalloc    711.8        67.9
-4     Switch input stage                       pick       183.8        -84.0
-5     Switch output stage, records and grants  swalloc    257.8        -299.0
-5     Select and launch registers              launch     347.8        -114.7
-5     Credit flag                              outq_flag  171.8        -639.9
-6     Crossbar traversal                       xbar_out   322.2        -356.4
-7     Output queue                             outq       209.1        -389.3
-7     Transmit register                        link_tx    --           -463.4
+1, 5  CRC check, buffer and staging write      staging    --           -955.3
+1, 5  Buffer pointers and free list            inbuf      --           -1216.3
+1     Lookup request and bank arbitration      table      --           -311.8
+2     Table RAM read into the row register     table_row  --           1314.7
+3     Row check and port selection             route      --           -753.3
+4     VC allocation                            vcalloc    711.8        64.6
+4     Switch input stage                       pick       183.8        -37.5
+5     Switch output stage, records and grants  swalloc    257.8        -417.6
+5     Select and launch registers              launch     347.8        -213.8
+5     Credit flag                              outq_flag  171.8        -632.5
+6     Crossbar traversal                       xbar_out   322.2        -430.8
+7     Output queue                             outq       209.1        -465.0
+7     Transmit register                        link_tx    --           -491.8
 ===== ======================================== ========== ============ ============
 
 Both columns were measured with four staging registers per input VC and
@@ -213,13 +213,14 @@ The hmk_switch column was measured before the grant rule of section
 `Allocation and switching`_. With it, the switch core meets 1.667 ns on its
 own with 25.6 ps to spare (make synth UNIT=hmk_switch), with a fifth of the
 period left at each port. The hmk_router column was measured with the grant
-rule, and with the link and the input buffer taking the port restart and the
-core reset one cycle ahead. The whole router gives -1145.1 ps, and its worst
-paths cross units within one cycle. They start at the voted state of a VC
-allocator and run through the switch output stage and the pop into the
-pointer RAM write of an input buffer. No path from a reset leaf or a restart
-flop fails, and the worst of them has +302.0 ps. The failing stages are
-listed in doc/known_issues.rst.
+rule, the VC0 lane of 2 x IN_FLIGHT flits, and the link and the input
+buffer taking the port restart and the core reset one cycle
+ahead. The whole router gives -1216.3 ps, and its worst paths cross units
+within one cycle. They start at the voted state of a VC allocator and run
+through the switch output stage and the pop into the pointer RAM write of an
+input buffer. No path from a reset leaf or a restart flop fails, and the
+worst of them has +297.6 ps. The failing stages are listed in
+doc/known_issues.rst.
 
 Early lookup
 ~~~~~~~~~~~~

@@ -64,28 +64,30 @@ without failing.
 |      |                                              | placement (make synth UNIT=hmk_switch, 67,764    |
 |      |                                              | cells). The whole 8-port router does not. make   |
 |      |                                              | synth UNIT=hmk_router SYNTH_HIERARCHICAL=1 gives |
-|      |                                              | -1145.1 ps worst slack and 36,869 failing        |
-|      |                                              | endpoints, with 799,450 cells and 93,115 flops   |
+|      |                                              | -1216.3 ps worst slack and 42,565 failing        |
+|      |                                              | endpoints, with 815,097 cells and 95,827 flops   |
 |      |                                              | in the flattened netlist, with no path left out. |
 |      |                                              | The worst paths run in one cycle from the voted  |
 |      |                                              | state of a VC allocator through the switch       |
 |      |                                              | output stage and the pop to the pointer RAM      |
-|      |                                              | write of an input buffer (-1145.1 ps), to the    |
-|      |                                              | staging state of an input buffer (-909.6 ps), to |
-|      |                                              | the management counters (-911.8 ps) and to the   |
-|      |                                              | VC0 state of hmk_fault (-828.8 ps). No path from |
-|      |                                              | a reset pin, a reset synchronizer or leaf, or a  |
-|      |                                              | restart flop fails, and the worst of them has    |
-|      |                                              | +302.0 ps. The link and the input buffer take    |
-|      |                                              | the restart and the core reset one cycle ahead   |
-|      |                                              | and clear their outputs at the register input.   |
-|      |                                              | The unit runs give each port a fifth of the      |
-|      |                                              | period and do not see such paths. This was the   |
-|      |                                              | second attempt at the switch pipeline, so the    |
-|      |                                              | miss stands with these best figures. The slack   |
-|      |                                              | of every stage is tabled in                      |
-|      |                                              | doc/architecture.rst. The 32-port router is      |
-|      |                                              | listed in K45.                                   |
+|      |                                              | write of an input buffer (-1216.3 ps), to the    |
+|      |                                              | staging state of an input buffer (-955.3 ps), to |
+|      |                                              | the management counters (-894.6 ps) and to the   |
+|      |                                              | VC0 state of hmk_fault (-882.6 ps). In that      |
+|      |                                              | netlist the switch output stage alone brings the |
+|      |                                              | pop to the input buffers 1.96 ns after the       |
+|      |                                              | clock. No path from a reset pin, a reset         |
+|      |                                              | synchronizer or leaf, or a restart flop fails,   |
+|      |                                              | and the worst of them has +297.6 ps. The link    |
+|      |                                              | and the input buffer take the restart and the    |
+|      |                                              | core reset one cycle ahead and clear their       |
+|      |                                              | outputs at the register input. The unit runs     |
+|      |                                              | give each port a fifth of the period and do not  |
+|      |                                              | see such paths. This was the second attempt at   |
+|      |                                              | the switch pipeline, so the miss stands with     |
+|      |                                              | these best figures. The slack of every stage is  |
+|      |                                              | tabled in doc/architecture.rst. The 32-port      |
+|      |                                              | router is listed in K45.                         |
 +------+----------------------------------------------+--------------------------------------------------+
 | K4   | hmk_inbuf misses 600 MHz on its own          | Fixed. The buffer registers the restart and its  |
 |      |                                              | clear from the next restart that                 |

@@ -136,7 +136,7 @@ not finished (K45). hmk_mgmt is also synthesized module by module
 | Management, 8-port build | +356.2 ps | 189,197 | `make synth UNIT=hmk_mgmt` |
 | Route group with its table | +1.4 ps | 55,982 | `make synth UNIT=hmk_route` |
 | Switch core with the output queues, 8-port build | +25.6 ps (port to port, front_abort to front_pop) | 67,764 | `make synth UNIT=hmk_switch` |
-| Whole 8-port router, timed flat | -1,145.1 ps (voted state of a VC allocator through the switch output stage to the pointer RAM of an input buffer); +302.0 ps on the worst path from a reset leaf or restart flop | 799,450 | `make synth UNIT=hmk_router SYNTH_HIERARCHICAL=1` |
+| Whole 8-port router, timed flat | -1,216.3 ps (voted state of a VC allocator through the switch output stage to the pointer RAM of an input buffer, 42,565 failing endpoints); +297.6 ps on the worst path from a reset leaf or restart flop | 815,097 | `make synth UNIT=hmk_router SYNTH_HIERARCHICAL=1` |
 
 ## Use
 
