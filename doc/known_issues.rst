@@ -341,9 +341,10 @@ without failing.
 |      |                                              | the reads of a VC0 head in RAM.                  |
 +------+----------------------------------------------+--------------------------------------------------+
 | K16  | Large-build uniform throughput               | large_uniform (make test) reaches a mean of      |
-|      |                                              | 0.728 of link rate over the 31 outputs, lowest   |
-|      |                                              | 0.548 (port 23), against 0.80. It gave 0.708     |
-|      |                                              | before the grant rule of the switch and 0.724    |
+|      |                                              | 0.708 of link rate over the 31 outputs, lowest   |
+|      |                                              | 0.557 (port 23), against 0.80. It gave 0.728     |
+|      |                                              | with the 4-flit VC0 lane, 0.708 before the grant |
+|      |                                              | rule of the switch and 0.724                     |
 |      |                                              | (lowest 0.567) before the four staging           |
 |      |                                              | registers per input VC. This is the third        |
 |      |                                              | attempt at the figure, and the miss stays        |

@@ -2638,13 +2638,15 @@ it is not shorter than the old single one, because the C++ of the flattened
 router makes up most of the model. The test coroutines shrank from one of about
 97,000 lines to one per test of at most about 12,000 lines.
 
-.ci/run on the final tree took 1,614 s on the eight cores of the shared host,
-beside a whole-router synthesis. All six targets passed. make test gave 248
-passed and 0 failed, with top_heartbeat_gap, top_vc0_handover_idle,
-outq_vc0_stream, outq_vc0_stream_large and large_uniform failing as listed.
-Coverage was 99.5% of lines and 98.4% of branches, the 54 mutant rows gave 50
-killed, 3 equivalent and 1 waived, and the 18 proofs passed in 67 s. The time
-on an idle two-core machine was not measured.
+.ci/run on the final tree took 1,817 s on the eight cores of the shared
+host, with one other top-level bench build beside it. All six targets
+passed. make test gave 262 passed and 0 failed, with large_uniform failing
+as listed. Coverage was 99.6% of lines and 98.6% of branches, the 54 mutant
+rows gave 50 killed, 3 equivalent and 1 waived, and the 18 proofs passed in
+100 s. An earlier run of the same tree beside a whole-router synthesis
+failed make elab, because the kernel stopped Yosys for lack of memory. The
+elaboration of the 32-port build peaks at 10.5 GB. The time on an idle
+two-core machine was not measured.
 
 Top-level builds
 ----------------

@@ -107,12 +107,12 @@ named below passed.
 | Output VC handed between packets, 32-port crossbar unit | at most 1 idle cycle in 94 handoffs | | xbar_hier_handoff |
 | Idle VC0 head latency, 32-port build, worst of 248 port pairs | 13 cycles, mean 12.33 | 14 | large_latency (make test) |
 | VC0 8-flit tail, 32-port build, 100% bulk load and 10% VC0 per port, 3,000 cycles | mean 20.8, p99 29, max 36 cycles | 60 | large_vc0_load (make test) |
-| Uniform random bulk, 32-port build, 8 of 31 permutations | mean 0.728, lowest output 0.548 of link rate (fails) | 0.80 mean | large_uniform (make test) |
+| Uniform random bulk, 32-port build, 8 of 31 permutations | mean 0.708, lowest output 0.557 of link rate (fails) | 0.80 mean | large_uniform (make test) |
 | One input VC through one subswitch, 32-port build | 1.000 flit per cycle within packets, 0.913 with handoffs | 0.99 | large_stream (make large) |
 | Packet committed to a dead port, 32-port build | held at its input, cut 2,002 cycles after the link cut | PACKET_TIMEOUT (2,048) after its last forwarded flit, plus 62 | large_death_hold (make large) |
 | Non-minimal against minimal routing, four routers with two links on every pair, and the mixed four-router fabric | 1.00 times (fails), and 1.66 times on the mixed fabric | 1.5 | fab_uc2_pairs_full, fab_uc2_mixed_full (make fabric) |
 | In-band bring-up of the mixed four-router fabric, 635 requests | 4,859 cycles, against 28,050 for requests times round trip | | fab_uc2_mixed (make fabric FABRIC_MANIFEST=dv/fabric/ci_tests.txt) |
-| RTL coverage, unit testbenches, exclusions in dv/coverage/exclusions.txt | 99.5% of lines, 98.4% of branches | 90% | make coverage |
+| RTL coverage, unit testbenches, exclusions in dv/coverage/exclusions.txt | 99.6% of lines, 98.6% of branches | 90% | make coverage |
 | Mutant table, 54 one-line RTL faults | 50 killed, 3 proved equivalent by SymbiYosys miters (M019, M022, M054), 1 waived (M038, whose stall of speculative reads no longer delays a flit with four staging registers), none surviving | at most two waived | make mutants |
 
 Synthesis without placement (slow corner, outside CI) gives the worst setup
