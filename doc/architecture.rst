@@ -1243,7 +1243,11 @@ assignment register the first credit of B reaches its holder in cycle t+3,
 the head of B wins the column stage in cycle t+5, and the output carries no
 flit in two cycles per handoff. The large build does not meet the aim of no
 idle cycle at a handoff, which the small build meets. Other VCs of the
-output can use those cycles.
+output can use those cycles. These counts are for a next owner whose head
+already waits at its subswitch. After a short packet the head of B may reach
+its subswitch later. For the large build as it is built, without the
+assignment register, doc/interface.rst gives the limit for the whole 32-port
+router, which covers that case too: at most two idle cycles per VC0 handoff.
 
 A VC that serves no packet gives its banked credits back to hmk_outq, one per
 cycle on the give_back port, and hmk_outq retires and refunds each of them.

@@ -706,9 +706,11 @@ listed in doc/known_issues.rst (K5).
 |      | two escape packets share one subswitch   |          |                                  |                |                            |
 |      | buffer.                                  |          |                                  |                |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
-| W5   | Large build: a VC0 handoff leaves two    | Medium   | State the idle cycles for the    | Open, large    | None                       |
-|      | idle cycles, against the interface.      |          | large build and measure them.    | build not      |                            |
-|      |                                          |          |                                  | built          |                            |
+| W5   | Large build: a VC0 handoff leaves two    | Medium   | State the idle cycles for the    | Open, register | None                       |
+|      | idle cycles, against the interface.      |          | large build and measure them.    | not built.     |                            |
+|      |                                          |          |                                  | Limit of two   |                            |
+|      |                                          |          |                                  | stated, not    |                            |
+|      |                                          |          |                                  | measured       |                            |
 +------+------------------------------------------+----------+----------------------------------+----------------+----------------------------+
 | W6   | A heartbeat held for a coming flit       | Medium   | Load a timer-due control word    | Fixed          | link_heartbeat_hold,       |
 |      | leaves a 65-cycle gap.                   |          | two cycles before the period     |                | link_heartbeat_gap,        |

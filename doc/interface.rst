@@ -1315,7 +1315,7 @@ Configuration write and packets in      Heads routed after the write use the new
 flight                                  holds its output VC continues on its port.
 VC0 packets from several inputs to one  Output VC0 serves every input that holds a waiting VC0 head at least
 output                                  once in any P consecutive packets. Each head follows the tail before it
-                                        with no idle cycle in the small build and after at most one idle cycle
+                                        with no idle cycle in the small build and after at most two idle cycles
                                         in the large build.
 Retrain and a packet in progress        The packet resumes without loss when neither side lost its state.
                                         Otherwise its received part is closed with an error end mark and its rest

@@ -105,10 +105,15 @@ without failing.
 |      |                                              | lookup, registered VA grant, registered column   |
 |      |                                              | release (review W3), request spacing (W4) and    |
 |      |                                              | subswitch assignment register are planned and    |
-|      |                                              | not built, so the two idle cycles per VC0        |
-|      |                                              | handoff that the assignment register brings (W5) |
-|      |                                              | are neither stated in doc/interface.rst nor      |
-|      |                                              | measured.                                        |
+|      |                                              | not built. The two idle cycles per VC0 handoff   |
+|      |                                              | that the assignment register brings (W5) are not |
+|      |                                              | measured. doc/interface.rst allows at most two   |
+|      |                                              | idle cycles per VC0 handoff in the large build   |
+|      |                                              | as it is built, and no test of the 32-port       |
+|      |                                              | router counts its handoffs: xbar_hier_handoff    |
+|      |                                              | counts them in the crossbar unit alone (at most  |
+|      |                                              | 1 in 94), where every next owner's head already  |
+|      |                                              | waits at its subswitch.                          |
 +------+----------------------------------------------+--------------------------------------------------+
 | K6   | VC0 order behind a group link, two routers   | A router moves VC0 off a link only after the     |
 |      |                                              | link's VC0 flits were credited or the link has   |

@@ -154,11 +154,14 @@ exercise them today.
 |                                  | through the synchronizer of hmk_router, in    |
 |                                  | each cycle of a write and of a read, from     |
 |                                  | setup to the completing cycle, with the host  |
-|                                  | leaving its access in that cycle. A write     |
-|                                  | whose first access cycle came before the fall |
-|                                  | must take effect, no checker may fire, and an |
-|                                  | access started in the first cycle after the   |
-|                                  | pin rises must return its own result.         |
+|                                  | leaving its access in that cycle and no       |
+|                                  | in-band request sent, so the engine is idle   |
+|                                  | and accepts each access in its first access   |
+|                                  | cycle. A write whose first access cycle came  |
+|                                  | before the fall must take effect, no checker  |
+|                                  | may fire, and an access started in the first  |
+|                                  | cycle after the pin rises must return its own |
+|                                  | result.                                       |
 +----------------------------------+-----------------------------------------------+
 | Large-build crossbar, unit level | xbar_hier_random, xbar_hier_random_s2,        |
 |                                  | xbar_hier_hotspot, xbar_hier_stream,          |

@@ -52,8 +52,9 @@ throughput misses its target (K16), so it is not offered as a product yet.
 - Switching: VC allocation under the escape rule beside the switch input
   stage, then the output stage and the crossbar straight from the staging
   registers, VC0 first and age order within a class, a next-owner slot that
-  hands an output VC between packets with no idle cycle, crossbar words
-  carried inside a SEC-DED codeword with index and destination checks.
+  hands an output VC between packets with no idle cycle in the 8-port build,
+  crossbar words carried inside a SEC-DED codeword with index and
+  destination checks.
 - Large build: row buses to sixteen 8x8 subswitches with 4-flit buffers per
   input VC, separate VC0 and bulk output registers, a 4:1 column stage per
   output, and downstream credits assigned to one subswitch before they are
