@@ -2648,8 +2648,10 @@ as listed. Coverage was 99.6% of lines and 98.6% of branches, the 54 mutant
 rows gave 50 killed, 3 equivalent and 1 waived, and the 18 proofs passed in
 100 s. An earlier run of the same tree beside a whole-router synthesis
 failed make elab, because the kernel stopped Yosys for lack of memory. The
-elaboration of the 32-port build peaks at 10.5 GB. The time on an idle
-two-core machine was not measured.
+elaboration of the 32-port build peaked at 10.5 GB in that measurement, and
+held 11.9 GB when the kernel stopped it again in a later run of .ci/run with
+nothing beside it (K70). The time on an idle two-core machine was not
+measured.
 
 Top-level builds
 ----------------

@@ -156,6 +156,10 @@ target. The measured CI times are in doc/test_plan.rst.
 | `make formal` | SymbiYosys proofs of the FIFO, arbiters, SEC-DED code, slot allocator, VC allocator and credit assigner |
 | `make mutants` | Every row of the mutant table dv/mutants/mutants.tsv, each a one-line RTL fault run against its test, with a SymbiYosys miter for a row that no test can catch, then a count of the rows killed, equivalent, waived, survived and not built |
 
+The elaboration of the 32-port build in `make elab` held 11.9 GB when the
+kernel once stopped it for lack of memory, beside the other CI targets on a
+host of 23 GB, and `make elab` then fails (K70).
+
 Outside CI, `make model` runs the Murphi models of the link protocol (Debian
 package rumur), `make fabric` runs the four-router fabric tests,
 `make large` runs every 32-port top-level test, `make gate` runs the generic
