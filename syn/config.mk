@@ -66,3 +66,23 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
+
+# -----------------------------------------------------------------------------
+# Timing repair
+# -----------------------------------------------------------------------------
+
+# Repair aims past zero, because the parasitics extracted after detailed
+# routing differ from the estimates that the repair steps work on. Without a
+# margin, hold paths into the RAM macros of hmk_link ended 13 ps short at the
+# fast corner.
+export SETUP_SLACK_MARGIN = 20
+export HOLD_SLACK_MARGIN  = 25
+
+# -----------------------------------------------------------------------------
+# Clock tree
+# -----------------------------------------------------------------------------
+
+# The stock arguments without dummy loads. In hmk_inbuf a dummy load was put
+# in the channel between two RAM macros, which their halos fill, and
+# detailed placement could not legalize it.
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -dont_use_dummy_load

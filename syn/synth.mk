@@ -27,7 +27,7 @@ SYN_FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
 .PHONY: synth
 
 # The flow pipes its tools through tee, so the report is checked for the
-# slack line instead of trusting the exit status.
+# slack line instead of trusting the exit status. A negative slack fails.
 synth:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME must name the OpenROAD flow"; exit 1; }
 	rm -f $(SYN_REPORT)
@@ -37,3 +37,6 @@ synth:
 	@grep -E '^(cells|flops|macros|failing endpoints) ' $(SYN_REPORT)
 	@grep '^worst setup slack ' $(SYN_REPORT) || \
 	  { echo "synth: no slack line in $(SYN_REPORT)"; exit 1; }
+	@awk '/^worst setup slack / { found = 1; if ($$4 < 0) failing = 1 } \
+	      END { exit !(found && !failing) }' $(SYN_REPORT) || \
+	  { echo "synth: negative setup slack in $(SYN_REPORT)"; exit 1; }

@@ -31,6 +31,11 @@ module hmk_switch_syn_top
     input  logic         [NUM_PORTS-1:0]                              tx_ready,
     input  cfg_t                                                      cfg_cfg,
     input  logic         [NUM_PORTS-1:0]                              cfg_port_live,
+    input  logic         [NUM_PORTS-1:0]                              cfg_port_dead,
+    input  logic         [NUM_PORTS-1:0]                              cfg_vc0_closing,
+    input  logic         [NUM_PORTS-1:0]                              cfg_vc0_inflow_hold,
+    output logic         [NUM_PORTS-1:0]                              vc0_owned,
+    output logic                                                      vote_corrected,
     output logic         [NUM_PORTS-1:0][ESTIMATE_W-1:0]              estimate,
     output logic         [NUM_PORTS-1:0][    HINT_W-1:0]              hint,
     output outq_events_t [NUM_PORTS-1:0]                              events
@@ -45,17 +50,22 @@ module hmk_switch_syn_top
   hmk_txq_if tx[NUM_PORTS] ();
   hmk_cfg_if cfg ();
 
-  assign cfg.cfg       = cfg_cfg;
-  assign cfg.port_live = cfg_port_live;
+  assign cfg.cfg             = cfg_cfg;
+  assign cfg.port_live       = cfg_port_live;
+  assign cfg.port_dead       = cfg_port_dead;
+  assign cfg.vc0_closing     = cfg_vc0_closing;
+  assign cfg.vc0_inflow_hold = cfg_vc0_inflow_hold;
 
   hmk_switch u_switch (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .front (front),
-      .route (route),
-      .credit(credit),
-      .out   (out),
-      .cfg   (cfg)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .front         (front),
+      .route         (route),
+      .credit        (credit),
+      .out           (out),
+      .cfg           (cfg),
+      .vc0_owned     (vc0_owned),
+      .vote_corrected(vote_corrected)
   );
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
