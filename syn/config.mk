@@ -86,3 +86,10 @@ export HOLD_SLACK_MARGIN  = 25
 # in the channel between two RAM macros, which their halos fill, and
 # detailed placement could not legalize it.
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -dont_use_dummy_load
+
+# -----------------------------------------------------------------------------
+# Hold repair
+# -----------------------------------------------------------------------------
+
+export PRE_CTS_TCL          = $(HMK_SYN_DIR)/hold_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(HMK_SYN_DIR)/hold_repair.tcl

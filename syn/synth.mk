@@ -7,10 +7,11 @@ UNIT      ?= hmk_router
 LARGE     ?= 0
 NUM_CORES ?= 2
 
-# hmk_mgmt is synthesized module by module, like the router. Flattened, the
-# 239 SEC-DED counters of the 8-port build reach ABC as one netlist of about
-# 225,000 gates, on which ABC did not finish in 14 minutes.
-SYNTH_HIERARCHICAL ?= $(if $(filter hmk_mgmt,$(UNIT)),1,0)
+# The router and hmk_mgmt are synthesized module by module and timed flat.
+# Flattened, the 239 SEC-DED counters of the 8-port build reach ABC as one
+# netlist of about 225,000 gates, on which ABC did not finish in 14 minutes,
+# and the flat 8-port router took 3.4 hours against about 40 minutes.
+SYNTH_HIERARCHICAL ?= $(if $(filter hmk_mgmt hmk_router,$(UNIT)),1,0)
 
 SYN_TOP      = $(if $(wildcard syn/wrap/$(UNIT)_syn_top.sv),$(UNIT)_syn_top,$(UNIT))
 SYN_BUILD    = $(if $(filter 1,$(LARGE)),large,small)
