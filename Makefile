@@ -16,7 +16,7 @@ export TERM      ?= dumb
 .PHONY: ci lint elab test coverage mutants formal model fabric large gate clean
 
 CI_TARGETS := lint elab test coverage mutants formal
-CI_MARKS   := $(addprefix $(BUILD)/ci/,lint elab test.done coverage mutants formal)
+CI_MARKS   := $(addprefix $(BUILD)/ci/,lint elab.done test.done coverage mutants formal)
 
 # Every target runs even when another fails. Each one that passes leaves a
 # mark, and the closing lines count the marks.
@@ -37,6 +37,15 @@ ci:
 $(BUILD)/ci/%:
 	@$(MAKE) --no-print-directory $*
 	@touch $@
+
+# The elaboration of the 32-port build holds about 12 GB, so the builds of
+# the other targets wait for it, whatever its verdict. Beside them, the
+# kernel once stopped it for lack of memory on a host of 23 GB.
+$(BUILD)/ci/elab.done:
+	-@$(MAKE) --no-print-directory elab && touch $(BUILD)/ci/elab
+	@touch $@
+
+$(BUILD)/ci/test.done $(BUILD)/ci/mutants $(BUILD)/ci/formal: | $(BUILD)/ci/elab.done
 
 # The coverage check reads the data of the CI test run, whatever its verdict
 $(BUILD)/ci/test.done:
