@@ -5,30 +5,32 @@
 
 module hmk_mgmt_counters
   import hmk_pkg::*;
-  import hmk_mgmt_pkg::COUNTER_LEAVES;
 #(
+    parameter  int unsigned PORTS           = NUM_PORTS,
+    parameter  int unsigned GROUPS          = NUM_GROUPS,
     parameter  int unsigned PORT_WORDS      = 32,
     parameter  int unsigned TABLE_COUNTERS  = 4,
     parameter  int unsigned GLOBAL_COUNTERS = 3,
     parameter  int unsigned EPOCH_COUNTERS  = 4,
+    localparam int unsigned LEAVES          = 1 + PORTS,
     localparam int unsigned WORD_W          = 32
 ) (
     input  logic                                                                clk,
-    input  logic          [ COUNTER_LEAVES-1:0]                                 rst_n,
-    input  link_events_t  [      NUM_PORTS-1:0]                                 link_events,
-    input  inbuf_events_t [      NUM_PORTS-1:0]                                 inbuf_events,
-    input  route_events_t [      NUM_PORTS-1:0]                                 route_events,
-    input  outq_events_t  [      NUM_PORTS-1:0]                                 outq_events,
-    input  table_events_t [     NUM_GROUPS-1:0]                                 table_events,
-    input  logic          [      NUM_PORTS-1:0]                                 flush_request,
+    input  logic          [         LEAVES-1:0]                                 rst_n,
+    input  link_events_t  [          PORTS-1:0]                                 link_events,
+    input  inbuf_events_t [          PORTS-1:0]                                 inbuf_events,
+    input  route_events_t [          PORTS-1:0]                                 route_events,
+    input  outq_events_t  [          PORTS-1:0]                                 outq_events,
+    input  table_events_t [         GROUPS-1:0]                                 table_events,
+    input  logic          [          PORTS-1:0]                                 flush_request,
     input  logic                                                                vote_corrected,
     input  logic                                                                inband_served,
     input  logic                                                                inband_discarded,
-    input  logic          [      NUM_PORTS-1:0][    PORT_WORDS-1:0]             port_clear,
-    input  logic          [     NUM_GROUPS-1:0][TABLE_COUNTERS-1:0]             table_clear,
+    input  logic          [          PORTS-1:0][    PORT_WORDS-1:0]             port_clear,
+    input  logic          [         GROUPS-1:0][TABLE_COUNTERS-1:0]             table_clear,
     input  logic          [GLOBAL_COUNTERS-1:0]                                 global_clear,
-    output logic          [      NUM_PORTS-1:0][    PORT_WORDS-1:0][WORD_W-1:0] port_count,
-    output logic          [     NUM_GROUPS-1:0][TABLE_COUNTERS-1:0][WORD_W-1:0] table_count,
+    output logic          [          PORTS-1:0][    PORT_WORDS-1:0][WORD_W-1:0] port_count,
+    output logic          [         GROUPS-1:0][TABLE_COUNTERS-1:0][WORD_W-1:0] table_count,
     output logic          [GLOBAL_COUNTERS-1:0][        WORD_W-1:0]             global_count,
     output logic          [                1:0][EPOCH_COUNTERS-1:0][WORD_W-1:0] epoch_count,
     output logic                                                                cause_link_death,
@@ -81,36 +83,36 @@ module hmk_mgmt_counters
   localparam int unsigned E_LEFT_ALL = 3;
 
   // Up to two events per port reach one epoch counter in a cycle
-  localparam int unsigned EPOCH_STEP_W = $clog2(2 * NUM_PORTS + 1);
+  localparam int unsigned EPOCH_STEP_W = $clog2(2 * PORTS + 1);
 
-  link_events_t  [      NUM_PORTS-1:0]                                       link_q;
-  inbuf_events_t [      NUM_PORTS-1:0]                                       inbuf_q;
-  route_events_t [      NUM_PORTS-1:0]                                       route_q;
-  outq_events_t  [      NUM_PORTS-1:0]                                       outq_q;
-  table_events_t [     NUM_GROUPS-1:0]                                       table_q;
+  link_events_t  [          PORTS-1:0]                                       link_q;
+  inbuf_events_t [          PORTS-1:0]                                       inbuf_q;
+  route_events_t [          PORTS-1:0]                                       route_q;
+  outq_events_t  [          PORTS-1:0]                                       outq_q;
+  table_events_t [         GROUPS-1:0]                                       table_q;
   logic          [GLOBAL_COUNTERS-1:0]                                       global_event_q;
-  logic          [      NUM_PORTS-1:0][    PORT_WORDS-1:0]                   port_event;
-  logic          [     NUM_GROUPS-1:0][TABLE_COUNTERS-1:0]                   table_event;
+  logic          [          PORTS-1:0][    PORT_WORDS-1:0]                   port_event;
+  logic          [         GROUPS-1:0][TABLE_COUNTERS-1:0]                   table_event;
   logic          [                1:0][EPOCH_COUNTERS-1:0][EPOCH_STEP_W-1:0] epoch_step_d;
   logic          [                1:0][EPOCH_COUNTERS-1:0][EPOCH_STEP_W-1:0] epoch_step_q;
   logic          [                1:0][EPOCH_COUNTERS-1:0]                   epoch_mismatch;
-  logic          [      NUM_PORTS-1:0][    PORT_WORDS-1:0]                   port_fixed;
-  logic          [      NUM_PORTS-1:0][    PORT_WORDS-1:0]                   port_broken;
-  logic          [     NUM_GROUPS-1:0][TABLE_COUNTERS-1:0]                   table_fixed;
-  logic          [     NUM_GROUPS-1:0][TABLE_COUNTERS-1:0]                   table_broken;
+  logic          [          PORTS-1:0][    PORT_WORDS-1:0]                   port_fixed;
+  logic          [          PORTS-1:0][    PORT_WORDS-1:0]                   port_broken;
+  logic          [         GROUPS-1:0][TABLE_COUNTERS-1:0]                   table_fixed;
+  logic          [         GROUPS-1:0][TABLE_COUNTERS-1:0]                   table_broken;
   logic          [GLOBAL_COUNTERS-1:0]                                       global_fixed;
   logic          [GLOBAL_COUNTERS-1:0]                                       global_broken;
 
   typedef struct packed {
-    link_events_t [NUM_PORTS-1:0]                     link;
-    inbuf_events_t [NUM_PORTS-1:0]                    inbuf;
-    route_events_t [NUM_PORTS-1:0]                    route;
-    outq_events_t [NUM_PORTS-1:0]                     outq;
-    table_events_t [NUM_GROUPS-1:0]                   table_events;
+    link_events_t [PORTS-1:0]                         link;
+    inbuf_events_t [PORTS-1:0]                        inbuf;
+    route_events_t [PORTS-1:0]                        route;
+    outq_events_t [PORTS-1:0]                         outq;
+    table_events_t [GROUPS-1:0]                       table_events;
     logic [GLOBAL_COUNTERS-1:0]                       global_event;
     logic [1:0][EPOCH_COUNTERS-1:0][EPOCH_STEP_W-1:0] epoch_step;
-    logic [NUM_PORTS-1:0]                             flush_level;
-    logic [NUM_PORTS-1:0]                             flush_start;
+    logic [PORTS-1:0]                                 flush_level;
+    logic [PORTS-1:0]                                 flush_start;
   } event_state_t;
 
   event_state_t events_q;
@@ -168,7 +170,7 @@ module hmk_mgmt_counters
 
   always_comb begin
     port_event = '0;
-    for (int p = 0; p < NUM_PORTS; p++) begin
+    for (int p = 0; p < PORTS; p++) begin
       port_event[p][W_LINK_CRC_ERROR]         = link_q[p].crc_error;
       port_event[p][W_LINK_REPLAY]            = link_q[p].replay;
       port_event[p][W_LINK_DEATH]             = link_q[p].link_death;
@@ -201,7 +203,7 @@ module hmk_mgmt_counters
     end
   end
 
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+  for (genvar p = 0; p < PORTS; p++) begin : g_port
     for (genvar w = 0; w < PORT_WORDS; w++) begin : g_word
       if ((w >= W_FIRST_COUNTER && w <= W_LAST_COUNTER) || w == W_LINK_REPLAY_UNRESOLVED)
       begin : g_counter
@@ -227,7 +229,7 @@ module hmk_mgmt_counters
   // ---------------------------------------------------------------------------
 
   always_comb begin
-    for (int g = 0; g < NUM_GROUPS; g++) begin
+    for (int g = 0; g < GROUPS; g++) begin
       table_event[g] = {
         table_q[g].clone_done,
         table_q[g].scrub_uncorrectable,
@@ -237,7 +239,7 @@ module hmk_mgmt_counters
     end
   end
 
-  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_table
+  for (genvar g = 0; g < GROUPS; g++) begin : g_table
     for (genvar k = 0; k < TABLE_COUNTERS; k++) begin : g_counter
       hmk_mgmt_counter u_counter (
           .clk          (clk),
@@ -272,7 +274,7 @@ module hmk_mgmt_counters
   always_comb begin
     epoch_step_d = '0;
     for (int e = 0; e < 2; e++) begin
-      for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int p = 0; p < PORTS; p++) begin
         if (route_q[p].stamp && route_q[p].stamp_epoch == e[0]) begin
           epoch_step_d[e][E_STAMPED_ALL] += 1'b1;
           if (route_q[p].stamp_vc0) epoch_step_d[e][E_STAMPED_VC0] += 1'b1;
@@ -319,7 +321,7 @@ module hmk_mgmt_counters
     cause_flush         = 1'b0;
     cause_uncorrectable = 1'b0;
     cause_truncation    = 1'b0;
-    for (int p = 0; p < NUM_PORTS; p++) begin
+    for (int p = 0; p < PORTS; p++) begin
       cause_link_death |= link_q[p].link_death;
       cause_flush |= events_q.flush_start[p];
       cause_uncorrectable |= link_q[p].ecc_uncorrectable | inbuf_q[p].head_discard
@@ -327,7 +329,7 @@ module hmk_mgmt_counters
       cause_truncation |= inbuf_q[p].truncation | inbuf_q[p].link_close
           | link_q[p].replay_truncated;
     end
-    for (int g = 0; g < NUM_GROUPS; g++) begin
+    for (int g = 0; g < GROUPS; g++) begin
       cause_uncorrectable |= table_q[g].scrub_uncorrectable;
     end
     cause_uncorrectable |= (|port_broken) || (|table_broken) || (|global_broken);

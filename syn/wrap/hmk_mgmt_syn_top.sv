@@ -39,6 +39,9 @@ module hmk_mgmt_syn_top
     input  logic          [    NUM_GROUPS-1:0]                   access_clone_active,
     input  cfg_t                                                 cfg_cfg,
     input  logic          [     NUM_PORTS-1:0]                   cfg_port_live,
+    input  logic          [     NUM_PORTS-1:0]                   cfg_port_dead,
+    input  logic          [     NUM_PORTS-1:0]                   cfg_vc0_closing,
+    input  logic          [     NUM_PORTS-1:0]                   cfg_vc0_inflow_hold,
     output logic                                                 cfg_we,
     output cfg_t                                                 cfg_wmask,
     output cfg_t                                                 cfg_wdata,
@@ -59,6 +62,7 @@ module hmk_mgmt_syn_top
     output logic          [         SEQ_W-1:0]                   resolve_expected,
     output logic          [  WINDOW_GEN_W-1:0]                   resolve_generation,
     output logic                                                 response_valid,
+    output logic                                                 response_unchecked,
     output logic          [          VC_W-1:0]                   response_vc,
     output flit_t                                                response_flit,
     input  logic                                                 response_credit_valid,
@@ -66,6 +70,7 @@ module hmk_mgmt_syn_top
     input  logic                                                 request_valid,
     input  logic          [          VC_W-1:0]                   request_vc,
     input  flit_t                                                request_flit,
+    input  logic                                                 request_coming,
     output logic                                                 request_ready,
     output logic                                                 request_credit_valid,
     output logic          [          VC_W-1:0]                   request_credit_vc
@@ -94,10 +99,11 @@ module hmk_mgmt_syn_top
 
   assign cfg.cfg               = cfg_cfg;
   assign cfg.port_live         = cfg_port_live;
-  assign cfg.port_dead         = '0;
-  assign cfg.vc0_closing       = '0;
-  assign cfg.vc0_inflow_hold   = '0;
+  assign cfg.port_dead         = cfg_port_dead;
+  assign cfg.vc0_closing       = cfg_vc0_closing;
+  assign cfg.vc0_inflow_hold   = cfg_vc0_inflow_hold;
   assign response_valid        = response.valid;
+  assign response_unchecked    = response.unchecked;
   assign response_vc           = response.vc;
   assign response_flit         = response.flit;
   assign response_credit.valid = response_credit_valid;
@@ -105,6 +111,7 @@ module hmk_mgmt_syn_top
   assign request.valid         = request_valid;
   assign request.vc            = request_vc;
   assign request.flit          = request_flit;
+  assign request.coming        = request_coming;
   assign request_ready         = request.ready;
   assign request_credit_valid  = request_credit.valid;
   assign request_credit_vc     = request_credit.vc;
