@@ -3,16 +3,43 @@
 # Layout of every unit through the OpenROAD flow
 # =============================================================================
 
-# The whole router is far past 40,000 cells, so each unit is laid out on its
+# Both routers are far past 40,000 cells, so each unit is laid out on its
 # own from its flat-port top in syn/wrap, with the one config and SDC of
-# make synth. Each entry is build:module. A unit past 40,000 cells is split
-# into the units it instantiates, and the SEC-DED counter array of hmk_mgmt
-# is laid out at a reduced size (HMK_PNR_REDUCED).
+# make synth. Each entry is build:module. The 8-port build is the reduced
+# size of the 32-port router, and the large entries are the units that the
+# 32-port build adds or widens. hmk_mgmt_counters_syn_top holds the counter
+# array of one port and one group, and hmk_subswitch_syn_top a subswitch
+# with fewer outputs.
 PNR_UNITS ?= \
+  small:hmk_reset \
   small:hmk_link \
   small:hmk_inbuf \
+  small:hmk_route \
+  small:hmk_table \
+  small:hmk_costorder \
+  small:hmk_vcalloc \
+  small:hmk_swalloc \
+  small:hmk_xbar \
+  small:hmk_outq \
   small:hmk_fault \
-  small:hmk_outq
+  small:hmk_mgmt_engine \
+  small:hmk_mgmt_regs \
+  small:hmk_mgmt_table \
+  small:hmk_mgmt_inband \
+  small:hmk_mgmt_counters \
+  large:hmk_reset \
+  large:hmk_route \
+  large:hmk_table \
+  large:hmk_costorder \
+  large:hmk_vcalloc \
+  large:hmk_buffer_claim \
+  large:hmk_subswitch \
+  large:hmk_column \
+  large:hmk_credit_assign \
+  large:hmk_outq \
+  large:hmk_mgmt_engine \
+  large:hmk_mgmt_regs \
+  large:hmk_mgmt_table
 
 PNR_JOBS  ?= 2
 PNR_CORES ?= $(shell n=$$(nproc); echo $$(( n / $(PNR_JOBS) > 1 ? n / $(PNR_JOBS) : 1 )))
@@ -26,8 +53,7 @@ pnr_top    = $(if $(wildcard syn/wrap/$(1)_syn_top.sv),$(1)_syn_top,$(1))
 PNR_FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
              DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_WORK)/$(1) \
              HMK_TOP=$(call pnr_top,$(call pnr_module,$(1))) HMK_FILELIST=rtl/hmk_rtl.f \
-             HMK_DEFINES="$(if $(filter large,$(call pnr_build,$(1))),-D HMK_LARGE) \
-                          $(if $(filter hmk_mgmt_counters,$(call pnr_module,$(1))),-D HMK_PNR_REDUCED)" \
+             HMK_DEFINES="$(if $(filter large,$(call pnr_build,$(1))),-D HMK_LARGE)" \
              NUM_CORES=$(PNR_CORES)
 
 .PHONY: pnr
