@@ -6,9 +6,11 @@
 module hmk_subswitch
   import hmk_pkg::*;
 #(
+    parameter  int unsigned OUTPUTS = GROUP_SIZE,
     parameter  int unsigned DEPTH   = 4,
     parameter  int unsigned HOLD    = 4,
     parameter  int unsigned AGE_W   = 3,
+    parameter  type         word_t  = xbar_word_t,
     localparam int unsigned LOCAL_W = $clog2(GROUP_SIZE),
     localparam int unsigned HOLD_W  = $clog2(HOLD + 1),
     localparam int unsigned LANES   = 2
@@ -17,44 +19,43 @@ module hmk_subswitch
     input logic rst_n,
 
     // Row bus of each input, already filtered for this column
-    input logic       [GROUP_SIZE-1:0]              bus_valid,
-    input xbar_word_t [GROUP_SIZE-1:0]              bus_word,
-    input logic       [GROUP_SIZE-1:0][   VC_W-1:0] bus_in_vc,
-    input logic       [GROUP_SIZE-1:0][LOCAL_W-1:0] bus_target,
-    input logic       [GROUP_SIZE-1:0][   VC_W-1:0] bus_out_vc,
-    input logic       [GROUP_SIZE-1:0]              bus_first,
-    input logic       [GROUP_SIZE-1:0]              bus_last,
-    input logic       [GROUP_SIZE-1:0]              bus_error,
+    input logic  [GROUP_SIZE-1:0]              bus_valid,
+    input word_t [GROUP_SIZE-1:0]              bus_word,
+    input logic  [GROUP_SIZE-1:0][   VC_W-1:0] bus_in_vc,
+    input logic  [GROUP_SIZE-1:0][LOCAL_W-1:0] bus_target,
+    input logic  [GROUP_SIZE-1:0][   VC_W-1:0] bus_out_vc,
+    input logic  [GROUP_SIZE-1:0]              bus_first,
+    input logic  [GROUP_SIZE-1:0]              bus_last,
+    input logic  [GROUP_SIZE-1:0]              bus_error,
 
     output logic [GROUP_SIZE-1:0][NUM_VCS-1:0] slot_free,
 
-    // Downstream credit holders of the eight outputs
-    input  logic [GROUP_SIZE-1:0]                          dead,
-    input  logic [GROUP_SIZE-1:0][NUM_VCS-1:0]             owner_here,
-    input  logic [GROUP_SIZE-1:0][NUM_VCS-1:0][LOCAL_W-1:0] owner_local,
-    input  logic [GROUP_SIZE-1:0][NUM_VCS-1:0]             assign_credit,
-    input  logic [GROUP_SIZE-1:0][NUM_VCS-1:0][LOCAL_W-1:0] assign_tag,
-    input  logic [GROUP_SIZE-1:0][NUM_VCS-1:0]             recall,
-    output logic [GROUP_SIZE-1:0][NUM_VCS-1:0]             spent,
-    output logic [GROUP_SIZE-1:0][NUM_VCS-1:0]             tail_passed,
-    output logic [GROUP_SIZE-1:0][NUM_VCS-1:0][HOLD_W-1:0] returned,
+    // Downstream credit holders of the outputs
+    input  logic [OUTPUTS-1:0]                           dead,
+    input  logic [OUTPUTS-1:0][NUM_VCS-1:0]              owner_here,
+    input  logic [OUTPUTS-1:0][NUM_VCS-1:0][LOCAL_W-1:0] owner_local,
+    input  logic [OUTPUTS-1:0][NUM_VCS-1:0]              assign_credit,
+    input  logic [OUTPUTS-1:0][NUM_VCS-1:0][LOCAL_W-1:0] assign_tag,
+    input  logic [OUTPUTS-1:0][NUM_VCS-1:0]              recall,
+    output logic [OUTPUTS-1:0][NUM_VCS-1:0]              spent,
+    output logic [OUTPUTS-1:0][NUM_VCS-1:0]              tail_passed,
+    output logic [OUTPUTS-1:0][NUM_VCS-1:0][ HOLD_W-1:0] returned,
 
     // Output registers toward the column stages, lane 0 for VC0
-    input  logic                                              age_tick,
-    input  logic       [GROUP_SIZE-1:0][LANES-1:0]            take,
-    output logic       [GROUP_SIZE-1:0][LANES-1:0]            head_valid,
-    output xbar_word_t [GROUP_SIZE-1:0][LANES-1:0]            head_word,
-    output logic       [GROUP_SIZE-1:0][LANES-1:0][ VC_W-1:0] head_vc,
-    output logic       [GROUP_SIZE-1:0][LANES-1:0]            head_last,
-    output logic       [GROUP_SIZE-1:0][LANES-1:0]            head_paid,
-    output logic       [GROUP_SIZE-1:0][LANES-1:0][AGE_W-1:0] head_age,
+    input  logic                                      age_tick,
+    input  logic  [OUTPUTS-1:0][LANES-1:0]            take,
+    output logic  [OUTPUTS-1:0][LANES-1:0]            head_valid,
+    output word_t [OUTPUTS-1:0][LANES-1:0]            head_word,
+    output logic  [OUTPUTS-1:0][LANES-1:0][ VC_W-1:0] head_vc,
+    output logic  [OUTPUTS-1:0][LANES-1:0]            head_last,
+    output logic  [OUTPUTS-1:0][LANES-1:0]            head_paid,
+    output logic  [OUTPUTS-1:0][LANES-1:0][AGE_W-1:0] head_age,
 
     // A voted copy was repaired in this cycle
     output logic corrected
 );
 
   localparam int unsigned INPUTS = GROUP_SIZE;
-  localparam int unsigned OUTPUTS = GROUP_SIZE;
   localparam int unsigned REQUESTERS = INPUTS * NUM_VCS;
   localparam int unsigned BUFFER_SLOT_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
@@ -111,10 +112,10 @@ module hmk_subswitch
 
   bus_t       [    INPUTS-1:0]                                            bus_d;
   bus_t       [    INPUTS-1:0]                                            bus_q;
-  xbar_word_t [    INPUTS-1:0]                                            bus_word_q;
+  word_t      [    INPUTS-1:0]                                            bus_word_q;
   buffer_t    [    INPUTS-1:0]                                            buffer_q;
   buffer_t    [    INPUTS-1:0]                                            buffer_next;
-  xbar_word_t [    INPUTS-1:0][   NUM_VCS-1:0][     DEPTH-1:0]            slot_word_q;
+  word_t      [    INPUTS-1:0][   NUM_VCS-1:0][     DEPTH-1:0]            slot_word_q;
   logic       [    INPUTS-1:0][   NUM_VCS-1:0]                            write;
   logic       [    INPUTS-1:0][   NUM_VCS-1:0]                            push;
 
@@ -144,7 +145,7 @@ module hmk_subswitch
   logic       [   OUTPUTS-1:0][   NUM_VCS-1:0]                            granted_tail;
   transfer_t                                                              transfer_d;
   transfer_t                                                              transfer_q;
-  xbar_word_t [   OUTPUTS-1:0]                                            moved_word;
+  word_t      [   OUTPUTS-1:0]                                            moved_word;
 
   logic       [     PAIRS-1:0]                                            older_q;
   logic       [     PAIRS-1:0]                                            older_next;
@@ -153,7 +154,7 @@ module hmk_subswitch
 
   out_state_t [   OUTPUTS-1:0][     LANES-1:0]                            out_q;
   out_state_t [   OUTPUTS-1:0][     LANES-1:0]                            out_next;
-  xbar_word_t [   OUTPUTS-1:0][     LANES-1:0][ OUT_DEPTH-1:0]            out_word_q;
+  word_t      [   OUTPUTS-1:0][     LANES-1:0][ OUT_DEPTH-1:0]            out_word_q;
   logic       [   OUTPUTS-1:0][     LANES-1:0][ OUT_DEPTH-1:0][AGE_W-1:0] out_age_q;
   logic       [   OUTPUTS-1:0][     LANES-1:0]                            out_room;
   logic       [   OUTPUTS-1:0][     LANES-1:0]                            out_push;
