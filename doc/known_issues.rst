@@ -825,17 +825,14 @@ without failing.
 |      |                                              | endpoints in the same cycle as before, and the   |
 |      |                                              | loss is not traced.                              |
 +------+----------------------------------------------+--------------------------------------------------+
-| K70  | Elaboration of the 32-port build stopped for | In one of two runs of .ci/run on this tree,      |
-|      | lack of memory in CI                         | alone on an eight-core host with 23 GB of memory |
-|      |                                              | (make ci, JOBS=4), the kernel stopped Yosys in   |
-|      |                                              | the elaboration of the 32-port router at 11.9 GB |
+| K70  | Elaboration of the 32-port build stopped for | Fixed. In one of two runs of .ci/run, alone on   |
+|      | lack of memory in CI                         | an eight-core host with 23 GB of memory (make    |
+|      |                                              | ci, JOBS=4), the kernel stopped Yosys in the     |
+|      |                                              | elaboration of the 32-port router at 11.9 GB     |
 |      |                                              | resident, while four C++ compiles and four       |
 |      |                                              | Verilator runs of the test and mutant targets,   |
-|      |                                              | up to 2.3 GB each, ran beside it. make elab      |
-|      |                                              | failed and the other five targets passed. The    |
-|      |                                              | second run passed all six. make ci starts elab   |
-|      |                                              | beside test, mutants and formal, so the verdict  |
-|      |                                              | of elab depends on what overlaps it. Not         |
-|      |                                              | changed: elab could run before the other         |
-|      |                                              | targets, or alone.                               |
+|      |                                              | up to 2.3 GB each, ran beside it. make ci now    |
+|      |                                              | starts test, mutants and formal when elab has    |
+|      |                                              | ended, whatever its verdict, and only lint runs  |
+|      |                                              | beside it.                                       |
 +------+----------------------------------------------+--------------------------------------------------+

@@ -2550,8 +2550,9 @@ Continuous integration
 CI runs .ci/run on a clean clone with an empty HOME. The script installs the
 Debian packages that the build uses and runs ``make -j4 -O ci`` with a limit
 of 6,600 s, so that every run ends with a verdict inside 120 minutes. The six
-targets (lint, elab, test, coverage, mutants and formal) run side by side.
-Each one runs even when another fails, and the run ends with one line per
+targets (lint, elab, test, coverage, mutants and formal) run side by side,
+except that test, mutants and formal start when elab has ended, because the
+elaboration of the 32-port build holds about 12 GB (K70). Each one runs even when another fails, and the run ends with one line per
 target and a count of the targets passed and failed. A target fails on any
 failing test, proof or mutant that is not listed as known, and on a build
 error or a time-out, listed or not.

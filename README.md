@@ -142,7 +142,8 @@ not finished (K45). hmk_mgmt is also synthesized module by module
 ## Use
 
 CI runs `.ci/run` on a clean clone, which runs `make -j4 -O ci`. The six
-targets below run side by side, each one runs even when another fails, and
+targets below run side by side, except that test, mutants and formal start
+when the elaboration has ended. Each one runs even when another fails, and
 the run ends with one line per target and a count of the targets passed and
 failed. The run is cut at 6,600 s, and a build error or a time-out fails its
 target. The measured CI times are in doc/test_plan.rst.
@@ -158,7 +159,8 @@ target. The measured CI times are in doc/test_plan.rst.
 
 The elaboration of the 32-port build in `make elab` held 11.9 GB when the
 kernel once stopped it for lack of memory, beside the other CI targets on a
-host of 23 GB, and `make elab` then fails (K70).
+host of 23 GB, so make ci keeps the builds of the other targets out of its
+way (K70).
 
 Outside CI, `make model` runs the Murphi models of the link protocol (Debian
 package rumur), `make fabric` runs the four-router fabric tests,
