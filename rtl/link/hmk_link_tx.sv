@@ -203,36 +203,72 @@ module hmk_link_tx
   logic       [CTRL_BODY_W+CRC16_W-1:0] slot_payload_q;
   /* verilator lint_off UNUSEDSIGNAL */
   // The CRC field is filled in after the CRC is computed over the body
-  link_word_t                           body_word;
+  link_word_t                           flit_body;
+  link_word_t                           flit_fields;
+  link_word_t                           credit_fields;
+  link_word_t                           other_body;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       [              SEQ_W-1:0] crc_context;
-  logic       [              CRC_W-1:0] crc;
+  logic       [              SEQ_W-1:0] other_context;
+  logic       [              CRC_W-1:0] flit_crc;
+  logic       [              CRC_W-1:0] fields_crc;
+  logic       [              CRC_W-1:0] credit_crc;
+  logic       [              CRC_W-1:0] other_crc;
+  logic                                 other_valid;
+
+  // A flit word and every other word are built and checked apart, and
+  // send_flit picks one at the register. The flit valid then meets only the
+  // last select. The CRC is linear, so the part over the flit fields is
+  // added last to the part over the sequence and credit fields.
+  always_comb begin
+    flit_fields                = '0;
+    flit_fields.kind           = flit.kind;
+    flit_fields.vc             = flit_vc;
+    flit_fields.payload        = flit.data;
+
+    credit_fields              = '0;
+    credit_fields.credit_valid = credit_attach;
+    credit_fields.credit_vc    = credit_grant_vc;
+  end
+
+  assign flit_body = flit_fields | credit_fields;
 
   always_comb begin
-    body_word = '0;
+    other_body = '0;
     if (slot_send) begin
-      body_word.kind         = KIND_CONTROL;
-      body_word.vc           = held_q.slot_token;
-      body_word.credit_valid = held_q.slot_kept;
-      body_word.credit_vc    = held_q.slot_echo;
-      body_word.payload      = slot_payload_q;
+      other_body.kind         = KIND_CONTROL;
+      other_body.vc           = held_q.slot_token;
+      other_body.credit_valid = held_q.slot_kept;
+      other_body.credit_vc    = held_q.slot_echo;
+      other_body.payload      = slot_payload_q;
     end else if (send_replay) begin
-      body_word[LINK_BODY_W-1:0] = replay_body;
+      other_body[LINK_BODY_W-1:0] = replay_body;
     end else begin
-      body_word.kind         = send_flit ? flit.kind : KIND_NULL;
-      body_word.vc           = send_flit ? flit_vc : '0;
-      body_word.payload      = send_flit ? flit.data : '0;
-      body_word.credit_valid = credit_attach;
-      body_word.credit_vc    = credit_grant_vc;
+      other_body.kind         = KIND_NULL;
+      other_body.credit_valid = credit_attach;
+      other_body.credit_vc    = credit_grant_vc;
     end
   end
 
-  assign crc_context = (slot_send && (state_q.slot_type == SLOT_INIT)) ? '0 : state_q.send_seq;
+  assign other_context = (slot_send && (state_q.slot_type == SLOT_INIT)) ? '0 : state_q.send_seq;
 
-  hmk_crc8 u_crc (
-      .seq_context(crc_context),
-      .body       (body_word[LINK_BODY_W-1:0]),
-      .crc        (crc)
+  hmk_crc8 u_fields_crc (
+      .seq_context('0),
+      .body       (flit_fields[LINK_BODY_W-1:0]),
+      .crc        (fields_crc)
+  );
+
+  hmk_crc8 u_credit_crc (
+      .seq_context(state_q.send_seq),
+      .body       (credit_fields[LINK_BODY_W-1:0]),
+      .crc        (credit_crc)
+  );
+
+  assign flit_crc = fields_crc ^ credit_crc;
+
+  hmk_crc8 u_other_crc (
+      .seq_context(other_context),
+      .body       (other_body[LINK_BODY_W-1:0]),
+      .crc        (other_crc)
   );
 
   // ---------------------------------------------------------------------------
@@ -241,12 +277,21 @@ module hmk_link_tx
 
   logic tx_valid_d;
   logic tx_valid_q;
+  logic tx_word_load;
   logic write_valid_d;
 
   // A replayed word with a non-zero syndrome is cancelled here and sent
-  // corrected from the fix register in a later cycle.
-  assign tx_valid_d    = slot_send || (send_replay && !replay_cancel) || send_flit || send_null;
+  // corrected from the fix register in a later cycle. An empty word is sent
+  // only when no flit is, so other_valid leaves out the flit valid.
+  assign other_valid   = slot_send || (send_replay && !replay_cancel)
+      || (new_allowed && (|credit_request));
+  assign tx_valid_d = send_flit || other_valid;
   assign write_valid_d = send_flit || send_null;
+
+  // The word register loads in every cycle that may send, whether a word
+  // goes or not, so its enable does not wait for the flit valid. The pins
+  // ignore the word while tx_valid is low.
+  assign tx_word_load = new_allowed || slot_send || send_replay;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -261,8 +306,9 @@ module hmk_link_tx
   assign tx_valid = tx_valid_q;
 
   always_ff @(posedge clk) begin
-    if (tx_valid_d) begin
-      tx_word <= {crc, body_word[LINK_BODY_W-1:0]};
+    if (tx_word_load) begin
+      tx_word <= send_flit ? {flit_crc, flit_body[LINK_BODY_W-1:0]}
+                           : {other_crc, other_body[LINK_BODY_W-1:0]};
     end
   end
 

@@ -111,10 +111,7 @@ module hmk_outq #(
   logic         [        XBAR_CHECK_W-1:0]                   in_syndrome;
   logic                                                      in_single;
   logic                                                      in_double;
-  // Rewrite bits of the corrected word are not needed by the check
-  /* verilator lint_off UNUSEDSIGNAL */
   xbar_flit_t                                                in_fields;
-  /* verilator lint_on UNUSEDSIGNAL */
   kind_e                                                     in_kind;
   logic         [                VC_W-1:0]                   in_vc;
   kind_e                                                     raw_kind;
@@ -130,6 +127,8 @@ module hmk_outq #(
   logic                                                      in_convert;
   logic                                                      in_keep_raw;
   logic                                                      in_convert_raw;
+  logic         [             NUM_VCS-1:0]                   keep_raw;
+  logic         [             NUM_VCS-1:0]                   convert_raw;
   logic                                                      in_spent;
   logic                                                      in_spent_raw;
   logic                                                      in_drop_now;
@@ -153,7 +152,7 @@ module hmk_outq #(
   logic         [             SOURCES-1:0]                   arrive;
   logic         [             SOURCES-1:0]                   bypass_offer;
   logic         [             SOURCES-1:0]                   bypass_offer_raw;
-  entry_t       [             SOURCES-1:0]                   source_raw;
+  tag_t         [             SOURCES-1:0]                   source_raw_tag;
   logic         [             SOURCES-1:0]                   source_valid;
   logic         [             SOURCES-1:0]                   source_clean;
   logic         [             SOURCES-1:0]                   source_held;
@@ -162,11 +161,13 @@ module hmk_outq #(
   tag_t         [             SOURCES-1:0]                   source_tag;
   xbar_flit_t   [             SOURCES-1:0]                   source_fields;
   xbar_flit_t   [             SOURCES-1:0]                   source_corrected;
-  logic         [             SOURCES-1:0]                   source_single;
-  logic         [             SOURCES-1:0]                   source_double;
+  xbar_flit_t   [             SOURCES-1:0]                   head_corrected;
+  logic         [             SOURCES-1:0]                   head_single;
+  logic         [             SOURCES-1:0]                   head_double;
+  logic         [             SOURCES-1:0]                   head_zero;
   logic         [             SOURCES-1:0]                   stage_corrected;
   logic         [             SOURCES-1:0]                   stage_failed;
-  logic         [             SOURCES-1:0][XBAR_CHECK_W-1:0] source_syndrome;
+  logic         [             SOURCES-1:0][XBAR_CHECK_W-1:0] head_syndrome;
   flit_t        [             SOURCES-1:0]                   source_flit;
   logic         [             SOURCES-1:0]                   source_discard;
   logic         [             SOURCES-1:0]                   source_consumed;
@@ -334,15 +335,20 @@ module hmk_outq #(
   assign raw_vc   = in.word.flit.vc;
   assign raw_zero = (in_syndrome == '0);
 
+  // Every VC decides from its own check state and the VC of the word picks
+  // one decision last, so the VC0 lane offer needs no select at all
   always_comb begin
-    check_state_t state;
-    logic         raw_fail;
-    state = check_q[raw_vc];
-    raw_fail = (in.word.flit.port != PORT_W'(PORT)) ||
-        !sequence_ok(raw_kind, in.word.flit.index, state.open, state.next_index);
-    {in_keep_raw, in_convert_raw} =
-        decide(in.valid, is_start_kind(raw_kind), raw_fail, state.open, state.drop);
+    logic raw_fail;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      raw_fail = (in.word.flit.port != PORT_W'(PORT)) ||
+          !sequence_ok(raw_kind, in.word.flit.index, check_q[v].open, check_q[v].next_index);
+      {keep_raw[v], convert_raw[v]} =
+          decide(in.valid, is_start_kind(raw_kind), raw_fail, check_q[v].open, check_q[v].drop);
+    end
   end
+
+  assign in_keep_raw    = keep_raw[raw_vc];
+  assign in_convert_raw = convert_raw[raw_vc];
 
   hmk_tmr_reg #(
       .WIDTH      ($bits(check_q)),
@@ -387,7 +393,7 @@ module hmk_outq #(
   // VC0 has its own lane, so a bulk flit never holds up a VC0 flit here
   assign arrive[SOURCE_CONTROL]           = in.valid && (in_vc == VC_W'(VC_CONTROL));
   assign arrive[SOURCE_BULK]              = in.valid && (in_vc != VC_W'(VC_CONTROL));
-  assign bypass_offer_raw[SOURCE_CONTROL] = in_keep_raw && (raw_vc == VC_W'(VC_CONTROL));
+  assign bypass_offer_raw[SOURCE_CONTROL] = keep_raw[VC_CONTROL] && (raw_vc == VC_W'(VC_CONTROL));
   assign bypass_offer_raw[SOURCE_BULK]    = in_keep_raw && (raw_vc != VC_W'(VC_CONTROL));
 
   for (genvar s = 0; s < SOURCES; s++) begin : g_offer
@@ -440,20 +446,25 @@ module hmk_outq #(
   // arriving now. A word with a non-zero syndrome is not sent as read. Its
   // corrected copy goes to the fix register and is sent one cycle later.
   for (genvar s = 0; s < SOURCES; s++) begin : g_source
-    assign source_raw[s]   = queue_empty[s] ? in_entry : queue_head[s];
     assign source_valid[s] = fix_q[s].valid || !queue_empty[s] || bypass_offer[s];
 
+    // Only the queue head passes this decoder. The arriving word reuses the
+    // input check decoder, and only the results are selected.
     hmk_secded_dec #(
         .DATA_W (XBAR_BITS),
         .CHECK_W(XBAR_CHECK_W)
     ) u_dec (
-        .data          (source_raw[s].word.flit),
-        .check         (source_raw[s].word.check),
-        .syndrome      (source_syndrome[s]),
-        .single_error  (source_single[s]),
-        .double_error  (source_double[s]),
-        .data_corrected(source_corrected[s])
+        .data          (queue_head[s].word.flit),
+        .check         (queue_head[s].word.check),
+        .syndrome      (head_syndrome[s]),
+        .single_error  (head_single[s]),
+        .double_error  (head_double[s]),
+        .data_corrected(head_corrected[s])
     );
+
+    assign head_zero[s]        = (head_syndrome[s] == '0);
+    assign source_raw_tag[s]   = queue_empty[s] ? in_entry.tag : queue_head[s].tag;
+    assign source_corrected[s] = queue_empty[s] ? in_fields : head_corrected[s];
 
     // A dropped or converted head needs no correction, since none of its
     // data leaves the port
@@ -465,8 +476,7 @@ module hmk_outq #(
       end else if (!queue_empty[s]) begin
         source_tag[s] = queue_head[s].tag;
         source_fields[s] = queue_head[s].word.flit;
-        source_clean[s]  = queue_head[s].tag.drop || queue_head[s].tag.convert
-            || (source_syndrome[s] == '0);
+        source_clean[s] = queue_head[s].tag.drop || queue_head[s].tag.convert || head_zero[s];
       end else begin
         source_tag[s]    = bypass_tag;
         source_fields[s] = in.word.flit;
@@ -486,9 +496,9 @@ module hmk_outq #(
 
     // Errors found in a queued word. A single error that the input check
     // already counted is repaired here again but not counted twice.
-    assign stage_corrected[s] = fix_load[s] && !queue_empty[s] && source_single[s]
+    assign stage_corrected[s] = fix_load[s] && !queue_empty[s] && head_single[s]
         && !queue_head[s].tag.counted;
-    assign stage_failed[s] = fix_load[s] && !queue_empty[s] && source_double[s];
+    assign stage_failed[s] = fix_load[s] && !queue_empty[s] && head_double[s];
 
     // Fix register. A queued word with a double error becomes an error end
     // mark when its packet is open on the link, and is dropped otherwise.
@@ -498,12 +508,12 @@ module hmk_outq #(
       fix_d[s]  = '0;
       if (fix_load[s]) begin
         fix_d[s].valid  = 1'b1;
-        fix_d[s].tag    = source_raw[s].tag;
+        fix_d[s].tag    = source_raw_tag[s];
         fix_d[s].fields = source_corrected[s];
         if (stage_failed[s]) begin
-          fix_d[s].cut         = !source_raw[s].tag.last;
-          fix_d[s].tag.convert = send_q[source_raw[s].tag.vc].open;
-          fix_d[s].tag.drop    = !send_q[source_raw[s].tag.vc].open;
+          fix_d[s].cut         = !source_raw_tag[s].last;
+          fix_d[s].tag.convert = send_q[source_raw_tag[s].vc].open;
+          fix_d[s].tag.drop    = !send_q[source_raw_tag[s].vc].open;
         end
       end
     end
