@@ -54,6 +54,11 @@ module hmk_inbuf #(
     logic [VC_W-1:0]                 credit_pointer;
     logic [NUM_VCS-1:0][COUNT_W-1:0] charged;
     logic [COUNT_W-1:0]              shared_used;
+    logic                            ecc_corrected;
+    logic                            head_discard;
+    logic                            body_error;
+    logic                            link_close;
+    logic                            truncation;
   } port_t;
 
   port_t port_q;
@@ -90,7 +95,7 @@ module hmk_inbuf #(
   logic       [NUM_VCS-1:0]              to_ram;
   logic       [NUM_VCS-1:0]              link_write;
   logic       [NUM_VCS-1:0]              arrive_end;
-  logic       [NUM_VCS-1:0]              arrive_mark;
+  logic       [NUM_VCS-1:0][        1:0] arrive_mark_by_pop;
   logic       [NUM_VCS-1:0][        2:0] staged;
   logic       [NUM_VCS-1:0][COUNT_W-1:0] fetchable;
   logic       [NUM_VCS-1:0]              front_mark;
@@ -102,6 +107,7 @@ module hmk_inbuf #(
   logic       [NUM_VCS-1:0]              tail_end;
   logic       [NUM_VCS-1:0]              tail_mark;
   logic       [NUM_VCS-1:0]              land;
+  logic       [NUM_VCS-1:0][        1:0] accept_by_pop;
   logic       [NUM_VCS-1:0]              accept;
   logic       [NUM_VCS-1:0]              pop;
   logic       [NUM_VCS-1:0]              discard;
@@ -147,6 +153,24 @@ module hmk_inbuf #(
     assign room[v] = (port_q.charged[v] < RESERVED_COUNT) || (port_q.shared_used < SHARED_COUNT);
     assign inflight[v] = port_q.read_valid && (port_q.read_vc == VC_W'(v));
     assign land[v] = inflight[v] && !port_q.read_squash && !clear;
+    assign accept[v] = accept_by_pop[v][pop[v]];
+  end
+
+  // Only the VC of the read in flight can land, so whether the landing is
+  // taken follows from a pop of that VC alone
+  logic       landing_pop;
+  logic [1:0] landed_by_pop;
+
+  assign landing_pop = front.pop && (front.pop_vc == port_q.read_vc);
+
+  for (genvar p = 0; p < 2; p++) begin : g_landed
+    logic [NUM_VCS-1:0] taken;
+
+    for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
+      assign taken[v] = accept_by_pop[v][p];
+    end
+
+    assign landed_by_pop[p] = |taken;
   end
 
   // ---------------------------------------------------------------------------
@@ -161,7 +185,7 @@ module hmk_inbuf #(
   logic              alloc_uncorrectable;
   logic              alloc_mismatch;
 
-  assign release_valid = |accept;
+  assign release_valid = landing_pop ? landed_by_pop[1] : landed_by_pop[0];
   assign release_slot  = port_q.read_slot;
 
   hmk_inbuf_alloc #(
@@ -184,14 +208,13 @@ module hmk_inbuf #(
   // Data and next-pointer RAMs
   // ---------------------------------------------------------------------------
 
-  logic                          read_issue;
-  logic       [      ADDR_W-1:0] read_slot;
-  flit_word_t                    data_rdata;
-  logic                          next_we;
-  logic       [      ADDR_W-1:0] next_waddr;
-  logic       [      NEXT_W-1:0] next_wfield;
-  logic       [NEXT_CHECK_W-1:0] next_wcheck;
-  logic       [ NEXT_WORD_W-1:0] next_rdata;
+  logic                         read_issue;
+  logic       [     ADDR_W-1:0] read_slot;
+  flit_word_t                   data_rdata;
+  logic                         next_we;
+  logic       [     ADDR_W-1:0] next_waddr;
+  logic       [NEXT_WORD_W-1:0] next_wdata;
+  logic       [NEXT_WORD_W-1:0] next_rdata;
 
   hmk_ram_1r1w #(
       .WIDTH($bits(flit_word_t)),
@@ -208,18 +231,33 @@ module hmk_inbuf #(
 
   // Each next word also holds whether its successor ends a packet, so drains
   // never depend on a kind field that may be corrupted, and whether an error
-  // end mark goes ahead of the successor.
-  assign next_we     = |link_write;
-  assign next_waddr  = tail_slot[in.vc];
-  assign next_wfield = {arrive_mark[in.vc], arrive_end[in.vc], alloc_slot};
+  // end mark goes ahead of the successor. The mark depends on a pop of the
+  // arriving VC, so the word is encoded for both and the pop selects it.
+  logic                        arrival_pop;
+  logic [1:0][NEXT_WORD_W-1:0] next_word_by_pop;
 
-  hmk_secded_enc #(
-      .DATA_W (NEXT_W),
-      .CHECK_W(NEXT_CHECK_W)
-  ) u_next_enc (
-      .data (next_wfield),
-      .check(next_wcheck)
-  );
+  assign arrival_pop = front.pop && (front.pop_vc == in.vc);
+
+  for (genvar p = 0; p < 2; p++) begin : g_next_word
+    logic [      NEXT_W-1:0] field;
+    logic [NEXT_CHECK_W-1:0] check;
+
+    assign field = {arrive_mark_by_pop[in.vc][p], arrive_end[in.vc], alloc_slot};
+
+    hmk_secded_enc #(
+        .DATA_W (NEXT_W),
+        .CHECK_W(NEXT_CHECK_W)
+    ) u_enc (
+        .data (field),
+        .check(check)
+    );
+
+    assign next_word_by_pop[p] = {check, field};
+  end
+
+  assign next_we    = |link_write;
+  assign next_waddr = tail_slot[in.vc];
+  assign next_wdata = arrival_pop ? next_word_by_pop[1] : next_word_by_pop[0];
 
   hmk_ram_1r1w #(
       .WIDTH(NEXT_WORD_W),
@@ -228,7 +266,7 @@ module hmk_inbuf #(
       .clk  (clk),
       .we   (next_we),
       .waddr(next_waddr),
-      .wdata({next_wcheck, next_wfield}),
+      .wdata(next_wdata),
       .re   (read_issue),
       .raddr(read_slot),
       .rdata(next_rdata)
@@ -275,7 +313,7 @@ module hmk_inbuf #(
   logic                    read_end;
   logic                    read_mark;
   logic                    read_successor;
-  logic                    read_squash;
+  logic [        1:0]      read_squash_by_pop;
 
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
@@ -309,13 +347,13 @@ module hmk_inbuf #(
   assign choose = clear ? '0 : pick;
 
   always_comb begin
-    read_issue     = |choose;
-    read_vc        = '0;
-    read_slot      = '0;
-    read_end       = 1'b0;
-    read_mark      = 1'b0;
-    read_successor = 1'b0;
-    read_squash    = 1'b0;
+    read_issue         = |choose;
+    read_vc            = '0;
+    read_slot          = '0;
+    read_end           = 1'b0;
+    read_mark          = 1'b0;
+    read_successor     = 1'b0;
+    read_squash_by_pop = '0;
     for (int v = 0; v < NUM_VCS; v++) begin
       if (pick[v]) begin
         read_vc = VC_W'(v);
@@ -337,7 +375,10 @@ module hmk_inbuf #(
           read_successor = (fetchable[v] >= COUNT_W'(3));
           // A dropped landing cancels the successor read issued beside it,
           // or a pop in the next cycle would stage the successor first
-          read_squash    = !accept[v] || (port_q.read_successor && (next_syndrome != '0));
+          for (int p = 0; p < 2; p++) begin
+            read_squash_by_pop[p] = !landed_by_pop[p]
+                || (port_q.read_successor && (next_syndrome != '0));
+          end
         end
       end
     end
@@ -354,66 +395,66 @@ module hmk_inbuf #(
     hmk_inbuf_vc #(
         .SLOTS(SLOTS)
     ) u_vc (
-        .clk             (clk),
-        .rst_n           (rst_n),
-        .clear           (clear),
-        .clear_start     (clear_start),
-        .arrive          (arrive[v]),
-        .arrive_word     (arrive_word),
-        .room            (room[v]),
-        .slot_ready      (slot_ready),
-        .alloc_slot      (alloc_slot),
-        .charge          (charge[v]),
-        .to_ram          (to_ram[v]),
-        .link_write      (link_write[v]),
-        .arrive_end      (arrive_end[v]),
-        .arrive_mark     (arrive_mark[v]),
-        .staged          (staged[v]),
-        .fetchable       (fetchable[v]),
-        .front_mark      (front_mark[v]),
-        .stalled         (stalled[v]),
-        .fetch_slot      (fetch_slot[v]),
-        .fetch_end       (fetch_end[v]),
-        .fetch_mark      (fetch_mark[v]),
-        .tail_slot       (tail_slot[v]),
-        .tail_end        (tail_end[v]),
-        .tail_mark       (tail_mark[v]),
-        .land            (land[v]),
-        .land_word       (data_rdata),
-        .land_end        (port_q.read_end),
-        .land_mark       (port_q.read_mark),
-        .land_successor  (port_q.read_successor),
-        .next_slot       (next_fixed[ADDR_W-1:0]),
-        .next_end        (next_fixed[ADDR_W]),
-        .next_mark       (next_fixed[ADDR_W+1]),
-        .accept          (accept[v]),
-        .pop             (pop[v]),
-        .discard         (discard[v]),
-        .front_valid     (front.valid[v]),
-        .front_next_valid(front.next_valid[v]),
-        .front_word      (front_word[v]),
-        .front_index     (front_index[v]),
-        .front_abort     (front.abort[v]),
-        .front_empty     (front.empty[v]),
-        .truncate        (timeout.truncate[v]),
-        .link_down       (link_down),
-        .service_request (service_request[v]),
-        .service_grant   (service_grant[v]),
-        .flush_request   (flush_request[v]),
-        .flush_grant     (flush_grant[v]),
-        .held_flits      (held[v]),
-        .busy            (timeout.busy[v]),
-        .forward         (timeout.forward[v]),
-        .ecc_corrected   (vc_corrected[v]),
-        .head_discard    (vc_head_discard[v]),
-        .body_error      (vc_body_error[v]),
-        .truncation      (vc_truncation[v]),
-        .link_close      (vc_link_close[v]),
-        .protocol_error  (vc_protocol_error[v]),
-        .credit_violation(vc_credit_violation[v]),
-        .flit_in         (vc_flit_in[v]),
-        .packet_in       (vc_packet_in[v]),
-        .state_mismatch  (vc_mismatch[v])
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .clear             (clear),
+        .clear_start       (clear_start),
+        .arrive            (arrive[v]),
+        .arrive_word       (arrive_word),
+        .room              (room[v]),
+        .slot_ready        (slot_ready),
+        .alloc_slot        (alloc_slot),
+        .charge            (charge[v]),
+        .to_ram            (to_ram[v]),
+        .link_write        (link_write[v]),
+        .arrive_end        (arrive_end[v]),
+        .arrive_mark_by_pop(arrive_mark_by_pop[v]),
+        .staged            (staged[v]),
+        .fetchable         (fetchable[v]),
+        .front_mark        (front_mark[v]),
+        .stalled           (stalled[v]),
+        .fetch_slot        (fetch_slot[v]),
+        .fetch_end         (fetch_end[v]),
+        .fetch_mark        (fetch_mark[v]),
+        .tail_slot         (tail_slot[v]),
+        .tail_end          (tail_end[v]),
+        .tail_mark         (tail_mark[v]),
+        .land              (land[v]),
+        .land_word         (data_rdata),
+        .land_end          (port_q.read_end),
+        .land_mark         (port_q.read_mark),
+        .land_successor    (port_q.read_successor),
+        .next_slot         (next_fixed[ADDR_W-1:0]),
+        .next_end          (next_fixed[ADDR_W]),
+        .next_mark         (next_fixed[ADDR_W+1]),
+        .accept_by_pop     (accept_by_pop[v]),
+        .pop               (pop[v]),
+        .discard           (discard[v]),
+        .front_valid       (front.valid[v]),
+        .front_next_valid  (front.next_valid[v]),
+        .front_word        (front_word[v]),
+        .front_index       (front_index[v]),
+        .front_abort       (front.abort[v]),
+        .front_empty       (front.empty[v]),
+        .truncate          (timeout.truncate[v]),
+        .link_down         (link_down),
+        .service_request   (service_request[v]),
+        .service_grant     (service_grant[v]),
+        .flush_request     (flush_request[v]),
+        .flush_grant       (flush_grant[v]),
+        .held_flits        (held[v]),
+        .busy              (timeout.busy[v]),
+        .forward           (timeout.forward[v]),
+        .ecc_corrected     (vc_corrected[v]),
+        .head_discard      (vc_head_discard[v]),
+        .body_error        (vc_body_error[v]),
+        .truncation        (vc_truncation[v]),
+        .link_close        (vc_link_close[v]),
+        .protocol_error    (vc_protocol_error[v]),
+        .credit_violation  (vc_credit_violation[v]),
+        .flit_in           (vc_flit_in[v]),
+        .packet_in         (vc_packet_in[v]),
+        .state_mismatch    (vc_mismatch[v])
     );
   end
 
@@ -423,6 +464,32 @@ module hmk_inbuf #(
   // Lowest VC first, one service and one flushed packet per cycle
   assign service_grant = service_request & ~(service_request - NUM_VCS'(1));
   assign flush_grant = flush_request & ~(flush_request - NUM_VCS'(1));
+
+  // ---------------------------------------------------------------------------
+  // Events
+  // ---------------------------------------------------------------------------
+
+  // The events of the checks and the services leave through the port
+  // register, one cycle after they occur, because the staging syndromes
+  // decide them late in the cycle. A corrected next pointer is counted once,
+  // when its flit is accepted.
+  logic [1:0] corrected_by_pop;
+
+  for (genvar p = 0; p < 2; p++) begin : g_corrected
+    assign corrected_by_pop[p] = (|vc_corrected) || alloc_corrected || port_mismatch
+        || alloc_mismatch || (|vc_mismatch) || (next_checked && next_single && landed_by_pop[p]);
+  end
+
+  assign events.ecc_corrected = port_q.ecc_corrected;
+  assign events.head_discard = port_q.head_discard;
+  assign events.body_error = port_q.body_error;
+  assign events.flush = |flush_grant;
+  assign events.credit_violation = |vc_credit_violation;
+  assign events.protocol_error = |vc_protocol_error;
+  assign events.link_close = port_q.link_close;
+  assign events.truncation = port_q.truncation;
+  assign events.flit_in = |vc_flit_in;
+  assign events.packet_in = |vc_packet_in;
 
   // ---------------------------------------------------------------------------
   // Credit return
@@ -482,7 +549,14 @@ module hmk_inbuf #(
     port_d.read_end = read_end;
     port_d.read_mark = read_mark;
     port_d.read_successor = read_successor;
-    port_d.read_squash = read_squash;
+    port_d.read_squash = landing_pop ? read_squash_by_pop[1] : read_squash_by_pop[0];
+
+    // Registered events
+    port_d.ecc_corrected = landing_pop ? corrected_by_pop[1] : corrected_by_pop[0];
+    port_d.head_discard = |vc_head_discard;
+    port_d.body_error = |vc_body_error;
+    port_d.link_close = |vc_link_close;
+    port_d.truncation = |vc_truncation;
 
     // Flush on a broken list or free list
     port_d.flush = !port_q.restart && ((next_checked && next_double) || alloc_uncorrectable);
@@ -512,23 +586,5 @@ module hmk_inbuf #(
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_held
     assign ctrl.held[v] = HELD_W'(port_q.charged[v]);
   end
-
-  // ---------------------------------------------------------------------------
-  // Events
-  // ---------------------------------------------------------------------------
-
-  // A corrected next pointer is counted once, when its flit is accepted
-  assign events.ecc_corrected = (|vc_corrected) || (next_checked && next_single && (|accept))
-      || alloc_corrected
-      || port_mismatch || alloc_mismatch || (|vc_mismatch);
-  assign events.head_discard = |vc_head_discard;
-  assign events.body_error = |vc_body_error;
-  assign events.flush = |flush_grant;
-  assign events.credit_violation = |vc_credit_violation;
-  assign events.protocol_error = |vc_protocol_error;
-  assign events.link_close = |vc_link_close;
-  assign events.truncation = |vc_truncation;
-  assign events.flit_in = |vc_flit_in;
-  assign events.packet_in = |vc_packet_in;
 
 endmodule

@@ -21,7 +21,7 @@ module hmk_inbuf_vc #(
     output logic                                       to_ram,
     output logic                                       link_write,
     output logic                                       arrive_end,
-    output logic                                       arrive_mark,
+    output logic                [                 1:0] arrive_mark_by_pop,
     output logic                [                 2:0] staged,
     output logic                [         COUNT_W-1:0] fetchable,
     output logic                                       front_mark,
@@ -40,7 +40,7 @@ module hmk_inbuf_vc #(
     input  logic                [          ADDR_W-1:0] next_slot,
     input  logic                                       next_end,
     input  logic                                       next_mark,
-    output logic                                       accept,
+    output logic                [                 1:0] accept_by_pop,
     input  logic                                       pop,
     input  logic                                       discard,
     output logic                                       front_valid,
@@ -298,7 +298,6 @@ module hmk_inbuf_vc #(
   logic  bypass_ok;
   logic  bypass;
   logic  store;
-  logic  mark_create;
 
   kind_e arrive_kind;
 
@@ -372,16 +371,9 @@ module hmk_inbuf_vc #(
   logic [STAGES-1:1] repair_behind;
   logic [STAGES-1:1] repair_pick;
   logic              do_repair;
-  logic              do_truncate;
+  logic              repair_double;
   logic              truncate_ready;
-  logic              do_close;
-  logic              drain_start;
-  logic              drain_start_truncate;
-  logic              drain_start_abort;
-  logic              front_ended;
-  logic              popped_head;
   logic              behind_is_mark;
-  logic              front_closed;
 
   assign repair_front = current.stage_valid[0] && (stage_single[0] || stage_double[0])
       && !current.draining;
@@ -396,331 +388,354 @@ module hmk_inbuf_vc #(
       || current.close_pending || current.close_count);
 
   assign do_repair = service_grant && (repair_front || (repair_behind != '0));
-  assign do_truncate = service_grant && !do_repair && truncate_ready && !discard;
-  assign do_close    = service_grant && !do_repair && !do_truncate
-      && (current.close_pending || current.close_count);
-
-  // A pop in the same cycle decides whether the head has left
-  assign front_ended = pop && current.stage_end[0];
-  assign popped_head = pop && !current.stage_end[0];
+  assign repair_double = do_repair && repair_front && stage_double[0];
 
   // A cut packet keeps its error end mark at the front until the output takes
   // it, and the timer can expire again while the mark waits. The packet is
   // then closed and counted already, so that expiry is ignored.
   assign behind_is_mark = current.stage_valid[1] ? (stage_fixed[1].flit.kind == KIND_ERROR)
       : (current.front_mark || ((current.fetchable != '0) ? current.fetch_mark : current.tag_next));
-  assign front_closed = pop ? behind_is_mark : front_is_mark;
 
   assign ecc_corrected = do_repair && !(repair_front && stage_double[0]);
-
-  always_comb begin
-    drain_start          = 1'b0;
-    drain_start_truncate = 1'b0;
-    drain_start_abort    = 1'b0;
-    head_discard         = 1'b0;
-    body_error           = 1'b0;
-    truncation           = 1'b0;
-    if (do_repair && repair_front && stage_double[0]) begin
-      drain_start          = 1'b1;
-      drain_start_truncate = head_left;
-      drain_start_abort    = !head_left;
-      head_discard         = !head_left;
-      body_error           = head_left;
-    end else if (discard && current.stage_valid[0] && !current.draining && !head_left) begin
-      drain_start = 1'b1;
-    end else if (do_truncate && !front_ended && !front_closed) begin
-      if (head_left || popped_head) begin
-        drain_start          = 1'b1;
-        drain_start_truncate = 1'b1;
-        truncation           = 1'b1;
-      end else if (current.stage_valid[0] || (current.fetchable != '0) || current.front_mark) begin
-        drain_start       = 1'b1;
-        drain_start_abort = 1'b1;
-        truncation        = 1'b1;
-      end
-    end
-  end
-
-  assign link_close = do_close;
+  assign head_discard = repair_double && !head_left;
+  assign body_error = repair_double && head_left;
 
   // ---------------------------------------------------------------------------
-  // Staging update
+  // Removal and landing
   // ---------------------------------------------------------------------------
 
-  logic             remove;
-  logic             drain_remove;
-  logic             convert;
-  logic       [2:0] room_count;
-  logic             mark_place;
-  logic             mark_landing;
-  logic             mark_land_place;
-  logic             room_free;
-  logic             insert;
-  logic             insert_end;
-  logic             insert_credited;
-  flit_word_t       insert_word;
-  logic             removed_end;
-  logic             removed_credited;
+  logic drain_remove;
+  logic convert;
+  logic mark_landing;
+  logic open_front;
+  logic end_arriving;
 
   assign convert      = current.draining && current.drain_truncate && current.stage_valid[0]
       && current.stage_end[0];
   assign drain_remove = current.draining && current.stage_valid[0] && !convert;
-  assign remove = (pop && current.stage_valid[0]) || drain_remove;
-  assign room_count = stage_count - 3'(remove);
-
-  assign removed_end = remove && current.stage_end[0];
-  assign removed_credited = remove && current.stage_credited[0];
 
   // A RAM flit tagged with a preceding error end mark lands as the mark
   // only. The flit itself stays in RAM and is read again.
-  assign room_free = (room_count < 3'(STAGES));
   assign mark_landing = land && land_mark;
-  assign accept = land && !land_mark && room_free;
-  assign mark_land_place = mark_landing && room_free;
-  assign mark_place = current.front_mark && !land && room_free;
-  assign insert = accept || mark_place || mark_land_place || bypass;
-
-  always_comb begin
-    if (accept) begin
-      insert_word     = land_word;
-      insert_end      = land_end;
-      insert_credited = 1'b1;
-    end else if (mark_place || mark_land_place) begin
-      insert_word     = mark_word;
-      insert_end      = 1'b1;
-      insert_credited = 1'b0;
-    end else begin
-      insert_word     = arrive_word;
-      insert_end      = arrive_end;
-      insert_credited = 1'b1;
-    end
-  end
-
-  flit_word_t              work_word     [STAGES];
-  logic       [STAGES-1:0] work_valid;
-  logic       [STAGES-1:0] work_end;
-  logic       [STAGES-1:0] work_credited;
-  logic       [STAGES-1:0] insert_at;
-
-  always_comb begin
-    for (int i = 0; i < STAGES; i++) begin
-      work_word[i] = stage_q[i];
-    end
-    work_valid    = current.stage_valid;
-    work_end      = current.stage_end;
-    work_credited = current.stage_credited;
-
-    // Flushed front
-    if (clear && head_left) begin
-      work_word[0] = mark_word;
-    end
-
-    // In-place repair
-    if (do_repair && repair_front && !stage_double[0]) begin
-      work_word[0] = stage_fixed[0];
-    end
-    for (int i = 1; i < STAGES; i++) begin
-      if (do_repair && !repair_front && repair_pick[i]) begin
-        work_word[i] = stage_fixed[i];
-      end
-    end
-
-    // Truncated packet ends here
-    if (convert) begin
-      work_word[0] = mark_word;
-    end
-
-    // Shift
-    if (remove) begin
-      for (int i = 0; i < STAGES - 1; i++) begin
-        work_word[i]     = work_word[i+1];
-        work_valid[i]    = work_valid[i+1];
-        work_end[i]      = work_end[i+1];
-        work_credited[i] = work_credited[i+1];
-      end
-      work_valid[STAGES-1]    = 1'b0;
-      work_end[STAGES-1]      = 1'b0;
-      work_credited[STAGES-1] = 1'b0;
-    end
-
-    // Insert behind the last valid stage
-    insert_at = ~work_valid & {work_valid[STAGES-2:0], 1'b1};
-    for (int i = 0; i < STAGES; i++) begin
-      if (insert && insert_at[i]) begin
-        work_word[i]     = insert_word;
-        work_valid[i]    = 1'b1;
-        work_end[i]      = insert_end;
-        work_credited[i] = insert_credited;
-      end
-    end
-
-    for (int i = 0; i < STAGES; i++) begin
-      stage_d[i] = work_word[i];
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Counters and pointers
-  // ---------------------------------------------------------------------------
-
-  logic open_front;
-  logic close_cut;
-  logic end_arriving;
-  logic drain_mark;
 
   // The front packet is still arriving when no end flit is queued. An end
   // flit of the same packet stored in this cycle closes it instead.
-  assign close_cut = do_close && current.close_pending && (current.rx_state == RX_OPEN);
   assign end_arriving = store && arrive_end && !cut_before;
   assign open_front   = (current.rx_state == RX_OPEN) && (current.ends == '0) && !end_arriving
       && !cut;
-  assign drain_mark = drain_start && (current.ends == '0) && !end_arriving && !cut;
-  assign mark_create = cut || drain_mark || close_cut;
 
-  // A new mark follows everything stored so far. It waits at the front when
-  // no flit of the VC is left in RAM, and otherwise rides on the link word
-  // of the next flit stored.
-  logic [COUNT_W-1:0] fetch_after;
-  logic               mark_at_front;
-  logic               mark_on_next;
+  // ---------------------------------------------------------------------------
+  // Next state with and without a pop
+  // ---------------------------------------------------------------------------
 
-  assign fetch_after   = current.fetchable - COUNT_W'(accept);
-  assign mark_at_front = mark_create && (fetch_after == '0) && !(to_ram && !cut_before);
-  assign mark_on_next  = mark_create && !mark_at_front && !(cut_before && to_ram);
-  assign arrive_mark   = current.tag_next || (cut_before && (fetch_after != '0));
+  // The pop and the discard arrive late in the cycle. The next state is
+  // therefore built for each of their values from registers and the early
+  // inputs, and the two strobes only select it in the last mux level.
+  for (genvar p = 0; p < 2; p++) begin : g_pop
+    localparam bit POPPED = (p == 1);
 
-  always_comb begin
-    state_d.stage_valid = work_valid;
-    state_d.stage_end = work_end;
-    state_d.stage_credited = work_credited;
-    state_d.rx_state = current.rx_state;
-    state_d.fetch_slot = current.fetch_slot;
-    state_d.fetch_end = current.fetch_end;
-    state_d.tail_slot = current.tail_slot;
-    state_d.tail_end = current.tail_end;
-    state_d.fetchable = current.fetchable + COUNT_W'(to_ram) - COUNT_W'(accept);
-    state_d.held = current.held + COUNT_W'(store) - COUNT_W'(removed_credited);
-    state_d.ends             = current.ends + COUNT_W'(store && arrive_end) + COUNT_W'(mark_create)
-        - COUNT_W'(removed_end);
-    state_d.fetch_mark = current.fetch_mark;
-    state_d.tail_mark = current.tail_mark;
-    state_d.front_mark = current.front_mark;
-    state_d.tag_next = current.tag_next;
-    state_d.draining = current.draining;
-    state_d.drain_truncate = current.drain_truncate;
-    state_d.index = current.index;
-    state_d.stalled = current.stalled;
-    state_d.truncate_pending = current.truncate_pending;
-    state_d.close_pending = current.close_pending;
-    state_d.close_count = current.close_count;
-    state_d.flush_owed = current.flush_owed - COUNT_W'(flush_grant)
-        + (clear_start ? removed_packets : '0);
-    state_d.aborting         = drain_start_abort || (clear && !head_left && (state_q.stage_valid[0]
-        || (state_q.fetchable != '0) || state_q.front_mark));
-    state_d.forward = remove;
+    logic                     remove;
+    logic       [        2:0] room_count;
+    logic                     removed_end;
+    logic                     removed_credited;
+    logic                     room_free;
+    logic                     accept;
+    logic                     mark_land_place;
+    logic                     mark_place;
+    logic                     insert;
+    logic                     insert_end;
+    logic                     insert_credited;
+    flit_word_t               insert_word;
+    flit_word_t               work_word        [STAGES];
+    logic       [ STAGES-1:0] work_valid;
+    logic       [ STAGES-1:0] work_end;
+    logic       [ STAGES-1:0] work_credited;
+    logic       [ STAGES-1:0] insert_at;
+    logic       [COUNT_W-1:0] fetch_after;
+    logic                     arrive_mark;
+    logic                     front_ended;
+    logic                     popped_head;
+    logic                     front_closed;
 
-    // Arrival state
-    if (arrive && !want_store && !protocol_error && arrive_finish) begin
-      state_d.rx_state = RX_IDLE;
-    end
-    if (want_store) begin
-      if (arrive_kind == KIND_HEAD) begin
-        state_d.rx_state = store ? RX_OPEN : RX_DROP;
-      end else if (arrive_end) begin
-        state_d.rx_state = RX_IDLE;
-      end else if (!store) begin
-        state_d.rx_state = RX_DROP;
-      end
-    end
-    if (close_cut) begin
-      state_d.rx_state = RX_IDLE;
-    end
-    if (drain_start && open_front) begin
-      state_d.rx_state = RX_DROP;
-    end
+    // Staging update
+    assign remove = (POPPED && current.stage_valid[0]) || drain_remove;
+    assign room_count = stage_count - 3'(remove);
 
-    // Fetch pointer follows the list
-    if (accept) begin
-      if (land_successor) begin
-        state_d.fetch_slot = next_slot;
-        state_d.fetch_end  = next_end;
-        state_d.fetch_mark = next_mark;
-      end else if (current.fetchable >= COUNT_W'(2)) begin
-        state_d.fetch_slot = current.tail_slot;
-        state_d.fetch_end  = current.tail_end;
-        state_d.fetch_mark = current.tail_mark;
+    assign removed_end = remove && current.stage_end[0];
+    assign removed_credited = remove && current.stage_credited[0];
+
+    assign room_free = (room_count < 3'(STAGES));
+    assign accept = land && !land_mark && room_free;
+    assign mark_land_place = mark_landing && room_free;
+    assign mark_place = current.front_mark && !land && room_free;
+    assign insert = accept || mark_place || mark_land_place || bypass;
+
+    always_comb begin
+      if (accept) begin
+        insert_word     = land_word;
+        insert_end      = land_end;
+        insert_credited = 1'b1;
+      end else if (mark_place || mark_land_place) begin
+        insert_word     = mark_word;
+        insert_end      = 1'b1;
+        insert_credited = 1'b0;
       end else begin
-        state_d.fetch_slot = alloc_slot;
-        state_d.fetch_end  = arrive_end;
-        state_d.fetch_mark = arrive_mark;
-      end
-    end else if (current.fetchable == '0) begin
-      state_d.fetch_slot = alloc_slot;
-      state_d.fetch_end  = arrive_end;
-      state_d.fetch_mark = arrive_mark;
-    end else if (mark_land_place) begin
-      state_d.fetch_mark = 1'b0;
-    end
-    if (to_ram) begin
-      state_d.tail_slot = alloc_slot;
-      state_d.tail_end  = arrive_end;
-      state_d.tail_mark = arrive_mark;
-    end
-
-    // Error end marks not yet in staging
-    if (mark_place) begin
-      state_d.front_mark = 1'b0;
-    end
-    if (to_ram) begin
-      state_d.tag_next = 1'b0;
-    end else if (current.tag_next && (fetch_after == '0)) begin
-      state_d.tag_next   = 1'b0;
-      state_d.front_mark = 1'b1;
-    end
-    if (mark_at_front) begin
-      state_d.front_mark = 1'b1;
-    end
-    if (mark_on_next) begin
-      state_d.tag_next = 1'b1;
-    end
-
-    // Drain
-    if (drain_start) begin
-      state_d.draining       = 1'b1;
-      state_d.drain_truncate = drain_start_truncate;
-    end else if (convert || (drain_remove && current.stage_end[0])) begin
-      state_d.draining = 1'b0;
-    end
-
-    // Position of the front flit in its packet
-    if (remove) begin
-      if (current.stage_end[0]) begin
-        state_d.index = '0;
-      end else if (current.index != INDEX_MAX && !drain_remove) begin
-        state_d.index = current.index + 1'b1;
+        insert_word     = arrive_word;
+        insert_end      = arrive_end;
+        insert_credited = 1'b1;
       end
     end
 
-    // A rejected landing stops speculative reads until the front moves
-    if (land && !accept && !mark_land_place) begin
-      state_d.stalled = 1'b1;
-    end else if (remove) begin
-      state_d.stalled = 1'b0;
+    always_comb begin
+      for (int i = 0; i < STAGES; i++) begin
+        work_word[i] = stage_q[i];
+      end
+      work_valid    = current.stage_valid;
+      work_end      = current.stage_end;
+      work_credited = current.stage_credited;
+
+      // Flushed front
+      if (clear && head_left) begin
+        work_word[0] = mark_word;
+      end
+
+      // In-place repair
+      if (do_repair && repair_front && !stage_double[0]) begin
+        work_word[0] = stage_fixed[0];
+      end
+      for (int i = 1; i < STAGES; i++) begin
+        if (do_repair && !repair_front && repair_pick[i]) begin
+          work_word[i] = stage_fixed[i];
+        end
+      end
+
+      // Truncated packet ends here
+      if (convert) begin
+        work_word[0] = mark_word;
+      end
+
+      // Shift
+      if (remove) begin
+        for (int i = 0; i < STAGES - 1; i++) begin
+          work_word[i]     = work_word[i+1];
+          work_valid[i]    = work_valid[i+1];
+          work_end[i]      = work_end[i+1];
+          work_credited[i] = work_credited[i+1];
+        end
+        work_valid[STAGES-1]    = 1'b0;
+        work_end[STAGES-1]      = 1'b0;
+        work_credited[STAGES-1] = 1'b0;
+      end
+
+      // Insert behind the last valid stage
+      insert_at = ~work_valid & {work_valid[STAGES-2:0], 1'b1};
+      for (int i = 0; i < STAGES; i++) begin
+        if (insert && insert_at[i]) begin
+          work_word[i]     = insert_word;
+          work_valid[i]    = 1'b1;
+          work_end[i]      = insert_end;
+          work_credited[i] = insert_credited;
+        end
+      end
     end
 
-    // Service requests
-    if (truncate && !clear) begin
-      state_d.truncate_pending = 1'b1;
-    end else if (do_truncate) begin
-      state_d.truncate_pending = 1'b0;
-    end
-    if (do_close && current.close_pending) begin
-      state_d.close_pending = 1'b0;
-    end else if (do_close) begin
-      state_d.close_count = 1'b0;
-    end
-    if (link_down && (current.rx_state == RX_OPEN)) begin
-      state_d.close_pending = 1'b1;
+    assign fetch_after  = current.fetchable - COUNT_W'(accept);
+    assign arrive_mark  = current.tag_next || (cut_before && (fetch_after != '0));
+
+    // A pop in the same cycle decides whether the head has left
+    assign front_ended  = POPPED && current.stage_end[0];
+    assign popped_head  = POPPED && !current.stage_end[0];
+    assign front_closed = POPPED ? behind_is_mark : front_is_mark;
+
+    for (genvar d = 0; d < 2; d++) begin : g_discard
+      localparam bit DISCARDED = (d == 1);
+
+      logic   do_truncate;
+      logic   do_close;
+      logic   drain_start;
+      logic   drain_start_truncate;
+      logic   drain_start_abort;
+      logic   truncated;
+      logic   close_cut;
+      logic   drain_mark;
+      logic   mark_create;
+      logic   mark_at_front;
+      logic   mark_on_next;
+      state_t state_next;
+
+      // Drain decision
+      assign do_truncate = service_grant && !do_repair && truncate_ready && !DISCARDED;
+      assign do_close    = service_grant && !do_repair && !do_truncate
+          && (current.close_pending || current.close_count);
+
+      always_comb begin
+        drain_start          = 1'b0;
+        drain_start_truncate = 1'b0;
+        drain_start_abort    = 1'b0;
+        truncated            = 1'b0;
+        if (repair_double) begin
+          drain_start          = 1'b1;
+          drain_start_truncate = head_left;
+          drain_start_abort    = !head_left;
+        end else if (DISCARDED && current.stage_valid[0] && !current.draining && !head_left) begin
+          drain_start = 1'b1;
+        end else if (do_truncate && !front_ended && !front_closed) begin
+          if (head_left || popped_head) begin
+            drain_start          = 1'b1;
+            drain_start_truncate = 1'b1;
+            truncated            = 1'b1;
+          end else if (current.stage_valid[0] || (current.fetchable != '0)
+              || current.front_mark) begin
+            drain_start       = 1'b1;
+            drain_start_abort = 1'b1;
+            truncated         = 1'b1;
+          end
+        end
+      end
+
+      // A new mark follows everything stored so far. It waits at the front
+      // when no flit of the VC is left in RAM, and otherwise rides on the
+      // link word of the next flit stored.
+      assign close_cut = do_close && current.close_pending && (current.rx_state == RX_OPEN);
+      assign drain_mark = drain_start && (current.ends == '0) && !end_arriving && !cut;
+      assign mark_create = cut || drain_mark || close_cut;
+      assign mark_at_front = mark_create && (fetch_after == '0) && !(to_ram && !cut_before);
+      assign mark_on_next = mark_create && !mark_at_front && !(cut_before && to_ram);
+
+      always_comb begin
+        state_next.stage_valid = work_valid;
+        state_next.stage_end = work_end;
+        state_next.stage_credited = work_credited;
+        state_next.rx_state = current.rx_state;
+        state_next.fetch_slot = current.fetch_slot;
+        state_next.fetch_end = current.fetch_end;
+        state_next.tail_slot = current.tail_slot;
+        state_next.tail_end = current.tail_end;
+        state_next.fetchable = current.fetchable + COUNT_W'(to_ram) - COUNT_W'(accept);
+        state_next.held = current.held + COUNT_W'(store) - COUNT_W'(removed_credited);
+        state_next.ends = current.ends + COUNT_W'(store && arrive_end) + COUNT_W'(mark_create)
+            - COUNT_W'(removed_end);
+        state_next.fetch_mark = current.fetch_mark;
+        state_next.tail_mark = current.tail_mark;
+        state_next.front_mark = current.front_mark;
+        state_next.tag_next = current.tag_next;
+        state_next.draining = current.draining;
+        state_next.drain_truncate = current.drain_truncate;
+        state_next.index = current.index;
+        state_next.stalled = current.stalled;
+        state_next.truncate_pending = current.truncate_pending;
+        state_next.close_pending = current.close_pending;
+        state_next.close_count = current.close_count;
+        state_next.flush_owed = current.flush_owed - COUNT_W'(flush_grant)
+            + (clear_start ? removed_packets : '0);
+        state_next.aborting = drain_start_abort || (clear && !head_left
+            && (state_q.stage_valid[0] || (state_q.fetchable != '0) || state_q.front_mark));
+        state_next.forward = remove;
+
+        // Arrival state
+        if (arrive && !want_store && !protocol_error && arrive_finish) begin
+          state_next.rx_state = RX_IDLE;
+        end
+        if (want_store) begin
+          if (arrive_kind == KIND_HEAD) begin
+            state_next.rx_state = store ? RX_OPEN : RX_DROP;
+          end else if (arrive_end) begin
+            state_next.rx_state = RX_IDLE;
+          end else if (!store) begin
+            state_next.rx_state = RX_DROP;
+          end
+        end
+        if (close_cut) begin
+          state_next.rx_state = RX_IDLE;
+        end
+        if (drain_start && open_front) begin
+          state_next.rx_state = RX_DROP;
+        end
+
+        // Fetch pointer follows the list
+        if (accept) begin
+          if (land_successor) begin
+            state_next.fetch_slot = next_slot;
+            state_next.fetch_end  = next_end;
+            state_next.fetch_mark = next_mark;
+          end else if (current.fetchable >= COUNT_W'(2)) begin
+            state_next.fetch_slot = current.tail_slot;
+            state_next.fetch_end  = current.tail_end;
+            state_next.fetch_mark = current.tail_mark;
+          end else begin
+            state_next.fetch_slot = alloc_slot;
+            state_next.fetch_end  = arrive_end;
+            state_next.fetch_mark = arrive_mark;
+          end
+        end else if (current.fetchable == '0) begin
+          state_next.fetch_slot = alloc_slot;
+          state_next.fetch_end  = arrive_end;
+          state_next.fetch_mark = arrive_mark;
+        end else if (mark_land_place) begin
+          state_next.fetch_mark = 1'b0;
+        end
+        if (to_ram) begin
+          state_next.tail_slot = alloc_slot;
+          state_next.tail_end  = arrive_end;
+          state_next.tail_mark = arrive_mark;
+        end
+
+        // Error end marks not yet in staging
+        if (mark_place) begin
+          state_next.front_mark = 1'b0;
+        end
+        if (to_ram) begin
+          state_next.tag_next = 1'b0;
+        end else if (current.tag_next && (fetch_after == '0)) begin
+          state_next.tag_next   = 1'b0;
+          state_next.front_mark = 1'b1;
+        end
+        if (mark_at_front) begin
+          state_next.front_mark = 1'b1;
+        end
+        if (mark_on_next) begin
+          state_next.tag_next = 1'b1;
+        end
+
+        // Drain
+        if (drain_start) begin
+          state_next.draining       = 1'b1;
+          state_next.drain_truncate = drain_start_truncate;
+        end else if (convert || (drain_remove && current.stage_end[0])) begin
+          state_next.draining = 1'b0;
+        end
+
+        // Position of the front flit in its packet
+        if (remove) begin
+          if (current.stage_end[0]) begin
+            state_next.index = '0;
+          end else if (current.index != INDEX_MAX && !drain_remove) begin
+            state_next.index = current.index + 1'b1;
+          end
+        end
+
+        // A rejected landing stops speculative reads until the front moves
+        if (land && !accept && !mark_land_place) begin
+          state_next.stalled = 1'b1;
+        end else if (remove) begin
+          state_next.stalled = 1'b0;
+        end
+
+        // Service requests
+        if (truncate && !clear) begin
+          state_next.truncate_pending = 1'b1;
+        end else if (do_truncate) begin
+          state_next.truncate_pending = 1'b0;
+        end
+        if (do_close && current.close_pending) begin
+          state_next.close_pending = 1'b0;
+        end else if (do_close) begin
+          state_next.close_count = 1'b0;
+        end
+        if (link_down && (current.rx_state == RX_OPEN)) begin
+          state_next.close_pending = 1'b1;
+        end
+      end
     end
   end
 
@@ -739,5 +754,40 @@ module hmk_inbuf_vc #(
   assign tail_slot  = current.tail_slot;
   assign tail_end   = current.tail_end;
   assign tail_mark  = current.tail_mark;
+
+  // ---------------------------------------------------------------------------
+  // Pop and discard select
+  // ---------------------------------------------------------------------------
+
+  state_t state_stay;
+  state_t state_pop;
+  logic   truncation_stay;
+  logic   truncation_pop;
+  logic   close_stay;
+  logic   close_pop;
+
+  assign state_stay = discard ? g_pop[0].g_discard[1].state_next : g_pop[0].g_discard[0].state_next;
+  assign state_pop = discard ? g_pop[1].g_discard[1].state_next : g_pop[1].g_discard[0].state_next;
+  assign state_d = pop ? state_pop : state_stay;
+
+  always_comb begin
+    for (int i = 0; i < STAGES; i++) begin
+      stage_d[i] = pop ? g_pop[1].work_word[i] : g_pop[0].work_word[i];
+    end
+  end
+
+  assign truncation_stay = discard ? g_pop[0].g_discard[1].truncated
+      : g_pop[0].g_discard[0].truncated;
+  assign truncation_pop = discard ? g_pop[1].g_discard[1].truncated
+      : g_pop[1].g_discard[0].truncated;
+  assign truncation = pop ? truncation_pop : truncation_stay;
+  assign close_stay = discard ? g_pop[0].g_discard[1].do_close : g_pop[0].g_discard[0].do_close;
+  assign close_pop = discard ? g_pop[1].g_discard[1].do_close : g_pop[1].g_discard[0].do_close;
+  assign link_close = pop ? close_pop : close_stay;
+
+  // Neither depends on the discard. The buffer selects them by the pop
+  // itself, because the RAM write and the read squash need them.
+  assign accept_by_pop = {g_pop[1].accept, g_pop[0].accept};
+  assign arrive_mark_by_pop = {g_pop[1].arrive_mark, g_pop[0].arrive_mark};
 
 endmodule
