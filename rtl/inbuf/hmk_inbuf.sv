@@ -110,7 +110,6 @@ module hmk_inbuf #(
   logic       [NUM_VCS-1:0][        1:0] accept_by_pop;
   logic       [NUM_VCS-1:0]              accept;
   logic       [NUM_VCS-1:0]              pop;
-  logic       [NUM_VCS-1:0]              discard;
   logic       [NUM_VCS-1:0]              service_request;
   logic       [NUM_VCS-1:0]              service_grant;
   logic       [NUM_VCS-1:0]              flush_request;
@@ -149,7 +148,6 @@ module hmk_inbuf #(
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_decode
     assign arrive[v] = in.valid && (in.vc == VC_W'(v)) && !port_q.restart;
     assign pop[v] = front.pop && (front.pop_vc == VC_W'(v));
-    assign discard[v] = front.discard && (front.discard_vc == VC_W'(v));
     assign room[v] = (port_q.charged[v] < RESERVED_COUNT) || (port_q.shared_used < SHARED_COUNT);
     assign inflight[v] = port_q.read_valid && (port_q.read_vc == VC_W'(v));
     assign land[v] = inflight[v] && !port_q.read_squash && !clear;
@@ -158,10 +156,7 @@ module hmk_inbuf #(
 
   // Only the VC of the read in flight can land, so whether the landing is
   // taken follows from a pop of that VC alone
-  logic       landing_pop;
   logic [1:0] landed_by_pop;
-
-  assign landing_pop = front.pop && (front.pop_vc == port_q.read_vc);
 
   for (genvar p = 0; p < 2; p++) begin : g_landed
     logic [NUM_VCS-1:0] taken;
@@ -185,8 +180,7 @@ module hmk_inbuf #(
   logic              alloc_uncorrectable;
   logic              alloc_mismatch;
 
-  assign release_valid = landing_pop ? landed_by_pop[1] : landed_by_pop[0];
-  assign release_slot  = port_q.read_slot;
+  assign release_slot = port_q.read_slot;
 
   hmk_inbuf_alloc #(
       .SLOTS(SLOTS)
@@ -233,10 +227,7 @@ module hmk_inbuf #(
   // never depend on a kind field that may be corrupted, and whether an error
   // end mark goes ahead of the successor. The mark depends on a pop of the
   // arriving VC, so the word is encoded for both and the pop selects it.
-  logic                        arrival_pop;
   logic [1:0][NEXT_WORD_W-1:0] next_word_by_pop;
-
-  assign arrival_pop = front.pop && (front.pop_vc == in.vc);
 
   for (genvar p = 0; p < 2; p++) begin : g_next_word
     logic [      NEXT_W-1:0] field;
@@ -257,7 +248,17 @@ module hmk_inbuf #(
 
   assign next_we    = |link_write;
   assign next_waddr = tail_slot[in.vc];
-  assign next_wdata = arrival_pop ? next_word_by_pop[1] : next_word_by_pop[0];
+
+  hmk_inbuf_select #(
+      .WIDTH(NEXT_WORD_W)
+  ) u_next_select (
+      .strobe   (front.pop),
+      .strobe_vc(front.pop_vc),
+      .vc       (in.vc),
+      .when_low (next_word_by_pop[0]),
+      .when_high(next_word_by_pop[1]),
+      .out      (next_wdata)
+  );
 
   hmk_ram_1r1w #(
       .WIDTH(NEXT_WORD_W),
@@ -393,6 +394,7 @@ module hmk_inbuf #(
 
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
     hmk_inbuf_vc #(
+        .VC   (v),
         .SLOTS(SLOTS)
     ) u_vc (
         .clk               (clk),
@@ -428,8 +430,10 @@ module hmk_inbuf #(
         .next_end          (next_fixed[ADDR_W]),
         .next_mark         (next_fixed[ADDR_W+1]),
         .accept_by_pop     (accept_by_pop[v]),
-        .pop               (pop[v]),
-        .discard           (discard[v]),
+        .pop               (front.pop),
+        .pop_vc            (front.pop_vc),
+        .discard           (front.discard),
+        .discard_vc        (front.discard_vc),
         .front_valid       (front.valid[v]),
         .front_next_valid  (front.next_valid[v]),
         .front_word        (front_word[v]),
@@ -492,6 +496,24 @@ module hmk_inbuf #(
   assign events.packet_in = |vc_packet_in;
 
   // ---------------------------------------------------------------------------
+  // Landing select
+  // ---------------------------------------------------------------------------
+
+  logic read_squash;
+  logic corrected;
+
+  hmk_inbuf_select #(
+      .WIDTH(3)
+  ) u_landing_select (
+      .strobe   (front.pop),
+      .strobe_vc(front.pop_vc),
+      .vc       (port_q.read_vc),
+      .when_low ({landed_by_pop[0], read_squash_by_pop[0], corrected_by_pop[0]}),
+      .when_high({landed_by_pop[1], read_squash_by_pop[1], corrected_by_pop[1]}),
+      .out      ({release_valid, read_squash, corrected})
+  );
+
+  // ---------------------------------------------------------------------------
   // Credit return
   // ---------------------------------------------------------------------------
 
@@ -549,10 +571,10 @@ module hmk_inbuf #(
     port_d.read_end = read_end;
     port_d.read_mark = read_mark;
     port_d.read_successor = read_successor;
-    port_d.read_squash = landing_pop ? read_squash_by_pop[1] : read_squash_by_pop[0];
+    port_d.read_squash = read_squash;
 
     // Registered events
-    port_d.ecc_corrected = landing_pop ? corrected_by_pop[1] : corrected_by_pop[0];
+    port_d.ecc_corrected = corrected;
     port_d.head_discard = |vc_head_discard;
     port_d.body_error = |vc_body_error;
     port_d.link_close = |vc_link_close;

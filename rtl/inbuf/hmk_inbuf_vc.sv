@@ -4,6 +4,7 @@
 // =============================================================================
 
 module hmk_inbuf_vc #(
+    parameter  int unsigned VC      = 0,
     parameter  int unsigned SLOTS   = hmk_pkg::INBUF_SLOTS,
     localparam int unsigned ADDR_W  = $clog2(SLOTS),
     localparam int unsigned COUNT_W = $clog2(SLOTS + 2)
@@ -42,7 +43,9 @@ module hmk_inbuf_vc #(
     input  logic                                       next_mark,
     output logic                [                 1:0] accept_by_pop,
     input  logic                                       pop,
+    input  logic                [   hmk_pkg::VC_W-1:0] pop_vc,
     input  logic                                       discard,
+    input  logic                [   hmk_pkg::VC_W-1:0] discard_vc,
     output logic                                       front_valid,
     output logic                                       front_next_valid,
     output hmk_pkg::flit_word_t                        front_word,
@@ -119,6 +122,9 @@ module hmk_inbuf_vc #(
   } state_t;
 
   localparam int unsigned STATE_W = $bits(state_t);
+
+  // Next state with the truncation and close events of the cycle
+  localparam int unsigned RESULT_W = STATE_W + 2;
 
   state_t state_q;
   state_t state_d;
@@ -737,6 +743,19 @@ module hmk_inbuf_vc #(
         end
       end
     end
+
+    logic [RESULT_W-1:0] result;
+
+    hmk_inbuf_select #(
+        .WIDTH(RESULT_W)
+    ) u_discard_select (
+        .strobe   (discard),
+        .strobe_vc(discard_vc),
+        .vc       (VC_W'(VC)),
+        .when_low ({g_discard[0].state_next, g_discard[0].truncated, g_discard[0].do_close}),
+        .when_high({g_discard[1].state_next, g_discard[1].truncated, g_discard[1].do_close}),
+        .out      (result)
+    );
   end
 
   // ---------------------------------------------------------------------------
@@ -759,35 +778,33 @@ module hmk_inbuf_vc #(
   // Pop and discard select
   // ---------------------------------------------------------------------------
 
-  state_t state_stay;
-  state_t state_pop;
-  logic   truncation_stay;
-  logic   truncation_pop;
-  logic   close_stay;
-  logic   close_pop;
-
-  assign state_stay = discard ? g_pop[0].g_discard[1].state_next : g_pop[0].g_discard[0].state_next;
-  assign state_pop = discard ? g_pop[1].g_discard[1].state_next : g_pop[1].g_discard[0].state_next;
-  assign state_d = pop ? state_pop : state_stay;
-
-  always_comb begin
-    for (int i = 0; i < STAGES; i++) begin
-      stage_d[i] = pop ? g_pop[1].work_word[i] : g_pop[0].work_word[i];
-    end
+  for (genvar i = 0; i < STAGES; i++) begin : g_stage_select
+    hmk_inbuf_select #(
+        .WIDTH($bits(flit_word_t))
+    ) u_select (
+        .strobe   (pop),
+        .strobe_vc(pop_vc),
+        .vc       (VC_W'(VC)),
+        .when_low (g_pop[0].work_word[i]),
+        .when_high(g_pop[1].work_word[i]),
+        .out      (stage_d[i])
+    );
   end
 
-  assign truncation_stay = discard ? g_pop[0].g_discard[1].truncated
-      : g_pop[0].g_discard[0].truncated;
-  assign truncation_pop = discard ? g_pop[1].g_discard[1].truncated
-      : g_pop[1].g_discard[0].truncated;
-  assign truncation = pop ? truncation_pop : truncation_stay;
-  assign close_stay = discard ? g_pop[0].g_discard[1].do_close : g_pop[0].g_discard[0].do_close;
-  assign close_pop = discard ? g_pop[1].g_discard[1].do_close : g_pop[1].g_discard[0].do_close;
-  assign link_close = pop ? close_pop : close_stay;
+  hmk_inbuf_select #(
+      .WIDTH(RESULT_W)
+  ) u_result_select (
+      .strobe   (pop),
+      .strobe_vc(pop_vc),
+      .vc       (VC_W'(VC)),
+      .when_low (g_pop[0].result),
+      .when_high(g_pop[1].result),
+      .out      ({state_d, truncation, link_close})
+  );
 
   // Neither depends on the discard. The buffer selects them by the pop
   // itself, because the RAM write and the read squash need them.
-  assign accept_by_pop = {g_pop[1].accept, g_pop[0].accept};
+  assign accept_by_pop      = {g_pop[1].accept, g_pop[0].accept};
   assign arrive_mark_by_pop = {g_pop[1].arrive_mark, g_pop[0].arrive_mark};
 
 endmodule
