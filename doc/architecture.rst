@@ -527,6 +527,21 @@ arrives at a VC with an empty queue goes straight into staging, which is the
 cut-through bypass. Flits reach the crossbar only from staging, and staging
 lets a VC win back-to-back grants.
 
+The pop of the switch output stage and the route discard arrive late in the
+cycle. Each VC therefore computes its next state and staging for both values
+of each strobe from registers and the early inputs, and the strobes select
+the result in the last mux level. The next-pointer word of an arrival is
+encoded for both values of a pop of its VC, and whether a landing is taken is
+found for both values of a pop of the landing VC. The selects sit in a module
+whose hierarchy is kept in synthesis, so that a strobe is not moved back into
+the logic ahead of it.
+
+The events found by the staging syndromes, the checks and the services
+(IN_ECC_CORRECTED, IN_HEAD_DISCARD, IN_BODY_ERROR, IN_LINK_CLOSE and
+IN_TRUNCATION) leave the buffer from its voted port register, one cycle after
+the cycle in which they occur. The arrival events and IN_FLUSH leave in their
+own cycle.
+
 A RAM read issued in cycle c lands in staging in cycle c+1 and is visible in
 c+2. The port issues one read per cycle. A VC streams by issuing its next read
 in the landing cycle of the previous one, with the address taken from the
@@ -1452,7 +1467,7 @@ of their port. "Counted" in the table below refers to these two counters.
 |                                           |               | cycle             | cycle                                    |
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
 | Input buffer port, allocator and per-VC   | hmk_inbuf     | Voted             | None, counted in IN_ECC_CORRECTED        |
-| state, staging tags                       |               |                   |                                          |
+| state, staging tags, event pulses         |               |                   |                                          |
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
 | Staging registers and buffer RAMs         | hmk_inbuf     | SEC-DED           | Corrected, counted                       |
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
