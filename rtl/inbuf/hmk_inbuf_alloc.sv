@@ -66,8 +66,10 @@ module hmk_inbuf_alloc #(
     end
   end
 
+  // The slot is used only while ready, so it skips the clear, which keeps
+  // the clear off the next-pointer encoders and the fetch pointers
   assign ready = (current.count != '0);
-  assign slot  = current.entry[0];
+  assign slot  = state_q.entry[0];
 
   // ---------------------------------------------------------------------------
   // Free list RAM
