@@ -83,6 +83,7 @@ module hmk_swalloc #(
   localparam int unsigned PICK_W = $bits(pick_t);
   localparam int unsigned GROUPS = (NUM_INPUTS > GROUP_SIZE) ? NUM_INPUTS / GROUP_SIZE : 1;
   localparam int unsigned GROUP_REQUESTERS = REQUESTERS / GROUPS;
+  localparam int unsigned GROUP_INPUTS = NUM_INPUTS / GROUPS;
 
   if (GROUPS * GROUP_REQUESTERS != REQUESTERS) begin : g_group_check
     $error("hmk_swalloc: inputs beyond one group must fill whole groups");
@@ -135,14 +136,28 @@ module hmk_swalloc #(
   logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] input_pick;
 
   logic    [ NUM_INPUTS-1:0][      VC_W-1:0] picked_vc;
+  logic    [ NUM_INPUTS-1:0][  OUTPUT_W-1:0] picked_port;
   record_t [ NUM_INPUTS-1:0]                 picked_record;
   kind_e   [ NUM_INPUTS-1:0]                 picked_kind;
-  logic    [ NUM_INPUTS-1:0]                 picked_live;
   logic    [ NUM_INPUTS-1:0]                 picked_control;
-  logic    [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0] credit_ok;
-  logic    [NUM_OUTPUTS-1:0][REQUESTERS-1:0] output_tier;
-  logic    [NUM_OUTPUTS-1:0][REQUESTERS-1:0] output_pick;
-  logic    [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0] final_grant;
+  logic    [ NUM_INPUTS-1:0]                 picked_end;
+  logic    [ NUM_INPUTS-1:0]                 picked_owner;
+  logic    [ NUM_INPUTS-1:0]                 picked_recorded;
+  logic    [ NUM_INPUTS-1:0]                 picked_granted;
+  logic    [ NUM_INPUTS-1:0]                 paid;
+  logic    [ NUM_INPUTS-1:0]                 output_request;
+  logic    [ NUM_INPUTS-1:0]                 tier_request;
+  logic    [ NUM_INPUTS-1:0]                 blocked;
+
+  logic    [    GROUPS-1:0][GROUP_REQUESTERS-1:0][GROUP_REQUESTERS-1:0] older;
+  logic    [ NUM_INPUTS-1:0][NUM_INPUTS-1:0] rival;
+  logic    [ NUM_INPUTS-1:0][NUM_INPUTS-1:0] grouped;
+  logic    [ NUM_INPUTS-1:0][NUM_INPUTS-1:0] beats;
+  logic    [ NUM_INPUTS-1:0]                 oldest;
+  logic    [ NUM_INPUTS-1:0]                 lowest;
+  logic    [ NUM_INPUTS-1:0]                 found;
+  logic    [ NUM_INPUTS-1:0]                 group_grant;
+  logic    [ NUM_INPUTS-1:0]                 input_grant;
   logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] popped;
 
   // ---------------------------------------------------------------------------
@@ -314,88 +329,184 @@ module hmk_swalloc #(
   // Output stage
   // ===========================================================================
 
-  // A pick is live when its flit is still at the front and its record owns
-  // the output VC, which a head given a VC in the pick cycle now does
+  // The pick, the records and the owners come from registers. The fronts,
+  // the route results and the credit flags come late from other units, so
+  // each input folds them into one request bit, and the comparisons below
+  // read the request bits only in their last gates.
   always_comb begin
     for (int p = 0; p < NUM_INPUTS; p++) begin
-      picked_vc[p] = pick_q[p].vc;
-      picked_record[p] = record_now[p][picked_vc[p]];
-      picked_kind[p] = kind[p][picked_vc[p]];
-      picked_control[p] = picked_vc[p] == VC_W'(VC_CONTROL);
-      picked_live[p]    = pick_q[p].valid && front_valid[p][picked_vc[p]]
-          && !front_abort[p][picked_vc[p]] && owned[p][picked_vc[p]] && !held[p][picked_vc[p]];
+      picked_vc[p]       = pick_q[p].vc;
+      picked_port[p]     = pick_q[p].port;
+      picked_record[p]   = record_now[p][picked_vc[p]];
+      picked_kind[p]     = kind[p][picked_vc[p]];
+      picked_control[p]  = picked_vc[p] == VC_W'(VC_CONTROL);
+      picked_end[p]      = is_end[p][picked_vc[p]];
+
+      picked_owner[p]    = pick_q[p].valid && va_active[p*NUM_VCS+int'(picked_vc[p])];
+      picked_recorded[p] = record_q[p][picked_vc[p]].allocated && !after_q.ended[p][picked_vc[p]];
+      picked_granted[p]  = grant_q[p][picked_vc[p]].allocated;
+
+      // An error end mark sent to a dead output spends no credit, so the
+      // truncated packet always releases its VC
+      paid[p] = !(dead[picked_port[p]] && (picked_kind[p] == KIND_ERROR));
+      output_request[p] = picked_owner[p]
+          && (picked_recorded[p] || (picked_granted[p] && route_valid[p][picked_vc[p]]))
+          && front_valid[p][picked_vc[p]] && !front_abort[p][picked_vc[p]]
+          && !held[p][picked_vc[p]]
+          && (available[picked_port[p]][picked_record[p].vc] || !paid[p]);
     end
   end
 
-  // Credits are looked up for every output in parallel with the port decode.
-  // An error end mark to a dead output needs no credit, so the truncated
-  // packet always releases its VC.
-  always_comb begin
-    for (int o = 0; o < NUM_OUTPUTS; o++) begin
-      for (int p = 0; p < NUM_INPUTS; p++) begin
-        credit_ok[o][p] = available[o][picked_record[p].vc]
-            || (dead[o] && (picked_kind[p] == KIND_ERROR));
-      end
-    end
-  end
+  // ---------------------------------------------------------------------------
+  // Arrival order
+  // ---------------------------------------------------------------------------
 
-  // Every output stage sees the same arrivals, so the order matrices agree.
-  // The request vector is one-hot per input at the VC of its pick.
-  always_comb begin
-    logic [1:0][REQUESTERS-1:0] tier;
-    for (int o = 0; o < NUM_OUTPUTS; o++) begin
-      tier = '0;
-      for (int p = 0; p < NUM_INPUTS; p++) begin
-        if (picked_live[p] && (pick_q[p].port == OUTPUT_W'(o)) && credit_ok[o][p]) begin
-          tier[!picked_control[p]][p*NUM_VCS+int'(picked_vc[p])] = 1'b1;
+  // One order matrix per group of eight inputs serves every output, because
+  // all outputs see the same arrivals. Arrivals become the youngest, and
+  // arrivals in one cycle rank from the tie pointer upward, wrapping at the
+  // group size. An upset can break the order, which the fallback below
+  // covers.
+  for (genvar g = 0; g < GROUPS; g++) begin : g_order
+    localparam int unsigned PAIRS = GROUP_REQUESTERS * (GROUP_REQUESTERS - 1) / 2;
+    localparam int unsigned TIE_W = $clog2(GROUP_REQUESTERS);
+    localparam logic [TIE_W-1:0] LAST = TIE_W'(GROUP_REQUESTERS - 1);
+
+    logic [PAIRS-1:0] older_q;
+    logic [PAIRS-1:0] older_next;
+    logic [TIE_W-1:0] tie_q;
+    logic [GROUP_REQUESTERS-1:0] group_arrive;
+
+    assign group_arrive = arrive_flat[g*GROUP_REQUESTERS+:GROUP_REQUESTERS];
+
+    always_comb begin
+      int unsigned k;
+      k = 0;
+      older[g] = '1;
+      for (int i = 0; i < GROUP_REQUESTERS; i++) begin
+        for (int j = i + 1; j < GROUP_REQUESTERS; j++) begin
+          older[g][i][j] = older_q[k];
+          older[g][j][i] = !older_q[k];
+          k++;
         end
       end
-      output_tier[o] = (|tier[0]) ? tier[0] : tier[1];
+    end
+
+    always_comb begin
+      int unsigned k;
+      k          = 0;
+      older_next = older_q;
+      for (int i = 0; i < GROUP_REQUESTERS; i++) begin
+        for (int j = i + 1; j < GROUP_REQUESTERS; j++) begin
+          if (group_arrive[i] && group_arrive[j]) begin
+            older_next[k] = !((tie_q > TIE_W'(i)) && (tie_q <= TIE_W'(j)));
+          end else if (group_arrive[i]) begin
+            older_next[k] = 1'b0;
+          end else if (group_arrive[j]) begin
+            older_next[k] = 1'b1;
+          end
+          k++;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        older_q <= '1;
+        tie_q   <= '0;
+      end else begin
+        older_q <= older_next;
+        if (|group_arrive) begin
+          tie_q <= (tie_q == LAST) ? '0 : tie_q + TIE_W'(1'b1);
+        end
+      end
     end
   end
 
-  // Age is ordered within each group of eight inputs. With more than one
-  // group the group winners take turns, which keeps every matrix small.
-  for (genvar o = 0; o < NUM_OUTPUTS; o++) begin : g_output
-    logic [GROUPS-1:0][GROUP_REQUESTERS-1:0] group_pick;
-    logic [GROUPS-1:0]                       group_request;
-    logic [GROUPS-1:0]                       group_turn;
+  // ---------------------------------------------------------------------------
+  // Comparisons between picks
+  // ---------------------------------------------------------------------------
 
-    for (genvar g = 0; g < GROUPS; g++) begin : g_group
-      hmk_age_arb #(
-          .N(GROUP_REQUESTERS)
-      ) u_age (
-          .clk   (clk),
-          .rst_n (rst_n),
-          .arrive(arrive_flat[g*GROUP_REQUESTERS+:GROUP_REQUESTERS]),
-          .req   (output_tier[o][g*GROUP_REQUESTERS+:GROUP_REQUESTERS]),
-          .gnt   (group_pick[g])
-      );
-      assign group_request[g] = |group_pick[g];
+  // Two picks compete when they ask the same output. VC0 wins over bulk at
+  // every output, and the age order decides within a class and a group.
+  // Every term below except the request bits is known early.
+  always_comb begin
+    for (int p = 0; p < NUM_INPUTS; p++) begin
+      for (int q = 0; q < NUM_INPUTS; q++) begin
+        logic [NUM_VCS-1:0][NUM_VCS-1:0] entry;
+        for (int a = 0; a < NUM_VCS; a++) begin
+          for (int b = 0; b < NUM_VCS; b++) begin
+            entry[a][b] = older[p/GROUP_INPUTS][(p%GROUP_INPUTS)*NUM_VCS+a]
+                [(q%GROUP_INPUTS)*NUM_VCS+b];
+          end
+        end
+        rival[p][q] = (q != p) && (picked_port[q] == picked_port[p]);
+        grouped[p][q] = (q / GROUP_INPUTS) == (p / GROUP_INPUTS);
+        beats[p][q] = picked_control[p] ? (!picked_control[q] || entry[picked_vc[p]][picked_vc[q]])
+            : (!picked_control[q] && entry[picked_vc[p]][picked_vc[q]]);
+      end
+    end
+  end
+
+  // The oldest request of a group wins. If an upset leaves none, the lowest
+  // input of the class in turn wins, as the order matrix arbiter does.
+  always_comb begin
+    for (int p = 0; p < NUM_INPUTS; p++) begin
+      blocked[p] = 1'b0;
+      for (int q = 0; q < NUM_INPUTS; q++) begin
+        blocked[p] |= rival[p][q] && picked_control[q] && output_request[q];
+      end
+      tier_request[p] = output_request[p] && (picked_control[p] || !blocked[p]);
     end
 
-    if (GROUPS == 1) begin : g_single
-      assign group_turn = group_request;
-    end else begin : g_turns
+    for (int p = 0; p < NUM_INPUTS; p++) begin
+      oldest[p] = tier_request[p];
+      lowest[p] = tier_request[p];
+      for (int q = 0; q < NUM_INPUTS; q++) begin
+        if (rival[p][q] && grouped[p][q]) begin
+          oldest[p] &= beats[p][q] || !output_request[q];
+        end
+        if ((q < p) && rival[p][q] && grouped[p][q]) begin
+          lowest[p] &= !tier_request[q];
+        end
+      end
+    end
+
+    for (int p = 0; p < NUM_INPUTS; p++) begin
+      found[p] = oldest[p];
+      for (int q = 0; q < NUM_INPUTS; q++) begin
+        found[p] |= rival[p][q] && grouped[p][q] && oldest[q];
+      end
+      group_grant[p] = oldest[p] || (lowest[p] && !found[p]);
+    end
+  end
+
+  // With more than one group the group winners of an output take turns
+  if (GROUPS == 1) begin : g_single
+    assign input_grant = group_grant;
+  end else begin : g_turns
+    logic [NUM_OUTPUTS-1:0][GROUPS-1:0] group_request;
+    logic [NUM_OUTPUTS-1:0][GROUPS-1:0] group_turn;
+
+    always_comb begin
+      group_request = '0;
+      for (int p = 0; p < NUM_INPUTS; p++) begin
+        group_request[picked_port[p]][p/GROUP_INPUTS] |= group_grant[p];
+      end
+      for (int p = 0; p < NUM_INPUTS; p++) begin
+        input_grant[p] = group_grant[p] && group_turn[picked_port[p]][p/GROUP_INPUTS];
+      end
+    end
+
+    for (genvar o = 0; o < NUM_OUTPUTS; o++) begin : g_output
       hmk_rr_arb #(
           .N(GROUPS)
       ) u_turn (
           .clk    (clk),
           .rst_n  (rst_n),
-          .req    (group_request),
+          .req    (group_request[o]),
           .advance(1'b1),
-          .gnt    (group_turn)
+          .gnt    (group_turn[o])
       );
-    end
-
-    always_comb begin
-      for (int g = 0; g < GROUPS; g++) begin
-        output_pick[o][g*GROUP_REQUESTERS+:GROUP_REQUESTERS] =
-            group_pick[g] & {GROUP_REQUESTERS{group_turn[g]}};
-      end
-      for (int p = 0; p < NUM_INPUTS; p++) begin
-        final_grant[o][p] = |output_pick[o][p*NUM_VCS+:NUM_VCS];
-      end
     end
   end
 
@@ -403,28 +514,24 @@ module hmk_swalloc #(
   // Grants
   // ---------------------------------------------------------------------------
 
+  // Each pick asks one output, so the pop is the grant of the input itself
   always_comb begin
     for (int p = 0; p < NUM_INPUTS; p++) begin
-      pop[p]    = 1'b0;
+      pop[p]    = input_grant[p];
       pop_vc[p] = picked_vc[p];
-      for (int o = 0; o < NUM_OUTPUTS; o++) begin
-        pop[p] |= final_grant[o][p];
-      end
     end
   end
 
-  // An error end mark sent to a dead output spends nothing, and the output
-  // queue refunds no credit when it discards one.
   always_comb begin
     for (int o = 0; o < NUM_OUTPUTS; o++) begin
       spend[o]       = 1'b0;
       release_now[o] = 1'b0;
       grant_vc[o]    = '0;
-      select[o]      = final_grant[o];
       for (int p = 0; p < NUM_INPUTS; p++) begin
-        grant_vc[o] |= picked_record[p].vc & {VC_W{final_grant[o][p]}};
-        spend[o] |= final_grant[o][p] && !(dead[o] && (picked_kind[p] == KIND_ERROR));
-        release_now[o] |= final_grant[o][p] && is_end[p][picked_vc[p]];
+        select[o][p] = input_grant[p] && (picked_port[p] == OUTPUT_W'(o));
+        grant_vc[o] |= picked_record[p].vc & {VC_W{select[o][p]}};
+        spend[o] |= select[o][p] && paid[p];
+        release_now[o] |= select[o][p] && picked_end[p];
       end
     end
   end

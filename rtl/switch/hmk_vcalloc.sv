@@ -415,8 +415,6 @@ module hmk_vcalloc #(
       .mismatch(grantable_mismatch)
   );
 
-  assign corrected  = state_mismatch || grantable_mismatch || pending_mismatch;
-
   assign busy       = state_q.busy;
   assign owner      = state_q.owner;
   assign next_valid = state_q.next_valid;
@@ -425,20 +423,66 @@ module hmk_vcalloc #(
   // The staged allocator also names the requesters that own a VC from the
   // update of this cycle on, so that their flits need not wait for it: a
   // next owner whose VC is released now, and a grant of the previous cycle
-  // into a free VC or into the slot of a VC released now.
-  always_comb begin
-    for (int r = 0; r < REQUESTERS; r++) begin
-      active[r] = 1'b0;
-      for (int o = 0; o < NUM_VCS; o++) begin
-        active[r] |= state_q.busy[o] && (state_q.owner[o] == REQUESTER_W'(r));
-        if (STAGED) begin
-          active[r] |= release_now[o] && state_q.next_valid[o]
-              && (state_q.next_owner[o] == REQUESTER_W'(r));
-          active[r] |= pending_q[o].valid && (pending_q[o].requester == REQUESTER_W'(r))
-              && (pending_q[o].free || release_now[o]);
+  // into a free VC or into the slot of a VC released now. The holders are
+  // registered from the next state, so only the release of this cycle is
+  // decoded after the flops.
+  if (STAGED) begin : g_active
+    typedef struct packed {
+      logic [NUM_VCS-1:0][REQUESTERS-1:0] waiting;
+      logic [REQUESTERS-1:0]              owning;
+    } holder_t;
+
+    holder_t holder_q;
+    holder_t holder_next;
+    logic    holder_mismatch;
+
+    // A pending grant shows as its one-hot pick, one cycle early
+    always_comb begin
+      for (int r = 0; r < REQUESTERS; r++) begin
+        holder_next.owning[r] = 1'b0;
+        for (int o = 0; o < NUM_VCS; o++) begin
+          holder_next.owning[r] |= (state_next.busy[o]
+              && (state_next.owner[o] == REQUESTER_W'(r))) || (taken[o][r] && free[o]);
+          holder_next.waiting[o][r] = (state_next.next_valid[o]
+              && (state_next.next_owner[o] == REQUESTER_W'(r))) || taken[o][r];
         end
       end
     end
+
+    hmk_tmr_reg #(
+        .WIDTH      ($bits(holder_t)),
+        .RESET_VALUE('0)
+    ) u_holder (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .we      (1'b1),
+        .d       (holder_next),
+        .q       (holder_q),
+        .mismatch(holder_mismatch)
+    );
+
+    always_comb begin
+      for (int r = 0; r < REQUESTERS; r++) begin
+        active[r] = holder_q.owning[r];
+        for (int o = 0; o < NUM_VCS; o++) begin
+          active[r] |= release_now[o] && holder_q.waiting[o][r];
+        end
+      end
+    end
+
+    assign corrected = state_mismatch || grantable_mismatch || pending_mismatch
+        || holder_mismatch;
+  end else begin : g_owners
+    always_comb begin
+      for (int r = 0; r < REQUESTERS; r++) begin
+        active[r] = 1'b0;
+        for (int o = 0; o < NUM_VCS; o++) begin
+          active[r] |= state_q.busy[o] && (state_q.owner[o] == REQUESTER_W'(r));
+        end
+      end
+    end
+
+    assign corrected = state_mismatch || grantable_mismatch || pending_mismatch;
   end
 
 endmodule
