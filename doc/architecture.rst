@@ -303,6 +303,21 @@ abort releases nothing else. A head that the route unit moves to another
 port in the grant cycle keeps the grant of the old port, which was live in
 that cycle, and its record names that port.
 
+The output stage starts from registers wherever it can, because its pop and
+spend are used by other units in the same cycle. The VC allocator registers,
+from its next state, the requesters that hold a VC and those that wait for
+one (next owners and grants not yet applied), and only the release of the
+cycle is decoded after the flops to form the active flags of rule 6. The pick
+register also holds its VC and port one-hot. Each input folds the signals
+that arrive late from other units (front valid and abort, route valid,
+credit flag and dead port) into one request bit. The picks of one output are
+then compared in pairs by class and by one order matrix per group of eight
+ports, which every output shares, and the request bits enter only the last
+gates. An upset in the order matrix can close a loop among the picks, so
+that an output finds no oldest request. Such a loop is found among the
+registered picks, and the matrix is then rewritten in input order for the
+next cycle, so the output loses at most one cycle.
+
 The output stage writes the select of every output and the end marks of the
 granted flits into voted registers. Each input also registers the codeword of
 its picked VC in a launch register, whether it wins or not, so the crossbar of
@@ -1510,9 +1525,11 @@ of their port. "Counted" in the table below refers to these two counters.
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
 | Free and open VC masks of each output and | hmk_vcalloc   | Voted             | None, counted                            |
 | the live bit, registered a cycle ahead of |               |                   |                                          |
-| the grant                                 |               |                   |                                          |
+| the grant, holders and waiting requesters |               |                   |                                          |
+| of each VC                                |               |                   |                                          |
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
-| Switch allocator arrival register         | hmk_swalloc   | Not protected     | Age order of one packet changed          |
+| Switch allocator arrival register         | hmk_swalloc   | Not protected     | Age order changed, one output idle for a |
+|                                           |               |                   | cycle                                    |
 +-------------------------------------------+---------------+-------------------+------------------------------------------+
 | Crossbar launch and output words          | hmk_xbar      | SEC-DED codeword, | Corrected at the output, counted         |
 |                                           |               | index and port    |                                          |

@@ -22,6 +22,8 @@ module hmk_vcalloc_chk #(
     input logic [      REQUESTERS-1:0][   hmk_pkg::VC_W-1:0] grant_vc,
     input logic [hmk_pkg::NUM_VCS-1:0]                       pending_valid,
     input logic [hmk_pkg::NUM_VCS-1:0]                       pending_free,
+    input logic [hmk_pkg::NUM_VCS-1:0][     REQUESTER_W-1:0] pending_requester,
+    input logic [      REQUESTERS-1:0]                       active,
     input logic [hmk_pkg::NUM_VCS-1:0]                       busy,
     input logic [hmk_pkg::NUM_VCS-1:0][     REQUESTER_W-1:0] owner,
     input logic [hmk_pkg::NUM_VCS-1:0]                       next_valid,
@@ -59,7 +61,7 @@ module hmk_vcalloc_chk #(
       released_now[v] = STAGED && release_valid && (release_vc == VC_W'(v));
       busy_after[v]   = (busy[v] && !(released_now[v] && !next_valid[v]))
           || (STAGED && pending_valid[v] && (pending_free[v] || released_now[v]));
-      next_after[v]   = next_valid[v] && !released_now[v];
+      next_after[v] = next_valid[v] && !released_now[v];
     end
   end
 
@@ -88,6 +90,34 @@ module hmk_vcalloc_chk #(
         grant[r] && !busy_after[grant_vc[r]] |-> available[grant_vc[r]])
     else $error("hmk_vcalloc: requester %0d granted VC %0d without a credit", r, grant_vc[r]);
   end
+
+  // ---------------------------------------------------------------------------
+  // Active requesters
+  // ---------------------------------------------------------------------------
+
+  // The staged allocator registers its active flags a cycle ahead, so they
+  // are checked against the owner state, the pending grants and the release
+  // of this cycle
+  logic [REQUESTERS-1:0] active_expected;
+
+  always_comb begin
+    for (int r = 0; r < REQUESTERS; r++) begin
+      active_expected[r] = 1'b0;
+      for (int v = 0; v < NUM_VCS; v++) begin
+        active_expected[r] |= busy[v] && (owner[v] == REQUESTER_W'(r));
+        active_expected[r] |= released_now[v] && next_valid[v]
+            && (next_owner[v] == REQUESTER_W'(r));
+        active_expected[r] |= STAGED && pending_valid[v]
+            && (pending_requester[v] == REQUESTER_W'(r))
+            && (pending_free[v] || released_now[v]);
+      end
+    end
+  end
+
+  active_from_owners :
+  assert property (@(posedge clk) disable iff (!checking) active == active_expected)
+  else
+    $error("hmk_vcalloc: active flags %h differ from the owner state %h", active, active_expected);
 
   // ---------------------------------------------------------------------------
   // Holders
@@ -139,12 +169,17 @@ module hmk_vcalloc_chk #(
     next_valid_q <= next_valid;
     next_owner_q <= next_owner;
     for (int v = 0; v < NUM_VCS; v++) begin
-      kept_q[v] <= busy[v] && !(release_valid && release_vc == VC_W'(v))
-          && !aborted_at(owner[v], VC_W'(v));
+      kept_q[v] <= busy[v] && !(release_valid && release_vc == VC_W'(v)) && !aborted_at(
+          owner[v], VC_W'(v)
+      );
       handed_q[v] <= busy[v] && release_valid && release_vc == VC_W'(v) && next_valid[v]
-          && !aborted_at(next_owner[v], VC_W'(v));
+          && !aborted_at(
+          next_owner[v], VC_W'(v)
+      );
       dropped_q[v] <= busy[v] && release_valid && release_vc == VC_W'(v) && next_valid[v]
-          && aborted_at(next_owner[v], VC_W'(v));
+          && aborted_at(
+          next_owner[v], VC_W'(v)
+      );
     end
   end
 

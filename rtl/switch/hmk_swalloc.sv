@@ -66,10 +66,14 @@ module hmk_swalloc #(
     rewrite_t            rewrite;
   } record_t;
 
+  // The VC and the port are also held one-hot, so that the output stage
+  // selects with them in one gate
   typedef struct packed {
-    logic                valid;
-    logic [VC_W-1:0]     vc;
-    logic [OUTPUT_W-1:0] port;
+    logic                   valid;
+    logic [VC_W-1:0]        vc;
+    logic [OUTPUT_W-1:0]    port;
+    logic [NUM_VCS-1:0]     vc_hot;
+    logic [NUM_OUTPUTS-1:0] port_hot;
   } pick_t;
 
   // Results of the output stage that change state only in the next cycle
@@ -98,67 +102,64 @@ module hmk_swalloc #(
   // Declarations
   // ---------------------------------------------------------------------------
 
-  record_t [ NUM_INPUTS-1:0][   NUM_VCS-1:0] record_q;
-  record_t [ NUM_INPUTS-1:0][   NUM_VCS-1:0] record_next;
-  record_t [ NUM_INPUTS-1:0][   NUM_VCS-1:0] grant_q;
-  record_t [ NUM_INPUTS-1:0][   NUM_VCS-1:0] grant_next;
-  logic    [ NUM_INPUTS-1:0]                 grant_mismatch;
-  record_t [ NUM_INPUTS-1:0][   NUM_VCS-1:0] record_now;
-  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] allocated_now;
-  after_t                                    after_q;
-  after_t                                    after_next;
-  logic                                      after_mismatch;
-  logic    [NUM_OUTPUTS-1:0]                 release_now;
-  pick_t   [ NUM_INPUTS-1:0]                 pick_q;
-  pick_t   [ NUM_INPUTS-1:0]                 pick_next;
-  logic                                      pick_mismatch;
-  logic    [ NUM_INPUTS-1:0]                 record_mismatch;
-  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] route_valid_q;
-  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] arrive;
-  logic    [ REQUESTERS-1:0]                 arrive_flat;
-  kind_e   [ NUM_INPUTS-1:0][   NUM_VCS-1:0] kind;
-  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] is_start;
-  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] is_end;
-  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] owned;
-  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] held;
+  record_t [ NUM_INPUTS-1:0][    NUM_VCS-1:0] record_q;
+  record_t [ NUM_INPUTS-1:0][    NUM_VCS-1:0] record_next;
+  record_t [ NUM_INPUTS-1:0][    NUM_VCS-1:0] grant_q;
+  record_t [ NUM_INPUTS-1:0][    NUM_VCS-1:0] grant_next;
+  logic    [ NUM_INPUTS-1:0]                  grant_mismatch;
+  record_t [ NUM_INPUTS-1:0][    NUM_VCS-1:0] record_now;
+  logic    [ NUM_INPUTS-1:0][    NUM_VCS-1:0] allocated_now;
+  after_t                                     after_q;
+  after_t                                     after_next;
+  logic                                       after_mismatch;
+  logic    [NUM_OUTPUTS-1:0]                  release_now;
+  pick_t   [ NUM_INPUTS-1:0]                  pick_q;
+  pick_t   [ NUM_INPUTS-1:0]                  pick_next;
+  logic                                       pick_mismatch;
+  logic    [ NUM_INPUTS-1:0]                  record_mismatch;
+  logic    [ NUM_INPUTS-1:0][    NUM_VCS-1:0] route_valid_q;
+  logic    [ NUM_INPUTS-1:0][    NUM_VCS-1:0] arrive;
+  logic    [ REQUESTERS-1:0]                  arrive_flat;
+  kind_e   [ NUM_INPUTS-1:0][    NUM_VCS-1:0] kind;
+  logic    [ NUM_INPUTS-1:0][    NUM_VCS-1:0] is_start;
+  logic    [ NUM_INPUTS-1:0][    NUM_VCS-1:0] is_end;
+  logic    [ NUM_INPUTS-1:0][    NUM_VCS-1:0] owned;
+  logic    [ NUM_INPUTS-1:0][    NUM_VCS-1:0] held;
 
-  logic    [NUM_OUTPUTS-1:0][   NUM_VCS-1:0] closing;
-  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] in_pick;
-  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] repick_ok;
-  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] stream_q;
-  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] refill;
-  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] credit_hint;
-  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] request_sure;
-  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] request_next;
-  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] request_spec;
-  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] route_closing;
-  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] input_tier;
-  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] input_pick;
+  logic    [NUM_OUTPUTS-1:0][    NUM_VCS-1:0] closing;
+  logic    [ NUM_INPUTS-1:0][    NUM_VCS-1:0] in_pick;
+  logic    [ NUM_INPUTS-1:0][    NUM_VCS-1:0] repick_ok;
+  logic    [ NUM_INPUTS-1:0][    NUM_VCS-1:0] stream_q;
+  logic    [ NUM_INPUTS-1:0][    NUM_VCS-1:0] refill;
+  logic    [ NUM_INPUTS-1:0][    NUM_VCS-1:0] credit_hint;
+  logic    [ NUM_INPUTS-1:0][    NUM_VCS-1:0] request_sure;
+  logic    [ NUM_INPUTS-1:0][    NUM_VCS-1:0] request_next;
+  logic    [ NUM_INPUTS-1:0][    NUM_VCS-1:0] request_spec;
+  logic    [ NUM_INPUTS-1:0][    NUM_VCS-1:0] route_closing;
+  logic    [ NUM_INPUTS-1:0][    NUM_VCS-1:0] input_tier;
+  logic    [ NUM_INPUTS-1:0][    NUM_VCS-1:0] input_pick;
 
-  logic    [ NUM_INPUTS-1:0][      VC_W-1:0] picked_vc;
-  logic    [ NUM_INPUTS-1:0][  OUTPUT_W-1:0] picked_port;
-  record_t [ NUM_INPUTS-1:0]                 picked_record;
-  kind_e   [ NUM_INPUTS-1:0]                 picked_kind;
-  logic    [ NUM_INPUTS-1:0]                 picked_control;
-  logic    [ NUM_INPUTS-1:0]                 picked_end;
-  logic    [ NUM_INPUTS-1:0]                 picked_owner;
-  logic    [ NUM_INPUTS-1:0]                 picked_recorded;
-  logic    [ NUM_INPUTS-1:0]                 picked_granted;
-  logic    [ NUM_INPUTS-1:0]                 paid;
-  logic    [ NUM_INPUTS-1:0]                 output_request;
-  logic    [ NUM_INPUTS-1:0]                 tier_request;
-  logic    [ NUM_INPUTS-1:0]                 blocked;
+  logic    [ NUM_INPUTS-1:0][       VC_W-1:0] picked_vc;
+  record_t [ NUM_INPUTS-1:0]                  picked_record;
+  logic    [ NUM_INPUTS-1:0]                  picked_control;
+  logic    [ NUM_INPUTS-1:0]                  picked_end;
+  logic    [ NUM_INPUTS-1:0][    NUM_VCS-1:0] picked_vc_hot;
+  logic    [ NUM_INPUTS-1:0][    NUM_VCS-1:0] record_vc_hot;
+  logic    [ NUM_INPUTS-1:0][    NUM_VCS-1:0] is_error;
+  logic    [    NUM_VCS-1:0][NUM_OUTPUTS-1:0] available_by_vc;
+  logic    [ NUM_INPUTS-1:0][    NUM_VCS-1:0] front_ready;
+  logic    [ NUM_INPUTS-1:0][    NUM_VCS-1:0] port_available;
+  logic    [ NUM_INPUTS-1:0]                  paid;
+  logic    [ NUM_INPUTS-1:0]                  output_request;
+  logic    [ NUM_INPUTS-1:0]                  blocked;
 
-  logic    [    GROUPS-1:0][GROUP_REQUESTERS-1:0][GROUP_REQUESTERS-1:0] older;
-  logic    [ NUM_INPUTS-1:0][NUM_INPUTS-1:0] rival;
-  logic    [ NUM_INPUTS-1:0][NUM_INPUTS-1:0] grouped;
-  logic    [ NUM_INPUTS-1:0][NUM_INPUTS-1:0] beats;
-  logic    [ NUM_INPUTS-1:0]                 oldest;
-  logic    [ NUM_INPUTS-1:0]                 lowest;
-  logic    [ NUM_INPUTS-1:0]                 found;
-  logic    [ NUM_INPUTS-1:0]                 group_grant;
-  logic    [ NUM_INPUTS-1:0]                 input_grant;
-  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] popped;
+  logic    [ NUM_INPUTS-1:0][ NUM_INPUTS-1:0] rival;
+  logic    [ NUM_INPUTS-1:0][ NUM_INPUTS-1:0] beats;
+  logic    [ NUM_INPUTS-1:0][ NUM_INPUTS-1:0] aged;
+  logic    [ NUM_INPUTS-1:0]                  group_grant;
+  logic    [ NUM_INPUTS-1:0]                  input_grant;
+  logic    [ NUM_INPUTS-1:0][    NUM_VCS-1:0] popped;
+
 
   // ---------------------------------------------------------------------------
   // Front decode
@@ -188,6 +189,7 @@ module hmk_swalloc #(
         is_end[p][v]   = (kind[p][v] == KIND_TAIL) || (kind[p][v] == KIND_SINGLE)
             || (kind[p][v] == KIND_ERROR);
         owned[p][v] = allocated_now[p][v] && va_active[p*NUM_VCS+v];
+        is_error[p][v] = kind[p][v] == KIND_ERROR;
         held[p][v] = escape_hold[p][v] && (record_now[p][v].vc == VC_W'(VC_ESCAPE))
             && (v >= VC_ADAPTIVE_A);
       end
@@ -305,8 +307,11 @@ module hmk_swalloc #(
       for (int v = 0; v < NUM_VCS; v++) begin
         if (input_pick[p][v]) begin
           pick_next[p].valid = 1'b1;
-          pick_next[p].vc    = VC_W'(v);
-          pick_next[p].port  = allocated_now[p][v] ? record_now[p][v].port : route_port[p][v];
+          pick_next[p].vc = VC_W'(v);
+          pick_next[p].port = allocated_now[p][v] ? record_now[p][v].port : route_port[p][v];
+          pick_next[p].vc_hot[v] = 1'b1;
+          pick_next[p].port_hot = allocated_now[p][v]
+              ? NUM_OUTPUTS'(1) << record_now[p][v].port : NUM_OUTPUTS'(1) << route_port[p][v];
         end
       end
     end
@@ -329,31 +334,41 @@ module hmk_swalloc #(
   // Output stage
   // ===========================================================================
 
+  always_comb begin
+    for (int v = 0; v < NUM_VCS; v++) begin
+      for (int o = 0; o < NUM_OUTPUTS; o++) begin
+        available_by_vc[v][o] = available[o][v];
+      end
+    end
+  end
+
   // The pick, the records and the owners come from registers. The fronts,
   // the route results and the credit flags come late from other units, so
-  // each input folds them into one request bit, and the comparisons below
-  // read the request bits only in their last gates.
+  // each input folds them into one request bit through AND-OR selects
+  // steered by the one-hot pick, and the comparisons below read the request
+  // bits only in their last gates.
   always_comb begin
     for (int p = 0; p < NUM_INPUTS; p++) begin
-      picked_vc[p]       = pick_q[p].vc;
-      picked_port[p]     = pick_q[p].port;
-      picked_record[p]   = record_now[p][picked_vc[p]];
-      picked_kind[p]     = kind[p][picked_vc[p]];
-      picked_control[p]  = picked_vc[p] == VC_W'(VC_CONTROL);
-      picked_end[p]      = is_end[p][picked_vc[p]];
+      picked_vc[p]      = pick_q[p].vc;
+      picked_record[p]  = record_now[p][picked_vc[p]];
+      picked_control[p] = pick_q[p].vc_hot[VC_CONTROL];
+      picked_vc_hot[p]  = pick_q[p].vc_hot;
+      picked_end[p]     = |(pick_q[p].vc_hot & is_end[p]);
+      record_vc_hot[p]  = NUM_VCS'(1) << picked_record[p].vc;
 
-      picked_owner[p]    = pick_q[p].valid && va_active[p*NUM_VCS+int'(picked_vc[p])];
-      picked_recorded[p] = record_q[p][picked_vc[p]].allocated && !after_q.ended[p][picked_vc[p]];
-      picked_granted[p]  = grant_q[p][picked_vc[p]].allocated;
+      for (int v = 0; v < NUM_VCS; v++) begin
+        front_ready[p][v] = pick_q[p].vc_hot[v] && va_active[p*NUM_VCS+v]
+            && ((record_q[p][v].allocated && !after_q.ended[p][v])
+                || (grant_q[p][v].allocated && route_valid[p][v]))
+            && front_valid[p][v] && !front_abort[p][v] && !held[p][v];
+        port_available[p][v] = |(pick_q[p].port_hot & available_by_vc[v]);
+      end
 
       // An error end mark sent to a dead output spends no credit, so the
       // truncated packet always releases its VC
-      paid[p] = !(dead[picked_port[p]] && (picked_kind[p] == KIND_ERROR));
-      output_request[p] = picked_owner[p]
-          && (picked_recorded[p] || (picked_granted[p] && route_valid[p][picked_vc[p]]))
-          && front_valid[p][picked_vc[p]] && !front_abort[p][picked_vc[p]]
-          && !held[p][picked_vc[p]]
-          && (available[picked_port[p]][picked_record[p].vc] || !paid[p]);
+      paid[p] = !((|(pick_q[p].port_hot & dead)) && (|(pick_q[p].vc_hot & is_error[p])));
+      output_request[p] = (|front_ready[p]) && ((|(record_vc_hot[p] & port_available[p]))
+          || !paid[p]);
     end
   end
 
@@ -364,17 +379,22 @@ module hmk_swalloc #(
   // One order matrix per group of eight inputs serves every output, because
   // all outputs see the same arrivals. Arrivals become the youngest, and
   // arrivals in one cycle rank from the tie pointer upward, wrapping at the
-  // group size. An upset can break the order, which the fallback below
-  // covers.
+  // group size. An upset can break the order and leave an output with no
+  // oldest request. Such a loop shows among three picks of the group, and
+  // the matrix is then rewritten in input order, so the output loses at most
+  // that cycle.
+  logic [GROUPS-1:0][GROUP_REQUESTERS-1:0][GROUP_REQUESTERS-1:0] older;
+
   for (genvar g = 0; g < GROUPS; g++) begin : g_order
     localparam int unsigned PAIRS = GROUP_REQUESTERS * (GROUP_REQUESTERS - 1) / 2;
     localparam int unsigned TIE_W = $clog2(GROUP_REQUESTERS);
     localparam logic [TIE_W-1:0] LAST = TIE_W'(GROUP_REQUESTERS - 1);
 
-    logic [PAIRS-1:0] older_q;
-    logic [PAIRS-1:0] older_next;
-    logic [TIE_W-1:0] tie_q;
+    logic [           PAIRS-1:0] older_q;
+    logic [           PAIRS-1:0] older_next;
+    logic [           TIE_W-1:0] tie_q;
     logic [GROUP_REQUESTERS-1:0] group_arrive;
+    logic                        repair;
 
     assign group_arrive = arrive_flat[g*GROUP_REQUESTERS+:GROUP_REQUESTERS];
 
@@ -392,9 +412,21 @@ module hmk_swalloc #(
     end
 
     always_comb begin
+      repair = 1'b0;
+      for (int a = g * GROUP_INPUTS; a < (g + 1) * GROUP_INPUTS; a++) begin
+        for (int b = a + 1; b < (g + 1) * GROUP_INPUTS; b++) begin
+          for (int c = b + 1; c < (g + 1) * GROUP_INPUTS; c++) begin
+            repair |= (aged[a][b] && aged[b][c] && aged[c][a])
+                || (aged[b][a] && aged[c][b] && aged[a][c]);
+          end
+        end
+      end
+    end
+
+    always_comb begin
       int unsigned k;
       k          = 0;
-      older_next = older_q;
+      older_next = repair ? '1 : older_q;
       for (int i = 0; i < GROUP_REQUESTERS; i++) begin
         for (int j = i + 1; j < GROUP_REQUESTERS; j++) begin
           if (group_arrive[i] && group_arrive[j]) begin
@@ -432,51 +464,37 @@ module hmk_swalloc #(
   always_comb begin
     for (int p = 0; p < NUM_INPUTS; p++) begin
       for (int q = 0; q < NUM_INPUTS; q++) begin
-        logic [NUM_VCS-1:0][NUM_VCS-1:0] entry;
+        aged[p][q] = 1'b0;
         for (int a = 0; a < NUM_VCS; a++) begin
           for (int b = 0; b < NUM_VCS; b++) begin
-            entry[a][b] = older[p/GROUP_INPUTS][(p%GROUP_INPUTS)*NUM_VCS+a]
-                [(q%GROUP_INPUTS)*NUM_VCS+b];
+            aged[p][q] |= picked_vc_hot[p][a] && picked_vc_hot[q][b]
+                && older[p/GROUP_INPUTS][(p%GROUP_INPUTS)*NUM_VCS+a][(q%GROUP_INPUTS)*NUM_VCS+b];
           end
         end
-        rival[p][q] = (q != p) && (picked_port[q] == picked_port[p]);
-        grouped[p][q] = (q / GROUP_INPUTS) == (p / GROUP_INPUTS);
-        beats[p][q] = picked_control[p] ? (!picked_control[q] || entry[picked_vc[p]][picked_vc[q]])
-            : (!picked_control[q] && entry[picked_vc[p]][picked_vc[q]]);
+        rival[p][q] = (q != p) && (pick_q[q].port_hot == pick_q[p].port_hot)
+            && ((q / GROUP_INPUTS) == (p / GROUP_INPUTS));
+        beats[p][q] = picked_control[p] ? (!picked_control[q] || aged[p][q])
+            : (!picked_control[q] && aged[p][q]);
       end
     end
   end
 
-  // The oldest request of a group wins. If an upset leaves none, the lowest
-  // input of the class in turn wins, as the order matrix arbiter does.
+  // The oldest request of a group wins. VC0 requests of other groups block
+  // bulk requests at the same output.
   always_comb begin
     for (int p = 0; p < NUM_INPUTS; p++) begin
       blocked[p] = 1'b0;
       for (int q = 0; q < NUM_INPUTS; q++) begin
-        blocked[p] |= rival[p][q] && picked_control[q] && output_request[q];
+        blocked[p] |= ((q / GROUP_INPUTS) != (p / GROUP_INPUTS))
+            && (pick_q[q].port_hot == pick_q[p].port_hot) && picked_control[q]
+            && output_request[q];
       end
-      tier_request[p] = output_request[p] && (picked_control[p] || !blocked[p]);
-    end
-
-    for (int p = 0; p < NUM_INPUTS; p++) begin
-      oldest[p] = tier_request[p];
-      lowest[p] = tier_request[p];
+      group_grant[p] = output_request[p] && (picked_control[p] || !blocked[p]);
       for (int q = 0; q < NUM_INPUTS; q++) begin
-        if (rival[p][q] && grouped[p][q]) begin
-          oldest[p] &= beats[p][q] || !output_request[q];
-        end
-        if ((q < p) && rival[p][q] && grouped[p][q]) begin
-          lowest[p] &= !tier_request[q];
+        if (rival[p][q]) begin
+          group_grant[p] &= beats[p][q] || !output_request[q];
         end
       end
-    end
-
-    for (int p = 0; p < NUM_INPUTS; p++) begin
-      found[p] = oldest[p];
-      for (int q = 0; q < NUM_INPUTS; q++) begin
-        found[p] |= rival[p][q] && grouped[p][q] && oldest[q];
-      end
-      group_grant[p] = oldest[p] || (lowest[p] && !found[p]);
     end
   end
 
@@ -490,10 +508,16 @@ module hmk_swalloc #(
     always_comb begin
       group_request = '0;
       for (int p = 0; p < NUM_INPUTS; p++) begin
-        group_request[picked_port[p]][p/GROUP_INPUTS] |= group_grant[p];
+        for (int o = 0; o < NUM_OUTPUTS; o++) begin
+          group_request[o][p/GROUP_INPUTS] |= group_grant[p] && pick_q[p].port_hot[o];
+        end
       end
       for (int p = 0; p < NUM_INPUTS; p++) begin
-        input_grant[p] = group_grant[p] && group_turn[picked_port[p]][p/GROUP_INPUTS];
+        input_grant[p] = 1'b0;
+        for (int o = 0; o < NUM_OUTPUTS; o++) begin
+          input_grant[p] |= group_grant[p] && pick_q[p].port_hot[o]
+              && group_turn[o][p/GROUP_INPUTS];
+        end
       end
     end
 
@@ -528,7 +552,7 @@ module hmk_swalloc #(
       release_now[o] = 1'b0;
       grant_vc[o]    = '0;
       for (int p = 0; p < NUM_INPUTS; p++) begin
-        select[o][p] = input_grant[p] && (picked_port[p] == OUTPUT_W'(o));
+        select[o][p] = input_grant[p] && pick_q[p].port_hot[o];
         grant_vc[o] |= picked_record[p].vc & {VC_W{select[o][p]}};
         spend[o] |= select[o][p] && paid[p];
         release_now[o] |= select[o][p] && picked_end[p];
@@ -610,9 +634,9 @@ module hmk_swalloc #(
     for (int p = 0; p < NUM_INPUTS; p++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
         grant_next[p][v].allocated = va_grant[p*NUM_VCS+v];
-        grant_next[p][v].port      = route_port[p][v];
-        grant_next[p][v].vc        = va_grant_vc[p*NUM_VCS+v];
-        grant_next[p][v].rewrite   = route_rewrite[p][v];
+        grant_next[p][v].port = route_port[p][v];
+        grant_next[p][v].vc = va_grant_vc[p*NUM_VCS+v];
+        grant_next[p][v].rewrite = route_rewrite[p][v];
 
         acknowledge[p*NUM_VCS+v] = grant_q[p][v].allocated && route_valid[p][v]
             && !front_abort[p][v];

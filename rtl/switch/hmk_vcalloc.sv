@@ -104,31 +104,31 @@ module hmk_vcalloc #(
     return bits & ~above_group(bits);
   endfunction
 
-  state_t                                      state_q;
-  state_t                                      state_next;
-  logic                                        state_mismatch;
+  state_t                                       state_q;
+  state_t                                       state_next;
+  logic                                         state_mismatch;
   // The live copy and the pending grants are read by the staged allocator only
   /* verilator lint_off UNUSEDSIGNAL */
-  grantable_t                                  grantable_q;
-  pending_t   [   NUM_VCS-1:0]                 pending_next;
+  grantable_t                                   grantable_q;
+  pending_t   [   NUM_VCS-1:0]                  pending_next;
   /* verilator lint_on UNUSEDSIGNAL */
-  grantable_t                                  grantable_next;
-  logic                                        grantable_mismatch;
-  logic       [   NUM_VCS-1:0]                 free;
-  logic       [   NUM_VCS-1:0]                 queue_open;
-  logic       [REQUESTERS-1:0]                 single;
-  logic       [   NUM_VCS-1:0][REQUESTERS-1:0] candidate;
-  logic       [   NUM_VCS-1:0][REQUESTERS-1:0] pick;
-  logic       [   NUM_VCS-1:0][REQUESTERS-1:0] taken;
-  logic       [REQUESTERS-1:0]                 picked_lower;
-  logic       [   NUM_VCS-1:0]                 released;
-  logic       [   NUM_VCS-1:0]                 next_aborted;
-  logic       [   NUM_VCS-1:0][REQUESTERS-1:0] owner_hot;
-  logic       [   NUM_VCS-1:0][REQUESTERS-1:0] abort_here;
-  logic       [   NUM_VCS-1:0]                 release_now;
-  pending_t   [   NUM_VCS-1:0]                 pending_q;
-  logic                                        pending_mismatch;
-  logic       [   NUM_VCS-1:0][REQUESTERS-1:0] apply;
+  grantable_t                                   grantable_next;
+  logic                                         grantable_mismatch;
+  logic       [   NUM_VCS-1:0]                  free;
+  logic       [   NUM_VCS-1:0]                  queue_open;
+  logic       [REQUESTERS-1:0]                  single;
+  logic       [   NUM_VCS-1:0][ REQUESTERS-1:0] candidate;
+  logic       [   NUM_VCS-1:0][ REQUESTERS-1:0] pick;
+  logic       [   NUM_VCS-1:0][ REQUESTERS-1:0] taken;
+  logic       [REQUESTERS-1:0]                  picked_lower;
+  logic       [   NUM_VCS-1:0]                  released;
+  logic       [   NUM_VCS-1:0]                  next_aborted;
+  logic       [   NUM_VCS-1:0][ REQUESTERS-1:0] owner_hot;
+  logic       [   NUM_VCS-1:0][ REQUESTERS-1:0] abort_here;
+  logic       [   NUM_VCS-1:0]                  release_now;
+  pending_t   [   NUM_VCS-1:0]                  pending_q;
+  logic                                         pending_mismatch;
+  logic       [   NUM_VCS-1:0][ REQUESTERS-1:0] apply;
   logic       [   NUM_VCS-1:0][REQUESTER_W-1:0] applied;
   logic       [   NUM_VCS-1:0][REQUESTER_W-1:0] taken_index;
 
@@ -155,12 +155,14 @@ module hmk_vcalloc #(
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_VCS-1:0] pending_valid;
   logic [NUM_VCS-1:0] pending_free;
+  logic [NUM_VCS-1:0][REQUESTER_W-1:0] pending_requester;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     for (int o = 0; o < NUM_VCS; o++) begin
-      pending_valid[o] = pending_q[o].valid;
-      pending_free[o]  = pending_q[o].free;
+      pending_valid[o]     = pending_q[o].valid;
+      pending_free[o]      = pending_q[o].free;
+      pending_requester[o] = pending_q[o].requester;
     end
   end
 
@@ -470,8 +472,7 @@ module hmk_vcalloc #(
       end
     end
 
-    assign corrected = state_mismatch || grantable_mismatch || pending_mismatch
-        || holder_mismatch;
+    assign corrected = state_mismatch || grantable_mismatch || pending_mismatch || holder_mismatch;
   end else begin : g_owners
     always_comb begin
       for (int r = 0; r < REQUESTERS; r++) begin
