@@ -144,7 +144,8 @@ module hmk_swalloc #(
   logic    [ NUM_INPUTS-1:0]                  picked_control;
   logic    [ NUM_INPUTS-1:0]                  picked_end;
   logic    [ NUM_INPUTS-1:0][    NUM_VCS-1:0] picked_vc_hot;
-  logic    [ NUM_INPUTS-1:0][    NUM_VCS-1:0] record_vc_hot;
+  logic    [ NUM_INPUTS-1:0][    NUM_VCS-1:0] credit_ok;
+  logic    [ NUM_INPUTS-1:0]                  dead_port;
   logic    [ NUM_INPUTS-1:0][    NUM_VCS-1:0] is_error;
   logic    [    NUM_VCS-1:0][NUM_OUTPUTS-1:0] available_by_vc;
   logic    [ NUM_INPUTS-1:0][    NUM_VCS-1:0] front_ready;
@@ -301,18 +302,18 @@ module hmk_swalloc #(
     );
   end
 
+  // The arbiter grant is one-hot, so the pick is an AND-OR of its fields
   always_comb begin
     for (int p = 0; p < NUM_INPUTS; p++) begin
-      pick_next[p] = '0;
+      pick_next[p]        = '0;
+      pick_next[p].valid  = |input_pick[p];
+      pick_next[p].vc_hot = input_pick[p];
       for (int v = 0; v < NUM_VCS; v++) begin
-        if (input_pick[p][v]) begin
-          pick_next[p].valid = 1'b1;
-          pick_next[p].vc = VC_W'(v);
-          pick_next[p].port = allocated_now[p][v] ? record_now[p][v].port : route_port[p][v];
-          pick_next[p].vc_hot[v] = 1'b1;
-          pick_next[p].port_hot = allocated_now[p][v]
-              ? NUM_OUTPUTS'(1) << record_now[p][v].port : NUM_OUTPUTS'(1) << route_port[p][v];
-        end
+        logic [OUTPUT_W-1:0] port;
+        port = allocated_now[p][v] ? record_now[p][v].port : route_port[p][v];
+        pick_next[p].vc |= VC_W'(v) & {VC_W{input_pick[p][v]}};
+        pick_next[p].port |= port & {OUTPUT_W{input_pick[p][v]}};
+        pick_next[p].port_hot |= (NUM_OUTPUTS'(1) << port) & {NUM_OUTPUTS{input_pick[p][v]}};
       end
     end
   end
@@ -354,21 +355,26 @@ module hmk_swalloc #(
       picked_control[p] = pick_q[p].vc_hot[VC_CONTROL];
       picked_vc_hot[p]  = pick_q[p].vc_hot;
       picked_end[p]     = |(pick_q[p].vc_hot & is_end[p]);
-      record_vc_hot[p]  = NUM_VCS'(1) << picked_record[p].vc;
+      dead_port[p]      = |(pick_q[p].port_hot & dead);
 
+      // The credit flag is looked up for the record and for the grant
+      // register, and the record valid bit selects between them last
       for (int v = 0; v < NUM_VCS; v++) begin
+        port_available[p][v] = |(pick_q[p].port_hot & available_by_vc[v]);
+      end
+      for (int v = 0; v < NUM_VCS; v++) begin
+        credit_ok[p][v] = (record_q[p][v].allocated ? port_available[p][record_q[p][v].vc]
+            : port_available[p][grant_q[p][v].vc]) || (dead_port[p] && is_error[p][v]);
         front_ready[p][v] = pick_q[p].vc_hot[v] && va_active[p*NUM_VCS+v]
             && ((record_q[p][v].allocated && !after_q.ended[p][v])
                 || (grant_q[p][v].allocated && route_valid[p][v]))
-            && front_valid[p][v] && !front_abort[p][v] && !held[p][v];
-        port_available[p][v] = |(pick_q[p].port_hot & available_by_vc[v]);
+            && front_valid[p][v] && !front_abort[p][v] && !held[p][v] && credit_ok[p][v];
       end
 
       // An error end mark sent to a dead output spends no credit, so the
       // truncated packet always releases its VC
-      paid[p] = !((|(pick_q[p].port_hot & dead)) && (|(pick_q[p].vc_hot & is_error[p])));
-      output_request[p] = (|front_ready[p]) && ((|(record_vc_hot[p] & port_available[p]))
-          || !paid[p]);
+      paid[p] = !(dead_port[p] && (|(pick_q[p].vc_hot & is_error[p])));
+      output_request[p] = |front_ready[p];
     end
   end
 
