@@ -2490,7 +2490,7 @@ run (make mutants in the CI run of this tree).
 +------+-------------------------------+-------------------+------------+
 | M023 | hmk_table.sv line 219         | table_ecc         | killed     |
 +------+-------------------------------+-------------------+------------+
-| M024 | hmk_swalloc.sv line 249       | switch_random     | killed     |
+| M024 | hmk_swalloc.sv line 247       | switch_random     | killed     |
 +------+-------------------------------+-------------------+------------+
 | M025 | hmk_outq.sv line 749          | outq_pool         | killed     |
 +------+-------------------------------+-------------------+------------+
@@ -2504,7 +2504,7 @@ run (make mutants in the CI run of this tree).
 +------+-------------------------------+-------------------+------------+
 | M036 | hmk_mgmt_inband.sv line 221   | mgmt_inband       | killed     |
 +------+-------------------------------+-------------------+------------+
-| M040 | hmk_swalloc.sv line 265       | switch_waiting    | killed     |
+| M040 | hmk_swalloc.sv line 263       | switch_waiting    | killed     |
 +------+-------------------------------+-------------------+------------+
 | M052 | hmk_link_rx.sv line 338       | link_restart_held | killed     |
 +------+-------------------------------+-------------------+------------+
