@@ -66,10 +66,14 @@ module hmk_swalloc #(
     rewrite_t            rewrite;
   } record_t;
 
+  // The VC and the port are also held one-hot, so that the output stage
+  // selects with them in one gate
   typedef struct packed {
-    logic                valid;
-    logic [VC_W-1:0]     vc;
-    logic [OUTPUT_W-1:0] port;
+    logic                   valid;
+    logic [VC_W-1:0]        vc;
+    logic [OUTPUT_W-1:0]    port;
+    logic [NUM_VCS-1:0]     vc_hot;
+    logic [NUM_OUTPUTS-1:0] port_hot;
   } pick_t;
 
   // Results of the output stage that change state only in the next cycle
@@ -83,6 +87,7 @@ module hmk_swalloc #(
   localparam int unsigned PICK_W = $bits(pick_t);
   localparam int unsigned GROUPS = (NUM_INPUTS > GROUP_SIZE) ? NUM_INPUTS / GROUP_SIZE : 1;
   localparam int unsigned GROUP_REQUESTERS = REQUESTERS / GROUPS;
+  localparam int unsigned GROUP_INPUTS = NUM_INPUTS / GROUPS;
 
   if (GROUPS * GROUP_REQUESTERS != REQUESTERS) begin : g_group_check
     $error("hmk_swalloc: inputs beyond one group must fill whole groups");
@@ -97,53 +102,65 @@ module hmk_swalloc #(
   // Declarations
   // ---------------------------------------------------------------------------
 
-  record_t [ NUM_INPUTS-1:0][   NUM_VCS-1:0] record_q;
-  record_t [ NUM_INPUTS-1:0][   NUM_VCS-1:0] record_next;
-  record_t [ NUM_INPUTS-1:0][   NUM_VCS-1:0] grant_q;
-  record_t [ NUM_INPUTS-1:0][   NUM_VCS-1:0] grant_next;
-  logic    [ NUM_INPUTS-1:0]                 grant_mismatch;
-  record_t [ NUM_INPUTS-1:0][   NUM_VCS-1:0] record_now;
-  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] allocated_now;
-  after_t                                    after_q;
-  after_t                                    after_next;
-  logic                                      after_mismatch;
-  logic    [NUM_OUTPUTS-1:0]                 release_now;
-  pick_t   [ NUM_INPUTS-1:0]                 pick_q;
-  pick_t   [ NUM_INPUTS-1:0]                 pick_next;
-  logic                                      pick_mismatch;
-  logic    [ NUM_INPUTS-1:0]                 record_mismatch;
-  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] route_valid_q;
-  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] arrive;
-  logic    [ REQUESTERS-1:0]                 arrive_flat;
-  kind_e   [ NUM_INPUTS-1:0][   NUM_VCS-1:0] kind;
-  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] is_start;
-  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] is_end;
-  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] owned;
-  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] held;
+  record_t [ NUM_INPUTS-1:0][    NUM_VCS-1:0] record_q;
+  record_t [ NUM_INPUTS-1:0][    NUM_VCS-1:0] record_next;
+  record_t [ NUM_INPUTS-1:0][    NUM_VCS-1:0] grant_q;
+  record_t [ NUM_INPUTS-1:0][    NUM_VCS-1:0] grant_next;
+  logic    [ NUM_INPUTS-1:0]                  grant_mismatch;
+  record_t [ NUM_INPUTS-1:0][    NUM_VCS-1:0] record_now;
+  logic    [ NUM_INPUTS-1:0][    NUM_VCS-1:0] allocated_now;
+  after_t                                     after_q;
+  after_t                                     after_next;
+  logic                                       after_mismatch;
+  logic    [NUM_OUTPUTS-1:0]                  release_now;
+  pick_t   [ NUM_INPUTS-1:0]                  pick_q;
+  pick_t   [ NUM_INPUTS-1:0]                  pick_next;
+  logic                                       pick_mismatch;
+  logic    [ NUM_INPUTS-1:0]                  record_mismatch;
+  logic    [ NUM_INPUTS-1:0][    NUM_VCS-1:0] route_valid_q;
+  logic    [ NUM_INPUTS-1:0][    NUM_VCS-1:0] arrive;
+  logic    [ REQUESTERS-1:0]                  arrive_flat;
+  kind_e   [ NUM_INPUTS-1:0][    NUM_VCS-1:0] kind;
+  logic    [ NUM_INPUTS-1:0][    NUM_VCS-1:0] is_start;
+  logic    [ NUM_INPUTS-1:0][    NUM_VCS-1:0] is_end;
+  logic    [ NUM_INPUTS-1:0][    NUM_VCS-1:0] owned;
+  logic    [ NUM_INPUTS-1:0][    NUM_VCS-1:0] held;
 
-  logic    [NUM_OUTPUTS-1:0][   NUM_VCS-1:0] closing;
-  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] in_pick;
-  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] repick_ok;
-  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] stream_q;
-  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] refill;
-  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] credit_hint;
-  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] request_sure;
-  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] request_next;
-  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] request_spec;
-  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] route_closing;
-  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] input_tier;
-  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] input_pick;
+  logic    [NUM_OUTPUTS-1:0][    NUM_VCS-1:0] closing;
+  logic    [ NUM_INPUTS-1:0][    NUM_VCS-1:0] in_pick;
+  logic    [ NUM_INPUTS-1:0][    NUM_VCS-1:0] repick_ok;
+  logic    [ NUM_INPUTS-1:0][    NUM_VCS-1:0] stream_q;
+  logic    [ NUM_INPUTS-1:0][    NUM_VCS-1:0] refill;
+  logic    [ NUM_INPUTS-1:0][    NUM_VCS-1:0] credit_hint;
+  logic    [ NUM_INPUTS-1:0][    NUM_VCS-1:0] request_sure;
+  logic    [ NUM_INPUTS-1:0][    NUM_VCS-1:0] request_next;
+  logic    [ NUM_INPUTS-1:0][    NUM_VCS-1:0] request_spec;
+  logic    [ NUM_INPUTS-1:0][    NUM_VCS-1:0] route_closing;
+  logic    [ NUM_INPUTS-1:0][    NUM_VCS-1:0] input_tier;
+  logic    [ NUM_INPUTS-1:0][    NUM_VCS-1:0] input_pick;
 
-  logic    [ NUM_INPUTS-1:0][      VC_W-1:0] picked_vc;
-  record_t [ NUM_INPUTS-1:0]                 picked_record;
-  kind_e   [ NUM_INPUTS-1:0]                 picked_kind;
-  logic    [ NUM_INPUTS-1:0]                 picked_live;
-  logic    [ NUM_INPUTS-1:0]                 picked_control;
-  logic    [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0] credit_ok;
-  logic    [NUM_OUTPUTS-1:0][REQUESTERS-1:0] output_tier;
-  logic    [NUM_OUTPUTS-1:0][REQUESTERS-1:0] output_pick;
-  logic    [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0] final_grant;
-  logic    [ NUM_INPUTS-1:0][   NUM_VCS-1:0] popped;
+  logic    [ NUM_INPUTS-1:0][       VC_W-1:0] picked_vc;
+  record_t [ NUM_INPUTS-1:0]                  picked_record;
+  logic    [ NUM_INPUTS-1:0]                  picked_control;
+  logic    [ NUM_INPUTS-1:0]                  picked_end;
+  logic    [ NUM_INPUTS-1:0][    NUM_VCS-1:0] picked_vc_hot;
+  logic    [ NUM_INPUTS-1:0][    NUM_VCS-1:0] credit_ok;
+  logic    [ NUM_INPUTS-1:0]                  dead_port;
+  logic    [ NUM_INPUTS-1:0][    NUM_VCS-1:0] is_error;
+  logic    [    NUM_VCS-1:0][NUM_OUTPUTS-1:0] available_by_vc;
+  logic    [ NUM_INPUTS-1:0][    NUM_VCS-1:0] front_ready;
+  logic    [ NUM_INPUTS-1:0][    NUM_VCS-1:0] port_available;
+  logic    [ NUM_INPUTS-1:0]                  paid;
+  logic    [ NUM_INPUTS-1:0]                  output_request;
+  logic    [ NUM_INPUTS-1:0]                  blocked;
+
+  logic    [ NUM_INPUTS-1:0][ NUM_INPUTS-1:0] rival;
+  logic    [ NUM_INPUTS-1:0][ NUM_INPUTS-1:0] beats;
+  logic    [ NUM_INPUTS-1:0][ NUM_INPUTS-1:0] aged;
+  logic    [ NUM_INPUTS-1:0]                  group_grant;
+  logic    [ NUM_INPUTS-1:0]                  input_grant;
+  logic    [ NUM_INPUTS-1:0][    NUM_VCS-1:0] popped;
+
 
   // ---------------------------------------------------------------------------
   // Front decode
@@ -173,6 +190,7 @@ module hmk_swalloc #(
         is_end[p][v]   = (kind[p][v] == KIND_TAIL) || (kind[p][v] == KIND_SINGLE)
             || (kind[p][v] == KIND_ERROR);
         owned[p][v] = allocated_now[p][v] && va_active[p*NUM_VCS+v];
+        is_error[p][v] = kind[p][v] == KIND_ERROR;
         held[p][v] = escape_hold[p][v] && (record_now[p][v].vc == VC_W'(VC_ESCAPE))
             && (v >= VC_ADAPTIVE_A);
       end
@@ -284,15 +302,18 @@ module hmk_swalloc #(
     );
   end
 
+  // The arbiter grant is one-hot, so the pick is an AND-OR of its fields
   always_comb begin
     for (int p = 0; p < NUM_INPUTS; p++) begin
-      pick_next[p] = '0;
+      pick_next[p]        = '0;
+      pick_next[p].valid  = |input_pick[p];
+      pick_next[p].vc_hot = input_pick[p];
       for (int v = 0; v < NUM_VCS; v++) begin
-        if (input_pick[p][v]) begin
-          pick_next[p].valid = 1'b1;
-          pick_next[p].vc    = VC_W'(v);
-          pick_next[p].port  = allocated_now[p][v] ? record_now[p][v].port : route_port[p][v];
-        end
+        logic [OUTPUT_W-1:0] port;
+        port = allocated_now[p][v] ? record_now[p][v].port : route_port[p][v];
+        pick_next[p].vc |= VC_W'(v) & {VC_W{input_pick[p][v]}};
+        pick_next[p].port |= port & {OUTPUT_W{input_pick[p][v]}};
+        pick_next[p].port_hot |= (NUM_OUTPUTS'(1) << port) & {NUM_OUTPUTS{input_pick[p][v]}};
       end
     end
   end
@@ -314,88 +335,208 @@ module hmk_swalloc #(
   // Output stage
   // ===========================================================================
 
-  // A pick is live when its flit is still at the front and its record owns
-  // the output VC, which a head given a VC in the pick cycle now does
+  always_comb begin
+    for (int v = 0; v < NUM_VCS; v++) begin
+      for (int o = 0; o < NUM_OUTPUTS; o++) begin
+        available_by_vc[v][o] = available[o][v];
+      end
+    end
+  end
+
+  // The pick, the records and the owners come from registers. The fronts,
+  // the route results and the credit flags come late from other units, so
+  // each input folds them into one request bit through AND-OR selects
+  // steered by the one-hot pick, and the comparisons below read the request
+  // bits only in their last gates.
   always_comb begin
     for (int p = 0; p < NUM_INPUTS; p++) begin
-      picked_vc[p] = pick_q[p].vc;
-      picked_record[p] = record_now[p][picked_vc[p]];
-      picked_kind[p] = kind[p][picked_vc[p]];
-      picked_control[p] = picked_vc[p] == VC_W'(VC_CONTROL);
-      picked_live[p]    = pick_q[p].valid && front_valid[p][picked_vc[p]]
-          && !front_abort[p][picked_vc[p]] && owned[p][picked_vc[p]] && !held[p][picked_vc[p]];
-    end
-  end
+      picked_vc[p]      = pick_q[p].vc;
+      picked_record[p]  = record_now[p][picked_vc[p]];
+      picked_control[p] = pick_q[p].vc_hot[VC_CONTROL];
+      picked_vc_hot[p]  = pick_q[p].vc_hot;
+      picked_end[p]     = |(pick_q[p].vc_hot & is_end[p]);
+      dead_port[p]      = |(pick_q[p].port_hot & dead);
 
-  // Credits are looked up for every output in parallel with the port decode.
-  // An error end mark to a dead output needs no credit, so the truncated
-  // packet always releases its VC.
-  always_comb begin
-    for (int o = 0; o < NUM_OUTPUTS; o++) begin
-      for (int p = 0; p < NUM_INPUTS; p++) begin
-        credit_ok[o][p] = available[o][picked_record[p].vc]
-            || (dead[o] && (picked_kind[p] == KIND_ERROR));
+      // The credit flag is looked up for the record and for the grant
+      // register, and the record valid bit selects between them last
+      for (int v = 0; v < NUM_VCS; v++) begin
+        port_available[p][v] = |(pick_q[p].port_hot & available_by_vc[v]);
       end
+      for (int v = 0; v < NUM_VCS; v++) begin
+        credit_ok[p][v] = (record_q[p][v].allocated ? port_available[p][record_q[p][v].vc]
+            : port_available[p][grant_q[p][v].vc]) || (dead_port[p] && is_error[p][v]);
+        front_ready[p][v] = pick_q[p].vc_hot[v] && va_active[p*NUM_VCS+v]
+            && ((record_q[p][v].allocated && !after_q.ended[p][v])
+                || (grant_q[p][v].allocated && route_valid[p][v]))
+            && front_valid[p][v] && !front_abort[p][v] && !held[p][v] && credit_ok[p][v];
+      end
+
+      // An error end mark sent to a dead output spends no credit, so the
+      // truncated packet always releases its VC
+      paid[p] = !(dead_port[p] && (|(pick_q[p].vc_hot & is_error[p])));
+      output_request[p] = |front_ready[p];
     end
   end
 
-  // Every output stage sees the same arrivals, so the order matrices agree.
-  // The request vector is one-hot per input at the VC of its pick.
-  always_comb begin
-    logic [1:0][REQUESTERS-1:0] tier;
-    for (int o = 0; o < NUM_OUTPUTS; o++) begin
-      tier = '0;
-      for (int p = 0; p < NUM_INPUTS; p++) begin
-        if (picked_live[p] && (pick_q[p].port == OUTPUT_W'(o)) && credit_ok[o][p]) begin
-          tier[!picked_control[p]][p*NUM_VCS+int'(picked_vc[p])] = 1'b1;
+  // ---------------------------------------------------------------------------
+  // Arrival order
+  // ---------------------------------------------------------------------------
+
+  // One order matrix per group of eight inputs serves every output, because
+  // all outputs see the same arrivals. Arrivals become the youngest, and
+  // arrivals in one cycle rank from the tie pointer upward, wrapping at the
+  // group size. An upset can break the order and leave an output with no
+  // oldest request. Such a loop shows among three picks of the group, and
+  // the matrix is then rewritten in input order, so the output loses at most
+  // that cycle.
+  logic [GROUPS-1:0][GROUP_REQUESTERS-1:0][GROUP_REQUESTERS-1:0] older;
+
+  for (genvar g = 0; g < GROUPS; g++) begin : g_order
+    localparam int unsigned PAIRS = GROUP_REQUESTERS * (GROUP_REQUESTERS - 1) / 2;
+    localparam int unsigned TIE_W = $clog2(GROUP_REQUESTERS);
+    localparam logic [TIE_W-1:0] LAST = TIE_W'(GROUP_REQUESTERS - 1);
+
+    logic [           PAIRS-1:0] older_q;
+    logic [           PAIRS-1:0] older_next;
+    logic [           TIE_W-1:0] tie_q;
+    logic [GROUP_REQUESTERS-1:0] group_arrive;
+    logic                        repair;
+
+    assign group_arrive = arrive_flat[g*GROUP_REQUESTERS+:GROUP_REQUESTERS];
+
+    always_comb begin
+      int unsigned k;
+      k = 0;
+      older[g] = '1;
+      for (int i = 0; i < GROUP_REQUESTERS; i++) begin
+        for (int j = i + 1; j < GROUP_REQUESTERS; j++) begin
+          older[g][i][j] = older_q[k];
+          older[g][j][i] = !older_q[k];
+          k++;
         end
       end
-      output_tier[o] = (|tier[0]) ? tier[0] : tier[1];
+    end
+
+    always_comb begin
+      repair = 1'b0;
+      for (int a = g * GROUP_INPUTS; a < (g + 1) * GROUP_INPUTS; a++) begin
+        for (int b = a + 1; b < (g + 1) * GROUP_INPUTS; b++) begin
+          for (int c = b + 1; c < (g + 1) * GROUP_INPUTS; c++) begin
+            repair |= (aged[a][b] && aged[b][c] && aged[c][a])
+                || (aged[b][a] && aged[c][b] && aged[a][c]);
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      int unsigned k;
+      k          = 0;
+      older_next = repair ? '1 : older_q;
+      for (int i = 0; i < GROUP_REQUESTERS; i++) begin
+        for (int j = i + 1; j < GROUP_REQUESTERS; j++) begin
+          if (group_arrive[i] && group_arrive[j]) begin
+            older_next[k] = !((tie_q > TIE_W'(i)) && (tie_q <= TIE_W'(j)));
+          end else if (group_arrive[i]) begin
+            older_next[k] = 1'b0;
+          end else if (group_arrive[j]) begin
+            older_next[k] = 1'b1;
+          end
+          k++;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        older_q <= '1;
+        tie_q   <= '0;
+      end else begin
+        older_q <= older_next;
+        if (|group_arrive) begin
+          tie_q <= (tie_q == LAST) ? '0 : tie_q + TIE_W'(1'b1);
+        end
+      end
     end
   end
 
-  // Age is ordered within each group of eight inputs. With more than one
-  // group the group winners take turns, which keeps every matrix small.
-  for (genvar o = 0; o < NUM_OUTPUTS; o++) begin : g_output
-    logic [GROUPS-1:0][GROUP_REQUESTERS-1:0] group_pick;
-    logic [GROUPS-1:0]                       group_request;
-    logic [GROUPS-1:0]                       group_turn;
+  // ---------------------------------------------------------------------------
+  // Comparisons between picks
+  // ---------------------------------------------------------------------------
 
-    for (genvar g = 0; g < GROUPS; g++) begin : g_group
-      hmk_age_arb #(
-          .N(GROUP_REQUESTERS)
-      ) u_age (
-          .clk   (clk),
-          .rst_n (rst_n),
-          .arrive(arrive_flat[g*GROUP_REQUESTERS+:GROUP_REQUESTERS]),
-          .req   (output_tier[o][g*GROUP_REQUESTERS+:GROUP_REQUESTERS]),
-          .gnt   (group_pick[g])
-      );
-      assign group_request[g] = |group_pick[g];
+  // Two picks compete when they ask the same output. VC0 wins over bulk at
+  // every output, and the age order decides within a class and a group.
+  // Every term below except the request bits is known early.
+  always_comb begin
+    for (int p = 0; p < NUM_INPUTS; p++) begin
+      for (int q = 0; q < NUM_INPUTS; q++) begin
+        aged[p][q] = 1'b0;
+        for (int a = 0; a < NUM_VCS; a++) begin
+          for (int b = 0; b < NUM_VCS; b++) begin
+            aged[p][q] |= picked_vc_hot[p][a] && picked_vc_hot[q][b]
+                && older[p/GROUP_INPUTS][(p%GROUP_INPUTS)*NUM_VCS+a][(q%GROUP_INPUTS)*NUM_VCS+b];
+          end
+        end
+        rival[p][q] = (q != p) && (pick_q[q].port_hot == pick_q[p].port_hot)
+            && ((q / GROUP_INPUTS) == (p / GROUP_INPUTS));
+        beats[p][q] = picked_control[p] ? (!picked_control[q] || aged[p][q])
+            : (!picked_control[q] && aged[p][q]);
+      end
+    end
+  end
+
+  // The oldest request of a group wins. VC0 requests of other groups block
+  // bulk requests at the same output.
+  always_comb begin
+    for (int p = 0; p < NUM_INPUTS; p++) begin
+      blocked[p] = 1'b0;
+      for (int q = 0; q < NUM_INPUTS; q++) begin
+        blocked[p] |= ((q / GROUP_INPUTS) != (p / GROUP_INPUTS))
+            && (pick_q[q].port_hot == pick_q[p].port_hot) && picked_control[q]
+            && output_request[q];
+      end
+      group_grant[p] = output_request[p] && (picked_control[p] || !blocked[p]);
+      for (int q = 0; q < NUM_INPUTS; q++) begin
+        if (rival[p][q]) begin
+          group_grant[p] &= beats[p][q] || !output_request[q];
+        end
+      end
+    end
+  end
+
+  // With more than one group the group winners of an output take turns
+  if (GROUPS == 1) begin : g_single
+    assign input_grant = group_grant;
+  end else begin : g_turns
+    logic [NUM_OUTPUTS-1:0][GROUPS-1:0] group_request;
+    logic [NUM_OUTPUTS-1:0][GROUPS-1:0] group_turn;
+
+    always_comb begin
+      group_request = '0;
+      for (int p = 0; p < NUM_INPUTS; p++) begin
+        for (int o = 0; o < NUM_OUTPUTS; o++) begin
+          group_request[o][p/GROUP_INPUTS] |= group_grant[p] && pick_q[p].port_hot[o];
+        end
+      end
+      for (int p = 0; p < NUM_INPUTS; p++) begin
+        input_grant[p] = 1'b0;
+        for (int o = 0; o < NUM_OUTPUTS; o++) begin
+          input_grant[p] |= group_grant[p] && pick_q[p].port_hot[o]
+              && group_turn[o][p/GROUP_INPUTS];
+        end
+      end
     end
 
-    if (GROUPS == 1) begin : g_single
-      assign group_turn = group_request;
-    end else begin : g_turns
+    for (genvar o = 0; o < NUM_OUTPUTS; o++) begin : g_output
       hmk_rr_arb #(
           .N(GROUPS)
       ) u_turn (
           .clk    (clk),
           .rst_n  (rst_n),
-          .req    (group_request),
+          .req    (group_request[o]),
           .advance(1'b1),
-          .gnt    (group_turn)
+          .gnt    (group_turn[o])
       );
-    end
-
-    always_comb begin
-      for (int g = 0; g < GROUPS; g++) begin
-        output_pick[o][g*GROUP_REQUESTERS+:GROUP_REQUESTERS] =
-            group_pick[g] & {GROUP_REQUESTERS{group_turn[g]}};
-      end
-      for (int p = 0; p < NUM_INPUTS; p++) begin
-        final_grant[o][p] = |output_pick[o][p*NUM_VCS+:NUM_VCS];
-      end
     end
   end
 
@@ -403,28 +544,24 @@ module hmk_swalloc #(
   // Grants
   // ---------------------------------------------------------------------------
 
+  // Each pick asks one output, so the pop is the grant of the input itself
   always_comb begin
     for (int p = 0; p < NUM_INPUTS; p++) begin
-      pop[p]    = 1'b0;
+      pop[p]    = input_grant[p];
       pop_vc[p] = picked_vc[p];
-      for (int o = 0; o < NUM_OUTPUTS; o++) begin
-        pop[p] |= final_grant[o][p];
-      end
     end
   end
 
-  // An error end mark sent to a dead output spends nothing, and the output
-  // queue refunds no credit when it discards one.
   always_comb begin
     for (int o = 0; o < NUM_OUTPUTS; o++) begin
       spend[o]       = 1'b0;
       release_now[o] = 1'b0;
       grant_vc[o]    = '0;
-      select[o]      = final_grant[o];
       for (int p = 0; p < NUM_INPUTS; p++) begin
-        grant_vc[o] |= picked_record[p].vc & {VC_W{final_grant[o][p]}};
-        spend[o] |= final_grant[o][p] && !(dead[o] && (picked_kind[p] == KIND_ERROR));
-        release_now[o] |= final_grant[o][p] && is_end[p][picked_vc[p]];
+        select[o][p] = input_grant[p] && pick_q[p].port_hot[o];
+        grant_vc[o] |= picked_record[p].vc & {VC_W{select[o][p]}};
+        spend[o] |= select[o][p] && paid[p];
+        release_now[o] |= select[o][p] && picked_end[p];
       end
     end
   end
@@ -503,9 +640,9 @@ module hmk_swalloc #(
     for (int p = 0; p < NUM_INPUTS; p++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
         grant_next[p][v].allocated = va_grant[p*NUM_VCS+v];
-        grant_next[p][v].port      = route_port[p][v];
-        grant_next[p][v].vc        = va_grant_vc[p*NUM_VCS+v];
-        grant_next[p][v].rewrite   = route_rewrite[p][v];
+        grant_next[p][v].port = route_port[p][v];
+        grant_next[p][v].vc = va_grant_vc[p*NUM_VCS+v];
+        grant_next[p][v].rewrite = route_rewrite[p][v];
 
         acknowledge[p*NUM_VCS+v] = grant_q[p][v].allocated && route_valid[p][v]
             && !front_abort[p][v];
