@@ -58,11 +58,12 @@ PNR_FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
 
 .PHONY: pnr
 
-# Every unit runs even when another fails, then make gate runs the netlist
-# of the whole router from unknown state, and the closing lines count the
-# layouts that passed.
+# Every unit is laid out again, and runs even when another fails. Then make
+# gate runs the netlist of the whole router from unknown state, and the
+# closing lines count the layouts that passed.
 pnr:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME must name the OpenROAD flow"; exit 1; }
+	@rm -f $(PNR_MARKS) $(PNR_WORK)/gate.pass
 	-@$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(PNR_MARKS)
 	-@$(MAKE) --no-print-directory gate && touch $(PNR_WORK)/gate.pass
 	@passed=0; failed=0; \
